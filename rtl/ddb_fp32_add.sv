@@ -1,0 +1,244 @@
+`include "ddb_assert.svh"
+
+module ddb_fp32_add
+  import ddb_pkg::*;
+#(
+    parameter int unsigned TAG_W = 1
+) (
+    input  logic             clk_i,
+    // the assertions sample the asynchronous reset synchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic             rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic             in_valid_i,
+    input  logic [ FP_W-1:0] a_i,
+    input  logic [ FP_W-1:0] b_i,
+    input  logic [TAG_W-1:0] tag_i,
+    output logic             out_valid_o,
+    output logic [ FP_W-1:0] sum_o,
+    output logic [TAG_W-1:0] tag_o
+);
+
+  localparam int unsigned EXP_W = 8;
+  localparam int unsigned FRAC_W = 23;
+  localparam int unsigned MANT_W = FRAC_W + 1;
+  // mantissa with guard, round and sticky bits
+  localparam int unsigned EXT_W = MANT_W + 3;
+  localparam int unsigned SUM_W = EXT_W + 1;
+  localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned LZ_W = 5;
+  localparam logic [EXP_W-1:0] EXP_ONES = '1;
+
+  function automatic logic [LZ_W-1:0] leading_zeros(logic [EXT_W-1:0] value);
+    leading_zeros = LZ_W'(EXT_W);
+    for (int unsigned i = 0; i < EXT_W; i++) begin
+      if (value[i]) begin
+        leading_zeros = LZ_W'(EXT_W - 1 - i);
+      end
+    end
+  endfunction
+
+  // stage 1: classify, align, add
+
+  logic              a_sign;
+  logic              b_sign;
+  logic [ EXP_W-1:0] a_exp;
+  logic [ EXP_W-1:0] b_exp;
+  logic [MANT_W-1:0] a_mant;
+  logic [MANT_W-1:0] b_mant;
+  logic              a_nan;
+  logic              b_nan;
+  logic              a_inf;
+  logic              b_inf;
+  logic              subtract;
+
+  // unpack, subnormals take exponent 1 without the hidden bit
+  assign a_sign = a_i[FP_W-1];
+  assign b_sign = b_i[FP_W-1];
+  assign a_exp = {a_i[FP_W-2-:EXP_W-1], a_i[FRAC_W] | ~|a_i[FP_W-2-:EXP_W]};
+  assign b_exp = {b_i[FP_W-2-:EXP_W-1], b_i[FRAC_W] | ~|b_i[FP_W-2-:EXP_W]};
+  assign a_mant = {|a_i[FP_W-2-:EXP_W], a_i[FRAC_W-1:0]};
+  assign b_mant = {|b_i[FP_W-2-:EXP_W], b_i[FRAC_W-1:0]};
+
+  assign a_nan = (a_i[FP_W-2-:EXP_W] == EXP_ONES) && (|a_i[FRAC_W-1:0]);
+  assign b_nan = (b_i[FP_W-2-:EXP_W] == EXP_ONES) && (|b_i[FRAC_W-1:0]);
+  assign a_inf = (a_i[FP_W-2-:EXP_W] == EXP_ONES) && !(|a_i[FRAC_W-1:0]);
+  assign b_inf = (b_i[FP_W-2-:EXP_W] == EXP_ONES) && !(|b_i[FRAC_W-1:0]);
+
+  assign subtract = a_sign ^ b_sign;
+
+  logic [    EXP_W:0] diff_ab;
+  logic [  EXP_W-1:0] diff_ba;
+  logic               b_exp_larger;
+  logic [  EXP_W-1:0] exp_diff;
+  logic [SHIFT_W-1:0] shift;
+  logic [  EXP_W-1:0] big_exp;
+  logic               big_sign;
+  logic               small_sign;
+  logic [ MANT_W-1:0] big_mant;
+  logic [ MANT_W-1:0] small_mant;
+
+  // order by exponent only, so the shifter does not wait for a full magnitude compare
+  assign diff_ab = {1'b0, a_exp} - {1'b0, b_exp};
+  assign diff_ba = b_exp - a_exp;
+  assign b_exp_larger = diff_ab[EXP_W];
+  assign exp_diff = b_exp_larger ? diff_ba : diff_ab[EXP_W-1:0];
+  assign shift = (|exp_diff[EXP_W-1:SHIFT_W]) ? '1 : exp_diff[SHIFT_W-1:0];
+
+  assign big_exp = b_exp_larger ? b_exp : a_exp;
+  assign big_sign = b_exp_larger ? b_sign : a_sign;
+  assign small_sign = b_exp_larger ? a_sign : b_sign;
+  assign big_mant = b_exp_larger ? b_mant : a_mant;
+  assign small_mant = b_exp_larger ? a_mant : b_mant;
+
+  logic [ EXT_W-2:0] shifted;
+  logic [MANT_W-1:0] sticky_mask;
+  logic [ EXT_W-1:0] aligned;
+
+  // align, the sticky bit comes from a mask decoded in parallel with the shifter
+  assign shifted = {small_mant, 2'b00} >> shift;
+
+  always_comb begin
+    for (int unsigned i = 0; i < MANT_W; i++) begin
+      sticky_mask[i] = (i + 3) <= 32'(shift);
+    end
+  end
+
+  assign aligned = {shifted, |(small_mant & sticky_mask)};
+
+  logic             exchange;
+  logic [EXT_W-1:0] larger;
+  logic [EXT_W-1:0] smaller;
+  logic [SUM_W-1:0] sum;
+  logic             sum_sign;
+
+  // Equal exponents leave the operands unshifted, so the larger mantissa can be
+  // picked after alignment and the subtraction never goes negative.
+  assign exchange = (a_exp == b_exp) && (b_mant > a_mant);
+  assign larger = exchange ? aligned : {big_mant, 3'b000};
+  assign smaller = exchange ? {big_mant, 3'b000} : aligned;
+  assign sum_sign = exchange ? small_sign : big_sign;
+
+  assign sum = {1'b0, larger} + ({1'b0, smaller} ^ {SUM_W{subtract}}) + SUM_W'(subtract);
+
+  logic             s1_valid_q;
+  logic [SUM_W-1:0] s1_sum_q;
+  logic [EXP_W-1:0] s1_exp_q;
+  logic             s1_sign_q;
+  logic             s1_subtract_q;
+  logic             s1_nan_q;
+  logic             s1_inf_q;
+  logic             s1_inf_sign_q;
+  logic [TAG_W-1:0] s1_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_sum_q <= sum;
+    s1_exp_q <= big_exp;
+    s1_sign_q <= sum_sign;
+    s1_subtract_q <= subtract;
+    s1_nan_q <= a_nan || b_nan || (a_inf && b_inf && subtract);
+    s1_inf_q <= a_inf || b_inf;
+    s1_inf_sign_q <= a_inf ? a_sign : b_sign;
+    s1_tag_q <= tag_i;
+  end
+
+  // stage 2: normalize, round, pack
+
+  logic             carry;
+  logic [EXT_W-1:0] limit;
+  logic [ LZ_W-1:0] zeros;
+  logic [EXT_W-1:0] norm_left;
+  logic [EXT_W-1:0] norm_right;
+  logic [  EXP_W:0] exp_left;
+  logic [  EXP_W:0] exp_right;
+
+  assign carry = s1_sum_q[SUM_W-1];
+
+  // A marker bit at the position of exponent 1 stops the count, so the left
+  // shift never takes the exponent below 1 and subnormals fall out unshifted.
+  always_comb begin
+    for (int unsigned i = 0; i < EXT_W; i++) begin
+      limit[i] = s1_exp_q == EXP_W'(EXT_W - i);
+    end
+  end
+
+  assign zeros = leading_zeros(s1_sum_q[EXT_W-1:0] | limit);
+  assign norm_left = s1_sum_q[EXT_W-1:0] << zeros;
+  assign exp_left = {1'b0, s1_exp_q} - (EXP_W + 1)'(zeros);
+
+  assign norm_right = {s1_sum_q[SUM_W-1:2], |s1_sum_q[1:0]};
+  assign exp_right = {1'b0, s1_exp_q} + 1'b1;
+
+  logic [ EXT_W-1:0] norm;
+  logic [   EXP_W:0] norm_exp;
+  logic [MANT_W-1:0] mant;
+  logic              round_up;
+  logic [  FP_W-2:0] magnitude;
+  logic              overflow;
+  logic              result_sign;
+  logic [  FP_W-1:0] result;
+
+  assign norm = carry ? norm_right : norm_left;
+  assign norm_exp = carry ? exp_right : exp_left;
+  assign mant = norm[EXT_W-1-:MANT_W];
+
+  // round to nearest even, carries run into the exponent field
+  assign round_up = norm[2] && (norm[1] || norm[0] || mant[0]);
+  assign magnitude = {(mant[MANT_W-1] ? norm_exp[EXP_W-1:0] : EXP_W'(0)), mant[FRAC_W-1:0]}
+      + (FP_W - 1)'(round_up);
+  assign overflow = norm_exp[EXP_W] || (norm_exp[EXP_W-1:0] == EXP_ONES);
+
+  // exact cancellation gives +0
+  assign result_sign = s1_sign_q && !(s1_subtract_q && (s1_sum_q == '0));
+
+  always_comb begin
+    if (s1_nan_q) begin
+      result = FP_QNAN;
+    end else if (s1_inf_q) begin
+      result = {s1_inf_sign_q, EXP_ONES, {FRAC_W{1'b0}}};
+    end else if (overflow) begin
+      result = {s1_sign_q, EXP_ONES, {FRAC_W{1'b0}}};
+    end else begin
+      result = {result_sign, magnitude};
+    end
+  end
+
+  logic             s2_valid_q;
+  logic [ FP_W-1:0] s2_sum_q;
+  logic [TAG_W-1:0] s2_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s2_sum_q <= result;
+    s2_tag_q <= s1_tag_q;
+  end
+
+  assign out_valid_o = s2_valid_q;
+  assign sum_o = s2_sum_q;
+  assign tag_o = s2_tag_q;
+
+  // checks
+  `DDB_ASSERT_KNOWN(a_in_valid_known, in_valid_i)
+  `DDB_ASSERT(a_in_known, in_valid_i |-> !$isunknown({a_i, b_i, tag_i}))
+  `DDB_ASSERT(a_out_known, out_valid_o |-> !$isunknown({sum_o, tag_o}))
+  `DDB_ASSERT(a_latency, in_valid_i |-> ##2 out_valid_o)
+  `DDB_ASSERT(a_no_spurious, out_valid_o |-> $past(in_valid_i, 2))
+  `DDB_ASSERT(a_nan_canonical,
+              out_valid_o && (&sum_o[FP_W-2-:EXP_W]) && (|sum_o[FRAC_W-1:0]) |-> sum_o == FP_QNAN)
+
+endmodule
