@@ -1,0 +1,778 @@
+// helpers
+task automatic clear_seen();
+  seen_dec.delete();
+  seen_dj.delete();
+  seen_up.delete();
+  seen_cmd.delete();
+  seen_stale = 0;
+  seen_proto = 0;
+  seen_timeout = 0;
+  seen_mark = 0;
+endtask
+
+task automatic reset_dut();
+  @(negedge clk_i);
+  rst_raw_n = 1'b0;
+  model = new();
+  arr_q.delete();
+  foreach (rx_q[p]) rx_q[p].delete();
+  sweep_q.delete();
+  cmd_q.delete();
+  grant_q.delete();
+  grant_parent_q.delete();
+  pend_q.delete();
+  delayed_q.delete();
+  exp_dec.delete();
+  exp_dec_at.delete();
+  exp_mark.delete();
+  exp_mark_at.delete();
+  exp_up.delete();
+  exp_up_at.delete();
+  exp_dj.delete();
+  exp_dj_at.delete();
+  exp_cmd.delete();
+  exp_cmd_at.delete();
+  exp_stale_at.delete();
+  exp_proto_at.delete();
+  exp_timeout_at.delete();
+  dj_queue.delete();
+  child_busy.delete();
+  clear_seen();
+  check_budget = 0;
+  check_next = 0;
+  up_count = REPLAY_DEPTH;
+  up_drain_pct = 100;
+  dj_drain_pct = 100;
+  auto_parent = 0;
+  parent_abort_pct = 0;
+  tag_next = 0;
+  route = 1'b0;
+  link_active = '1;
+  port_fault = '0;
+  timeouts = {12'd400, 12'd12, 12'd5};
+  grants = 0;
+  arrival_grants = 0;
+  parent_run = 0;
+  max_parent_run = 0;
+  track_gaps = 0;
+  foreach (member_pending[m]) begin
+    member_pending[m] = 0;
+    member_counted[m] = 0;
+  end
+  repeat (4) @(negedge clk_i);
+  rst_raw_n = 1'b1;
+endtask
+
+// queued requests are dropped at a clock edge, after that edge's pops
+task automatic flush_sources();
+  flush_request = 1;
+  @(negedge clk_i);
+endtask
+
+task automatic wait_init();
+  while (!init_done) @(negedge clk_i);
+endtask
+
+function automatic bit sources_empty();
+  bit empty = arr_q.size() == 0 && cmd_q.size() == 0 && sweep_q.size() == 0 &&
+        delayed_q.size() == 0 && grant_q.size() == 0 && pend_q.size() == 0;
+  foreach (rx_q[p]) empty &= rx_q[p].size() == 0;
+  return empty;
+endfunction
+
+// every source drained and every expected output seen
+task automatic wait_idle();
+  int quiet = 0;
+  while (quiet < 8) begin
+    @(negedge clk_i);
+    if (sources_empty() && exp_dec.size() == 0 && exp_up.size() == 0 && exp_dj.size() == 0 &&
+          exp_cmd.size() == 0 && exp_mark.size() == 0 && exp_stale_at.size() == 0 &&
+          exp_proto_at.size() == 0 && exp_timeout_at.size() == 0)
+      quiet++;
+    else quiet = 0;
+  end
+endtask
+
+task automatic send_cmd(int group, cmd_e cmd, gcfg_t cfg = '0);
+  event_t e = '0;
+  e.kind  = EV_CMD;
+  e.group = GROUP_W'(group);
+  e.cmd   = cmd;
+  e.cfg   = cfg;
+  cmd_q.push_back(e);
+endtask
+
+function automatic gcfg_t make_cfg(logic [NUM_MEMBERS-1:0] members,
+                                   logic [NUM_CHILDREN-1:0] children, bit root, op_e op,
+                                   logic [TENANT_W-1:0] tenant, logic [TIMEOUT_SEL_W-1:0] sel);
+  gcfg_t cfg = '0;
+  cfg.member_mask = members;
+  cfg.child_mask = children;
+  cfg.root = root;
+  cfg.op = op;
+  cfg.tenant = tenant;
+  cfg.timeout_sel = sel;
+  return cfg;
+endfunction
+
+task automatic configure(int group, logic [NUM_MEMBERS-1:0] members,
+                         logic [NUM_CHILDREN-1:0] children, bit root, op_e op,
+                         logic [TENANT_W-1:0] tenant = 4'd3, logic [TIMEOUT_SEL_W-1:0] sel = 0);
+  send_cmd(group, CMD_WRITE, make_cfg(members, children, root, op, tenant, sel));
+  send_cmd(group, CMD_ENABLE);
+endtask
+
+task automatic arrive(int group, int member, logic [DATA_W-1:0] operand,
+                      logic [TENANT_W-1:0] tenant = 4'd3);
+  event_t e = '0;
+  e.kind = EV_ARRIVE;
+  e.group = GROUP_W'(group);
+  e.arrival.member = MEMBER_IDX_W'(member);
+  e.arrival.tenant = tenant;
+  e.arrival.tag = ARR_TAG_W'(tag_next);
+  e.arrival.operand = operand;
+  tag_next++;
+  arr_q.push_back(e);
+  if (member < NUM_MEMBERS) member_pending[member] = 1;
+endtask
+
+task automatic send_msg(int port, flit_type_e ftype, int group, int epoch, bit sense,
+                        logic [DATA_W-1:0] operand = '0);
+  msg_t m = '0;
+  m.ftype   = ftype;
+  m.group   = FLIT_GROUP_W'(group);
+  m.epoch   = EPOCH_W'(epoch);
+  m.sense   = sense;
+  m.operand = operand;
+  rx_q[port].push_back(m);
+endtask
+
+task automatic expect_true(bit condition, string what);
+  if (!condition) $fatal(1, "%s: %s", test_name, what);
+endtask
+
+task automatic finish_test();
+  check_budget = 0;
+  auto_parent  = 0;
+  wait_idle();
+  $display("  %s done at cycle %0d", test_name, cycle);
+endtask
+
+// after reset the table reads DISABLED everywhere, and held requests wait for the sweep
+task automatic test_init();
+  longint released;
+  test_name = "init";
+  reset_dut();
+  released = cycle;
+  arrive(1, 0, 64'd1);
+  send_cmd(2, CMD_READ);
+  send_msg(0, FLIT_ARRIVE, 3, 0, 0);
+  check_budget = 1;
+  while (!init_done) begin
+    @(negedge clk_i);
+    expect_true(!ev_valid, "event granted during the init sweep");
+  end
+  expect_true(cycle - released <= NUM_GROUPS + 8, "init sweep too slow");
+  expect_true(cycle - released >= NUM_GROUPS, "init sweep too fast");
+  for (int g = 0; g < NUM_GROUPS; g++) send_cmd(g, CMD_READ);
+  finish_test();
+  expect_true(seen_dec.size() == 1 && seen_dec[0].outcome == OUT_REF_TENANT,
+              "held arrival not refused on a disabled group");
+  foreach (seen_cmd[i]) begin
+    expect_true(seen_cmd[i].ok && seen_cmd[i].entry == '0, "entry not cleared by the sweep");
+  end
+endtask
+
+// every command in the states it can meet
+task automatic test_commands();
+  gcfg_t cfg;
+  bit expected_ok[$];
+  int group = 5;
+  test_name = "commands";
+  reset_dut();
+  wait_init();
+  cfg = make_cfg(64'hF0, 4'b0011, 1, OP_ADD, 4'd2, 2'd1);
+
+  // disabled
+  send_cmd(group, CMD_READ);
+  expected_ok.push_back(1);
+  send_cmd(group, CMD_WRITE, cfg);
+  expected_ok.push_back(1);
+  cfg.epoch = 3;
+  cfg.sense = 1;
+  send_cmd(group, CMD_SET_EPOCH, cfg);
+  expected_ok.push_back(1);
+  send_cmd(group, CMD_REARM);
+  expected_ok.push_back(0);
+  send_cmd(group, CMD_REENABLE);
+  expected_ok.push_back(0);
+  send_cmd(group, CMD_QUIESCE);
+  expected_ok.push_back(0);
+  send_cmd(group, CMD_DISABLE);
+  expected_ok.push_back(1);
+  send_cmd(group, CMD_ENABLE);
+  expected_ok.push_back(1);
+
+  // active
+  send_cmd(group, CMD_WRITE, cfg);
+  expected_ok.push_back(0);
+  send_cmd(group, CMD_SET_EPOCH, cfg);
+  expected_ok.push_back(0);
+  send_cmd(group, CMD_ENABLE);
+  expected_ok.push_back(0);
+  send_cmd(group, CMD_REARM);
+  expected_ok.push_back(0);
+  send_cmd(group, CMD_REENABLE);
+  expected_ok.push_back(0);
+  send_cmd(group, CMD_DISABLE);
+  expected_ok.push_back(0);
+  send_cmd(group, CMD_QUIESCE);
+  expected_ok.push_back(0);
+  send_cmd(group, CMD_NOP);
+  expected_ok.push_back(1);
+  send_cmd(group, cmd_e'(4'hF));
+  expected_ok.push_back(0);
+  send_cmd(group, CMD_READ);
+  expected_ok.push_back(1);
+  wait_idle();
+
+  // aborted, by a child abort of the current epoch
+  send_msg(0, FLIT_ABORT, group, 3, 1);
+  wait_idle();
+  expect_true(
+      seen_dj.size() == 1 && seen_dj[0].kind == DJ_ABORT &&
+                seen_dj[0].child_ports == 4'b0010 && seen_dj[0].outcome == OUT_ABORT_REMOTE,
+      "child abort did not go to the other child");
+  send_cmd(group, CMD_ENABLE);
+  expected_ok.push_back(0);
+  send_cmd(group, CMD_REENABLE);
+  expected_ok.push_back(0);
+  cfg.op = OP_FADD;
+  send_cmd(group, CMD_WRITE, cfg);
+  expected_ok.push_back(0);
+  cfg.op = op_e'(4'hE);
+  send_cmd(group, CMD_WRITE, cfg);
+  expected_ok.push_back(0);
+  cfg.op = OP_FMAX;
+  send_cmd(group, CMD_WRITE, cfg);
+  expected_ok.push_back(FP32_EN);
+  cfg.op = OP_XOR;
+  cfg.member_mask = 64'h3;
+  send_cmd(group, CMD_WRITE, cfg);
+  expected_ok.push_back(1);
+  cfg.epoch = 6;
+  cfg.sense = 0;
+  send_cmd(group, CMD_SET_EPOCH, cfg);
+  expected_ok.push_back(1);
+  send_cmd(group, CMD_REARM);
+  expected_ok.push_back(1);
+  send_cmd(group, CMD_READ);
+  expected_ok.push_back(1);
+  wait_idle();
+  expect_true(
+      seen_cmd[seen_cmd.size()-1].entry.counter == 4 &&
+                seen_cmd[seen_cmd.size()-1].entry.epoch == 6 &&
+                seen_cmd[seen_cmd.size()-1].entry.state == GS_ACTIVE,
+      "rearm did not reload two members and two children");
+
+  // aborted again, then disabled and enabled
+  send_msg(1, FLIT_ABORT, group, 6, 0);
+  wait_idle();
+  send_cmd(group, CMD_DISABLE);
+  expected_ok.push_back(1);
+  send_cmd(group, CMD_REARM);
+  expected_ok.push_back(0);
+  send_cmd(group, CMD_DISABLE);
+  expected_ok.push_back(1);
+  send_cmd(group, CMD_ENABLE);
+  expected_ok.push_back(1);
+  finish_test();
+
+  expect_true(seen_cmd.size() == expected_ok.size(), "command count");
+  foreach (expected_ok[i]) begin
+    if (seen_cmd[i].ok != expected_ok[i])
+      $fatal(
+          1,
+          "%s: command %0d answered %0d, expected %0d",
+          test_name,
+          i,
+          seen_cmd[i].ok,
+          expected_ok[i]
+      );
+  end
+endtask
+
+// four arrivals in consecutive slots on one group are all counted
+task automatic test_back_to_back();
+  longint s0[$];
+  int group = 7;
+  test_name = "back_to_back";
+  reset_dut();
+  wait_init();
+  configure(group, 64'hF, 4'b0, 1, OP_ADD);
+  wait_idle();
+  for (int m = 0; m < 4; m++) arrive(group, m, 64'(m + 1));
+  while (s0.size() < 4) begin
+    @(negedge clk_i);
+    if (ev_valid && ev.kind == EV_ARRIVE) s0.push_back(cycle);
+  end
+  finish_test();
+  for (int i = 1; i < 4; i++)
+    expect_true(s0[i] - s0[i-1] == 2, "arrivals not in back-to-back slots");
+  expect_true(seen_dec.size() == 4, "decision count");
+  foreach (seen_dec[i]) expect_true(seen_dec[i].counted, "arrival not counted");
+  expect_true(seen_dj.size() == 1 && seen_dj[0].kind == DJ_RELEASE && seen_dj[0].result == 64'd10,
+              "release missing or wrong sum");
+endtask
+
+// an arrival for episode n+1 reads the table the cycle that release n is written
+task automatic test_next_episode();
+  longint s0[$];
+  int group = 9;
+  test_name = "next_episode";
+  reset_dut();
+  wait_init();
+  configure(group, 64'h3, 4'b0, 1, OP_ADD);
+  wait_idle();
+  clear_seen();
+  arrive(group, 0, 64'd5);
+  arrive(group, 1, 64'd6);
+  arrive(group, 0, 64'd7);
+  while (s0.size() < 3) begin
+    @(negedge clk_i);
+    if (ev_valid && ev.kind == EV_ARRIVE) s0.push_back(cycle);
+  end
+  send_cmd(group, CMD_READ);
+  finish_test();
+  expect_true(s0[2] - s0[1] == 2, "next-episode arrival not in the adjacent slot");
+  expect_true(seen_dec[0].counted && seen_dec[1].counted && seen_dec[2].counted, "not counted");
+  expect_true(seen_dec[1].sense == 0 && seen_dec[2].sense == 1, "episode sense");
+  expect_true(seen_dj.size() == 1 && seen_dj[0].result == 64'd11, "release of episode n");
+  expect_true(
+      seen_cmd[0].entry.counter == 1 && seen_cmd[0].entry.acc == 64'd7 &&
+                seen_cmd[0].entry.sense == 1,
+      "episode n+1 state");
+endtask
+
+// a check and the completing arrival in adjacent slots, both orders
+task automatic test_timeout_race();
+  int group = 11;
+  test_name = "timeout_race";
+  reset_dut();
+  wait_init();
+  configure(group, 64'h3, 4'b0, 1, OP_ADD, 4'd3, 2'd1);
+  wait_idle();
+
+  // arrival first: completes, the check finds nothing
+  arrive(group, 0, 64'd1);
+  wait_idle();
+  repeat (TICK_DIV * 8) @(negedge clk_i);
+  check_next   = group;
+  check_budget = 1;
+  arrive(group, 1, 64'd2);
+  finish_test();
+  expect_true(seen_timeout == 0 && seen_dj.size() == 1 && seen_dj[0].kind == DJ_RELEASE,
+              "arrival-first race");
+  clear_seen();
+
+  // check first: aborts, the arrival is refused
+  arrive(group, 0, 64'd1);
+  wait_idle();
+  repeat (TICK_DIV * 8) @(negedge clk_i);
+  check_next   = group;
+  check_budget = 1;
+  while (!check_pop) @(negedge clk_i);
+  arrive(group, 1, 64'd2);
+  finish_test();
+  expect_true(
+      seen_timeout == 1 && seen_dj.size() == 1 && seen_dj[0].kind == DJ_ABORT &&
+                seen_dj[0].outcome == OUT_ABORT_TIMEOUT,
+      "check-first race");
+  expect_true(seen_dec.size() == 2 && seen_dec[1].outcome == OUT_REF_ABORTED,
+              "refusal after abort");
+endtask
+
+// child protocol errors, stale epochs and aborts from children
+task automatic test_child_errors();
+  int group = 13;
+  test_name = "child_errors";
+  reset_dut();
+  wait_init();
+  configure(group, 64'h1, 4'b0011, 1, OP_MAX_U);
+  wait_idle();
+  send_msg(0, FLIT_ARRIVE, group, 0, 0, 64'd40);
+  wait_idle();
+  send_msg(0, FLIT_ARRIVE, group, 0, 0, 64'd41);
+  send_msg(1, FLIT_ARRIVE, group, 0, 1, 64'd42);
+  send_msg(1, FLIT_ARRIVE, group, 5, 0, 64'd43);
+  send_msg(2, FLIT_ARRIVE, group, 0, 0, 64'd44);
+  send_msg(PORT_PARENT, FLIT_ARRIVE, group, 0, 0, 64'd45);
+  send_msg(1, FLIT_RELEASE, group, 0, 0, 64'd46);
+  send_msg(1, FLIT_NULL, group, 0, 0, 64'd47);
+  wait_idle();
+  expect_true(seen_proto == 5 && seen_stale == 1, "protocol error and stale counts");
+  expect_true(
+      seen_dj.size() == 1 && seen_dj[0].kind == DJ_ABORT && !seen_dj[0].local_members &&
+                seen_dj[0].child_ports == 4'b0100 && seen_dj[0].epoch == 0,
+      "abort to the sender outside the map");
+  send_msg(1, FLIT_ARRIVE, group, 0, 0, 64'd30);
+  arrive(group, 0, 64'd50);
+  wait_idle();
+  expect_true(seen_dj.size() == 2 && seen_dj[1].kind == DJ_RELEASE && seen_dj[1].result == 64'd50,
+              "release after both children and the member");
+
+  // abort from child 0, then an arrive of the new epoch to the aborted group
+  send_msg(0, FLIT_ABORT, group, 0, 1);
+  wait_idle();
+  expect_true(seen_dj.size() == 3 && seen_dj[2].child_ports == 4'b0010, "abort skips its sender");
+  send_msg(1, FLIT_ARRIVE, group, 1, 0, 64'd1);
+  send_cmd(group, CMD_READ);
+  finish_test();
+  expect_true(
+      seen_dj.size() == 4 && seen_dj[3].child_ports == 4'b0011 &&
+                seen_dj[3].epoch == 1 && seen_dj[3].outcome == OUT_ABORT_REMOTE,
+      "arrive to an aborted group aborts every child");
+  expect_true(
+      seen_cmd[seen_cmd.size()-1].entry.epoch == 2 &&
+                seen_cmd[seen_cmd.size()-1].entry.state == GS_ABORTED,
+      "epoch after two aborts");
+endtask
+
+// a group below a parent: up arrive, release and abort from the parent
+task automatic test_parent();
+  int group = 15;
+  test_name = "parent";
+  reset_dut();
+  wait_init();
+  configure(group, 64'h3, 4'b0100, 0, OP_XOR, 4'd3, 2'd3);
+  configure(16, 64'h4, 4'b0, 1, OP_ADD);
+  wait_idle();
+  arrive(group, 0, 64'hF0);
+  arrive(group, 1, 64'h0F);
+  send_msg(2, FLIT_ARRIVE, group, 0, 0, 64'h100);
+  wait_idle();
+  expect_true(
+      seen_up.size() == 1 && seen_up[0].ftype == FLIT_ARRIVE && seen_up[0].operand == 64'h1FF,
+      "subtree arrive to the parent");
+  send_msg(PORT_PARENT, FLIT_RELEASE, group, 4, 0, 64'd9);
+  send_msg(PORT_PARENT, FLIT_RELEASE, group, 0, 1, 64'd9);
+  if (BACKUP_EN) send_msg(PORT_BACKUP, FLIT_RELEASE, group, 0, 0, 64'd9);
+  send_msg(PORT_PARENT, FLIT_RELEASE, 16, 0, 0, 64'd9);
+  send_msg(PORT_PARENT, FLIT_RELEASE, group, 0, 0, 64'h1234);
+  wait_idle();
+  expect_true(seen_stale == 1 && seen_proto == (BACKUP_EN ? 3 : 2), "parent release errors");
+  expect_true(
+      seen_dj.size() == 1 && seen_dj[0].kind == DJ_RELEASE && seen_dj[0].result == 64'h1234 &&
+                seen_dj[0].child_ports == 4'b0100,
+      "release from the parent");
+
+  // parent abort goes only down
+  arrive(group, 0, 64'd1);
+  wait_idle();
+  send_msg(PORT_PARENT, FLIT_ABORT, group, 0, 1);
+  wait_idle();
+  expect_true(
+      seen_up.size() == 1 && seen_dj.size() == 2 && seen_dj[1].kind == DJ_ABORT &&
+                seen_dj[1].child_ports == 4'b0100 && seen_dj[1].outcome == OUT_ABORT_REMOTE,
+      "abort from the parent");
+  send_cmd(group, CMD_REARM);
+  send_msg(PORT_PARENT, FLIT_RELEASE, group, 1, 0, 64'd3);
+  wait_idle();
+  expect_true(seen_proto == (BACKUP_EN ? 4 : 3), "release before the subtree completed");
+
+  // child abort goes up and to the other children
+  send_msg(2, FLIT_ABORT, group, 1, 0);
+  wait_idle();
+  expect_true(
+      seen_up.size() == 2 && seen_up[1].ftype == FLIT_ABORT && seen_up[1].epoch == 1 &&
+                seen_dj[2].child_ports == 4'b0000,
+      "child abort forwarded up");
+  send_cmd(group, CMD_REARM);
+  wait_idle();
+
+  // parent link down: no up message and no up reservation
+  link_active[PORT_PARENT] = 1'b0;
+  arrive(group, 0, 64'd1);
+  arrive(group, 1, 64'd1);
+  send_msg(2, FLIT_ARRIVE, group, 2, 0, 64'd1);
+  wait_idle();
+  expect_true(seen_up.size() == 2, "up message sent to a link that is down");
+  link_active[PORT_PARENT] = 1'b1;
+  send_msg(PORT_PARENT, FLIT_RELEASE, group, 2, 0, 64'd5);
+  wait_idle();
+
+  // backup route
+  if (BACKUP_EN) begin
+    route = 1'b1;
+    arrive(group, 0, 64'd2);
+    arrive(group, 1, 64'd2);
+    send_msg(2, FLIT_ARRIVE, group, 2, 1, 64'd2);
+    wait_idle();
+    send_msg(PORT_PARENT, FLIT_RELEASE, group, 2, 1, 64'd7);
+    send_msg(PORT_BACKUP, FLIT_RELEASE, group, 2, 1, 64'd8);
+    wait_idle();
+    expect_true(seen_dj[seen_dj.size()-1].result == 64'd8, "release over the backup route");
+    route = 1'b0;
+  end
+  finish_test();
+endtask
+
+// link-fault sweep and events on groups that use a faulted port
+task automatic test_sweep_fault();
+  test_name = "sweep_fault";
+  reset_dut();
+  wait_init();
+  configure(20, 64'h3, 4'b0010, 1, OP_ADD);
+  configure(21, 64'h3, 4'b0100, 1, OP_ADD);
+  configure(22, 64'h3, 4'b0000, 0, OP_ADD);
+  send_cmd(23, CMD_WRITE, make_cfg(64'h3, 4'b0010, 1, OP_ADD, 4'd3, 2'd0));
+  configure(24, 64'h3, 4'b0010, 1, OP_ADD);
+  wait_idle();
+  send_msg(1, FLIT_ABORT, 24, 0, 0);
+  arrive(20, 0, 64'd1);
+  wait_idle();
+  clear_seen();
+
+  port_fault[1] = 1'b1;
+  for (int g = 19; g <= 25; g++) sweep_q.push_back(GROUP_W'(g));
+  wait_idle();
+  expect_true(
+      seen_dj.size() == 1 && seen_dj[0].group == 20 && seen_dj[0].outcome == OUT_ABORT_LINK &&
+                seen_mark == 1,
+      "sweep aborts only the open group on the faulted port");
+  arrive(21, 0, 64'd1);
+  wait_idle();
+  expect_true(seen_dec[0].counted, "arrival to a group off the faulted port");
+
+  port_fault[PORT_PARENT] = 1'b1;
+  arrive(22, 0, 64'd1);
+  wait_idle();
+  expect_true(
+      seen_dec[1].outcome == OUT_REF_ABORTED && seen_dj.size() == 2 &&
+                seen_dj[1].outcome == OUT_ABORT_LINK && seen_up.size() == 1 &&
+                seen_up[0].ftype == FLIT_ABORT,
+      "arrival to a group on a faulted parent");
+  port_fault = '0;
+  send_cmd(22, CMD_REARM);
+  wait_idle();
+  port_fault[2] = 1'b1;
+  check_next = 21;
+  check_budget = 1;
+  wait_idle();
+  expect_true(seen_dj.size() == 3 && seen_dj[2].group == 21 && seen_dj[2].outcome == OUT_ABORT_LINK,
+              "check on a group with a faulted child");
+  port_fault = '0;
+  finish_test();
+endtask
+
+// parent traffic saturated: every other source still gets slots
+task automatic test_starvation();
+  longint bound;
+  test_name = "starvation";
+  reset_dut();
+  wait_init();
+  dj_drain_pct = 100;
+  for (int i = 0; i < NUM_RR_SOURCES; i++) begin
+    last_grant_slot[i] = 0;
+    max_gap[i] = 0;
+  end
+  track_gaps = 1;
+  check_budget = -1;
+  last_check_cycle = cycle;
+  max_check_gap = 0;
+  repeat (6000) begin
+    @(negedge clk_i);
+    while (rx_q[PORT_PARENT].size() < 4) send_msg(PORT_PARENT, FLIT_RELEASE, 0, 5, 0);
+    if (BACKUP_EN) while (rx_q[PORT_BACKUP].size() < 4) send_msg(PORT_BACKUP, FLIT_ABORT, 1, 6, 0);
+    while (arr_q.size() < 2) arrive(2, 63 % NUM_MEMBERS, 64'd0, 4'd0);
+    for (int c = 0; c < NUM_CHILDREN; c++)
+    while (rx_q[c].size() < 2) send_msg(c, FLIT_ARRIVE, 3, 7, 0);
+    while (sweep_q.size() < 2) sweep_q.push_back(GROUP_W'(4));
+    while (cmd_q.size() < 2) send_cmd(5, CMD_READ);
+  end
+  track_gaps   = 0;
+  check_budget = 0;
+  flush_sources();
+  finish_test();
+  bound = NUM_RR_SOURCES * (PARENT_BURST + 1) + 2;
+  for (int i = 0; i < NUM_RR_SOURCES; i++) begin
+    $display("  source %0d longest wait %0d grants (bound %0d)", i, max_gap[i], bound);
+    expect_true(max_gap[i] > 0 && max_gap[i] <= bound, "source starved");
+  end
+  $display("  longest parent run %0d, longest check gap %0d cycles", max_parent_run, max_check_gap);
+  expect_true(max_parent_run == PARENT_BURST, "parent run not cut after the burst");
+  expect_true(max_check_gap <= SCAN_GAP_MAX, "check not forced in time");
+endtask
+
+// 8 root groups of 8 members, arrivals always waiting
+task automatic test_throughput();
+  longint start_cycle;
+  longint start_arrivals;
+  real rate;
+  int groups = NUM_MEMBERS / 8;
+  test_name = "throughput";
+  reset_dut();
+  wait_init();
+  for (int g = 0; g < groups; g++) configure(g, 64'hFF << (8 * g), 4'b0, 1, OP_ADD);
+  wait_idle();
+  check_budget = -1;
+  start_cycle = 0;
+  start_arrivals = 0;
+  for (int i = 0; i < 24000; i++) begin
+    int order[NUM_MEMBERS];
+    @(negedge clk_i);
+    if (i == 2000) begin
+      start_cycle = cycle;
+      start_arrivals = arrival_grants;
+    end
+    foreach (order[m]) order[m] = m;
+    order.shuffle();
+    foreach (order[k]) begin
+      int m = order[k];
+      if (!member_pending[m]) arrive(m / 8, m, {$urandom, $urandom});
+    end
+  end
+  rate = real'(arrival_grants - start_arrivals) / real'(cycle - start_cycle);
+  flush_sources();
+  finish_test();
+  $display("  throughput %0.3f arrivals per cycle", rate);
+  expect_true(rate >= 0.45, "throughput below 0.45 arrivals per cycle");
+endtask
+
+// random traffic on a mix of root and non-root groups
+task automatic test_random(int cycles);
+  int group_ids[$];
+  int releases = 0;
+  int counted = 0;
+  int owner[NUM_MEMBERS];
+  test_name = "random";
+  reset_dut();
+  wait_init();
+  auto_parent = 1;
+  parent_abort_pct = 10;
+  up_drain_pct = 40;
+  dj_drain_pct = 60;
+  timeouts = {12'd300, 12'd120, 12'd60};
+
+  // members mostly in one group each, so groups do not block each other
+  foreach (owner[m]) owner[m] = $urandom_range(99) < 85 ? $urandom_range(11) : -1;
+  for (int i = 0; i < 12; i++) begin
+    int g;
+    logic [NUM_MEMBERS-1:0] members;
+    logic [NUM_CHILDREN-1:0] children;
+    op_e op;
+    do g = $urandom_range(NUM_GROUPS - 1); while (g inside {group_ids});
+    group_ids.push_back(g);
+    members = '0;
+    for (int m = 0; m < NUM_MEMBERS; m++) members[m] = owner[m] == i;
+    children = NUM_CHILDREN'($urandom);
+    op = op_e'($urandom_range(int'(OP_XOR)));
+    if (FP32_EN && $urandom_range(4) == 0) op = OP_FMAX;
+    begin
+      gcfg_t epoch_cfg = '0;
+      epoch_cfg.epoch = EPOCH_W'($urandom);
+      epoch_cfg.sense = 1'($urandom);
+      send_cmd(g, CMD_SET_EPOCH, epoch_cfg);
+    end
+    configure(g, members, children, i < 8, op, TENANT_W'(i), TIMEOUT_SEL_W'($urandom_range(1, 3)));
+    for (int c = 0; c < NUM_CHILDREN; c++) child_busy[g][c] = 0;
+  end
+  wait_idle();
+  check_budget = -1;
+
+  for (int i = 0; i < cycles; i++) begin
+    @(negedge clk_i);
+
+    // local arrivals, mostly from members of the group
+    if ($urandom_range(99) < 30) begin
+      int g = group_ids[$urandom_range(group_ids.size()-1)];
+      entry_t e = model.get(g);
+      int free[$];
+      for (int m = 0; m < NUM_MEMBERS; m++) begin
+        if (!member_pending[m] && (e.member_mask[m] || $urandom_range(19) == 0)) free.push_back(m);
+      end
+      if (free.size() != 0) begin
+        arrive(g, free[$urandom_range(free.size()-1)], {$urandom, $urandom}, ($urandom_range(49
+               ) == 0) ? 4'hF : e.tenant);
+      end
+    end
+
+    // children send one arrive per episode, now and then a bad message
+    if ($urandom_range(99) < 20) begin
+      int g = group_ids[$urandom_range(group_ids.size()-1)];
+      int c = $urandom_range(NUM_CHILDREN - 1);
+      entry_t e = model.get(g);
+      if ($urandom_range(99) < 4) begin
+        send_msg(c, flit_type_e'($urandom_range(5)), g, $urandom_range(7), 1'($urandom), {
+                 $urandom, $urandom});
+      end else if (e.child_mask[c] && !child_busy[g][c] && e.state == GS_ACTIVE) begin
+        send_msg(c, FLIT_ARRIVE, g, e.epoch, e.sense, {$urandom, $urandom});
+        child_busy[g][c] = 1;
+      end
+    end
+
+    // stray parent messages
+    if ($urandom_range(999) < 5) begin
+      int g = group_ids[$urandom_range(group_ids.size()-1)];
+      send_msg($urandom_range(PORT_PARENT, BACKUP_EN ? PORT_BACKUP : PORT_PARENT),
+               flit_type_e'($urandom_range(3, 5)), g, $urandom_range(7), 1'($urandom));
+    end
+
+    // software: reads, re-arms and the odd command
+    if ($urandom_range(99) < 6) begin
+      int g = group_ids[$urandom_range(group_ids.size()-1)];
+      entry_t e = model.get(g);
+      if (e.state == GS_ABORTED) send_cmd(g, CMD_REARM);
+      else send_cmd(g, CMD_READ);
+    end
+    if ($urandom_range(999) < 3) begin
+      int g = group_ids[$urandom_range(group_ids.size()-1)];
+      gcfg_t any_cfg = '0;
+      any_cfg.member_mask = NUM_MEMBERS'({$urandom, $urandom});
+      any_cfg.child_mask = NUM_CHILDREN'($urandom);
+      any_cfg.op = op_e'($urandom_range(10));
+      any_cfg.tenant = model.get(g).tenant;
+      any_cfg.timeout_sel = 2'd3;
+      any_cfg.epoch = EPOCH_W'($urandom);
+      send_cmd(g, cmd_e'($urandom_range(8)), any_cfg);
+    end
+  end
+  auto_parent = 0;
+  finish_test();
+  foreach (group_ids[i]) send_cmd(group_ids[i], CMD_READ);
+  finish_test();
+  foreach (seen_dj[i]) if (seen_dj[i].kind == DJ_RELEASE) releases++;
+  foreach (seen_dec[i]) if (seen_dec[i].counted) counted++;
+  $display("  %0d grants, %0d decisions (%0d counted), %0d down jobs (%0d releases)", grants,
+           seen_dec.size(), counted, seen_dj.size(), releases);
+  $display("  %0d up messages, %0d stale, %0d protocol errors, %0d timeouts", seen_up.size(),
+           seen_stale, seen_proto, seen_timeout);
+  expect_true(releases > 0 && seen_timeout > 0 && seen_stale > 0 && seen_proto > 0,
+              "random run missed a case");
+endtask
+
+initial begin
+  int seed;
+  string which;
+  // a falling edge is needed to reset the asynchronous flops from their random start values
+  rst_raw_n = 1'b1;
+  #1 rst_raw_n = 1'b0;
+  if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+  if (!$value$plusargs("TEST=%s", which)) which = "all";
+  void'($urandom(seed));
+  model = new();
+  $display("tb_engine: test %s seed %0d", which, seed);
+  if (which inside {"all", "init"}) test_init();
+  if (which inside {"all", "commands"}) test_commands();
+  if (which inside {"all", "back_to_back"}) test_back_to_back();
+  if (which inside {"all", "next_episode"}) test_next_episode();
+  if (which inside {"all", "timeout_race"}) test_timeout_race();
+  if (which inside {"all", "child_errors"}) test_child_errors();
+  if (which inside {"all", "parent"}) test_parent();
+  if (which inside {"all", "sweep_fault"}) test_sweep_fault();
+  if (which inside {"all", "starvation"}) test_starvation();
+  if (which inside {"all", "throughput"}) test_throughput();
+  if (which inside {"all", "random"}) test_random(40000);
+  $display("PASS tb_engine %s", which);
+  $finish;
+end

@@ -1,0 +1,336 @@
+`include "ddb_assert.svh"
+
+module ddb_engine_update
+  import ddb_pkg::*;
+(
+    input  event_t                                       event_i,
+    input  entry_t                                       entry_i,
+    input  logic          [     COUNT_W-1:0]             reload_i,
+    input  logic                                         member_in_i,
+    input  logic                                         fault_i,
+    input  logic          [      PORT_W-1:0]             parent_port_i,
+    input  logic          [      DATA_W-1:0]             combined_i,
+    input  logic          [      TICK_W-1:0]             tick_i,
+    input  logic          [NUM_TIMEOUTS-1:0][TICK_W-1:0] timeout_i,
+    output entry_t                                       entry_o,
+    output logic                                         write_o,
+    output logic          [      DATA_W-1:0]             result_o,
+    output logic                                         arr_o,
+    output arr_decision_t                                dec_o,
+    output logic                                         mark_o,
+    output logic                                         up_o,
+    output flit_type_e                                   up_type_o,
+    output logic                                         dj_o,
+    output dj_kind_e                                     dj_kind_o,
+    output outcome_e                                     dj_outcome_o,
+    output logic                                         dj_local_o,
+    output logic          [NUM_CHILDREN-1:0]             dj_ports_o,
+    output logic                                         cmd_o,
+    output logic                                         cmd_ok_o,
+    output logic                                         stale_o,
+    output logic                                         proto_o,
+    output logic                                         timeout_o
+);
+
+  logic                      from_parent;
+  logic   [NUM_CHILDREN-1:0] port_bit;
+  logic                      child_in_map;
+  logic                      parent_in_map;
+  logic                      group_in_range;
+  logic                      current_epoch;
+  logic                      config_state;
+  logic   [      TICK_W-1:0] since_deadline;
+  logic                      expired;
+  logic   [      TICK_W-1:0] timeout_ticks;
+
+  logic                      count;
+  logic                      count_child;
+  logic                      release_episode;
+  logic                      abort;
+  cause_e                    abort_cause;
+  logic                      abort_from_parent;
+  logic   [NUM_CHILDREN-1:0] abort_skip;
+  logic   [     COUNT_W-1:0] counter_next;
+
+  // where a message came from
+  assign from_parent = event_i.port >= PORT_W'(NUM_CHILDREN);
+  assign port_bit = from_parent ? '0 : NUM_CHILDREN'(1) << event_i.port[$clog2(NUM_CHILDREN)-1:0];
+  assign child_in_map = |(port_bit & entry_i.child_mask);
+  assign parent_in_map = from_parent && !entry_i.root && (event_i.port == parent_port_i);
+  assign group_in_range = 32'(event_i.msg.group) < NUM_GROUPS;
+  assign current_epoch = event_i.msg.epoch == entry_i.epoch;
+
+  assign config_state = (entry_i.state == GS_DISABLED) || (entry_i.state == GS_ABORTED) ||
+      (entry_i.state == GS_QUIESCED);
+
+  // deadline, modular half-range compare
+  assign since_deadline = tick_i - entry_i.deadline;
+  assign expired = entry_i.armed && !since_deadline[TICK_W-1];
+  assign timeout_ticks = (entry_i.timeout_sel == '0) ? '0 : timeout_i[entry_i.timeout_sel-1];
+
+  assign counter_next = entry_i.counter - COUNT_W'(1);
+
+  always_comb begin
+    entry_o = entry_i;
+    write_o = 1'b0;
+    result_o = '0;
+    arr_o = 1'b0;
+    dec_o = '0;
+    dec_o.tag = event_i.arrival.tag;
+    dec_o.member = event_i.arrival.member;
+    dec_o.outcome = OUT_NONE;
+    dec_o.group = event_i.group;
+    dec_o.epoch = entry_i.epoch;
+    dec_o.sense = entry_i.sense;
+    mark_o = 1'b0;
+    up_o = 1'b0;
+    up_type_o = FLIT_ARRIVE;
+    dj_o = 1'b0;
+    dj_kind_o = DJ_RELEASE;
+    dj_outcome_o = OUT_RELEASED;
+    dj_local_o = 1'b1;
+    dj_ports_o = entry_i.child_mask;
+    cmd_o = 1'b0;
+    cmd_ok_o = 1'b0;
+    stale_o = 1'b0;
+    proto_o = 1'b0;
+    timeout_o = 1'b0;
+
+    count = 1'b0;
+    count_child = 1'b0;
+    release_episode = 1'b0;
+    abort = 1'b0;
+    abort_cause = CAUSE_REMOTE;
+    abort_from_parent = 1'b0;
+    abort_skip = '0;
+
+    // event decode
+    unique case (event_i.kind)
+      EV_ARRIVE: begin
+        arr_o = 1'b1;
+        if (event_i.arrival.marked) begin
+          dec_o.outcome = OUT_REF_MARKED;
+        end else if (event_i.arrival.tenant != entry_i.tenant) begin
+          dec_o.outcome = OUT_REF_TENANT;
+        end else if (!member_in_i) begin
+          dec_o.outcome = OUT_REF_MEMBER;
+        end else if (entry_i.state == GS_DISABLED) begin
+          dec_o.outcome = OUT_REF_DISABLED;
+        end else if (entry_i.state == GS_ABORTED) begin
+          dec_o.outcome = OUT_REF_ABORTED;
+        end else if (entry_i.state != GS_ACTIVE) begin
+          dec_o.outcome = OUT_REF_QUIESCED;
+        end else if (fault_i) begin
+          dec_o.outcome = OUT_REF_ABORTED;
+          abort = 1'b1;
+          abort_cause = CAUSE_LINK;
+        end else begin
+          dec_o.counted = 1'b1;
+          count = 1'b1;
+        end
+      end
+
+      EV_MSG: begin
+        if (!group_in_range) begin
+          proto_o = 1'b1;
+        end else if ((event_i.msg.ftype == FLIT_ARRIVE) && from_parent) begin
+          proto_o = 1'b1;
+        end else if ((event_i.msg.ftype == FLIT_RELEASE) && !from_parent) begin
+          proto_o = 1'b1;
+        end else if (!(event_i.msg.ftype inside {FLIT_ARRIVE, FLIT_RELEASE, FLIT_ABORT})) begin
+          proto_o = 1'b1;
+        end else if (!current_epoch) begin
+          stale_o = 1'b1;
+        end else if (event_i.msg.ftype == FLIT_ARRIVE) begin
+          if (!child_in_map) begin
+            // a sender outside the map is told to give up, and the group is left alone
+            dj_o = 1'b1;
+            dj_kind_o = DJ_ABORT;
+            dj_outcome_o = OUT_ABORT_REMOTE;
+            dj_local_o = 1'b0;
+            dj_ports_o = port_bit;
+          end else if (entry_i.state != GS_ACTIVE) begin
+            abort = 1'b1;
+          end else if (fault_i) begin
+            abort = 1'b1;
+            abort_cause = CAUSE_LINK;
+          end else if ((event_i.msg.sense != entry_i.sense) ||
+                       (|(port_bit & entry_i.child_arrived))) begin
+            proto_o = 1'b1;
+          end else begin
+            count = 1'b1;
+            count_child = 1'b1;
+          end
+        end else if (event_i.msg.ftype == FLIT_RELEASE) begin
+          if (parent_in_map && (entry_i.state == GS_ACTIVE) && (entry_i.counter == '0) &&
+              (event_i.msg.sense == entry_i.sense)) begin
+            release_episode = 1'b1;
+            result_o = event_i.msg.operand;
+          end else begin
+            proto_o = 1'b1;
+          end
+        end else begin
+          if (parent_in_map || child_in_map) begin
+            abort = 1'b1;
+            abort_from_parent = from_parent;
+            abort_skip = port_bit;
+          end else begin
+            proto_o = 1'b1;
+          end
+        end
+      end
+
+      EV_CHECK: begin
+        if ((entry_i.state == GS_ACTIVE) && fault_i) begin
+          abort = 1'b1;
+          abort_cause = CAUSE_LINK;
+        end else if ((entry_i.state == GS_ACTIVE) && expired) begin
+          abort = 1'b1;
+          abort_cause = CAUSE_TIMEOUT;
+          timeout_o = 1'b1;
+        end
+      end
+
+      EV_SWEEP: begin
+        if ((entry_i.state == GS_ACTIVE) && fault_i) begin
+          abort = 1'b1;
+          abort_cause = CAUSE_LINK;
+        end
+      end
+
+      EV_CMD: begin
+        cmd_o = 1'b1;
+        unique case (event_i.cmd)
+          CMD_NOP, CMD_READ: begin
+            cmd_ok_o = 1'b1;
+          end
+          CMD_WRITE: begin
+            if (config_state && op_supported(event_i.cfg.op)) begin
+              cmd_ok_o = 1'b1;
+              write_o = 1'b1;
+              entry_o.member_mask = event_i.cfg.member_mask;
+              entry_o.child_mask = event_i.cfg.child_mask;
+              entry_o.root = event_i.cfg.root;
+              entry_o.op = event_i.cfg.op;
+              entry_o.tenant = event_i.cfg.tenant;
+              entry_o.timeout_sel = event_i.cfg.timeout_sel;
+            end
+          end
+          CMD_SET_EPOCH: begin
+            if (config_state) begin
+              cmd_ok_o = 1'b1;
+              write_o = 1'b1;
+              entry_o.epoch = event_i.cfg.epoch;
+              entry_o.sense = event_i.cfg.sense;
+            end
+          end
+          CMD_ENABLE, CMD_REARM, CMD_REENABLE: begin
+            if (((event_i.cmd == CMD_ENABLE) && (entry_i.state == GS_DISABLED)) ||
+                ((event_i.cmd == CMD_REARM) && (entry_i.state == GS_ABORTED)) ||
+                ((event_i.cmd == CMD_REENABLE) && (entry_i.state == GS_QUIESCED))) begin
+              cmd_ok_o = 1'b1;
+              write_o = 1'b1;
+              entry_o.state = GS_ACTIVE;
+              entry_o.counter = reload_i;
+              entry_o.child_arrived = '0;
+              entry_o.acc = op_identity(entry_i.op);
+              entry_o.armed = 1'b0;
+            end
+          end
+          CMD_DISABLE: begin
+            if ((entry_i.state != GS_ACTIVE) && (entry_i.state != GS_QUIESCING)) begin
+              cmd_ok_o = 1'b1;
+              write_o = 1'b1;
+              entry_o.state = GS_DISABLED;
+            end
+          end
+          default: begin
+            // quiesce belongs to reconfiguration, which is not built, so it is refused
+            cmd_ok_o = 1'b0;
+          end
+        endcase
+      end
+
+      default: ;
+    endcase
+
+    // count a source
+    if (count) begin
+      write_o = 1'b1;
+      entry_o.counter = counter_next;
+      entry_o.acc = combined_i;
+      if (count_child) begin
+        entry_o.child_arrived = entry_i.child_arrived | port_bit;
+      end
+      if (counter_next != '0) begin
+        if (!entry_i.armed && (entry_i.timeout_sel != '0)) begin
+          entry_o.armed = 1'b1;
+          entry_o.deadline = tick_i + timeout_ticks;
+        end
+      end else if (entry_i.root) begin
+        release_episode = 1'b1;
+        result_o = combined_i;
+      end else begin
+        entry_o.armed = 1'b0;
+        up_o = 1'b1;
+        up_type_o = FLIT_ARRIVE;
+        result_o = combined_i;
+      end
+    end
+
+    // release, from the root's own completion or from the parent
+    if (release_episode) begin
+      write_o = 1'b1;
+      dj_o = 1'b1;
+      dj_kind_o = DJ_RELEASE;
+      dj_outcome_o = OUT_RELEASED;
+      entry_o.sense = !entry_i.sense;
+      entry_o.counter = reload_i;
+      entry_o.child_arrived = '0;
+      entry_o.acc = op_identity(entry_i.op);
+      entry_o.armed = 1'b0;
+    end
+
+    // abort, sent to every neighbour except the one it came from
+    if (abort) begin
+      write_o  = 1'b1;
+      mark_o   = 1'b1;
+      result_o = '0;
+      if ((entry_i.state == GS_ACTIVE) || (entry_i.state == GS_ABORTED)) begin
+        entry_o.state = GS_ABORTED;
+      end
+      entry_o.cause = abort_cause;
+      entry_o.epoch = entry_i.epoch + EPOCH_W'(1);
+      entry_o.sense = 1'b0;
+      entry_o.counter = reload_i;
+      entry_o.child_arrived = '0;
+      entry_o.acc = op_identity(entry_i.op);
+      entry_o.armed = 1'b0;
+      dj_o = 1'b1;
+      dj_kind_o = DJ_ABORT;
+      dj_outcome_o = abort_outcome(abort_cause);
+      dj_local_o = 1'b1;
+      dj_ports_o = entry_i.child_mask & ~abort_skip;
+      up_o = !entry_i.root && !abort_from_parent;
+      up_type_o = FLIT_ABORT;
+    end
+  end
+
+  // the update has no clock, so its checks are deferred immediate assertions
+`ifndef SYNTHESIS
+  always_comb begin
+    if (!$isunknown({count, abort, release_episode})) begin
+      a_count_not_below_zero :
+      assert final (!count || (entry_i.counter != '0))
+      else $error("%m: a source counted with the counter at zero");
+      a_release_or_abort :
+      assert final (!(release_episode && abort))
+      else $error("%m: release and abort in one event");
+      a_count_or_abort :
+      assert final (!(count && abort))
+      else $error("%m: count and abort in one event");
+    end
+  end
+`endif
+
+endmodule
