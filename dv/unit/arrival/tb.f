@@ -1,0 +1,5 @@
+rtl/ddb_pkg.sv
+rtl/ddb_member_regs.sv
+rtl/ddb_arrival_port.sv
+rtl/ddb_release_fanout.sv
+dv/unit/arrival/tb_arrival.sv

@@ -1,0 +1,1207 @@
+module tb_arrival;
+  import ddb_pkg::*;
+
+  localparam int unsigned CYCLE_LIMIT = 200_000;
+  localparam int unsigned WAIT_LIMIT = 5_000;
+  localparam logic [1:0] BURST_FIXED = 2'b00;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [1:0] BURST_WRAP = 2'b10;
+
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+
+  // axi master
+  logic awvalid;
+  logic awready;
+  logic [AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic [AXI_USER_W-1:0] awuser;
+  logic wvalid;
+  logic wready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic wlast;
+  logic bvalid;
+  logic bready;
+  logic [AXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic arvalid;
+  logic arready;
+  logic [AXI_ID_W-1:0] arid;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic [AXI_USER_W-1:0] aruser;
+  logic rvalid;
+  logic rready;
+  logic [AXI_ID_W-1:0] rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic [NUM_MEMBERS-1:0] wake;
+
+  // engine side
+  logic ev_valid;
+  event_t ev;
+  logic ev_pop;
+  logic dec_valid;
+  arr_decision_t dec;
+  logic mark_valid;
+  logic [GROUP_W-1:0] mark_group;
+  logic rel_valid;
+  member_release_t rel;
+  logic dj_valid;
+  down_job_t dj;
+  logic [DJ_FREE_W-1:0] dj_free;
+  logic [NUM_CHILDREN-1:0] child_valid;
+  msg_t [NUM_CHILDREN-1:0] child_msg;
+  logic [NUM_CHILDREN-1:0] child_ready;
+
+  ddb_arrival_port u_port (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .s_axi_awvalid_i(awvalid),
+      .s_axi_awready_o(awready),
+      .s_axi_awid_i   (awid),
+      .s_axi_awaddr_i (awaddr),
+      .s_axi_awlen_i  (awlen),
+      .s_axi_awsize_i (awsize),
+      .s_axi_awburst_i(awburst),
+      .s_axi_awuser_i (awuser),
+      .s_axi_wvalid_i (wvalid),
+      .s_axi_wready_o (wready),
+      .s_axi_wdata_i  (wdata),
+      .s_axi_wstrb_i  (wstrb),
+      .s_axi_wlast_i  (wlast),
+      .s_axi_bvalid_o (bvalid),
+      .s_axi_bready_i (bready),
+      .s_axi_bid_o    (bid),
+      .s_axi_bresp_o  (bresp),
+      .s_axi_arvalid_i(arvalid),
+      .s_axi_arready_o(arready),
+      .s_axi_arid_i   (arid),
+      .s_axi_araddr_i (araddr),
+      .s_axi_arlen_i  (arlen),
+      .s_axi_arsize_i (arsize),
+      .s_axi_arburst_i(arburst),
+      .s_axi_aruser_i (aruser),
+      .s_axi_rvalid_o (rvalid),
+      .s_axi_rready_i (rready),
+      .s_axi_rid_o    (rid),
+      .s_axi_rdata_o  (rdata),
+      .s_axi_rresp_o  (rresp),
+      .s_axi_rlast_o  (rlast),
+      .wake_o         (wake),
+      .ev_valid_o     (ev_valid),
+      .ev_o           (ev),
+      .ev_pop_i       (ev_pop),
+      .dec_valid_i    (dec_valid),
+      .dec_i          (dec),
+      .mark_valid_i   (mark_valid),
+      .mark_group_i   (mark_group),
+      .rel_valid_i    (rel_valid),
+      .rel_i          (rel)
+  );
+
+  ddb_release_fanout u_fanout (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .dj_valid_i      (dj_valid),
+      .dj_i            (dj),
+      .dj_free_o       (dj_free),
+      .rel_valid_o     (rel_valid),
+      .rel_o           (rel),
+      .child_tx_valid_o(child_valid),
+      .child_tx_msg_o  (child_msg),
+      .child_tx_ready_i(child_ready)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // stimulus requests
+  typedef struct {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    logic [AXI_USER_W-1:0] user;
+  } addr_req_t;
+
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } beat_req_t;
+
+  addr_req_t aw_queue[$];
+  beat_req_t w_queue[$];
+  addr_req_t ar_queue[$];
+  logic [GROUP_W-1:0] mark_queue[$];
+  down_job_t job_queue[$];
+
+  int unsigned bready_pct = 100;
+  int unsigned rready_pct = 100;
+  int unsigned pop_pct = 100;
+  bit engine_on = 1'b1;
+  int unsigned dec_delay_min = 3;
+  int unsigned dec_delay_max = 3;
+  bit mark_on_w = 1'b0;
+  logic [GROUP_W-1:0] mark_on_w_group;
+
+  // engine policy per group: OUT_NONE counts the arrival, anything else refuses with it
+  outcome_e group_refuse[NUM_GROUPS];
+  logic [EPOCH_W-1:0] group_epoch[NUM_GROUPS];
+  logic group_sense[NUM_GROUPS];
+
+  typedef struct {
+    event_t      ev;
+    int unsigned due;
+  } engine_item_t;
+  engine_item_t engine_queue[$];
+  int unsigned last_due;
+
+  // handshakes of the current cycle, seen by the monitor and used by the drivers next cycle
+  bit hs_aw;
+  bit hs_w;
+  bit hs_ar;
+
+  // model: members
+  typedef struct {
+    bit                  pending;
+    bit                  counted;
+    bit                  waiting;
+    bit                  wake;
+    logic [TENANT_W-1:0] tenant;
+    outcome_e            outcome;
+    logic [GROUP_W-1:0]  group;
+    logic [EPOCH_W-1:0]  epoch;
+    logic                sense;
+    logic [DATA_W-1:0]   result;
+    bit                  result_known;
+  } member_model_t;
+  member_model_t member[NUM_MEMBERS];
+
+  // model: write responses in write order
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    bit                  decided;
+    logic [1:0]          resp;
+  } b_model_t;
+  b_model_t b_model[int];
+  int b_head;
+  int b_tail;
+
+  // model: arrivals waiting for a grant
+  typedef struct {
+    logic [GROUP_W-1:0]      group;
+    logic [MEMBER_IDX_W-1:0] member;
+    logic [TENANT_W-1:0]     tenant;
+    bit                      waiting;
+    bit                      marked;
+    logic [DATA_W-1:0]       operand;
+    int                      b_seq;
+  } ev_model_t;
+  ev_model_t ev_model[$];
+  int tag_to_b[ARR_OUTSTANDING];
+
+  // model: open writes and expected read beats
+  typedef struct {
+    addr_req_t   req;
+    int unsigned beats;
+  } aw_model_t;
+  aw_model_t aw_model[$];
+
+  typedef struct {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_DATA_W-1:0] data;
+    bit                    data_known;
+    logic [1:0]            resp;
+    bit                    last;
+  } r_model_t;
+  r_model_t r_model[$];
+
+  // model: fan-out
+  down_job_t job_model[$];
+  bit job_written;
+
+  // logs for directed checks
+  typedef struct {
+    logic [AXI_ID_W-1:0]   id;
+    logic [1:0]            resp;
+    logic [AXI_DATA_W-1:0] data;
+    bit                    last;
+  } resp_log_t;
+  resp_log_t b_log[$];
+  resp_log_t r_log[$];
+  int unsigned ev_push_cycle[$];
+  int unsigned child_flits[NUM_CHILDREN];
+  int unsigned child_cycle[NUM_CHILDREN];
+  int unsigned rel_cycle;
+  int unsigned writes_open;
+  int unsigned ar_cycle;
+  int unsigned dj_cycle;
+  int unsigned w_accept_cycle;
+  int unsigned ev_rise_cycle;
+  int unsigned wake_rise_cycle;
+  logic ev_valid_prev;
+  logic [NUM_MEMBERS-1:0] wake_prev;
+
+  function automatic void fail(string msg);
+    $fatal(1, "cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic void model_reset();
+    for (int m = 0; m < NUM_MEMBERS; m++) begin
+      member[m] = '{default: '0, outcome: OUT_NONE};
+    end
+    b_model.delete();
+    b_head = 0;
+    b_tail = 0;
+    ev_model.delete();
+    aw_model.delete();
+    r_model.delete();
+    job_model.delete();
+    job_written = 1'b0;
+    writes_open = 0;
+    engine_queue.delete();
+    last_due = 0;
+  endfunction
+
+  function automatic int mi(int m);
+    return m % NUM_MEMBERS;
+  endfunction
+
+  function automatic logic [AXI_USER_W-1:0] user(int m, int tenant = 0);
+    axi_user_t u;
+    u.member = MEMBER_IDX_W'(m);
+    u.tenant = TENANT_W'(tenant);
+    return u;
+  endfunction
+
+  function automatic member_status_t status_of(int m);
+    member_status_t s;
+    s = '0;
+    s.tenant = member[m].tenant;
+    s.wake = member[m].wake;
+    s.waiting = member[m].waiting;
+    s.counted = member[m].counted;
+    s.pending = member[m].pending;
+    s.outcome = member[m].outcome;
+    s.sense = member[m].sense;
+    s.epoch = member[m].epoch;
+    s.group = FLIT_GROUP_W'(member[m].group);
+    return s;
+  endfunction
+
+  // write decode as the interface defines it
+  function automatic bit write_is_arrival(addr_req_t a, logic [AXI_STRB_W-1:0] strb,
+                                          output bit waiting, output int group);
+    axi_user_t u;
+    int offset;
+    bit in_window;
+    u = axi_user_t'(a.user);
+    in_window = 1'b0;
+    waiting = 1'b0;
+    offset = 0;
+    if (a.addr >= ADDR_ARRIVE && a.addr < ADDR_ARRIVE + 16'h0800) begin
+      in_window = 1'b1;
+      offset = int'(a.addr) - int'(ADDR_ARRIVE);
+    end else if (a.addr >= ADDR_WAIT && a.addr < ADDR_WAIT + 16'h0800) begin
+      in_window = 1'b1;
+      waiting = 1'b1;
+      offset = int'(a.addr) - int'(ADDR_WAIT);
+    end
+    group = offset / 8;
+    return in_window && (offset % 8 == 0) && (group < NUM_GROUPS) && (int'(u.member) < NUM_MEMBERS) &&
+        (a.len == 0) && (a.size == 3) && (a.burst == BURST_INCR || a.burst == BURST_FIXED) &&
+        (strb == '1);
+  endfunction
+
+  // monitor: compare, then advance the model by the clock edge that ends this cycle
+  task automatic monitor();
+    bit w_end;
+    bit head_valid;
+    bit children_ready;
+    down_job_t head;
+    logic [NUM_CHILDREN-1:0] exp_child;
+    bit exp_rel;
+    bit rel_now;
+    member_release_t rel_model;
+    bit read_clear;
+    int read_member;
+
+    hs_aw = awvalid && awready;
+    hs_w  = wvalid && wready;
+    hs_ar = arvalid && arready;
+
+    // arrival queue
+    if (ev_valid !== (ev_model.size() > 0))
+      fail($sformatf("ev_valid %b, model holds %0d", ev_valid, ev_model.size()));
+    if (ev_valid) begin
+      if (ev.kind != EV_ARRIVE || ev.group != ev_model[0].group ||
+          ev.arrival.member != ev_model[0].member || ev.arrival.tenant != ev_model[0].tenant ||
+          ev.arrival.waiting != ev_model[0].waiting || ev.arrival.marked != ev_model[0].marked ||
+          ev.arrival.operand != ev_model[0].operand)
+        fail($sformatf(
+             "event mismatch: group %0d member %0d marked %b",
+             ev.group,
+             ev.arrival.member,
+             ev.arrival.marked
+             ));
+    end
+    if (hs_aw && writes_open >= ARR_OUTSTANDING) fail("AW accepted past the outstanding limit");
+    if (hs_w && ev_model.size() >= ARR_WAITING_MAX)
+      fail("W accepted while the waiting limit was reached");
+    if (ev_pop && !ev_valid) fail("testbench popped an empty queue");
+
+    // wake lines
+    for (int m = 0; m < NUM_MEMBERS; m++) begin
+      if (wake[m] !== member[m].wake) fail($sformatf("wake %0d is %b", m, wake[m]));
+    end
+
+    // fan-out
+    head_valid = job_model.size() > 0;
+    head = head_valid ? job_model[0] : '0;
+    children_ready = &(child_ready | ~head.child_ports);
+    exp_rel = head_valid && head.local_members && !job_written;
+    exp_child = (head_valid && children_ready) ? head.child_ports : '0;
+    if (rel_valid !== exp_rel) fail($sformatf("rel_valid %b expected %b", rel_valid, exp_rel));
+    if (child_valid !== exp_child)
+      fail($sformatf("child_valid %b expected %b", child_valid, exp_child));
+    if (dj_free !== DJ_FREE_W'(DJ_DEPTH - job_model.size())) fail("dj_free mismatch");
+    rel_model = '0;
+    if (exp_rel) begin
+      rel_model.group = head.group;
+      rel_model.epoch = head.epoch;
+      rel_model.sense = head.sense;
+      rel_model.match_sense = head.kind == DJ_RELEASE;
+      rel_model.outcome = head.outcome;
+      rel_model.result = head.result;
+      if (rel !== rel_model) fail("member write mismatch");
+      rel_cycle = cycle;
+    end
+    for (int p = 0; p < NUM_CHILDREN; p++) begin
+      if (exp_child[p]) begin
+        if (child_msg[p].ftype != (head.kind == DJ_RELEASE ? FLIT_RELEASE : FLIT_ABORT) ||
+            child_msg[p].group != FLIT_GROUP_W'(head.group) || child_msg[p].epoch != head.epoch ||
+            child_msg[p].sense != head.sense || child_msg[p].op != head.op ||
+            child_msg[p].operand != head.result)
+          fail($sformatf("child %0d flit mismatch", p));
+        child_flits[p]++;
+        child_cycle[p] = cycle;
+      end
+    end
+    rel_now = exp_rel;
+
+    // read data
+    if (rvalid && rready) begin
+      if (r_model.size() == 0) fail("unexpected R beat");
+      if (rid != r_model[0].id || rresp != r_model[0].resp || rlast != r_model[0].last ||
+          (r_model[0].data_known && rdata != r_model[0].data))
+        fail($sformatf(
+             "R mismatch id %0d resp %0d last %b data %h, expected id %0d resp %0d %h",
+             rid,
+             rresp,
+             rlast,
+             rdata,
+             r_model[0].id,
+             r_model[0].resp,
+             r_model[0].data
+             ));
+      r_log.push_back('{rid, rresp, rdata, rlast});
+      void'(r_model.pop_front());
+    end
+
+    // write responses
+    if (bvalid && bready) begin
+      if (b_head == b_tail) fail("unexpected B");
+      if (!b_model[b_head].decided) fail("B before the engine decided");
+      if (bid != b_model[b_head].id || bresp != b_model[b_head].resp)
+        fail($sformatf(
+             "B mismatch id %0d resp %0d, expected id %0d resp %0d",
+             bid,
+             bresp,
+             b_model[b_head].id,
+             b_model[b_head].resp
+             ));
+      b_log.push_back('{bid, bresp, '0, 1'b1});
+      writes_open--;
+      b_model.delete(b_head);
+      b_head++;
+    end
+
+    // read address, sampled before any update of this cycle
+    read_clear  = 1'b0;
+    read_member = 0;
+    if (hs_ar) begin
+      axi_user_t u;
+      bit ok;
+      r_model_t beat;
+      ar_cycle = cycle;
+      u = axi_user_t'(aruser);
+      ok = (araddr == ADDR_RESULT || araddr == ADDR_STATUS) && arlen == 0 && arsize == 3 &&
+          int'(u.member) < NUM_MEMBERS;
+      if (ok) begin
+        beat.id = arid;
+        beat.resp = AXI_OKAY;
+        beat.last = 1'b1;
+        beat.data_known = 1'b1;
+        if (araddr == ADDR_RESULT) begin
+          beat.data = member[u.member].result;
+          beat.data_known = member[u.member].result_known;
+        end else begin
+          beat.data = AXI_DATA_W'(status_of(u.member));
+        end
+        r_model.push_back(beat);
+        read_clear  = !member[u.member].pending;
+        read_member = int'(u.member);
+      end else begin
+        for (int i = 0; i <= arlen; i++) begin
+          r_model.push_back('{arid, '0, 1'b1, AXI_SLVERR, i == int'(arlen)});
+        end
+      end
+    end
+
+    // write address and data
+    if (hs_aw) writes_open++;
+    if (hs_aw) aw_model.push_back('{'{awid, awaddr, awlen, awsize, awburst, awuser}, 0});
+    w_end = 1'b0;
+    if (hs_w) begin
+      if (aw_model.size() == 0) fail("W accepted before its address");
+      aw_model[0].beats++;
+      w_end = wlast;
+      if (w_end && aw_model[0].beats != int'(aw_model[0].req.len) + 1)
+        fail("testbench burst length");
+    end
+
+    // abort mark on queued arrivals
+    if (mark_valid) begin
+      foreach (ev_model[i]) if (ev_model[i].group == mark_group) ev_model[i].marked = 1'b1;
+    end
+
+    if (w_end) begin
+      addr_req_t a;
+      bit waiting;
+      int group;
+      axi_user_t u;
+      a = aw_model[0].req;
+      u = axi_user_t'(a.user);
+      void'(aw_model.pop_front());
+      if (write_is_arrival(a, wstrb, waiting, group) && !member[u.member].pending) begin
+        member[u.member].pending = 1'b1;
+        member[u.member].counted = 1'b0;
+        member[u.member].waiting = waiting;
+        member[u.member].wake = 1'b0;
+        member[u.member].tenant = u.tenant;
+        member[u.member].outcome = OUT_NONE;
+        member[u.member].group = GROUP_W'(group);
+        member[u.member].result = wdata;
+        member[u.member].result_known = 1'b1;
+        ev_model.push_back('{GROUP_W'(group), u.member, u.tenant, waiting,
+                           mark_valid && (mark_group == GROUP_W'(group)), wdata, b_tail});
+        b_model[b_tail] = '{a.id, 1'b0, AXI_OKAY};
+        w_accept_cycle  = cycle;
+      end else begin
+        b_model[b_tail] = '{a.id, 1'b1, AXI_SLVERR};
+      end
+      b_tail++;
+    end
+
+    if (read_clear) member[read_member].wake = 1'b0;
+
+    // engine decision
+    if (dec_valid) begin
+      int m;
+      int seq;
+      m   = int'(dec.member);
+      seq = tag_to_b[dec.tag];
+      if (!member[m].pending || member[m].counted) fail("decision for a member not queued");
+      b_model[seq].decided = 1'b1;
+      if (dec.counted) begin
+        member[m].counted = 1'b1;
+        member[m].group   = dec.group;
+        member[m].epoch   = dec.epoch;
+        member[m].sense   = dec.sense;
+        b_model[seq].resp = AXI_OKAY;
+      end else begin
+        member[m].pending = 1'b0;
+        member[m].outcome = dec.outcome;
+        b_model[seq].resp = AXI_SLVERR;
+      end
+    end
+
+    // member write of the head job, from the model of the fan-out
+    if (rel_now) begin
+      for (int m = 0; m < NUM_MEMBERS; m++) begin
+        if (member[m].counted && member[m].group == rel_model.group &&
+            member[m].epoch == rel_model.epoch &&
+            (!rel_model.match_sense || member[m].sense == rel_model.sense) &&
+            !(dec_valid && int'(dec.member) == m)) begin
+          member[m].pending = 1'b0;
+          member[m].counted = 1'b0;
+          member[m].outcome = rel_model.outcome;
+          member[m].wake = member[m].waiting;
+          if (rel_model.outcome == OUT_RELEASED) begin
+            member[m].result = rel_model.result;
+            member[m].result_known = 1'b1;
+          end
+        end
+      end
+    end
+
+    // grant
+    if (ev_pop) begin
+      tag_to_b[ev.arrival.tag] = ev_model[0].b_seq;
+      void'(ev_model.pop_front());
+    end
+
+    // fan-out queue
+    if (head_valid) begin
+      if (children_ready) begin
+        void'(job_model.pop_front());
+        job_written = 1'b0;
+      end else begin
+        job_written = 1'b1;
+      end
+    end
+    if (dj_valid) begin
+      if (job_model.size() >= DJ_DEPTH) fail("job pushed into a full queue");
+      job_model.push_back(dj);
+      dj_cycle = cycle;
+    end
+
+    // edges for the latency report
+    if (ev_valid && !ev_valid_prev) ev_rise_cycle = cycle;
+    for (int m = 0; m < NUM_MEMBERS; m++) begin
+      if (wake[m] && !wake_prev[m]) wake_rise_cycle = cycle;
+    end
+    ev_valid_prev = ev_valid;
+    wake_prev = wake;
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      monitor();
+    end else begin
+      hs_aw = 1'b0;
+      hs_w  = 1'b0;
+      hs_ar = 1'b0;
+      if (awready || wready || arready || bvalid || rvalid || ev_valid || rel_valid ||
+          child_valid != '0)
+        fail("port active during reset");
+    end
+  end
+
+  // drivers, one step after the rising edge
+  task automatic drive();
+    if (!rst_n) begin
+      awvalid = 1'b0;
+      wvalid = 1'b0;
+      arvalid = 1'b0;
+      ev_pop = 1'b0;
+      dec_valid = 1'b0;
+      mark_valid = 1'b0;
+      dj_valid = 1'b0;
+      return;
+    end
+
+    if (awvalid && hs_aw) awvalid = 1'b0;
+    if (!awvalid && aw_queue.size() > 0) begin
+      addr_req_t a;
+      a = aw_queue.pop_front();
+      awvalid = 1'b1;
+      awid = a.id;
+      awaddr = a.addr;
+      awlen = a.len;
+      awsize = a.size;
+      awburst = a.burst;
+      awuser = a.user;
+    end
+
+    if (wvalid && hs_w) wvalid = 1'b0;
+    if (!wvalid && w_queue.size() > 0) begin
+      beat_req_t b;
+      b = w_queue.pop_front();
+      wvalid = 1'b1;
+      wdata = b.data;
+      wstrb = b.strb;
+      wlast = b.last;
+    end
+
+    if (arvalid && hs_ar) arvalid = 1'b0;
+    if (!arvalid && ar_queue.size() > 0) begin
+      addr_req_t a;
+      a = ar_queue.pop_front();
+      arvalid = 1'b1;
+      arid = a.id;
+      araddr = a.addr;
+      arlen = a.len;
+      arsize = a.size;
+      arburst = a.burst;
+      aruser = a.user;
+    end
+
+    bready = $urandom_range(99) < bready_pct;
+    rready = $urandom_range(99) < rready_pct;
+
+    // engine: grant, then decide in grant order
+    ev_pop = 1'b0;
+    if (engine_on && ev_valid && $urandom_range(99) < pop_pct) begin
+      int unsigned due;
+      ev_pop = 1'b1;
+      due = cycle + $urandom_range(dec_delay_max, dec_delay_min);
+      if (due <= last_due) due = last_due + 1;
+      last_due = due;
+      engine_queue.push_back('{ev, due});
+    end
+
+    dec_valid = 1'b0;
+    if (engine_queue.size() > 0 && engine_queue[0].due <= cycle) begin
+      engine_item_t item;
+      item = engine_queue.pop_front();
+      dec_valid = 1'b1;
+      dec = '0;
+      dec.tag = item.ev.arrival.tag;
+      dec.member = item.ev.arrival.member;
+      dec.group = item.ev.group;
+      if (item.ev.arrival.marked) begin
+        dec.outcome = OUT_REF_MARKED;
+      end else if (group_refuse[item.ev.group] != OUT_NONE) begin
+        dec.outcome = group_refuse[item.ev.group];
+      end else begin
+        dec.counted = 1'b1;
+        dec.outcome = OUT_NONE;
+        dec.epoch   = group_epoch[item.ev.group];
+        dec.sense   = group_sense[item.ev.group];
+      end
+    end
+
+    mark_valid = 1'b0;
+    if (mark_on_w && wvalid && wready) begin
+      mark_valid = 1'b1;
+      mark_group = mark_on_w_group;
+      mark_on_w  = 1'b0;
+    end else if (mark_queue.size() > 0) begin
+      mark_valid = 1'b1;
+      mark_group = mark_queue.pop_front();
+    end
+
+    dj_valid = 1'b0;
+    if (job_queue.size() > 0 && dj_free > 0) begin
+      dj_valid = 1'b1;
+      dj = job_queue.pop_front();
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > CYCLE_LIMIT) fail("watchdog");
+    #1 drive();
+  end
+
+  // test steps run two steps after the rising edge, after the drivers
+  task automatic step(int n = 1);
+    repeat (n) @(posedge clk);
+    #2;
+  endtask
+
+  task automatic write(int id, logic [AXI_ADDR_W-1:0] addr, logic [AXI_USER_W-1:0] u,
+                       logic [DATA_W-1:0] data, int len = 0, int size = 3,
+                       logic [1:0] burst = BURST_INCR, logic [AXI_STRB_W-1:0] strb = '1);
+    aw_queue.push_back('{AXI_ID_W'(id), addr, 8'(len), 3'(size), burst, u});
+    for (int i = 0; i <= len; i++) begin
+      w_queue.push_back('{data + DATA_W'(i), strb, i == len});
+    end
+  endtask
+
+  task automatic arrive(int m, int group, logic [DATA_W-1:0] data, bit waiting = 1'b0, int id = 0,
+                        int tenant = 0);
+    logic [AXI_ADDR_W-1:0] base;
+    base = waiting ? ADDR_WAIT : ADDR_ARRIVE;
+    write(id, base + AXI_ADDR_W'(8 * group), user(mi(m), tenant), data);
+  endtask
+
+  task automatic read(int id, logic [AXI_ADDR_W-1:0] addr, int m, int len = 0, int size = 3);
+    ar_queue.push_back('{AXI_ID_W'(id), addr, 8'(len), 3'(size), BURST_INCR, user(m)});
+  endtask
+
+  task automatic push_job(dj_kind_e kind, int group, int epoch, bit sense, outcome_e outcome,
+                          bit local_members, logic [NUM_CHILDREN-1:0] ports,
+                          logic [DATA_W-1:0] result, op_e op = OP_ADD);
+    down_job_t j;
+    j = '0;
+    j.kind = kind;
+    j.group = GROUP_W'(group);
+    j.epoch = EPOCH_W'(epoch);
+    j.sense = sense;
+    j.outcome = outcome;
+    j.local_members = local_members;
+    j.child_ports = ports;
+    j.op = op;
+    j.result = result;
+    job_queue.push_back(j);
+  endtask
+
+  function automatic bit idle();
+    return aw_queue.size() == 0 && w_queue.size() == 0 && ar_queue.size() == 0 && !awvalid &&
+        !wvalid && !arvalid && r_model.size() == 0 &&
+        engine_queue.size() == 0 && (ev_model.size() == 0 || !engine_on) &&
+        (b_head == b_tail || !engine_on) &&
+        job_queue.size() == 0 && job_model.size() == 0 && mark_queue.size() == 0 &&
+        aw_model.size() == 0;
+  endfunction
+
+  task automatic wait_idle(string what);
+    int unsigned n;
+    n = 0;
+    while (!idle()) begin
+      step();
+      n++;
+      if (n > WAIT_LIMIT) fail({"hung in ", what});
+    end
+    step(2);
+  endtask
+
+  task automatic expect_b(int count, int errors, string what);
+    int seen;
+    if (b_log.size() < count) fail($sformatf("%s: %0d responses", what, b_log.size()));
+    seen = 0;
+    for (int i = b_log.size() - count; i < b_log.size(); i++) begin
+      if (b_log[i].resp == AXI_SLVERR) seen++;
+    end
+    if (seen != errors) fail($sformatf("%s: %0d errors, expected %0d", what, seen, errors));
+  endtask
+
+  // state reads compare against the model in the monitor
+  task automatic read_members(int first, int last);
+    for (int m = first; m <= last; m++) begin
+      read(m % 16, ADDR_STATUS, mi(m));
+      read(m % 16, ADDR_RESULT, mi(m));
+    end
+    wait_idle("member reads");
+  endtask
+
+  task automatic defaults();
+    bready_pct = 100;
+    rready_pct = 100;
+    pop_pct = 100;
+    engine_on = 1'b1;
+    dec_delay_min = 3;
+    dec_delay_max = 3;
+    child_ready = '1;
+  endtask
+
+  task automatic release_members(int group, int epoch, bit sense, logic [DATA_W-1:0] result);
+    push_job(DJ_RELEASE, group, epoch, sense, OUT_RELEASED, 1'b1, '0, result);
+    wait_idle("release");
+  endtask
+
+  // tests
+  task automatic test_decode_errors();
+    int first;
+    first = b_log.size();
+    write(1, ADDR_RESULT, user(0), 64'h11);
+    write(2, 16'h0004, user(0), 64'h12);
+    write(3, 16'h2000, user(0), 64'h13);
+    write(4, ADDR_ARRIVE + 16'h0008, user(0), 64'h14, 3);
+    write(5, ADDR_ARRIVE + 16'h0008, user(1), 64'h15, 0, 2);
+    write(6, ADDR_WAIT + 16'h0010, user(1), 64'h16, 0, 3, BURST_WRAP);
+    write(7, ADDR_WAIT + 16'h0010, user(2), 64'h17, 0, 3, BURST_INCR, 8'h7F);
+    write(8, ADDR_WAIT + 16'h0801, user(2), 64'h18);
+    if (NUM_GROUPS < 256) write(9, ADDR_ARRIVE + AXI_ADDR_W'(8 * NUM_GROUPS), user(3), 64'h19);
+    if (NUM_MEMBERS < 64) write(10, ADDR_ARRIVE, user(NUM_MEMBERS), 64'h1A);
+    wait_idle("bad writes");
+    expect_b(b_log.size() - first, b_log.size() - first, "bad writes");
+    if (b_log.size() - first != 8 + (NUM_GROUPS < 256) + (NUM_MEMBERS < 64))
+      fail("bad writes: response count");
+
+    // a good one with FIXED burst type goes through
+    arrive(3, 2, 64'h99);
+    wait_idle("fixed burst arrival");
+    write(11, ADDR_ARRIVE + 16'h0010, user(4), 64'h55, 0, 3, BURST_FIXED);
+    wait_idle("fixed burst arrival");
+    expect_b(1, 0, "fixed burst");
+
+    first = r_log.size();
+    read(1, 16'h1010, 0);
+    read(2, ADDR_RESULT, 0, 3);
+    read(3, ADDR_STATUS, 0, 0, 2);
+    read(4, ADDR_ARRIVE, 0);
+    if (NUM_MEMBERS < 64) read(5, ADDR_STATUS, NUM_MEMBERS);
+    wait_idle("bad reads");
+    if (r_log.size() - first != 7 + (NUM_MEMBERS < 64)) fail("bad reads: beat count");
+    for (int i = first; i < r_log.size(); i++) begin
+      if (r_log[i].resp != AXI_SLVERR || r_log[i].data != '0) fail("bad read returned data");
+    end
+    if (!r_log[first+4].last || r_log[first+3].last || !r_log[first].last) fail("RLAST placement");
+    read_members(0, 4);
+    release_members(2, 0, 0, 64'h0);
+    $display("test decode_errors done");
+  endtask
+
+  task automatic test_busy();
+    int first;
+    engine_on = 1'b0;
+    first = b_log.size();
+    arrive(5, 3, 64'hAAAA, 1'b1, 1);
+    step(4);
+    arrive(5, 4, 64'hBBBB, 1'b0, 2);
+    step(6);
+    if (b_log.size() != first) fail("busy response overtook the pending one");
+    read_members(5, 5);
+    engine_on = 1'b1;
+    wait_idle("busy");
+    expect_b(2, 1, "busy");
+    if (b_log[first].id != 1 || b_log[first+1].id != 2) fail("busy: response order");
+
+    // busy while counted
+    arrive(5, 9, 64'hCCCC, 1'b0, 3);
+    wait_idle("busy counted");
+    expect_b(1, 1, "busy counted");
+    read_members(5, 5);
+    release_members(3, 0, 0, 64'h1234);
+    read_members(5, 5);
+    $display("test busy done");
+  endtask
+
+  task automatic test_b_order();
+    int first;
+    bready_pct = 30;
+    rready_pct = 40;
+    pop_pct = 50;
+    dec_delay_min = 2;
+    dec_delay_max = 9;
+    group_refuse[21] = OUT_REF_DISABLED;
+    group_refuse[22] = OUT_REF_TENANT;
+    first = b_log.size();
+    for (int round = 0; round < 3; round++) begin
+      for (int m = 16; m < 16 + 12; m++) begin
+        arrive(m, 20 + m % 3, 64'(m * 100 + round), m[0], $urandom_range(15), m % 4);
+        if (m % 4 == 0) write($urandom_range(15), 16'h3000, user(mi(m)), 64'h0);
+        if (m % 5 == 0) read($urandom_range(15), ADDR_STATUS, mi(m));
+        if (m % 3 == 0) read($urandom_range(15), ADDR_RESULT, mi(m));
+      end
+      wait_idle("mixed traffic");
+      release_members(20, 0, 0, 64'(round));
+    end
+    read_members(16, 27);
+    group_refuse[21] = OUT_NONE;
+    group_refuse[22] = OUT_NONE;
+    defaults();
+    $display("test b_order done (%0d responses)", b_log.size() - first);
+  endtask
+
+  task automatic test_decisions();
+    group_epoch[30]  = 3'd5;
+    group_sense[30]  = 1'b1;
+    group_refuse[31] = OUT_REF_QUIESCED;
+    arrive(32, 30, 64'h30, 1'b1);
+    arrive(33, 31, 64'h31, 1'b1);
+    wait_idle("decisions");
+    expect_b(2, 1, "decisions");
+    read_members(32, 33);
+    if (!member[mi(32)].counted || member[mi(32)].epoch != 5 || !member[mi(32)].sense)
+      fail("model count");
+    if (member[mi(33)].pending || member[mi(33)].outcome != OUT_REF_QUIESCED) fail("model refusal");
+    release_members(30, 5, 1, 64'h3030);
+    read_members(32, 33);
+    group_refuse[31] = OUT_NONE;
+    $display("test decisions done");
+  endtask
+
+  task automatic test_marking();
+    engine_on = 1'b0;
+    arrive(40, 7, 64'h40);
+    arrive(41, 7, 64'h41);
+    arrive(42, 8, 64'h42);
+    step(12);
+    if (ev_model.size() != 2) fail("marking: two arrivals should wait");
+    mark_queue.push_back(GROUP_W'(7));
+    step(3);
+    if (!ev.arrival.marked) fail("marking: head not marked");
+    engine_on = 1'b1;
+    wait_idle("marking");
+    expect_b(3, 2, "marking");
+    read_members(40, 42);
+    if (member[mi(40)].outcome != OUT_REF_MARKED || member[mi(41)].outcome != OUT_REF_MARKED)
+      fail("marking: outcome");
+
+    // a mark in the cycle an arrival to the group is accepted marks it too
+    engine_on = 1'b0;
+    arrive(43, 9, 64'h43);
+    mark_on_w_group = GROUP_W'(9);
+    mark_on_w = 1'b1;
+    step(8);
+    if (ev_model.size() != 1 || !ev_model[0].marked) fail("marking on acceptance: model");
+    engine_on = 1'b1;
+    wait_idle("mark on acceptance");
+    expect_b(1, 1, "mark on acceptance");
+    release_members(8, 0, 0, 64'h8);
+    $display("test marking done");
+  endtask
+
+  task automatic test_release_abort();
+    group_epoch[10] = 3'd2;
+    group_sense[10] = 1'b1;
+    for (int m = 0; m < 4; m++) arrive(m, 10, 64'(m + 100), m < 2);
+    group_epoch[11] = 3'd2;
+    group_sense[11] = 1'b1;
+    arrive(4, 11, 64'h104, 1'b1);
+    wait_idle("counted");
+
+    // member 5 is counted in the next episode of group 10
+    group_sense[10] = 1'b0;
+    arrive(5, 10, 64'h105, 1'b1);
+    wait_idle("next episode");
+    push_job(DJ_RELEASE, 10, 2, 1, OUT_RELEASED, 1'b1, '0, 64'hFEED);
+    wait_idle("release");
+    read_members(0, 5);
+    for (int m = 0; m < 4; m++) begin
+      if (member[m].result != 64'hFEED || member[m].outcome != OUT_RELEASED) fail("release");
+    end
+    if (!member[mi(4)].counted || !member[mi(5)].counted) fail("release touched another episode");
+
+    // abort of group 10 epoch 2 catches member 5 whatever its sense
+    push_job(DJ_ABORT, 10, 2, 0, OUT_ABORT_TIMEOUT, 1'b1, '0, 64'hDEAD);
+    wait_idle("abort");
+    read_members(5, 5);
+    if (member[mi(5)].outcome != OUT_ABORT_TIMEOUT || member[mi(5)].result != 64'h105)
+      fail("abort kept the parked operand");
+
+    // a delayed abort of epoch 2 must not touch a member counted at epoch 3
+    group_epoch[12] = 3'd3;
+    group_sense[12] = 1'b0;
+    arrive(6, 12, 64'h106, 1'b1);
+    wait_idle("epoch 3");
+    push_job(DJ_ABORT, 12, 2, 0, OUT_ABORT_LINK, 1'b1, '0, 64'h0);
+    push_job(DJ_ABORT, 11, 2, 0, OUT_ABORT_REMOTE, 1'b1, '0, 64'h0);
+    wait_idle("delayed abort");
+    read_members(4, 6);
+    if (!member[mi(6)].counted || member[mi(4)].outcome != OUT_ABORT_REMOTE) fail("delayed abort");
+    release_members(12, 3, 0, 64'h12);
+    read_members(6, 6);
+    $display("test release_abort done");
+  endtask
+
+  task automatic test_wake();
+    int first;
+    member_status_t sampled;
+    bit got;
+    group_epoch[20] = 3'd0;
+    group_sense[20] = 1'b0;
+    arrive(8, 20, 64'h88, 1'b1);
+    wait_idle("wake arrival");
+
+    // status read sampled while pending, release lands before its R handshake
+    rready_pct = 0;
+    first = r_log.size();
+    read(1, ADDR_STATUS, mi(8));
+    step(3);
+    push_job(DJ_RELEASE, 20, 0, 0, OUT_RELEASED, 1'b1, '0, 64'h8888);
+    step(6);
+    if (!wake[mi(8)]) fail("wake: not raised");
+    rready_pct = 100;
+    wait_idle("stalled read");
+    if (r_log.size() != first + 1) fail("wake: read lost");
+    sampled = member_status_t'(r_log[first].data);
+    if (!sampled.pending) fail("wake: read was sampled late");
+    if (!wake[mi(8)]) fail("wake: cleared by a read that showed pending");
+
+    // a read that shows the outcome clears it
+    read(1, ADDR_RESULT, mi(8));
+    wait_idle("clearing read");
+    if (wake[mi(8)]) fail("wake: not cleared by the result read");
+
+    // a read and a release in the same cycle: the read returns the value before the release
+    arrive(8, 20, 64'h89, 1'b1);
+    wait_idle("second arrival");
+    first = r_log.size();
+    push_job(DJ_RELEASE, 20, 0, 0, OUT_RELEASED, 1'b1, '0, 64'h8989);
+    step(1);
+    read(2, ADDR_RESULT, mi(8));
+    wait_idle("same-cycle read");
+    if (ar_cycle != rel_cycle || r_log[first].data != 64'h89) fail("wake: same-cycle read");
+    if (!wake[mi(8)]) fail("wake: cleared by a read sampled before the release");
+
+    // the next accepted arrival clears it
+    arrive(8, 20, 64'h8A, 1'b1);
+    step(4);
+    if (wake[mi(8)]) fail("wake: not cleared by the next arrival");
+    wait_idle("third arrival");
+    release_members(20, 0, 0, 64'h8A8A);
+    got = wake[mi(8)];
+    if (!got) fail("wake: third release");
+    arrive(8, 20, 64'h8B, 1'b0);
+    wait_idle("plain arrival");
+    release_members(20, 0, 0, 64'h8B8B);
+    if (wake[mi(8)]) fail("wake: raised for a plain arrival");
+    $display("test wake done");
+  endtask
+
+  task automatic test_w_limit();
+    int unsigned stalled;
+    engine_on = 1'b0;
+    for (int m = 50; m < 54; m++) arrive(m, 40, 64'(m));
+    step(20);
+    if (ev_model.size() != ARR_WAITING_MAX) fail("w limit: queue depth");
+    if (!wvalid || wready) fail("w limit: W not held");
+    stalled = w_queue.size();
+    if (stalled != 1) fail("w limit: beats left");
+    engine_on = 1'b1;
+    wait_idle("w limit");
+    release_members(40, 0, 0, 64'h40);
+
+    // write addresses stop at the outstanding limit
+    bready_pct = 0;
+    for (int i = 0; i < ARR_OUTSTANDING + 2; i++) write(i % 16, 16'h4000, user(1), 64'(i));
+    step(3 * ARR_OUTSTANDING + 20);
+    if (writes_open != ARR_OUTSTANDING || !awvalid || awready) fail("w limit: AW not held");
+    bready_pct = 100;
+    wait_idle("aw limit");
+    expect_b(ARR_OUTSTANDING + 2, ARR_OUTSTANDING + 2, "aw limit");
+    $display("test w_limit done");
+  endtask
+
+  task automatic test_fanout();
+    group_epoch[50] = 3'd1;
+    group_sense[50] = 1'b1;
+    arrive(60, 50, 64'h60, 1'b1);
+    wait_idle("fanout arrival");
+    child_ready = 4'b1101;
+    for (int p = 0; p < NUM_CHILDREN; p++) child_flits[p] = 0;
+    push_job(DJ_RELEASE, 50, 1, 1, OUT_RELEASED, 1'b1, 4'b1011, 64'h5050, OP_MAX_U);
+    push_job(DJ_ABORT, 51, 4, 0, OUT_ABORT_LINK, 1'b1, 4'b0100, 64'h0, OP_AND);
+    step(10);
+    if (child_flits[0] != 0 || child_flits[3] != 0) fail("fanout: flit sent past a blocked child");
+    if (member[60%NUM_MEMBERS].pending) fail("fanout: member write held by a child");
+    child_ready = 4'b1111;
+    wait_idle("fanout");
+    if (child_flits[0] != 1 || child_flits[1] != 1 || child_flits[2] != 1 || child_flits[3] != 1)
+      fail("fanout: flit count");
+    if (child_cycle[0] != child_cycle[1] || child_cycle[0] != child_cycle[3])
+      fail("fanout: flits of one job in different cycles");
+    if (child_cycle[2] <= child_cycle[0]) fail("fanout: job order");
+    $display("test fanout done");
+  endtask
+
+  task automatic test_latency();
+    int unsigned w_to_ev;
+    int unsigned dj_to_rel;
+    int unsigned rel_to_wake;
+    engine_on = 1'b0;
+    group_epoch[60] = 3'd0;
+    group_sense[60] = 1'b0;
+    arrive(7, 60, 64'h7, 1'b1);
+    step(8);
+    w_to_ev   = ev_rise_cycle - w_accept_cycle;
+    engine_on = 1'b1;
+    wait_idle("latency arrival");
+    push_job(DJ_RELEASE, 60, 0, 0, OUT_RELEASED, 1'b1, 4'b0001, 64'h7777);
+    wait_idle("latency release");
+    step(2);
+    dj_to_rel   = rel_cycle - dj_cycle;
+    rel_to_wake = wake_rise_cycle - rel_cycle;
+    $display(
+        "latency: W accepted to ev_valid %0d, dj_valid to rel_valid %0d, rel_valid to wake %0d",
+        w_to_ev, dj_to_rel, rel_to_wake);
+    if (w_to_ev != 1 || dj_to_rel != 1 || rel_to_wake != 1) fail("latency");
+    read_members(7, 7);
+  endtask
+
+  task automatic test_reset();
+    engine_on = 1'b0;
+    for (int m = 10; m < 14; m++) arrive(m, 61, 64'(m), 1'b1, m);
+    read(3, ADDR_STATUS, mi(10));
+    step(5);
+    rst_n = 1'b0;
+    aw_queue.delete();
+    w_queue.delete();
+    ar_queue.delete();
+    job_queue.delete();
+    mark_queue.delete();
+    step(1);
+    model_reset();
+    step(3);
+    rst_n = 1'b1;
+
+    // an access in the first cycle after reset
+    engine_on = 1'b1;
+    arrive(10, 61, 64'hA10, 1'b1, 5);
+    read(6, ADDR_STATUS, mi(11));
+    wait_idle("after reset");
+    expect_b(1, 0, "after reset");
+    release_members(61, 0, 0, 64'h61);
+    read_members(10, 11);
+    $display("test reset done");
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    void'($urandom(seed));
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      group_refuse[g] = OUT_NONE;
+      group_epoch[g]  = '0;
+      group_sense[g]  = 1'b0;
+    end
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    arvalid = 1'b0;
+    bready = 1'b0;
+    rready = 1'b0;
+    ev_pop = 1'b0;
+    dec_valid = 1'b0;
+    mark_valid = 1'b0;
+    dj_valid = 1'b0;
+    dec = '0;
+    dj = '0;
+    awid = '0;
+    awaddr = '0;
+    awlen = '0;
+    awsize = '0;
+    awburst = '0;
+    awuser = '0;
+    wdata = '0;
+    wstrb = '0;
+    wlast = 1'b0;
+    arid = '0;
+    araddr = '0;
+    arlen = '0;
+    arsize = '0;
+    arburst = '0;
+    aruser = '0;
+    mark_group = '0;
+    ev_valid_prev = 1'b0;
+    wake_prev = '0;
+    defaults();
+    model_reset();
+    rst_n = 1'b0;
+    step(4);
+    rst_n = 1'b1;
+    step(2);
+
+    test_decode_errors();
+    test_busy();
+    test_b_order();
+    test_decisions();
+    test_marking();
+    test_release_abort();
+    test_wake();
+    test_w_limit();
+    test_fanout();
+    test_latency();
+    test_reset();
+    $display("PASS tb_arrival");
+    $finish;
+  end
+
+endmodule

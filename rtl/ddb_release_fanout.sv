@@ -1,0 +1,132 @@
+`include "ddb_assert.svh"
+
+module ddb_release_fanout
+  import ddb_pkg::*;
+(
+    input logic clk_i,
+    // the assertion macros sample the reset synchronously in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // jobs from the engine
+    input  logic                      dj_valid_i,
+    input  down_job_t                 dj_i,
+    output logic      [DJ_FREE_W-1:0] dj_free_o,
+
+    // member register write
+    output logic            rel_valid_o,
+    output member_release_t rel_o,
+
+    // child links
+    output logic [NUM_CHILDREN-1:0] child_tx_valid_o,
+    output msg_t [NUM_CHILDREN-1:0] child_tx_msg_o,
+    input  logic [NUM_CHILDREN-1:0] child_tx_ready_i
+);
+
+  localparam int unsigned JOB_PTR_W = (DJ_DEPTH > 1) ? $clog2(DJ_DEPTH) : 1;
+
+  down_job_t [DJ_DEPTH-1:0] job_q;
+  logic [JOB_PTR_W-1:0] head_q;
+  logic [JOB_PTR_W-1:0] tail_q;
+  logic [DJ_FREE_W-1:0] count_q;
+  logic written_q;
+
+  down_job_t head;
+  logic head_valid;
+  logic children_ready;
+  logic pop;
+  msg_t head_msg;
+
+  assign head = job_q[head_q];
+  assign head_valid = count_q != '0;
+
+  // a link that is not in child_ports never holds a job back
+  assign children_ready = &(child_tx_ready_i | ~head.child_ports);
+  assign pop = head_valid && children_ready;
+
+  function automatic logic [JOB_PTR_W-1:0] next_ptr(logic [JOB_PTR_W-1:0] ptr);
+    next_ptr = (32'(ptr) == DJ_DEPTH - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // job queue
+  always_ff @(posedge clk_i) begin
+    if (dj_valid_i) begin
+      job_q[tail_q] <= dj_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      count_q <= '0;
+      written_q <= 1'b0;
+    end else begin
+      if (dj_valid_i) begin
+        tail_q <= next_ptr(tail_q);
+      end
+
+      if (pop) begin
+        head_q <= next_ptr(head_q);
+      end
+
+      count_q   <= count_q + DJ_FREE_W'(dj_valid_i) - DJ_FREE_W'(pop);
+
+      // the member write is issued in the first cycle at the head, children may hold the job
+      written_q <= head_valid && !pop;
+    end
+  end
+
+  assign dj_free_o = DJ_FREE_W'(DJ_DEPTH) - count_q;
+
+  // member write
+  always_comb begin
+    rel_o = '0;
+    rel_o.group = head.group;
+    rel_o.epoch = head.epoch;
+    rel_o.sense = head.sense;
+    rel_o.match_sense = head.kind == DJ_RELEASE;
+    rel_o.outcome = head.outcome;
+    rel_o.result = head.result;
+  end
+
+  assign rel_valid_o = head_valid && head.local_members && !written_q;
+
+  // child flits
+  always_comb begin
+    head_msg = '0;
+    head_msg.ftype = (head.kind == DJ_RELEASE) ? FLIT_RELEASE : FLIT_ABORT;
+    head_msg.group = FLIT_GROUP_W'(head.group);
+    head_msg.sense = head.sense;
+    head_msg.epoch = head.epoch;
+    head_msg.op = head.op;
+    head_msg.operand = head.result;
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_CHILDREN; p++) begin
+      child_tx_valid_o[p] = pop && head.child_ports[p];
+      child_tx_msg_o[p]   = head_msg;
+    end
+  end
+
+  // checks
+  logic head_release;
+  logic head_abort;
+  logic head_outcome_abort;
+
+  assign head_release = head_valid && (head.kind == DJ_RELEASE);
+  assign head_abort = head_valid && (head.kind == DJ_ABORT);
+  assign head_outcome_abort = head.outcome inside {OUT_ABORT_TIMEOUT, OUT_ABORT_LINK,
+                                                   OUT_ABORT_REMOTE, OUT_ABORT_RECONFIG};
+
+  `DDB_ASSERT(a_push_room, dj_valid_i |-> 32'(count_q) < DJ_DEPTH)
+  `DDB_ASSERT(a_count_bound, 32'(count_q) <= DJ_DEPTH)
+  `DDB_ASSERT(a_release_outcome, head_release |-> head.outcome == OUT_RELEASED)
+  `DDB_ASSERT(a_abort_outcome, head_abort |-> head_outcome_abort)
+  `DDB_ASSERT(a_written_head, written_q |-> head_valid)
+  `DDB_ASSERT_KNOWN(a_known_valid, {rel_valid_o, child_tx_valid_o})
+  `DDB_ASSERT_KNOWN(a_known_free, dj_free_o)
+
+endmodule
