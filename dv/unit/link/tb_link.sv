@@ -1,0 +1,1088 @@
+module tb_link;
+
+  import ddb_pkg::*;
+
+  // ends 0 and 1 form one link; ends 2 and 3 are the ports of a pair, whose peers are 4 and 5
+  localparam int unsigned ENDS = 6;
+  localparam int unsigned LINKS = 3;
+  localparam int unsigned END_A = 0;
+  localparam int unsigned END_B = 1;
+  localparam int unsigned END_PRIMARY = 2;
+  localparam int unsigned END_BACKUP = 3;
+  localparam int unsigned END_PRIMARY_PEER = 4;
+  localparam int unsigned END_BACKUP_PEER = 5;
+  localparam int unsigned PARTNER[ENDS] = '{1, 0, 4, 5, 2, 3};
+  localparam int unsigned LINK_OF[ENDS] = '{0, 0, 1, 2, 1, 2};
+  localparam int unsigned MODE_OFF = 0;
+  localparam int unsigned MODE_RANDOM = 1;
+  localparam int unsigned MODE_SATURATE = 2;
+
+  // scoreboard of one direction: messages accepted while the sender was active, in order
+  class scoreboard;
+    msg_t sent[$];
+    int unsigned mark[$];
+    int unsigned dropped[$];
+    int unsigned delivered = 0;
+    int unsigned lost = 0;
+    string name;
+
+    function new(string name);
+      this.name = name;
+    endfunction
+
+    function automatic void clear();
+      sent.delete();
+      mark.delete();
+      dropped.delete();
+      delivered = 0;
+      lost = 0;
+    endfunction
+
+    function automatic int unsigned id_of(msg_t msg);
+      return 32'(msg.operand[55:32]);
+    endfunction
+
+    function automatic void check(msg_t msg, int unsigned downs);
+      int unsigned id;
+      id = id_of(msg);
+      foreach (dropped[index]) begin
+        if (dropped[index] == id) begin
+          $fatal(1, "%s: message %0d was offered to an inactive link but delivered", name, id);
+        end
+      end
+      while (sent.size() != 0 && id_of(
+          sent[0]
+      ) != id) begin
+        if (mark[0] >= downs) begin
+          $fatal(1, "%s: message %0d lost (got %0d) without a link going down", name, id_of(sent[0]
+                 ), id);
+        end
+        void'(sent.pop_front());
+        void'(mark.pop_front());
+        lost++;
+      end
+      if (sent.size() == 0) begin
+        $fatal(1, "%s: message %0d delivered but not expected (duplicate or reordered)", name, id);
+      end
+      if (sent[0] != msg) begin
+        $fatal(1, "%s: message %0d delivered with other contents", name, id);
+      end
+      void'(sent.pop_front());
+      void'(mark.pop_front());
+      delivered++;
+    endfunction
+
+    function automatic void finish(int unsigned downs);
+      foreach (sent[index]) begin
+        if (mark[index] >= downs) begin
+          $fatal(1, "%s: message %0d never delivered", name, id_of(sent[index]));
+        end
+      end
+      lost += sent.size();
+      sent.delete();
+      mark.delete();
+    endfunction
+  endclass
+
+  logic clk = 1'b0;
+  always #5 clk = !clk;
+
+  logic rst_n[ENDS];
+  link_cfg_t cfg[ENDS];
+  logic retrain[ENDS];
+  logic tx_valid[ENDS];
+  msg_t tx_msg[ENDS];
+  logic tx_ready[ENDS];
+  logic [SLOT_W-1:0] tx_free[ENDS];
+  logic rx_valid[ENDS];
+  msg_t rx_msg[ENDS];
+  logic rx_pop[ENDS];
+  link_status_t status[ENDS];
+  logic down[ENDS];
+  logic [PHY_W-1:0] phy_tx_data[ENDS];
+  logic phy_tx_valid[ENDS];
+  logic phy_tx_ready[ENDS];
+  logic [PHY_W-1:0] phy_rx_data[ENDS];
+  logic phy_rx_valid[ENDS];
+  logic link_up[ENDS];
+
+  for (genvar e = 0; e < ENDS; e++) begin : g_end
+    if (e != END_PRIMARY && e != END_BACKUP) begin : g_single
+      ddb_link u_link (
+          .clk_i         (clk),
+          .rst_ni        (rst_n[e]),
+          .cfg_i         (cfg[e]),
+          .retrain_i     (retrain[e]),
+          .tx_valid_i    (tx_valid[e]),
+          .tx_msg_i      (tx_msg[e]),
+          .tx_ready_o    (tx_ready[e]),
+          .tx_free_o     (tx_free[e]),
+          .rx_valid_o    (rx_valid[e]),
+          .rx_msg_o      (rx_msg[e]),
+          .rx_pop_i      (rx_pop[e]),
+          .status_o      (status[e]),
+          .down_o        (down[e]),
+          .phy_tx_data_o (phy_tx_data[e]),
+          .phy_tx_valid_o(phy_tx_valid[e]),
+          .phy_tx_ready_i(phy_tx_ready[e]),
+          .phy_rx_data_i (phy_rx_data[e]),
+          .phy_rx_valid_i(phy_rx_valid[e]),
+          .phy_link_up_i (link_up[e])
+      );
+    end
+
+    tb_link_phy u_phy (
+        .clk_i       (clk),
+        .rst_ni      (rst_n[e]),
+        .tx_data_i   (phy_tx_data[e]),
+        .tx_valid_i  (phy_tx_valid[e]),
+        .tx_ready_o  (phy_tx_ready[e]),
+        .rx_data_o   (phy_rx_data[PARTNER[e]]),
+        .rx_valid_o  (phy_rx_valid[PARTNER[e]]),
+        .up_send_i   (link_up[e]),
+        .up_receive_i(link_up[PARTNER[e]])
+    );
+  end
+
+  // parent and backup parent sharing their stores
+  localparam int unsigned PAIR = 2;
+  logic route;
+  link_cfg_t [PAIR-1:0] pair_cfg;
+  logic [PAIR-1:0] pair_retrain;
+  logic [PAIR-1:0] pair_tx_valid;
+  msg_t [PAIR-1:0] pair_tx_msg;
+  logic [PAIR-1:0] pair_tx_ready;
+  logic [PAIR-1:0][SLOT_W-1:0] pair_tx_free;
+  logic [PAIR-1:0] pair_rx_valid;
+  msg_t [PAIR-1:0] pair_rx_msg;
+  logic [PAIR-1:0] pair_rx_pop;
+  link_status_t [PAIR-1:0] pair_status;
+  logic [PAIR-1:0] pair_down;
+  logic [PAIR-1:0][PHY_W-1:0] pair_phy_tx_data;
+  logic [PAIR-1:0] pair_phy_tx_valid;
+  logic [PAIR-1:0] pair_phy_tx_ready;
+  logic [PAIR-1:0][PHY_W-1:0] pair_phy_rx_data;
+  logic [PAIR-1:0] pair_phy_rx_valid;
+  logic [PAIR-1:0] pair_link_up;
+
+  for (genvar port = 0; port < PAIR; port++) begin : g_pair_port
+    assign pair_cfg[port] = cfg[END_PRIMARY+port];
+    assign pair_retrain[port] = retrain[END_PRIMARY+port];
+    assign pair_tx_valid[port] = tx_valid[END_PRIMARY+port];
+    assign pair_tx_msg[port] = tx_msg[END_PRIMARY+port];
+    assign tx_ready[END_PRIMARY+port] = pair_tx_ready[port];
+    assign tx_free[END_PRIMARY+port] = pair_tx_free[port];
+    assign rx_valid[END_PRIMARY+port] = pair_rx_valid[port];
+    assign rx_msg[END_PRIMARY+port] = pair_rx_msg[port];
+    assign pair_rx_pop[port] = rx_pop[END_PRIMARY+port];
+    assign status[END_PRIMARY+port] = pair_status[port];
+    assign down[END_PRIMARY+port] = pair_down[port];
+    assign phy_tx_data[END_PRIMARY+port] = pair_phy_tx_data[port];
+    assign phy_tx_valid[END_PRIMARY+port] = pair_phy_tx_valid[port];
+    assign pair_phy_tx_ready[port] = phy_tx_ready[END_PRIMARY+port];
+    assign pair_phy_rx_data[port] = phy_rx_data[END_PRIMARY+port];
+    assign pair_phy_rx_valid[port] = phy_rx_valid[END_PRIMARY+port];
+    assign pair_link_up[port] = link_up[END_PRIMARY+port];
+  end
+
+  ddb_link_pair u_pair (
+      .clk_i         (clk),
+      .rst_ni        (rst_n[END_PRIMARY]),
+      .route_i       (route),
+      .cfg_i         (pair_cfg),
+      .retrain_i     (pair_retrain),
+      .tx_valid_i    (pair_tx_valid),
+      .tx_msg_i      (pair_tx_msg),
+      .tx_ready_o    (pair_tx_ready),
+      .tx_free_o     (pair_tx_free),
+      .rx_valid_o    (pair_rx_valid),
+      .rx_msg_o      (pair_rx_msg),
+      .rx_pop_i      (pair_rx_pop),
+      .status_o      (pair_status),
+      .down_o        (pair_down),
+      .phy_tx_data_o (pair_phy_tx_data),
+      .phy_tx_valid_o(pair_phy_tx_valid),
+      .phy_tx_ready_i(pair_phy_tx_ready),
+      .phy_rx_data_i (pair_phy_rx_data),
+      .phy_rx_valid_i(pair_phy_rx_valid),
+      .phy_link_up_i (pair_link_up)
+  );
+
+  scoreboard board[ENDS];
+  string test_name;
+  int unsigned seed = 1;
+  longint unsigned cycle = 0;
+  longint unsigned deadline = 0;
+  int unsigned downs[LINKS];
+  int unsigned down_count[ENDS];
+  int unsigned next_id[ENDS];
+  int unsigned source_mode[ENDS];
+  int unsigned source_percent[ENDS];
+  int unsigned sink_percent[ENDS];
+  bit pop_enable[ENDS];
+  int unsigned accepted[ENDS];
+  int unsigned offered_inactive[ENDS];
+
+  // watchdog
+  always @(posedge clk) begin
+    cycle++;
+    if (deadline != 0 && cycle > deadline) begin
+      $fatal(1, "watchdog: test %s still running at cycle %0d", test_name, cycle);
+    end
+  end
+
+  function automatic msg_t random_msg(int unsigned sender);
+    msg_t msg;
+    msg.ftype = flit_type_e'($urandom_range(int'(FLIT_ARRIVE), int'(FLIT_ABORT)));
+    msg.group = FLIT_GROUP_W'($urandom);
+    msg.sense = 1'($urandom);
+    msg.epoch = EPOCH_W'($urandom);
+    msg.op = op_e'($urandom_range(0, 10));
+    msg.operand = {8'(sender), 24'(next_id[sender]), 32'($urandom)};
+    next_id[sender]++;
+    return msg;
+  endfunction
+
+  for (genvar e = 0; e < ENDS; e++) begin : g_traffic
+    assign rx_pop[e] = rx_valid[e] && pop_enable[e];
+
+    always @(posedge clk) begin
+      if (down[e] && rst_n[e]) begin
+        downs[LINK_OF[e]]++;
+        if (trace) $display("  cycle %0d end %0d down", cycle, e);
+        down_count[e]++;
+      end
+
+      // source
+      if (tx_valid[e] && tx_ready[e]) begin
+        if (status[e].state == LINK_ACTIVE &&
+            (e < END_PRIMARY || e > END_BACKUP || route == 1'(e - END_PRIMARY))) begin
+          board[e].sent.push_back(tx_msg[e]);
+          board[e].mark.push_back(downs[LINK_OF[e]]);
+          accepted[e]++;
+        end else begin
+          board[e].dropped.push_back(board[e].id_of(tx_msg[e]));
+          offered_inactive[e]++;
+        end
+        tx_valid[e] <= 1'b0;
+      end
+      if (source_mode[e] == MODE_OFF) begin
+        tx_valid[e] <= 1'b0;
+      end else if (!tx_valid[e] || tx_ready[e]) begin
+        if (source_mode[e] == MODE_SATURATE || $urandom_range(99) < source_percent[e]) begin
+          tx_valid[e] <= 1'b1;
+          tx_msg[e]   <= random_msg(e);
+        end
+      end
+
+      // sink
+      if (rx_valid[e] && rx_pop[e]) begin
+        board[PARTNER[e]].check(rx_msg[e], downs[LINK_OF[e]]);
+      end
+      pop_enable[e] <= $urandom_range(99) < sink_percent[e];
+    end
+  end
+
+  // state changes, with +TRACE
+  bit trace = 1'b0;
+  link_status_t status_seen[ENDS];
+  logic seen_flag[ENDS];
+  always @(posedge clk) begin
+    for (int e = 0; e < ENDS; e++) begin
+      if (trace && (status[e].state != status_seen[e].state ||
+                    status[e].aligned != status_seen[e].aligned)) begin
+        $display("  cycle %0d end %0d state %0d aligned %0d", cycle, e, status[e].state,
+                 status[e].aligned);
+      end
+      status_seen[e] <= status[e];
+    end
+  end
+
+  // test steps
+  function automatic link_cfg_t default_cfg();
+    link_cfg_t value;
+    value.enable = 1'b1;
+    value.hold_down = 1'b0;
+    value.replay_timer = REPLAY_TIMER_RESET;
+    value.retry_limit = RETRY_LIMIT_RESET;
+    value.keepalive = KEEPALIVE_RESET;
+    value.idle_down = IDLE_DOWN_RESET;
+    return value;
+  endfunction
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic start_test(string name, int unsigned budget);
+    test_name = name;
+    for (int e = 0; e < ENDS; e++) begin
+      rst_n[e] = 1'b0;
+      cfg[e] = default_cfg();
+      retrain[e] = 1'b0;
+      link_up[e] = 1'b0;
+      source_mode[e] = MODE_OFF;
+      source_percent[e] = 0;
+      sink_percent[e] = 100;
+      tx_valid[e] = 1'b0;
+      tx_msg[e] = '0;
+      pop_enable[e] = 1'b0;
+      down_count[e] = 0;
+      accepted[e] = 0;
+      offered_inactive[e] = 0;
+      board[e].clear();
+    end
+    g_end[0].u_phy.defaults();
+    g_end[1].u_phy.defaults();
+    g_end[2].u_phy.defaults();
+    g_end[3].u_phy.defaults();
+    g_end[4].u_phy.defaults();
+    g_end[5].u_phy.defaults();
+    route = 1'b0;
+    wait_cycles(4);
+    for (int link = 0; link < LINKS; link++) begin
+      downs[link] = 0;
+    end
+    for (int e = 0; e < ENDS; e++) begin
+      rst_n[e] = 1'b1;
+    end
+    deadline = cycle + 64'(budget);
+    wait_cycles(2);
+    $display("test %s", name);
+  endtask
+
+  function automatic bit both_active();
+    return status[END_A].state == LINK_ACTIVE && status[END_B].state == LINK_ACTIVE;
+  endfunction
+
+  task automatic wait_active(int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (!both_active()) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        $fatal(1, "%s: link not active after %0d cycles (states %0d %0d)", test_name, limit,
+               status[END_A].state, status[END_B].state);
+      end
+    end
+  endtask
+
+  task automatic bring_up();
+    link_up[END_A] = 1'b1;
+    link_up[END_B] = 1'b1;
+    wait_active(2000);
+  endtask
+
+  function automatic bit boards_empty();
+    for (int e = 0; e < ENDS; e++) begin
+      if (board[e].sent.size() != 0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // stop the sources and let the sinks empty every direction
+  task automatic drain(int unsigned limit);
+    int unsigned waited;
+    for (int e = 0; e < ENDS; e++) begin
+      source_mode[e]  = MODE_OFF;
+      sink_percent[e] = 100;
+    end
+    waited = 0;
+    while (!boards_empty() && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(4);
+    for (int e = 0; e < ENDS; e++) begin
+      board[e].finish(downs[LINK_OF[e]]);
+    end
+  endtask
+
+  task automatic expect_no_downs();
+    if (downs[0] + downs[1] + downs[2] != 0) begin
+      $fatal(1, "%s: unexpected link-down events (%0d %0d %0d)", test_name, downs[0], downs[1],
+             downs[2]);
+    end
+  endtask
+
+  task automatic report_traffic();
+    $display("  a->b delivered %0d lost %0d, b->a delivered %0d lost %0d, downs %0d %0d",
+             board[END_A].delivered, board[END_A].lost, board[END_B].delivered, board[END_B].lost,
+             down_count[END_A], down_count[END_B]);
+  endtask
+
+  task automatic wait_delivered(int unsigned sender, int unsigned count, int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (board[sender].delivered < count) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        $fatal(1, "%s: only %0d of %0d messages delivered", test_name, board[sender].delivered,
+               count);
+      end
+    end
+  endtask
+
+  // crc against zlib
+  logic crc_valid;
+  logic crc_start;
+  logic [PHY_W-1:0] crc_data;
+  logic [PHY_W-1:0] crc_value;
+
+  ddb_crc32 u_crc (
+      .clk_i  (clk),
+      .rst_ni (rst_n[END_A]),
+      .valid_i(crc_valid),
+      .start_i(crc_start),
+      .data_i (crc_data),
+      .crc_o  (crc_value)
+  );
+
+  task automatic test_crc();
+    string path;
+    string line;
+    int file;
+    int unsigned count;
+    int unsigned checked;
+    logic [PHY_W-1:0] words[4];
+    logic [PHY_W-1:0] expected;
+    start_test("crc", 20000);
+    if (!$value$plusargs("CRC_VECTORS=%s", path)) begin
+      path = "dv/tests/cases/crc32_vectors.txt";
+    end
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $fatal(1, "crc: cannot open %s", path);
+    end
+    checked   = 0;
+    crc_valid = 1'b0;
+    crc_start = 1'b0;
+    while ($fgets(
+        line, file
+    ) != 0) begin
+      if (line.len() < 2 || line.substr(0, 1) == "//") begin
+        continue;
+      end
+      if ($sscanf(
+              line, "%h %h %h %h %h %h", count, words[0], words[1], words[2], words[3], expected
+          ) != 6) begin
+        $fatal(1, "crc: bad line %s", line);
+      end
+      for (int unsigned word = 0; word < count; word++) begin
+        crc_valid = 1'b1;
+        crc_start = word == 0;
+        crc_data  = words[word];
+        @(posedge clk);
+        #1;
+      end
+      crc_valid = 1'b0;
+      crc_start = 1'b0;
+      #1;
+      if (crc_value != expected) begin
+        $fatal(1, "crc: %0d words %08x %08x %08x %08x gave %08x, zlib says %08x", count, words[0],
+               words[1], words[2], words[3], crc_value, expected);
+      end
+      checked++;
+    end
+    $fclose(file);
+    if (checked < 100) begin
+      $fatal(1, "crc: only %0d vectors read", checked);
+    end
+    $display("  %0d vectors match zlib", checked);
+  endtask
+
+  task automatic test_random();
+    start_test("link_random", 60000);
+    g_end[END_A].u_phy.corrupt_per_mille = 20;
+    g_end[END_A].u_phy.drop_flit_per_mille = 10;
+    g_end[END_A].u_phy.ready_percent = 80;
+    g_end[END_B].u_phy.corrupt_per_mille = 20;
+    g_end[END_B].u_phy.drop_flit_per_mille = 10;
+    g_end[END_B].u_phy.ready_percent = 80;
+    bring_up();
+    for (int e = 0; e < ENDS; e++) begin
+      source_mode[e] = MODE_RANDOM;
+      source_percent[e] = 30;
+    end
+    for (int phase = 0; phase < 8; phase++) begin
+      for (int e = 0; e < ENDS; e++) begin
+        sink_percent[e]   = $urandom_range(20, 100);
+        source_percent[e] = $urandom_range(5, 60);
+      end
+      wait_cycles(2000);
+    end
+    drain(5000);
+    expect_no_downs();
+    if (board[END_A].delivered < 1000 || board[END_B].delivered < 1000) begin
+      $fatal(1, "%s: too little traffic", test_name);
+    end
+    $display("  crc errors %0d %0d, replays %0d %0d", status[END_A].crc_errors,
+             status[END_B].crc_errors, status[END_A].replays, status[END_B].replays);
+    report_traffic();
+  endtask
+
+  // the null that carries the ack of flit 0 is lost, so the sender replays and the receiver
+  // sees sequence number 0 a second time
+  task automatic test_dup_ack();
+    int unsigned first_seen;
+    start_test("link_dup_ack", 5000);
+    // no keep-alive, so only the second acknowledgment can free the entry, and no idle timeout
+    // without it
+    cfg[END_A].keepalive = '0;
+    cfg[END_B].keepalive = '0;
+    cfg[END_A].idle_down = '0;
+    cfg[END_B].idle_down = '0;
+    bring_up();
+    wait_cycles(50);
+    g_end[END_A].u_phy.clear_counts();
+    g_end[END_B].u_phy.corrupt_all = 1'b1;
+    tx_msg[END_A] = random_msg(END_A);
+    tx_valid[END_A] = 1'b1;
+    @(posedge clk);
+    while (!tx_ready[END_A]) @(posedge clk);
+    #1;
+    tx_valid[END_A] = 1'b0;
+    wait_delivered(END_A, 1, 200);
+    first_seen = g_end[END_A].u_phy.seq_flits[0];
+    while (g_end[END_A].u_phy.seq_flits[0] < 2) begin
+      @(posedge clk);
+      if (cycle > deadline - 1000) begin
+        $fatal(1, "%s: flit 0 was never replayed", test_name);
+      end
+    end
+    g_end[END_B].u_phy.corrupt_all = 1'b0;
+    if (tx_free[END_A] == SLOT_W'(REPLAY_DEPTH)) begin
+      $fatal(1, "%s: flit 0 freed although every acknowledgment was lost", test_name);
+    end
+    for (int waited = 0; tx_free[END_A] != SLOT_W'(REPLAY_DEPTH); waited++) begin
+      @(posedge clk);
+      if (waited > 60) begin
+        $fatal(1, "%s: duplicate was not acknowledged again", test_name);
+      end
+    end
+    wait_cycles(100);
+    drain(500);
+    expect_no_downs();
+    if (board[END_A].delivered != 1 || first_seen != 1) begin
+      $fatal(1, "%s: delivered %0d, first transmissions %0d", test_name, board[END_A].delivered,
+             first_seen);
+    end
+    if (status[END_B].crc_errors != 0) begin
+      $fatal(1, "%s: duplicate counted as a crc error", test_name);
+    end
+    $display("  flit 0 sent %0d times, delivered once, replays %0d",
+             g_end[END_A].u_phy.seq_flits[0], status[END_A].replays);
+  endtask
+
+  task automatic test_first_flit_corrupt();
+    start_test("link_first_flit_corrupt", 8000);
+    for (int round = 0; round < 2; round++) begin
+      if (round == 1) begin
+        // second round: traffic waits at the source from before bring-up
+        for (int e = 0; e < ENDS; e++) begin
+          rst_n[e]   = 1'b0;
+          link_up[e] = 1'b0;
+        end
+        wait_cycles(2);
+        rst_n[END_A] = 1'b1;
+        rst_n[END_B] = 1'b1;
+      end
+      g_end[END_A].u_phy.corrupt_next_seq = 1'b1;
+      g_end[END_B].u_phy.corrupt_next_seq = 1'b1;
+      if (round == 0) begin
+        bring_up();
+      end else begin
+        link_up[END_A] = 1'b1;
+        link_up[END_B] = 1'b1;
+        while (status[END_A].state != LINK_ACTIVE) @(posedge clk);
+      end
+      for (int e = 0; e < ENDS; e++) begin
+        source_mode[e] = MODE_SATURATE;
+      end
+      wait_cycles(20);
+      source_mode[END_A] = MODE_OFF;
+      source_mode[END_B] = MODE_OFF;
+      wait_cycles(400);
+      if (g_end[END_A].u_phy.corrupt_next_seq || g_end[END_B].u_phy.corrupt_next_seq) begin
+        $fatal(1, "%s: no sequenced flit was corrupted", test_name);
+      end
+      drain(2000);
+      expect_no_downs();
+      if (board[END_A].delivered == 0 || board[END_A].lost != 0 || board[END_B].lost != 0) begin
+        $fatal(1, "%s: round %0d lost messages", test_name, round);
+      end
+      report_traffic();
+    end
+  endtask
+
+  task automatic test_bringup_corrupt_train();
+    int unsigned skew;
+    int unsigned one_sided;
+    start_test("bringup_corrupt_train", 200000);
+    for (int round = 0; round < 12; round++) begin
+      for (int e = 0; e < ENDS; e++) begin
+        rst_n[e]   = 1'b0;
+        link_up[e] = 1'b0;
+      end
+      wait_cycles(2);
+      rst_n[END_A] = 1'b1;
+      rst_n[END_B] = 1'b1;
+      downs[0] = 0;
+      down_count[END_A] = 0;
+      down_count[END_B] = 0;
+      g_end[END_A].u_phy.corrupt_per_mille = (round % 3 == 2) ? 300 : 120;
+      g_end[END_A].u_phy.ready_percent = (round % 2 == 0) ? 100 : 70;
+      g_end[END_A].u_phy.delay = $urandom_range(1, 20);
+      g_end[END_B].u_phy.corrupt_per_mille = (round % 3 == 2) ? 300 : 120;
+      g_end[END_B].u_phy.ready_percent = (round % 2 == 0) ? 100 : 70;
+      g_end[END_B].u_phy.delay = $urandom_range(1, 20);
+      skew = $urandom_range(0, 400);
+      link_up[round%2] = 1'b1;
+      wait_cycles(skew);
+      link_up[1-(round%2)] = 1'b1;
+      // one end must never stay active for long while the other is not
+      one_sided = 0;
+      for (int waited = 0; !both_active(); waited++) begin
+        @(posedge clk);
+        if ((status[END_A].state == LINK_ACTIVE) != (status[END_B].state == LINK_ACTIVE)) begin
+          one_sided++;
+          if (one_sided > 32'(IDLE_DOWN_RESET) + 100) begin
+            $fatal(1, "%s: round %0d one end active alone for %0d cycles", test_name, round,
+                   one_sided);
+          end
+        end else begin
+          one_sided = 0;
+        end
+        if (waited > 20000) begin
+          $fatal(1, "%s: round %0d link not active", test_name, round);
+        end
+      end
+      g_end[END_A].u_phy.corrupt_per_mille = 0;
+      g_end[END_B].u_phy.corrupt_per_mille = 0;
+      downs[0] = 0;
+      source_mode[END_A] = MODE_RANDOM;
+      source_mode[END_B] = MODE_RANDOM;
+      source_percent[END_A] = 30;
+      source_percent[END_B] = 30;
+      wait_cycles(600);
+      drain(1000);
+      expect_no_downs();
+      if (!both_active() || board[END_A].delivered == 0 || board[END_B].delivered == 0) begin
+        $fatal(1, "%s: round %0d no traffic after bring-up", test_name, round);
+      end
+    end
+    report_traffic();
+  endtask
+
+  task automatic test_both_saturated();
+    longint unsigned start;
+    real rate;
+    start_test("link_both_saturated", 40000);
+    // no keep-alive nulls to hide a credit that is never returned
+    cfg[END_A].keepalive = '0;
+    cfg[END_B].keepalive = '0;
+    bring_up();
+    source_mode[END_A]  = MODE_SATURATE;
+    source_mode[END_B]  = MODE_SATURATE;
+    sink_percent[END_A] = 12;
+    sink_percent[END_B] = 12;
+    wait_cycles(200);
+    start = cycle;
+    wait_delivered(END_A, 600, 30000);
+    wait_delivered(END_B, 600, 30000);
+    // the receivers, not the credits, must set the pace
+    rate = real'(board[END_A].delivered + board[END_B].delivered) / real'(2 * (cycle - start));
+    $display("  %0.3f messages per cycle per direction with 0.12 drained", rate);
+    if (rate < 0.10) begin
+      $fatal(1, "%s: credit loop starves the link", test_name);
+    end
+    drain(2000);
+    expect_no_downs();
+    if (status[END_A].replays != 0 || status[END_B].replays != 0) begin
+      $fatal(1, "%s: %0d and %0d replays without any corruption", test_name, status[END_A].replays,
+             status[END_B].replays);
+    end
+    report_traffic();
+  endtask
+
+  task automatic measure_stream(bit both, int unsigned count);
+    longint unsigned start;
+    longint unsigned spent;
+    int unsigned base;
+    source_mode[END_A] = MODE_SATURATE;
+    source_mode[END_B] = both ? MODE_SATURATE : MODE_OFF;
+    wait_cycles(200);
+    base  = board[END_A].delivered;
+    start = cycle;
+    wait_delivered(END_A, base + count, count * 8);
+    spent = cycle - start;
+    $display("  %s: %0d flits in %0d cycles, %0.3f cycles per flit",
+             both ? "both directions" : "one direction", count, spent, real'(spent) / real'(count));
+    if (spent > longint'(count) * FLIT_BEATS + 2) begin
+      $fatal(1, "%s: below one flit every %0d cycles", test_name, FLIT_BEATS);
+    end
+    if (both && (board[END_B].delivered < count / 2)) begin
+      $fatal(1, "%s: reverse direction starved", test_name);
+    end
+  endtask
+
+  task automatic test_streaming();
+    start_test("link_streaming", 20000);
+    bring_up();
+    measure_stream(0, 1000);
+    measure_stream(1, 1000);
+    drain(1000);
+    expect_no_downs();
+    report_traffic();
+  endtask
+
+  task automatic test_one_way_down();
+    longint unsigned start;
+    start_test("link_one_way_down", 40000);
+    bring_up();
+    for (int e = 0; e < ENDS; e++) begin
+      source_mode[e] = MODE_RANDOM;
+      source_percent[e] = 20;
+    end
+    wait_cycles(300);
+
+    // corrupted until the sender gives up, then clean: the peer, which has nothing of its own
+    // to replay, must go down because it sees training
+    source_mode[END_B] = MODE_OFF;
+    while (tx_free[END_B] != SLOT_W'(REPLAY_DEPTH)) @(posedge clk);
+    g_end[END_A].u_phy.corrupt_all = 1'b1;
+    while (down_count[END_A] == 0) @(posedge clk);
+    g_end[END_A].u_phy.corrupt_all = 1'b0;
+    start = cycle;
+    while (down_count[END_B] == 0) begin
+      @(posedge clk);
+      if (cycle - start > 100) begin
+        $fatal(1, "%s: far end still up %0d cycles after the sender went down", test_name,
+               cycle - start);
+      end
+    end
+    if (status[END_A].replays <= LINK_COUNT_W'(RETRY_LIMIT_RESET)) begin
+      $fatal(1, "%s: went down after only %0d replays", test_name, status[END_A].replays);
+    end
+    wait_active(3000);
+    source_mode[END_B] = MODE_RANDOM;
+    wait_cycles(500);
+    if (down_count[END_A] != 1 || down_count[END_B] != 1) begin
+      $fatal(1, "%s: link went down %0d and %0d times", test_name, down_count[END_A],
+             down_count[END_B]);
+    end
+
+    // corrupted for good: the far end times out on idle
+    cfg[END_A].idle_down = 16'd400;
+    cfg[END_B].idle_down = 16'd400;
+    g_end[END_A].u_phy.corrupt_all = 1'b1;
+    start = cycle;
+    while (down_count[END_A] < 2 || down_count[END_B] < 2) begin
+      @(posedge clk);
+      if (cycle - start > 1200) begin
+        $fatal(1, "%s: both ends not down after %0d cycles", test_name, cycle - start);
+      end
+    end
+    if (both_active()) begin
+      $fatal(1, "%s: link active through a dead direction", test_name);
+    end
+    wait_cycles(500);
+    g_end[END_A].u_phy.corrupt_all = 1'b0;
+    wait_active(3000);
+    wait_cycles(500);
+    drain(2000);
+    if (board[END_A].delivered == 0 || board[END_B].delivered == 0) begin
+      $fatal(1, "%s: no traffic", test_name);
+    end
+    report_traffic();
+  endtask
+
+  task automatic retrain_and_access(int unsigned which, bit by_reset, int unsigned length);
+    int unsigned down_before;
+    down_before = down_count[which];
+    if (by_reset) begin
+      rst_n[which] = 1'b0;
+    end else begin
+      retrain[which] = 1'b1;
+    end
+    wait_cycles(length);
+    #1;
+    rst_n[which] = 1'b1;
+    retrain[which] = 1'b0;
+    source_mode[which] = MODE_OFF;
+    tx_msg[which] = random_msg(which);
+    tx_valid[which] = 1'b1;
+    #1;
+    // first cycle after the end of the retrain or reset
+    if (!tx_ready[which] || tx_free[which] != 0 || rx_valid[which]) begin
+      $fatal(1, "%s: port %0d not idle after retrain (ready %0d free %0d rx %0d)", test_name,
+             which, tx_ready[which], tx_free[which], rx_valid[which]);
+    end
+    @(posedge clk);
+    #1;
+    tx_valid[which] = 1'b0;
+    if (!by_reset && down_count[which] != down_before + 1) begin
+      $fatal(1, "%s: retrain gave %0d down pulses", test_name, down_count[which] - down_before);
+    end
+    wait_active(3000);
+    source_mode[which] = MODE_RANDOM;
+  endtask
+
+  task automatic test_retrain();
+    int unsigned base_a;
+    int unsigned base_b;
+    start_test("link_retrain", 60000);
+    bring_up();
+    for (int e = 0; e < ENDS; e++) begin
+      source_mode[e] = MODE_RANDOM;
+      source_percent[e] = 40;
+      sink_percent[e] = 60;
+    end
+    for (int round = 0; round < 8; round++) begin
+      wait_cycles($urandom_range(100, 600));
+      retrain_and_access(round % 2, round >= 4, (round % 4 < 2) ? 1 : $urandom_range(2, 30));
+      base_a = board[END_A].delivered;
+      base_b = board[END_B].delivered;
+      wait_delivered(END_A, base_a + 20, 3000);
+      wait_delivered(END_B, base_b + 20, 3000);
+    end
+    drain(2000);
+    if (offered_inactive[END_A] + offered_inactive[END_B] < 8) begin
+      $fatal(1, "%s: accesses after the retrain were not offered", test_name);
+    end
+    report_traffic();
+  endtask
+
+  // offer one message and time its first beat on the wire and its arrival at the far end
+  task automatic time_message(output int unsigned first_beat, output int unsigned arrival);
+    longint unsigned offered;
+    msg_t msg;
+    msg = random_msg(END_A);
+    tx_msg[END_A] = msg;
+    tx_valid[END_A] = 1'b1;
+    offered = cycle;
+    @(posedge clk);
+    #1;
+    tx_valid[END_A] = 1'b0;
+    first_beat = 0;
+    while (first_beat == 0) begin
+      if (phy_tx_valid[END_A] && phy_tx_data[END_A] == msg.operand[PHY_W-1:0]) begin
+        first_beat = 32'(cycle - offered);
+      end
+      @(posedge clk);
+      #1;
+      if (cycle - offered > 100) begin
+        $fatal(1, "%s: message never sent", test_name);
+      end
+    end
+    while (!rx_valid[END_B]) begin
+      @(posedge clk);
+      #1;
+      if (cycle - offered > 200) begin
+        $fatal(1, "%s: message never arrived", test_name);
+      end
+    end
+    arrival = 32'(cycle - offered);
+    wait_cycles(1);
+  endtask
+
+  task automatic test_latency();
+    int unsigned first_beat;
+    int unsigned arrival;
+    int unsigned worst;
+    start_test("link_latency", 20000);
+    cfg[END_A].keepalive = '0;
+    cfg[END_B].keepalive = '0;
+    bring_up();
+    for (int sample = 0; sample < 8; sample ++) begin
+      wait_cycles(60);
+      time_message(first_beat, arrival);
+      // offered in cycle 0: beats in 2..5, crc beat at the far end in 13, rx_valid in 14
+      if (first_beat != 2 || arrival != 2 + FLIT_BEATS - 1 + 8 + 1) begin
+        $fatal(1, "%s: first beat after %0d cycles, rx_valid after %0d", test_name, first_beat,
+               arrival);
+      end
+    end
+    $display(
+        "  idle link: first beat 2 cycles after tx_valid, rx_valid 1 cycle after the crc beat");
+
+    // with keep-alive nulls on the wire a message waits for at most one flit
+    cfg[END_A].keepalive = 16'd3;
+    worst = 0;
+    for (int sample = 0; sample < 40; sample ++) begin
+      wait_cycles($urandom_range(20, 40));
+      #1;
+      time_message(first_beat, arrival);
+      if (first_beat > worst) begin
+        worst = first_beat;
+      end
+      if (first_beat > 2 + FLIT_BEATS - 1) begin
+        $fatal(1, "%s: a null delayed the first beat to %0d cycles", test_name, first_beat);
+      end
+    end
+    $display("  with keep-alive nulls: first beat at most %0d cycles after tx_valid", worst);
+    drain(500);
+    expect_no_downs();
+  endtask
+
+  function automatic bit pair_active(int unsigned port);
+    return status[END_PRIMARY+port].state == LINK_ACTIVE &&
+        status[END_PRIMARY_PEER+port].state == LINK_ACTIVE;
+  endfunction
+
+  task automatic wait_pair_active(int unsigned port, int unsigned limit);
+    for (int waited = 0; !pair_active(port); waited++) begin
+      @(posedge clk);
+      if (waited > limit) begin
+        $fatal(1, "%s: pair port %0d not active", test_name, port);
+      end
+    end
+  endtask
+
+  task automatic check_unrouted(int unsigned port);
+    if (!tx_ready[END_PRIMARY+port] || tx_free[END_PRIMARY+port] != 0 ||
+        rx_valid[END_PRIMARY+port]) begin
+      $fatal(1, "%s: unrouted port %0d carries traffic", test_name, port);
+    end
+  endtask
+
+  // traffic on the primary, loss of the primary, traffic on the backup, and back
+  task automatic test_pair_failover();
+    int unsigned base;
+    start_test("link_pair_failover", 60000);
+    for (int e = END_PRIMARY; e < ENDS; e++) begin
+      link_up[e] = 1'b1;
+    end
+    g_end[2].u_phy.corrupt_per_mille = 10;
+    g_end[4].u_phy.corrupt_per_mille = 10;
+    g_end[3].u_phy.corrupt_per_mille = 10;
+    g_end[5].u_phy.corrupt_per_mille = 10;
+    wait_pair_active(0, 3000);
+    wait_pair_active(1, 3000);
+    source_mode[END_PRIMARY] = MODE_RANDOM;
+    source_mode[END_PRIMARY_PEER] = MODE_RANDOM;
+    source_percent[END_PRIMARY] = 30;
+    source_percent[END_PRIMARY_PEER] = 30;
+    // the backup is active but carries only nulls, and drops what it is offered
+    source_mode[END_BACKUP] = MODE_RANDOM;
+    source_percent[END_BACKUP] = 5;
+    for (int waited = 0; waited < 2000; waited++) begin
+      @(posedge clk);
+      check_unrouted(1);
+    end
+    source_mode[END_BACKUP] = MODE_OFF;
+    if (board[END_PRIMARY].delivered < 100 || board[END_PRIMARY_PEER].delivered < 100 ||
+        offered_inactive[END_BACKUP] == 0 || downs[2] != 0) begin
+      $fatal(1, "%s: primary traffic %0d %0d, backup offers %0d, backup downs %0d", test_name,
+             board[END_PRIMARY].delivered, board[END_PRIMARY_PEER].delivered,
+             offered_inactive[END_BACKUP], downs[2]);
+    end
+
+    // failover: the primary loses link-up and the route moves to the backup
+    link_up[END_PRIMARY] = 1'b0;
+    while (down_count[END_PRIMARY] == 0) @(posedge clk);
+    wait_cycles(3);
+    route = 1'b1;
+    source_mode[END_BACKUP] = MODE_RANDOM;
+    source_mode[END_BACKUP_PEER] = MODE_RANDOM;
+    source_percent[END_BACKUP] = 30;
+    source_percent[END_BACKUP_PEER] = 30;
+    source_mode[END_PRIMARY] = MODE_RANDOM;
+    source_percent[END_PRIMARY] = 5;
+    base = board[END_BACKUP].delivered;
+    for (int waited = 0; waited < 2000; waited++) begin
+      @(posedge clk);
+      check_unrouted(0);
+    end
+    source_mode[END_PRIMARY] = MODE_OFF;
+    wait_delivered(END_BACKUP, base + 100, 4000);
+    if (downs[2] != 0) begin
+      $fatal(1, "%s: backup went down on failover", test_name);
+    end
+
+    // the route moves back while the backup is busy, which takes the backup down
+    link_up[END_PRIMARY] = 1'b1;
+    wait_pair_active(0, 3000);
+    route = 1'b0;
+    wait_cycles(2);
+    if (down_count[END_BACKUP] != 1) begin
+      $fatal(1, "%s: backup not taken down when it lost the route", test_name);
+    end
+    source_mode[END_BACKUP] = MODE_OFF;
+    source_mode[END_BACKUP_PEER] = MODE_OFF;
+    wait_pair_active(1, 3000);
+    source_mode[END_PRIMARY] = MODE_RANDOM;
+    source_percent[END_PRIMARY] = 30;
+    base = board[END_PRIMARY].delivered;
+    wait_delivered(END_PRIMARY, base + 100, 4000);
+    drain(3000);
+    $display("  primary %0d/%0d delivered, backup %0d/%0d, lost %0d %0d %0d %0d",
+             board[END_PRIMARY].delivered, board[END_PRIMARY_PEER].delivered,
+             board[END_BACKUP].delivered, board[END_BACKUP_PEER].delivered, board[END_PRIMARY].lost,
+             board[END_PRIMARY_PEER].lost, board[END_BACKUP].lost, board[END_BACKUP_PEER].lost);
+  endtask
+
+  initial begin
+    string list[$];
+    crc_valid = 1'b0;
+    crc_start = 1'b0;
+    crc_data  = '0;
+    for (int e = 0; e < ENDS; e++) begin
+      board[e] = new($sformatf("%0d->%0d", e, PARTNER[e]));
+    end
+    for (int e = 0; e < ENDS; e++) begin
+      next_id[e] = 0;
+      rst_n[e]   = 1'b0;
+    end
+    if ($value$plusargs("SEED=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    trace = $test$plusargs("TRACE");
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "all";
+    end
+    if (test_name == "all") begin
+      list = '{
+          "crc",
+          "link_random",
+          "link_dup_ack",
+          "link_first_flit_corrupt",
+          "bringup_corrupt_train",
+          "link_both_saturated",
+          "link_streaming",
+          "link_one_way_down",
+          "link_retrain",
+          "link_latency",
+          "link_pair_failover"
+      };
+    end else begin
+      list = '{test_name};
+    end
+    foreach (list[index]) begin
+      case (list[index])
+        "crc": test_crc();
+        "link_random": test_random();
+        "link_dup_ack": test_dup_ack();
+        "link_first_flit_corrupt": test_first_flit_corrupt();
+        "bringup_corrupt_train": test_bringup_corrupt_train();
+        "link_both_saturated": test_both_saturated();
+        "link_streaming": test_streaming();
+        "link_one_way_down": test_one_way_down();
+        "link_retrain": test_retrain();
+        "link_latency": test_latency();
+        "link_pair_failover": test_pair_failover();
+        default: $fatal(1, "unknown test %s", list[index]);
+      endcase
+      $display("PASS %s", list[index]);
+    end
+    if (list.size() > 1) begin
+      $display("PASS all");
+    end
+    $finish;
+  end
+
+endmodule

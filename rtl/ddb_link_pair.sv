@@ -1,0 +1,195 @@
+module ddb_link_pair
+  import ddb_pkg::*;
+#(
+    localparam int unsigned PAIR = 2
+) (
+    input  logic                                clk_i,
+    // disable iff in the assertion macros reads the reset as a plain signal
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                route_i,
+    input  link_cfg_t    [PAIR-1:0]             cfg_i,
+    input  logic         [PAIR-1:0]             retrain_i,
+    input  logic         [PAIR-1:0]             tx_valid_i,
+    input  msg_t         [PAIR-1:0]             tx_msg_i,
+    output logic         [PAIR-1:0]             tx_ready_o,
+    output logic         [PAIR-1:0][SLOT_W-1:0] tx_free_o,
+    output logic         [PAIR-1:0]             rx_valid_o,
+    output msg_t         [PAIR-1:0]             rx_msg_o,
+    input  logic         [PAIR-1:0]             rx_pop_i,
+    output link_status_t [PAIR-1:0]             status_o,
+    output logic         [PAIR-1:0]             down_o,
+    output logic         [PAIR-1:0][ PHY_W-1:0] phy_tx_data_o,
+    output logic         [PAIR-1:0]             phy_tx_valid_o,
+    input  logic         [PAIR-1:0]             phy_tx_ready_i,
+    input  logic         [PAIR-1:0][ PHY_W-1:0] phy_rx_data_i,
+    input  logic         [PAIR-1:0]             phy_rx_valid_i,
+    input  logic         [PAIR-1:0]             phy_link_up_i
+);
+
+  `include "ddb_assert.svh"
+
+  localparam int unsigned BODY_BEATS = FLIT_BEATS - 1;
+  localparam int unsigned REPLAY_INDEX_W = $clog2(REPLAY_DEPTH);
+  localparam int unsigned RX_INDEX_W = $clog2(RX_DEPTH);
+
+  // the port that loses the route is retrained, because its entries in the shared stores now
+  // belong to the other port
+  logic route_q;
+  logic [PAIR-1:0] routed;
+  logic [PAIR-1:0] takedown;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      route_q <= 1'b0;
+    end else begin
+      route_q <= route_i;
+    end
+  end
+
+  assign routed   = route_i ? 2'b10 : 2'b01;
+  assign takedown = (route_i != route_q) ? (route_q ? 2'b10 : 2'b01) : 2'b00;
+
+  link_state_e [PAIR-1:0] state;
+  logic [PAIR-1:0] active;
+  logic [PAIR-1:0] activate;
+  logic [PAIR-1:0] aligned;
+  logic [PAIR-1:0] seen_aligned;
+  logic [PAIR-1:0] retry_exceeded;
+  logic [PAIR-1:0] peer_valid;
+  logic [PAIR-1:0][SEQ_W-1:0] peer_ack;
+  logic [PAIR-1:0][CREDIT_W-1:0] peer_credit;
+  logic [PAIR-1:0] peer_nak;
+  logic [PAIR-1:0][SEQ_W-1:0] local_ack;
+  logic [PAIR-1:0][CREDIT_W-1:0] local_credit;
+  logic [PAIR-1:0] ack_again;
+  logic [PAIR-1:0] nak_request;
+  logic [PAIR-1:0][LINK_COUNT_W-1:0] crc_errors;
+  logic [PAIR-1:0][LINK_COUNT_W-1:0] replays;
+
+  logic [PAIR-1:0][BODY_BEATS-1:0] replay_wr_lane;
+  logic [PAIR-1:0][REPLAY_INDEX_W-1:0] replay_wr_index;
+  msg_t [PAIR-1:0] replay_wr_msg;
+  logic [PAIR-1:0][REPLAY_INDEX_W-1:0] replay_rd_index;
+  msg_t replay_rd_msg;
+
+  logic [PAIR-1:0][BODY_BEATS-1:0] receive_wr_lane;
+  logic [PAIR-1:0][RX_INDEX_W-1:0] receive_wr_index;
+  msg_t [PAIR-1:0] receive_wr_msg;
+  logic [PAIR-1:0][RX_INDEX_W-1:0] receive_rd_index;
+  msg_t receive_rd_msg;
+
+  for (genvar port = 0; port < PAIR; port++) begin : g_port
+    ddb_link_rx u_rx (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .cfg_i           (cfg_i[port]),
+        .retrain_i       (retrain_i[port] || takedown[port]),
+        .route_i         (routed[port]),
+        .retry_exceeded_i(retry_exceeded[port]),
+        .phy_rx_data_i   (phy_rx_data_i[port]),
+        .phy_rx_valid_i  (phy_rx_valid_i[port]),
+        .phy_link_up_i   (phy_link_up_i[port]),
+        .store_wr_lane_o (receive_wr_lane[port]),
+        .store_wr_index_o(receive_wr_index[port]),
+        .store_wr_msg_o  (receive_wr_msg[port]),
+        .store_rd_index_o(receive_rd_index[port]),
+        .store_rd_msg_i  (receive_rd_msg),
+        .rx_valid_o      (rx_valid_o[port]),
+        .rx_msg_o        (rx_msg_o[port]),
+        .rx_pop_i        (rx_pop_i[port]),
+        .state_o         (state[port]),
+        .active_o        (active[port]),
+        .activate_o      (activate[port]),
+        .aligned_o       (aligned[port]),
+        .seen_aligned_o  (seen_aligned[port]),
+        .down_o          (down_o[port]),
+        .peer_valid_o    (peer_valid[port]),
+        .peer_ack_o      (peer_ack[port]),
+        .peer_credit_o   (peer_credit[port]),
+        .peer_nak_o      (peer_nak[port]),
+        .local_ack_o     (local_ack[port]),
+        .local_credit_o  (local_credit[port]),
+        .ack_again_o     (ack_again[port]),
+        .nak_request_o   (nak_request[port]),
+        .crc_errors_o    (crc_errors[port])
+    );
+
+    ddb_link_tx u_tx (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .cfg_i           (cfg_i[port]),
+        .active_i        (active[port]),
+        .activate_i      (activate[port]),
+        .route_i         (routed[port]),
+        .link_up_i       (phy_link_up_i[port]),
+        .aligned_i       (aligned[port]),
+        .seen_aligned_i  (seen_aligned[port]),
+        .tx_valid_i      (tx_valid_i[port]),
+        .tx_msg_i        (tx_msg_i[port]),
+        .tx_ready_o      (tx_ready_o[port]),
+        .tx_free_o       (tx_free_o[port]),
+        .store_wr_lane_o (replay_wr_lane[port]),
+        .store_wr_index_o(replay_wr_index[port]),
+        .store_wr_msg_o  (replay_wr_msg[port]),
+        .store_rd_index_o(replay_rd_index[port]),
+        .store_rd_msg_i  (replay_rd_msg),
+        .peer_valid_i    (peer_valid[port]),
+        .peer_ack_i      (peer_ack[port]),
+        .peer_credit_i   (peer_credit[port]),
+        .peer_nak_i      (peer_nak[port]),
+        .local_ack_i     (local_ack[port]),
+        .local_credit_i  (local_credit[port]),
+        .ack_again_i     (ack_again[port]),
+        .nak_request_i   (nak_request[port]),
+        .retry_exceeded_o(retry_exceeded[port]),
+        .replays_o       (replays[port]),
+        .phy_tx_data_o   (phy_tx_data_o[port]),
+        .phy_tx_valid_o  (phy_tx_valid_o[port]),
+        .phy_tx_ready_i  (phy_tx_ready_i[port])
+    );
+
+    always_comb begin
+      status_o[port] = '0;
+      status_o[port].state = state[port];
+      status_o[port].aligned = aligned[port];
+      status_o[port].link_up = phy_link_up_i[port];
+      status_o[port].crc_errors = crc_errors[port];
+      status_o[port].replays = replays[port];
+    end
+  end
+
+  // shared stores, driven by the routed port
+  ddb_link_store #(
+      .DEPTH(REPLAY_DEPTH)
+  ) u_replay_store (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .wr_lane_i (replay_wr_lane[route_i]),
+      .wr_index_i(replay_wr_index[route_i]),
+      .wr_msg_i  (replay_wr_msg[route_i]),
+      .rd_index_i(replay_rd_index[route_i]),
+      .rd_msg_o  (replay_rd_msg)
+  );
+
+  ddb_link_store #(
+      .DEPTH(RX_DEPTH)
+  ) u_receive_store (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .wr_lane_i (receive_wr_lane[route_i]),
+      .wr_index_i(receive_wr_index[route_i]),
+      .wr_msg_i  (receive_wr_msg[route_i]),
+      .rd_index_i(receive_rd_index[route_i]),
+      .rd_msg_o  (receive_rd_msg)
+  );
+
+  // only the routed port touches the stores
+  `DDB_ASSERT(pair_replay_writes_routed, replay_wr_lane[!route_i] == '0)
+  `DDB_ASSERT(pair_receive_writes_routed, receive_wr_lane[!route_i] == '0)
+  `DDB_ASSERT(pair_unrouted_quiet, !rx_valid_o[!route_i] && (tx_free_o[!route_i] == '0))
+  `DDB_ASSERT(pair_unrouted_accepts, tx_ready_o[!route_i])
+  `DDB_ASSERT(pair_phy_rx_known, phy_rx_valid_i[route_i] |-> !$isunknown(phy_rx_data_i[route_i]))
+
+endmodule

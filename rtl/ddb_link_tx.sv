@@ -1,0 +1,415 @@
+module ddb_link_tx
+  import ddb_pkg::*;
+#(
+    localparam int unsigned BODY_BEATS = FLIT_BEATS - 1,
+    localparam int unsigned INDEX_W = $clog2(REPLAY_DEPTH)
+) (
+    input  logic                         clk_i,
+    // disable iff in the assertion macros reads the reset as a plain signal
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // the receiver owns the enable and idle fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  link_cfg_t                    cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         active_i,
+    input  logic                         activate_i,
+    input  logic                         route_i,
+    input  logic                         link_up_i,
+    input  logic                         aligned_i,
+    input  logic                         seen_aligned_i,
+    input  logic                         tx_valid_i,
+    input  msg_t                         tx_msg_i,
+    output logic                         tx_ready_o,
+    output logic      [      SLOT_W-1:0] tx_free_o,
+    output logic      [  BODY_BEATS-1:0] store_wr_lane_o,
+    output logic      [     INDEX_W-1:0] store_wr_index_o,
+    output msg_t                         store_wr_msg_o,
+    output logic      [     INDEX_W-1:0] store_rd_index_o,
+    input  msg_t                         store_rd_msg_i,
+    input  logic                         peer_valid_i,
+    input  logic      [       SEQ_W-1:0] peer_ack_i,
+    input  logic      [    CREDIT_W-1:0] peer_credit_i,
+    input  logic                         peer_nak_i,
+    input  logic      [       SEQ_W-1:0] local_ack_i,
+    input  logic      [    CREDIT_W-1:0] local_credit_i,
+    input  logic                         ack_again_i,
+    input  logic                         nak_request_i,
+    output logic                         retry_exceeded_o,
+    output logic      [LINK_COUNT_W-1:0] replays_o,
+    output logic      [       PHY_W-1:0] phy_tx_data_o,
+    output logic                         phy_tx_valid_o,
+    input  logic                         phy_tx_ready_i
+);
+
+  `include "ddb_assert.svh"
+
+  localparam int unsigned BEAT_W = $clog2(FLIT_BEATS);
+  localparam int unsigned RETRY_W = 9;
+  localparam logic [BEAT_W-1:0] BEAT_LOW = BEAT_W'(0);
+  localparam logic [BEAT_W-1:0] BEAT_HIGH = BEAT_W'(1);
+  localparam logic [BEAT_W-1:0] BEAT_HEADER = BEAT_W'(2);
+  localparam logic [BEAT_W-1:0] BEAT_CRC = BEAT_W'(FLIT_BEATS - 1);
+  localparam logic [SEQ_W-1:0] SEQ_NONE = '1;
+  localparam logic [SEQ_W:0] WINDOW = (SEQ_W + 1)'(REPLAY_DEPTH);
+
+  typedef enum logic [1:0] {
+    KIND_TRAIN,
+    KIND_NULL,
+    KIND_NAK,
+    KIND_SEQ
+  } kind_e;
+
+  // sequence state: ack_q is the last acknowledged number, send_q the next to put on the wire,
+  // high_q the next never sent and tail_q the next to be assigned
+  logic [SEQ_W-1:0] ack_d, ack_q;
+  logic [SEQ_W-1:0] send_d, send_q;
+  logic [SEQ_W-1:0] high_d, high_q;
+  logic [SEQ_W-1:0] tail_d, tail_q;
+  logic [CREDIT_W-1:0] credit_d, credit_q;
+  logic [SEQ_W-1:0] ack_sent_d, ack_sent_q;
+  logic [CREDIT_W-1:0] credit_sent_d, credit_sent_q;
+  logic again_d, again_q;
+  logic nak_owed_d, nak_owed_q;
+  logic [LINK_TIMER_W-1:0] replay_timer_d, replay_timer_q;
+  logic [LINK_TIMER_W-1:0] keepalive_d, keepalive_q;
+  logic [RETRY_W-1:0] retry_d, retry_q;
+  logic [LINK_COUNT_W-1:0] replays_d, replays_q;
+
+  // beat register
+  logic [PHY_W-1:0] beat_d, beat_q;
+  logic beat_valid_d, beat_valid_q;
+  logic [BEAT_W-1:0] beat_index_d, beat_index_q;
+  kind_e kind_d, kind_q;
+  logic [SEQ_W-1:0] flit_seq_d, flit_seq_q;
+  logic poison_d, poison_q;
+
+  logic carry;
+  logic [SEQ_W-1:0] used;
+  logic [SEQ_W-1:0] outstanding;
+  logic [SEQ_W-1:0] credit_used;
+  logic full;
+  logic blocked;
+  logic seq_eligible;
+  logic accept;
+
+  assign carry = active_i && route_i;
+  assign used = tail_q - ack_q - SEQ_W'(1);
+  assign outstanding = high_q - ack_q - SEQ_W'(1);
+  assign credit_used = high_q - credit_q;
+  assign full = used == SEQ_W'(REPLAY_DEPTH);
+  assign blocked = credit_used == SEQ_W'(RX_DEPTH);
+  assign seq_eligible = carry && (send_q != tail_q) && ((send_q != high_q) || !blocked);
+
+  // admission into the replay store
+  assign accept = tx_valid_i && carry && !full;
+  assign tx_ready_o = !carry || !full;
+  assign tx_free_o = carry ? SLOT_W'(SEQ_W'(REPLAY_DEPTH) - used) : '0;
+
+  assign store_wr_lane_o = accept ? '1 : '0;
+  assign store_wr_index_o = tail_q[INDEX_W-1:0];
+  assign store_wr_msg_o = tx_msg_i;
+
+  // acknowledgment and credit from the peer
+  logic [SEQ_W-1:0] ack_distance;
+  logic [CREDIT_W-1:0] credit_distance;
+  logic ack_in_window;
+  logic progress;
+  logic credit_in_window;
+
+  assign ack_distance = peer_ack_i - ack_q;
+  assign credit_distance = peer_credit_i - credit_q;
+  assign ack_in_window = ack_distance <= outstanding;
+  assign credit_in_window = credit_distance <= credit_used;
+  assign progress = carry && peer_valid_i && ack_in_window && (ack_distance != '0);
+
+  // beat scheduling
+  logic beat_move;
+  logic in_flit;
+  logic slot_free;
+  logic continue_flit;
+  logic start_flit;
+  kind_e start_kind;
+  logic keepalive_due;
+  logic null_owed;
+  logic [BEAT_W-1:0] next_index;
+  kind_e next_kind;
+  logic load;
+
+  assign beat_move = beat_valid_q && phy_tx_ready_i;
+  assign in_flit = beat_valid_q && (beat_index_q != BEAT_CRC);
+  assign slot_free = !beat_valid_q || beat_move;
+  assign continue_flit = slot_free && in_flit;
+
+  assign keepalive_due = (cfg_i.keepalive != '0) && (keepalive_q >= cfg_i.keepalive);
+  assign null_owed = (ack_sent_q != local_ack_i) || (credit_sent_q != local_credit_i) || again_q ||
+      keepalive_due;
+
+  always_comb begin
+    start_flit = 1'b0;
+    start_kind = KIND_TRAIN;
+    if (slot_free && !in_flit) begin
+      if (!active_i) begin
+        start_flit = link_up_i;
+      end else if (nak_owed_q) begin
+        start_flit = 1'b1;
+        start_kind = KIND_NAK;
+      end else if (seq_eligible) begin
+        start_flit = 1'b1;
+        start_kind = KIND_SEQ;
+      end else if (null_owed) begin
+        start_flit = 1'b1;
+        start_kind = KIND_NULL;
+      end
+    end
+  end
+
+  assign load = start_flit || continue_flit;
+  assign next_index = start_flit ? BEAT_LOW : beat_index_q + BEAT_W'(1);
+  assign next_kind = start_flit ? start_kind : kind_q;
+  assign store_rd_index_o = in_flit ? flit_seq_q[INDEX_W-1:0] : send_q[INDEX_W-1:0];
+
+  // beat contents; ack and credit are taken as the header beat is loaded
+  logic [PHY_W-1:0] crc;
+  flit_hdr_t header;
+  logic [PHY_W-1:0] train_flags;
+  logic header_load;
+
+  always_comb begin
+    header = '0;
+    unique case (next_kind)
+      KIND_TRAIN: header.ftype = FLIT_TRAIN;
+      KIND_NULL:  header.ftype = FLIT_NULL;
+      KIND_NAK:   header.ftype = FLIT_NAK;
+      default: begin
+        header.ftype = store_rd_msg_i.ftype;
+        header.group = store_rd_msg_i.group;
+        header.sense = store_rd_msg_i.sense;
+        header.epoch = store_rd_msg_i.epoch;
+        header.op = store_rd_msg_i.op;
+        header.seq = flit_seq_q;
+      end
+    endcase
+    if (next_kind != KIND_TRAIN) begin
+      header.ack = local_ack_i;
+      header.credit = local_credit_i;
+    end
+  end
+
+  always_comb begin
+    train_flags = '0;
+    train_flags[TRAIN_ALIGNED] = aligned_i;
+    train_flags[TRAIN_SEEN_ALIGNED] = seen_aligned_i;
+  end
+
+  always_comb begin
+    beat_d = beat_q;
+    if (load) begin
+      unique case (next_index)
+        BEAT_LOW: begin
+          unique case (next_kind)
+            KIND_TRAIN: beat_d = TRAIN_MARKER;
+            KIND_SEQ: beat_d = store_rd_msg_i.operand[PHY_W-1:0];
+            default: beat_d = '0;
+          endcase
+        end
+        BEAT_HIGH: begin
+          unique case (next_kind)
+            KIND_TRAIN: beat_d = train_flags;
+            KIND_SEQ: beat_d = store_rd_msg_i.operand[DATA_W-1:PHY_W];
+            default: beat_d = '0;
+          endcase
+        end
+        BEAT_HEADER: beat_d = header;
+        default: beat_d = poison_d ? ~crc : crc;
+      endcase
+    end
+  end
+
+  ddb_crc32 u_crc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(load && (next_index != BEAT_CRC)),
+      .start_i(start_flit),
+      .data_i (beat_d),
+      .crc_o  (crc)
+  );
+
+  assign beat_valid_d = load || (beat_valid_q && !beat_move);
+  assign beat_index_d = load ? next_index : beat_index_q;
+  assign kind_d = load ? next_kind : kind_q;
+  assign flit_seq_d = (start_flit && (start_kind == KIND_SEQ)) ? send_q : flit_seq_q;
+  assign header_load = load && (next_index == BEAT_HEADER) && (next_kind != KIND_TRAIN);
+
+  // a sequenced flit that is cut off by link-down or a route change goes out with a bad crc,
+  // because its slot may already belong to someone else
+  assign poison_d = !start_flit && (poison_q || ((kind_q == KIND_SEQ) && !carry));
+
+  // replay on a NAK or when the timer runs out, or give up after too many in a row
+  logic [SEQ_W-1:0] ack_next;
+  logic [SEQ_W-1:0] send_after_start;
+  logic [SEQ_W:0] send_distance;
+  logic timer_expired;
+  logic trigger;
+  logic replay;
+  logic start_seq;
+
+  assign ack_next = progress ? peer_ack_i : ack_q;
+  assign start_seq = start_flit && (start_kind == KIND_SEQ);
+  assign send_after_start = start_seq ? send_q + SEQ_W'(1) : send_q;
+  assign send_distance = {1'b0, send_after_start - ack_q};
+  assign timer_expired = (cfg_i.replay_timer != '0) && (replay_timer_q >= cfg_i.replay_timer);
+  assign trigger = carry && ((peer_valid_i && peer_nak_i) || timer_expired) &&
+      (high_q != ack_next + SEQ_W'(1));
+  assign replay = trigger && (retry_q <= RETRY_W'(cfg_i.retry_limit));
+  assign retry_exceeded_o = trigger && !replay;
+
+  always_comb begin
+    send_d = send_after_start;
+    if (progress && ({1'b0, ack_distance} >= send_distance)) begin
+      send_d = ack_next + SEQ_W'(1);
+    end
+    if (replay) begin
+      send_d = ack_next + SEQ_W'(1);
+    end
+  end
+
+  assign ack_d = ack_next;
+  assign high_d = (start_seq && (send_q == high_q)) ? high_q + SEQ_W'(1) : high_q;
+  assign tail_d = accept ? tail_q + SEQ_W'(1) : tail_q;
+  assign credit_d = (carry && peer_valid_i && credit_in_window) ? peer_credit_i : credit_q;
+
+  always_comb begin
+    retry_d = retry_q;
+    if (progress) begin
+      retry_d = '0;
+    end
+    if (replay) begin
+      retry_d = retry_d + RETRY_W'(1);
+    end
+  end
+
+  always_comb begin
+    replay_timer_d = replay_timer_q + LINK_TIMER_W'(1);
+    if (progress || replay || (outstanding == '0)) begin
+      replay_timer_d = '0;
+    end else if (replay_timer_q == '1) begin
+      replay_timer_d = replay_timer_q;
+    end
+  end
+
+  assign replays_d = (replay && (replays_q != '1)) ? replays_q + LINK_COUNT_W'(1) : replays_q;
+
+  // what the peer is owed
+  assign ack_sent_d = header_load ? local_ack_i : ack_sent_q;
+  assign credit_sent_d = header_load ? local_credit_i : credit_sent_q;
+  assign again_d = ack_again_i || (again_q && !header_load);
+  assign nak_owed_d = nak_request_i || (nak_owed_q && !(start_flit && (start_kind == KIND_NAK)));
+
+  always_comb begin
+    keepalive_d = keepalive_q;
+    if (start_flit) begin
+      keepalive_d = '0;
+    end else if (keepalive_q != '1) begin
+      keepalive_d = keepalive_q + LINK_TIMER_W'(1);
+    end
+  end
+
+  // state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+      beat_valid_q <= 1'b0;
+      beat_index_q <= BEAT_CRC;
+      kind_q <= KIND_TRAIN;
+      flit_seq_q <= '0;
+      poison_q <= 1'b0;
+      replays_q <= '0;
+    end else begin
+      beat_q <= beat_d;
+      beat_valid_q <= beat_valid_d;
+      beat_index_q <= beat_index_d;
+      kind_q <= kind_d;
+      flit_seq_q <= flit_seq_d;
+      poison_q <= poison_d;
+      replays_q <= replays_d;
+    end
+  end
+
+  // sequence state is cleared whenever the link is not active
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_q <= SEQ_NONE;
+      send_q <= '0;
+      high_q <= '0;
+      tail_q <= '0;
+      credit_q <= '0;
+      ack_sent_q <= SEQ_NONE;
+      credit_sent_q <= '0;
+      replay_timer_q <= '0;
+      keepalive_q <= '0;
+      retry_q <= '0;
+    end else if (!active_i) begin
+      ack_q <= SEQ_NONE;
+      send_q <= '0;
+      high_q <= '0;
+      tail_q <= '0;
+      credit_q <= '0;
+      ack_sent_q <= SEQ_NONE;
+      credit_sent_q <= '0;
+      replay_timer_q <= '0;
+      keepalive_q <= '0;
+      retry_q <= '0;
+    end else begin
+      ack_q <= ack_d;
+      send_q <= send_d;
+      high_q <= high_d;
+      tail_q <= tail_d;
+      credit_q <= credit_d;
+      ack_sent_q <= ack_sent_d;
+      credit_sent_q <= credit_sent_d;
+      replay_timer_q <= replay_timer_d;
+      keepalive_q <= keepalive_d;
+      retry_q <= retry_d;
+    end
+  end
+
+  // requests made in the cycle the link turns active are kept
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      again_q <= 1'b0;
+      nak_owed_q <= 1'b0;
+    end else if (!active_i && !activate_i) begin
+      again_q <= 1'b0;
+      nak_owed_q <= 1'b0;
+    end else begin
+      again_q <= again_d;
+      nak_owed_q <= nak_owed_d;
+    end
+  end
+
+  assign replays_o = replays_q;
+  assign phy_tx_data_o = beat_q;
+  assign phy_tx_valid_o = beat_valid_q;
+
+  // replay window and credits
+  `DDB_ASSERT(tx_used_in_window, {1'b0, used} <= WINDOW)
+  `DDB_ASSERT(tx_outstanding_within_used, outstanding <= used)
+  `DDB_ASSERT(tx_send_within_sent, (send_q - ack_q - SEQ_W'(1)) <= outstanding)
+  `DDB_ASSERT(tx_credits_held, {1'b0, credit_used} <= (SEQ_W + 1)'(RX_DEPTH))
+  `DDB_ASSERT(tx_new_flit_has_credit, (start_seq && (send_q == high_q)) |-> !blocked)
+  `DDB_ASSERT(tx_accept_has_room, accept |-> !full)
+  `DDB_ASSERT(tx_idle_when_down, (!active_i && !$past(active_i)
+                                 ) |-> (used == '0) && (outstanding == '0))
+
+  // phy handshake
+  `DDB_ASSERT(tx_phy_hold, (phy_tx_valid_o && !phy_tx_ready_i) |=> phy_tx_valid_o && $stable
+                           (phy_tx_data_o))
+  `DDB_ASSERT(tx_flit_whole, (phy_tx_valid_o && !phy_tx_ready_i) |=> $stable(beat_index_q))
+  `DDB_ASSERT(tx_train_only_when_down, (start_flit && !active_i) |-> (start_kind == KIND_TRAIN))
+  `DDB_ASSERT_KNOWN(tx_ready_known, tx_ready_o)
+  `DDB_ASSERT_KNOWN(tx_phy_valid_known, phy_tx_valid_o)
+  `DDB_ASSERT(tx_phy_data_known, phy_tx_valid_o |-> !$isunknown(phy_tx_data_o))
+
+endmodule
