@@ -51,14 +51,11 @@ module ddb_member_regs
 
   member_t [NUM_MEMBERS-1:0] member_d;
   member_t [NUM_MEMBERS-1:0] member_q;
-  logic [NUM_MEMBERS-1:0][DATA_W-1:0] result_d;
-  logic [NUM_MEMBERS-1:0][DATA_W-1:0] result_q;
-  logic [NUM_MEMBERS-1:0] result_en;
 
   logic [NUM_MEMBERS-1:0] park_hit;
   logic [NUM_MEMBERS-1:0] dec_hit;
   logic [NUM_MEMBERS-1:0] rel_hit;
-  logic [NUM_MEMBERS-1:0] read_clear;
+  logic [NUM_MEMBERS-1:0] read_hit;
   logic rel_released;
   logic [MEMBER_W-1:0] dec_member;
 
@@ -77,18 +74,19 @@ module ddb_member_regs
       rel_hit[m] = rel_valid_i && member_q[m].counted && (member_q[m].group == rel_i.group) &&
           (member_q[m].epoch == rel_i.epoch) &&
           (!rel_i.match_sense || (member_q[m].sense == rel_i.sense));
-      read_clear[m] = read_valid_i && (read_member_i == MEMBER_W'(m));
+      read_hit[m] = read_member_i == MEMBER_W'(m);
     end
   end
 
   // next member state
   // park needs an idle member while decisions and releases need a pending one, so at most
   // one of them hits a member in any cycle. A raised wake line implies an idle member, so a
-  // read clears it only when the value it returns shows the outcome.
+  // read clears it only when the value it returns shows the outcome. A counted decision
+  // leaves the group alone because it always names the group of the parked arrival.
   always_comb begin
     member_d = member_q;
     for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      if (read_clear[m]) begin
+      if (read_valid_i && read_hit[m]) begin
         member_d[m].wake = 1'b0;
       end
 
@@ -105,7 +103,6 @@ module ddb_member_regs
       if (dec_hit[m]) begin
         if (dec_i.counted) begin
           member_d[m].counted = 1'b1;
-          member_d[m].group   = dec_i.group;
           member_d[m].epoch   = dec_i.epoch;
           member_d[m].sense   = dec_i.sense;
         end else begin
@@ -123,14 +120,6 @@ module ddb_member_regs
     end
   end
 
-  // result registers
-  always_comb begin
-    for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      result_en[m] = park_hit[m] || (rel_hit[m] && rel_released);
-      result_d[m]  = park_hit[m] ? park_operand_i : rel_i.result;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       member_q <= '0;
@@ -139,28 +128,97 @@ module ddb_member_regs
     end
   end
 
-  // result registers hold data only, so they are left without reset to save area
-  always_ff @(posedge clk_i) begin
-    for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      if (result_en[m]) begin
-        result_q[m] <= result_d[m];
-      end
+  // result write stage
+  // Writes land in the result registers one cycle after the park or release that makes them,
+  // and reads take the staged value meanwhile. Parks and releases can meet in one cycle, so
+  // writes of one member and episode results have a bus each and every result bit picks one
+  // of them or itself. Any further source that writes one member belongs on the single bus.
+  logic [NUM_MEMBERS-1:0] single_sel_d;
+  logic [NUM_MEMBERS-1:0] single_sel_q;
+  logic [NUM_MEMBERS-1:0] release_sel_d;
+  logic [NUM_MEMBERS-1:0] release_sel_q;
+  logic [NUM_MEMBERS-1:0] hold_sel_d;
+  logic [NUM_MEMBERS-1:0] hold_sel_q;
+  logic [DATA_W-1:0] single_data_q;
+  logic [DATA_W-1:0] release_data_q;
+
+  assign single_sel_d  = park_hit;
+  assign release_sel_d = rel_released ? rel_hit : '0;
+  assign hold_sel_d    = ~(single_sel_d | release_sel_d);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      single_sel_q  <= '0;
+      release_sel_q <= '0;
+      hold_sel_q    <= '1;
+    end else begin
+      single_sel_q  <= single_sel_d;
+      release_sel_q <= release_sel_d;
+      hold_sel_q    <= hold_sel_d;
     end
   end
 
-  // read port
+  // loaded every cycle, the selects mark the cycle that counts
+  always_ff @(posedge clk_i) begin
+    single_data_q  <= park_operand_i;
+    release_data_q <= rel_i.result;
+  end
+
+  // result registers hold data only, so they are left without reset to save area
+  logic [NUM_MEMBERS-1:0][DATA_W-1:0] result_d;
+  logic [NUM_MEMBERS-1:0][DATA_W-1:0] result_q;
+
   always_comb begin
-    read_result_o = result_q[read_member_i];
+    for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
+      result_d[m] = ({DATA_W{single_sel_q[m]}} & single_data_q) |
+          ({DATA_W{release_sel_q[m]}} & release_data_q) | ({DATA_W{hold_sel_q[m]}} & result_q[m]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    result_q <= result_d;
+  end
+
+  // read port
+  logic [DATA_W-1:0] read_stored;
+  logic read_single;
+  logic read_release;
+  member_t read_entry;
+
+  always_comb begin
+    read_stored  = '0;
+    read_entry   = '0;
+    read_single  = 1'b0;
+    read_release = 1'b0;
+    for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
+      read_stored  = read_stored | ({DATA_W{read_hit[m]}} & result_q[m]);
+      read_entry   = read_entry | ({$bits(member_t) {read_hit[m]}} & member_q[m]);
+      read_single  = read_single | (read_hit[m] && single_sel_q[m]);
+      read_release = read_release | (read_hit[m] && release_sel_q[m]);
+    end
+  end
+
+  always_comb begin
+    if (read_single) begin
+      read_result_o = single_data_q;
+    end else if (read_release) begin
+      read_result_o = release_data_q;
+    end else begin
+      read_result_o = read_stored;
+    end
+  end
+
+  always_comb begin
     read_status_o = '0;
-    read_status_o.tenant = member_q[read_member_i].tenant;
-    read_status_o.wake = member_q[read_member_i].wake;
-    read_status_o.waiting = member_q[read_member_i].waiting;
-    read_status_o.counted = member_q[read_member_i].counted;
-    read_status_o.pending = member_q[read_member_i].pending;
-    read_status_o.outcome = member_q[read_member_i].outcome;
-    read_status_o.sense = member_q[read_member_i].sense;
-    read_status_o.epoch = member_q[read_member_i].epoch;
-    read_status_o.group = FLIT_GROUP_W'(member_q[read_member_i].group);
+    read_status_o.tenant = read_entry.tenant;
+    read_status_o.wake = read_entry.wake;
+    read_status_o.waiting = read_entry.waiting;
+    read_status_o.counted = read_entry.counted;
+    read_status_o.pending = read_entry.pending;
+    read_status_o.outcome = read_entry.outcome;
+    read_status_o.sense = read_entry.sense;
+    read_status_o.epoch = read_entry.epoch;
+    read_status_o.group = FLIT_GROUP_W'(read_entry.group);
   end
 
   always_comb begin
@@ -183,5 +241,9 @@ module ddb_member_regs
   `DDB_ASSERT(a_rel_outcome, rel_valid_i |-> rel_i.outcome != OUT_NONE)
   `DDB_ASSERT(a_rel_dec, (rel_hit & dec_hit) == '0)
   `DDB_ASSERT_KNOWN(a_known_wake, wake_o)
+
+  // result write stage
+  `DDB_ASSERT(a_write_one_hot, (single_sel_q & release_sel_q) == '0)
+  `DDB_ASSERT_KNOWN(a_known_write, {single_sel_q, release_sel_q, hold_sel_q})
 
 endmodule

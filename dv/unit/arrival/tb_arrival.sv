@@ -1117,6 +1117,37 @@ module tb_arrival;
     read_members(7, 7);
   endtask
 
+  // a park and a release meet in one cycle, with reads of both members in every cycle around it
+  task automatic test_park_release();
+    int a;
+    int b;
+    int met;
+    a = mi(36);
+    b = mi(37);
+    met = 0;
+    group_epoch[44] = 3'd6;
+    group_sense[44] = 1'b1;
+    for (int offset = -3; offset <= 3; offset++) begin
+      if (member[a].pending || member[b].pending) fail("park and release: members busy");
+      arrive(a, 44, 64'(16'hA000 + offset), 1'b1);
+      wait_idle("park and release: count");
+      for (int i = 0; i < 16; i++) read(i, i % 4 == 3 ? ADDR_STATUS : ADDR_RESULT, i[0] ? b : a);
+      if (offset < 0) step(-offset);
+      arrive(b, 45, 64'(16'hB000 + offset), 1'b1);
+      if (offset > 0) step(offset);
+      push_job(DJ_RELEASE, 44, 6, 1, OUT_RELEASED, 1'b1, '0, 64'(16'hC000 + offset));
+      wait_idle("park and release");
+      if (w_accept_cycle == rel_cycle) met++;
+      if (member[a].result != 64'(16'hC000 + offset) || !member[b].pending)
+        fail("park and release");
+      read_members(36, 37);
+      release_members(45, 0, 0, 64'(16'hD000 + offset));
+      read_members(36, 37);
+    end
+    if (met == 0) fail("park and release never met in one cycle");
+    $display("test park_release done (%0d meetings)", met);
+  endtask
+
   task automatic test_reset();
     engine_on = 1'b0;
     for (int m = 10; m < 14; m++) arrive(m, 61, 64'(m), 1'b1, m);
@@ -1199,6 +1230,7 @@ module tb_arrival;
     test_w_limit();
     test_fanout();
     test_latency();
+    test_park_release();
     test_reset();
     $display("PASS tb_arrival");
     $finish;
