@@ -1,0 +1,82 @@
+# Downdraft-BRN hub: lint, elab, test, model, synth
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+
+# shipped builds and the defines that select them
+BUILDS := default nofp32 nobackup minimal pnr
+DEFS_default :=
+DEFS_nofp32 := DDB_NO_FP32
+DEFS_nobackup := DDB_NO_BACKUP
+DEFS_minimal := DDB_NO_FP32 DDB_NO_BACKUP
+DEFS_pnr := DDB_SIZE_PNR
+
+VERILATOR_LINT := verilator --lint-only -Wall +incdir+rtl rtl/lint.vlt
+SLANG := slang --quiet -Irtl
+
+.PHONY: all lint elab test test-full unit throughput latency corruption mutants formal model synth clean
+
+all: lint elab test
+
+lint:
+	@set -e; for build in $(BUILDS); do \
+	  defs=""; case $$build in \
+	    nofp32) defs="$(DEFS_nofp32)";; nobackup) defs="$(DEFS_nobackup)";; \
+	    minimal) defs="$(DEFS_minimal)";; pnr) defs="$(DEFS_pnr)";; esac; \
+	  vdefs=$$(for d in $$defs; do printf -- '-D%s ' $$d; done); \
+	  echo "lint $$build"; \
+	  $(VERILATOR_LINT) $$vdefs -f rtl/ddb_hub.f --top-module ddb_hub; \
+	  $(SLANG) $$vdefs -f rtl/ddb_hub.f --top ddb_hub; \
+	done
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for build in $(BUILDS); do \
+	  defs=""; case $$build in \
+	    nofp32) defs="$(DEFS_nofp32)";; nobackup) defs="$(DEFS_nobackup)";; \
+	    minimal) defs="$(DEFS_minimal)";; pnr) defs="$(DEFS_pnr)";; esac; \
+	  ydefs=$$(for d in $$defs; do printf -- '-D %s ' $$d; done); \
+	  echo "elab $$build"; \
+	  yosys -q -l $(BUILD)/elab/$$build.log -p "read_slang $$ydefs -I rtl -f rtl/ddb_hub.f --top ddb_hub; script syn/elab.ys" \
+	    || { echo "elab $$build failed, see $(BUILD)/elab/$$build.log"; exit 1; }; \
+	done
+
+# unit testbenches and the top-level tests marked ci in dv/tests.txt
+test:
+	@bash dv/scripts/run_tests.sh ci
+
+test-full:
+	@bash dv/scripts/run_tests.sh full
+
+unit:
+	@bash dv/scripts/run_tests.sh unit
+
+# the measured targets, each a test of dv/tests.txt that prints its figure and fails on a miss
+throughput:
+	@bash dv/scripts/run_tests.sh throughput
+
+latency:
+	@bash dv/scripts/run_tests.sh latency
+
+corruption:
+	@bash dv/scripts/run_tests.sh latency_corrupt
+
+mutants:
+	@bash dv/scripts/run_mutants.sh
+
+model:
+	@mkdir -p $(BUILD)/model
+	@failed=""; for model in tree link engine; do \
+	  echo "model $$model"; \
+	  rumur --output $(BUILD)/model/$$model.c model/$$model.m && \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$model $(BUILD)/model/$$model.c -lpthread && \
+	  $(BUILD)/model/$$model || failed="$$failed $$model"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "models failed:$$failed"; exit 1; fi
+
+synth:
+	@bash syn/run_synth.sh
+
+clean:
+	rm -rf $(BUILD)
