@@ -11,9 +11,7 @@ the model, never a silent drop, unless the hub drops it by rule (stale epoch,
 duplicate sequence number).
 
 Each model is run from the repository root as follows (``make model`` does the
-same for ``tree``, ``link`` and ``engine``):
-
-.. code-block:: none
+same for ``tree``, ``link`` and ``engine``)::
 
    rumur --output build/model/NAME.c model/NAME.m
    cc -O2 -mcx16 -o build/model/NAME build/model/NAME.c -lpthread

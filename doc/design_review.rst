@@ -1,0 +1,232 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it. Each row is a failing case that they showed, the fix that was made, and
+the test or run that covers it. DR-18 to DR-23 come from a second review of
+the fixed plan. Tests are top-level tests unless a make target is named. The
+status column says whether the covering test is in the suite yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 9 32 14 8
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - DR-01
+     - One direction of a link fails past the retry limit. The sending end
+       takes the link down and aborts, but the other end still sees link-up,
+       has nothing to replay and waits for a release forever.
+     - serious
+     - Link-down is two-sided. A port that is down or training sends only
+       TRAIN, and an ACTIVE receiver goes down on such a TRAIN or after a
+       programmed time without a good flit.
+     - link_one_way_down
+     - both ends going down passes in the link testbench, the top-level aborts are planned
+   * - DR-02
+     - A link drops while the child end is idle in a group. The parent aborts
+       and its tree moves one epoch on, the child stays behind, and its later
+       ARRIVEs are stale everywhere. A hub reset splits epochs in the same
+       way.
+     - serious
+     - The child end aborts every non-root group on the lost route, open or
+       idle. Software can set the epoch and sense of a group that is not
+       ACTIVE.
+     - link_loss_idle_groups, hub_reset_realign
+     - planned
+   * - DR-03
+     - After a timeout, a leaf that is re-armed before the root completes and
+       sends ARRIVE. The root aborts again but skips the port of that ARRIVE,
+       so the leaf waits forever with no deadline running.
+     - serious
+     - Only a received ABORT skips the port it came from. An abort caused by
+       an ARRIVE goes to every neighbour, the sender included.
+     - rearm_leaves_first
+     - planned
+   * - DR-04
+     - An abort kept the sense. A link fault below a mid hub while a release
+       travels down leaves that subtree at the old sense and the rest of the
+       tree at the new one, so the mid hub's ARRIVEs are dropped in every
+       later episode.
+     - serious
+     - An abort sets the sense to 0 at every hub. REARM keeps epoch and
+       sense.
+     - link_fault_during_release
+     - planned
+   * - DR-05
+     - An abort cleared a member whose arrival was still queued. After a
+       re-arm, both the queued arrival and the member's retry could be
+       counted.
+     - serious
+     - An abort clears only counted members and marks queued arrivals. The
+       engine refuses a marked arrival in any group state.
+     - abort_queued_arrivals
+     - planned
+   * - DR-06
+     - A link fault aborts an FADD group while the root is still folding. The
+       abort reaches the members first, and the release that follows
+       overwrites their aborted status and wakes them again.
+     - serious
+     - The scheduler holds every event on a group with fold work
+       outstanding, and an abort cancels that work.
+     - fadd_abort_during_fold
+     - planned
+   * - DR-07
+     - A corrupted TRAIN delays one end's alignment, and the other end goes
+       ACTIVE before its partner has seen it aligned. The partner never goes
+       ACTIVE and the link cycles through replays and link-downs.
+     - serious
+     - TRAIN carries "I am aligned" and "I have seen you aligned". An end
+       goes ACTIVE on a TRAIN with both set, or on a good non-TRAIN flit once
+       aligned.
+     - bringup_corrupt_train
+     - passes in the link testbench
+   * - DR-08
+     - FADD folded serially at completion. A 64-member leaf spends 126 cycles
+       folding before its ARRIVE can leave, far beyond the latency target.
+     - serious
+     - A fixed pairwise tree over the member slots, folded as operands
+       arrive, and a fixed tree of at most three levels over the local sum
+       and the children.
+     - latency (make latency)
+     - planned
+   * - DR-09
+     - A burst of arrivals queued deep before the engine grant and added
+       about 28 cycles after the last accepted arrival. Simultaneous
+       completions add queueing at the mid hubs and the root.
+     - serious
+     - W is accepted only while fewer than two accepted arrivals wait for a
+       grant. The simultaneous case is checked against the bound.
+     - latency_leaf_burst
+     - planned
+   * - DR-10
+     - Both ends of a link are credit-blocked. NULL went out only when nothing
+       else was queued and replays carried stale ack and credit, so credits
+       could starve.
+     - moderate
+     - NULL is sent whenever an ack or credit change is owed and no
+       sequenced flit can go, credit-blocked included. Every flit carries the
+       current ack and credit.
+     - link_both_saturated
+     - passes in the link testbench
+   * - DR-11
+     - A busy refusal overwrote the parked FADD operand and the status of a
+       pending member.
+     - moderate
+     - A busy refusal changes nothing for the member and parks nothing. It is
+       reported only in the B response.
+     - busy_fadd_pending
+     - planned
+   * - DR-12
+     - The reconfiguration drain could wait forever on a link that went down,
+       or on one that retrained and restarted its sequence numbers.
+     - moderate
+     - The drain waits only on the ports of the group's map, and a port that
+       goes down or retrains during the drain counts as drained.
+     - reconfig_link_fault
+     - planned
+   * - DR-13
+     - With a short prescaler and a saturated engine, the 12-bit deadline
+       wrapped before the scan reached the group, so an expired episode was
+       never aborted.
+     - moderate
+     - Expiry is a half-range compare. REG_PRESCALE and the timeout registers
+       refuse values outside the limits derived from the forced scan rate.
+     - timeout_saturated, reg_limits
+     - reg_limits passes, timeout_saturated planned
+   * - DR-14
+     - At about two cells per stored bit, six links came to about 28,600
+       cells and the arrival port to about 17,800, over their shares.
+     - moderate
+     - The parent and backup ports share one replay store and one receive
+       store, and the fold reads parked operands through the result-read
+       multiplexer.
+     - make synth, cells per unit
+     - run, target missed (see README)
+   * - DR-15
+     - A hub with a parent spends an engine slot on each RELEASE and cannot
+       reach 0.45 arrivals per cycle. Overlapping groups can deadlock under
+       one pending arrival per member.
+     - moderate
+     - None for the target, whose scenario is one root hub that releases in
+       the completing write. The test uses 8 disjoint groups of 8 members,
+       and the specification requires overlapping groups to be entered in a
+       consistent order.
+     - throughput (make throughput)
+     - passes
+   * - DR-16
+     - Starting ACTIVE with last in-order number 0 acknowledged flit 0 before
+       it arrived, so a corrupted flit 0 was lost.
+     - minor
+     - The last in-order number is 15 (none) at ACTIVE.
+     - link_first_flit_corrupt
+     - passes in the link testbench
+   * - DR-17
+     - Eight credits cover 32 cycles, but the credit loop could take 36 at
+       bad phases, which cuts a streaming link to 8/9 of its flit rate.
+     - minor
+     - ack and credit are filled last and beats are built just in time, so
+       both loops close within 32 cycles.
+     - link_streaming
+     - passes in the link testbench
+   * - DR-18
+     - The two ends of a failed link abort a group a different number of
+       times, so the tree is left on different epochs and later ARRIVEs are
+       stale.
+     - serious
+     - After any link loss, software writes one common epoch and sense with
+       SET_EPOCH at every hub of each affected tree before re-arming. A port
+       is held down until its fault sweep has finished.
+     - link_loss_realign
+     - planned
+   * - DR-19
+     - An abort job waits in the fan-out behind a slow child link while the
+       group is re-armed and a member is counted in the new episode. The job
+       matched by group alone and cleared that member.
+     - serious
+     - The fan-out applies an abort only to members counted at the aborted
+       epoch and a release only to members counted in its epoch and sense.
+     - abort_delayed_rearm
+     - planned
+   * - DR-20
+     - A RELEASE from the parent meets a down child port. Aborting for that
+       port needs an up slot, which events from the parent ports do not
+       reserve, so the engine could stall.
+     - serious
+     - Events from the parent ports never produce an upward message. The
+       RELEASE is applied, nothing is sent on the down port, and the
+       link-fault sweep aborts for it.
+     - release_child_down
+     - planned
+   * - DR-21
+     - Every leaf completes in the same cycle. Engine queueing at the mid hubs
+       and the root brings an FADD episode to 124 cycles, over the 120-cycle
+       target.
+     - moderate
+     - The turnaround at a mid hub or the root is budgeted at 8 cycles instead
+       of 10, which gives 118 cycles. Checked once FADD is built.
+     - latency_fadd_simultaneous
+     - planned
+   * - DR-22
+     - A status read sampled just before the release returns pending 1, but
+       its wake clear lands after the release has set the wake line. The core
+       misses its wake.
+     - serious
+     - A read clears the wake line only when it was sampled while the member
+       was not pending.
+     - wake_read_race
+     - planned
+   * - DR-23
+     - A child removed from a group's map still sends ARRIVE with the current
+       epoch. The parent drops it, and the child waits for a release that
+       never comes.
+     - moderate
+     - The parent answers with ABORT of that epoch to that port only and
+       leaves the group unchanged.
+     - arrive_unmapped_child
+     - planned

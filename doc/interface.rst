@@ -1,0 +1,1835 @@
+=============================
+Downdraft-BRN hub interface
+=============================
+
+The Downdraft-BRN hub closes barriers and reductions for the cores of one
+chiplet and joins them with the hubs of other chiplets in a combining tree.
+Local cores arrive at a barrier group through a 64-bit AXI4 slave. Hubs
+exchange flits over four child ports, one parent port and one backup parent
+port. When every local member and every child of a group has arrived, a root
+hub releases the episode, and a non-root hub passes one combined arrival to
+its parent and waits for the release. The release carries the reduced value
+to every member of the tree.
+
+This document specifies what is seen at the ports and registers of
+``ddb_hub``. The reference model and the tests are written from it.
+
+Builds
+======
+
+The package ``ddb_pkg`` holds the build parameters. A build is selected by a
+define at compile time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 14 54
+
+   * - Parameter
+     - Default
+     - pnr build
+     - Meaning
+   * - NUM_GROUPS
+     - 256
+     - 64
+     - Barrier groups held in the group table
+   * - NUM_MEMBERS
+     - 64
+     - 16
+     - Local member cores, each with its own result register and wake line
+   * - FP32_EN
+     - 1
+     - 1
+     - FMAX is available. Cleared by ``DDB_NO_FP32``.
+   * - BACKUP_EN
+     - 1
+     - 1
+     - Port 5 (backup parent) is present. Cleared by ``DDB_NO_BACKUP``.
+
+``DDB_SIZE_PNR`` selects the pnr size. The shipped builds are the default,
+``DDB_NO_FP32``, ``DDB_NO_BACKUP``, both of these, and the pnr size.
+
+Ports are numbered as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Port
+     - Use
+   * - 0 to 3
+     - Child ports, in port order
+   * - 4
+     - Parent port (primary route)
+   * - 5
+     - Backup parent port. Absent when BACKUP_EN is 0.
+
+Top-level ports
+===============
+
+The port list of ``ddb_hub`` is the same in every build. Widths are named by
+package constants, with their default value in parentheses. With BACKUP_EN
+at 0, port 5 of each PHY array is tied off inside the hub (its outputs are
+0 and its inputs are ignored).
+
+Clock and reset
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 15 50
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - clk_i
+     - in
+     - 1
+     - Hub clock, 333 MHz. The PHY data is on this clock.
+   * - rst_ni
+     - in
+     - 1
+     - Asynchronous reset, active low
+
+AXI4 arrival slave
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 20 45
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - s_axi_awvalid_i
+     - in
+     - 1
+     -
+   * - s_axi_awready_o
+     - out
+     - 1
+     -
+   * - s_axi_awid_i
+     - in
+     - AXI_ID_W (4)
+     -
+   * - s_axi_awaddr_i
+     - in
+     - AXI_ADDR_W (16)
+     - See `Address map`_
+   * - s_axi_awlen_i
+     - in
+     - 8
+     - Must be 0 for an arrival
+   * - s_axi_awsize_i
+     - in
+     - 3
+     - Must be 3 (8 bytes) for an arrival
+   * - s_axi_awburst_i
+     - in
+     - 2
+     - INCR or FIXED
+   * - s_axi_awuser_i
+     - in
+     - AXI_USER_W (10)
+     - Tenant and member, see `User field`_
+   * - s_axi_wvalid_i
+     - in
+     - 1
+     -
+   * - s_axi_wready_o
+     - out
+     - 1
+     -
+   * - s_axi_wdata_i
+     - in
+     - 64
+     - Operand
+   * - s_axi_wstrb_i
+     - in
+     - 8
+     - Must be all ones for an arrival
+   * - s_axi_wlast_i
+     - in
+     - 1
+     -
+   * - s_axi_bvalid_o
+     - out
+     - 1
+     -
+   * - s_axi_bready_i
+     - in
+     - 1
+     -
+   * - s_axi_bid_o
+     - out
+     - AXI_ID_W (4)
+     -
+   * - s_axi_bresp_o
+     - out
+     - 2
+     - OKAY or SLVERR
+   * - s_axi_arvalid_i
+     - in
+     - 1
+     -
+   * - s_axi_arready_o
+     - out
+     - 1
+     -
+   * - s_axi_arid_i
+     - in
+     - AXI_ID_W (4)
+     -
+   * - s_axi_araddr_i
+     - in
+     - AXI_ADDR_W (16)
+     -
+   * - s_axi_arlen_i
+     - in
+     - 8
+     - Must be 0 for a register read
+   * - s_axi_arsize_i
+     - in
+     - 3
+     - Must be 3 for a register read
+   * - s_axi_arburst_i
+     - in
+     - 2
+     - Not checked
+   * - s_axi_aruser_i
+     - in
+     - AXI_USER_W (10)
+     - Member selects the register. The tenant is not checked.
+   * - s_axi_rvalid_o
+     - out
+     - 1
+     -
+   * - s_axi_rready_i
+     - in
+     - 1
+     -
+   * - s_axi_rid_o
+     - out
+     - AXI_ID_W (4)
+     -
+   * - s_axi_rdata_o
+     - out
+     - 64
+     -
+   * - s_axi_rresp_o
+     - out
+     - 2
+     - OKAY or SLVERR
+   * - s_axi_rlast_o
+     - out
+     - 1
+     -
+
+The slave has no AxLOCK, AxCACHE, AxPROT, AxQOS, AxREGION, WUSER, BUSER or
+RUSER signals.
+
+AXI4-Lite configuration slave
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 20 45
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - cfg_awvalid_i
+     - in
+     - 1
+     -
+   * - cfg_awready_o
+     - out
+     - 1
+     -
+   * - cfg_awaddr_i
+     - in
+     - LITE_ADDR_W (12)
+     - See `Register map`_
+   * - cfg_wvalid_i
+     - in
+     - 1
+     -
+   * - cfg_wready_o
+     - out
+     - 1
+     -
+   * - cfg_wdata_i
+     - in
+     - 32
+     -
+   * - cfg_wstrb_i
+     - in
+     - 4
+     - Must be all ones
+   * - cfg_bvalid_o
+     - out
+     - 1
+     -
+   * - cfg_bready_i
+     - in
+     - 1
+     -
+   * - cfg_bresp_o
+     - out
+     - 2
+     - OKAY or SLVERR
+   * - cfg_arvalid_i
+     - in
+     - 1
+     -
+   * - cfg_arready_o
+     - out
+     - 1
+     -
+   * - cfg_araddr_i
+     - in
+     - LITE_ADDR_W (12)
+     -
+   * - cfg_rvalid_o
+     - out
+     - 1
+     -
+   * - cfg_rready_i
+     - in
+     - 1
+     -
+   * - cfg_rdata_o
+     - out
+     - 32
+     -
+   * - cfg_rresp_o
+     - out
+     - 2
+     - OKAY or SLVERR
+
+Cores and interrupt
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 20 45
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - wake_o
+     - out
+     - NUM_MEMBERS (64)
+     - One wake line per member, see `Wake lines`_
+   * - irq_o
+     - out
+     - 1
+     - Fault interrupt, the OR of REG_FAULT and REG_IRQ_EN
+
+Die-to-die PHY
+--------------
+
+The PHY signals are packed arrays indexed by port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 25 40
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - phy_tx_data_o
+     - out
+     - [NUM_PORTS-1:0][31:0]
+     - Transmit beat
+   * - phy_tx_valid_o
+     - out
+     - [NUM_PORTS-1:0]
+     - Beat valid
+   * - phy_tx_ready_i
+     - in
+     - [NUM_PORTS-1:0]
+     - PHY takes the beat
+   * - phy_rx_data_i
+     - in
+     - [NUM_PORTS-1:0][31:0]
+     - Receive beat
+   * - phy_rx_valid_i
+     - in
+     - [NUM_PORTS-1:0]
+     - Beat valid. There is no receive backpressure.
+   * - phy_link_up_i
+     - in
+     - [NUM_PORTS-1:0]
+     - PHY reports the physical link up
+
+A beat is transmitted in a cycle in which both ``phy_tx_valid_o`` and
+``phy_tx_ready_i`` are high. A beat is received in every cycle in which
+``phy_rx_valid_i`` is high.
+
+Reset
+=====
+
+The hub has one clock domain, so a reset of that domain is a reset of the
+whole hub. There is also a retrain of one link, which software or a link
+fault applies to a single port while the rest of the hub runs.
+
+Hub reset
+---------
+
+``rst_ni`` is asserted asynchronously and released through a two-flop reset
+synchronizer. It resets all of the hub.
+
+* Every ready output (``s_axi_awready_o``, ``s_axi_wready_o``,
+  ``s_axi_arready_o``, ``cfg_awready_o``, ``cfg_wready_o``,
+  ``cfg_arready_o``) is low while ``rst_ni`` is low and for the two cycles
+  of the synchronizer after it rises. Every valid output, ``wake_o`` and
+  ``irq_o`` are low over the same time.
+* After that the slaves raise their ready outputs and accept transfers.
+  Register reads on either slave and register writes on the configuration
+  slave are served at once.
+* The group table content is unknown after reset. An init sweep writes every
+  group DISABLED with all fields 0, one group per cycle, so it takes
+  NUM_GROUPS cycles (256 at the default size). REG_STATUS bit 0 is set
+  when it ends.
+* Arrivals and group commands that are accepted during the init sweep are
+  held. The engine decides them after the sweep, so their B responses come
+  after REG_STATUS bit 0 is set. An arrival decided then is refused with
+  OUT_REF_DISABLED, because every group is DISABLED.
+* Timeout checks and link-fault sweeps start after the init sweep.
+
+Everything held by the hub is lost: group configuration and episode state,
+member status and pending arrivals, register values (back to their reset
+values), link state with all queued flits, and counters. Result registers
+are not reset and read as undefined until the member's first accepted
+arrival. Transactions that are outstanding when ``rst_ni`` falls get no
+response, so the AXI masters must be reset with the hub. Every link comes
+up disabled, and software must program the groups, align their epochs with
+the rest of each tree (SET_EPOCH) and enable the links again. The
+neighbours of a reset hub see their links go down and abort the groups that
+use them (see `Link retrain`_ and `Recovery after link loss`_).
+
+Link retrain
+------------
+
+A link is retrained by writing 1 to bit 1 of its REG_LINK_CTRL, and by any
+of the link-down causes in `Link down`_. A retrain resets that link alone.
+
+* The link state, the alignment, the sequence numbers, the acknowledgment
+  and credit counts and the link timers of the port return to their initial
+  values. Queued and unacknowledged flits in the replay buffer and the flits
+  in the receive buffer of the port are discarded.
+* If the link was ACTIVE, REG_FAULT bit *p* is set and a link-fault sweep
+  starts. The sweep visits every group once, in the background, and aborts
+  with cause LINK every group in state ACTIVE whose map uses the port. Any
+  other event on such a group aborts it in the same way before the sweep
+  gets there.
+* A group uses child port *p* when bit *p* of its child_mask is set. It uses
+  the parent route when it is not a root group. The parent port that is not
+  the current route is used by no group.
+* The port is held down (state DOWN) until a sweep that started after its
+  loss has visited every group and its last event has left the engine. A
+  loss during a running sweep extends that sweep so that it covers every
+  group again. Bring-up starts after the hold is lifted.
+* Messages that the hub sends to a port that is not ACTIVE are discarded. No
+  event waits for such a port, so a retrain does not stall the rest of the
+  hub. Other ports keep their state and traffic, and the sweep takes engine
+  slots in turn with the other event sources.
+* The link counters (REG_LINK_CRC_ERR and REG_LINK_REPLAYS) and REG_LINK_CTRL
+  are kept.
+
+Arrival port
+============
+
+Address map
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - Address
+     - Access
+     - Function
+   * - 0x0000 + 8 × *g*
+     - write
+     - Arrive at group *g* (*g* < NUM_GROUPS)
+   * - 0x0800 + 8 × *g*
+     - write
+     - Arrive at group *g* and wait for the wake line
+   * - 0x1000
+     - read
+     - Result register of the member
+   * - 0x1008
+     - read
+     - Status word of the member (member_status_t)
+
+Every other address is refused with SLVERR.
+
+User field
+----------
+
+AWUSER and ARUSER carry the same layout (axi_user_t).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Description
+   * - [5:0]
+     - member
+     - Member index. It must be below NUM_MEMBERS.
+   * - [9:6]
+     - tenant
+     - Tenant tag, compared with the group's tenant on an arrival
+
+Arrivals
+--------
+
+An arrival is a write with AWLEN 0, AWSIZE 3, AWBURST INCR or FIXED, WSTRB
+all ones, an address in one of the two arrive windows with *g* below
+NUM_GROUPS and a member below NUM_MEMBERS. WDATA is the operand.
+
+The port accepts up to 16 write addresses that have not yet had their B
+handshake. W beats are accepted only for a write whose address has been
+accepted, and only while fewer than two accepted arrivals wait for an engine
+grant. B responses are returned in the order in which the writes' last W
+beats were accepted, across IDs, each with its AWID.
+
+When the last W beat of an arrival is accepted and the member has no arrival
+pending, the arrival is accepted and the member registers change as follows.
+
+* pending is set, counted is cleared and the outcome becomes OUT_NONE.
+* The result register takes the operand. It is parked there for the engine.
+* waiting is set for the arrive-and-wait window and cleared otherwise.
+* The group and the tenant of the arrival are recorded.
+* The member's wake line is cleared.
+
+The engine then decides the arrival in grant order. It refuses the arrival
+for the first reason that applies, in the order of the table below. An
+arrival that is not refused is counted in the group's open episode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Condition (checked in this order)
+     - Outcome
+     - Member registers
+   * - Marked by an abort while queued
+     - OUT_REF_MARKED
+     - pending cleared, outcome written, B SLVERR
+   * - Tenant differs from the group's tenant
+     - OUT_REF_TENANT
+     - as above
+   * - Member not in member_mask
+     - OUT_REF_MEMBER
+     - as above
+   * - Group DISABLED
+     - OUT_REF_DISABLED
+     - as above
+   * - Group ABORTED
+     - OUT_REF_ABORTED
+     - as above
+   * - Group QUIESCING or QUIESCED
+     - OUT_REF_QUIESCED
+     - as above
+   * - None of these
+     - counted
+     - counted set with the episode's epoch and sense, pending stays set,
+       B OKAY
+
+A refused arrival leaves its operand in the result register. The status
+word keeps the epoch and sense of the member's last counted arrival.
+
+Two further cases are answered without the engine, and neither changes any
+state of the member (result, status, waiting or wake).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Response
+   * - The member already has an arrival pending (busy)
+     - SLVERR once the last W beat is accepted
+   * - Decode error: an address outside the arrive windows, *g* at or above
+       NUM_GROUPS, a non-zero AWADDR[2:0], AWLEN other than 0, AWSIZE other
+       than 3, AWBURST WRAP or reserved, WSTRB not all ones, member at or
+       above NUM_MEMBERS
+     - SLVERR after the last W beat (AWLEN + 1 beats are accepted)
+
+Decode errors and busy refusals are reported in the B response only.
+
+Reads
+-----
+
+A read with ARLEN 0, ARSIZE 3, address 0x1000 or 0x1008 and a member below
+NUM_MEMBERS returns the member's result register or status word with OKAY.
+It needs no engine access and checks no tenant. ARBURST is not checked. The
+value returned is the one held in the cycle in which the read address is
+accepted, which is the cycle in which the read is sampled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Response
+   * - ARLEN above 0
+     - ARLEN + 1 beats, all SLVERR with data 0, RLAST on the last
+   * - Other address, ARSIZE other than 3, member at or above NUM_MEMBERS
+     - One beat, SLVERR, data 0
+
+Reads are answered in the order of their addresses, with RID equal to ARID.
+
+Member status word
+------------------
+
+The read at 0x1008 returns member_status_t, zero extended to 64 bits. Every
+field is 0 after reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Bits
+     - Field
+     - Description
+   * - [7:0]
+     - group
+     - Group of the last accepted arrival
+   * - [10:8]
+     - epoch
+     - Epoch of the episode in which the member was last counted
+   * - [11]
+     - sense
+     - Sense of that episode
+   * - [15:12]
+     - outcome
+     - outcome_e, see below
+   * - [16]
+     - pending
+     - An accepted arrival is waiting for its outcome
+   * - [17]
+     - counted
+     - The engine has counted the pending arrival
+   * - [18]
+     - waiting
+     - The last accepted arrival used the arrive-and-wait window
+   * - [19]
+     - wake
+     - State of the member's wake line
+   * - [23:20]
+     - tenant
+     - Tenant of the last accepted arrival
+   * - [63:24]
+     - reserved
+     - 0
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - Outcome
+     - Code
+     - Meaning
+   * - OUT_NONE
+     - 0
+     - No outcome yet
+   * - OUT_RELEASED
+     - 1
+     - The episode was released and the result register holds the result
+   * - OUT_ABORT_TIMEOUT
+     - 2
+     - Aborted by a timeout
+   * - OUT_ABORT_LINK
+     - 3
+     - Aborted by a link fault at this hub
+   * - OUT_ABORT_REMOTE
+     - 4
+     - Aborted by a received ABORT or by an ARRIVE to a group that was not
+       ACTIVE
+   * - OUT_ABORT_RECONFIG
+     - 5
+     - Aborted by reconfiguration
+   * - OUT_REF_TENANT
+     - 8
+     - Refused, wrong tenant
+   * - OUT_REF_MEMBER
+     - 9
+     - Refused, member not in the group
+   * - OUT_REF_DISABLED
+     - 10
+     - Refused, group DISABLED
+   * - OUT_REF_ABORTED
+     - 11
+     - Refused, group ABORTED
+   * - OUT_REF_QUIESCED
+     - 12
+     - Refused, group QUIESCING or QUIESCED
+   * - OUT_REF_MARKED
+     - 13
+     - Refused, the arrival was queued when the group was aborted
+
+Result register
+---------------
+
+The read at 0x1000 returns the member's 64-bit result register. It takes the
+operand when an arrival is accepted and the episode result when the episode
+is released. An abort or a refusal leaves it holding the operand. A busy
+refusal or a decode error does not change it. For FP32 operators the result
+is in bits [31:0] and bits [63:32] are 0.
+
+Release and abort of members
+----------------------------
+
+The release of an episode (group *g*, epoch *e*, sense *s*) applies in one
+cycle to every member that is counted with exactly that group, epoch and
+sense. Each one gets the result in its result register, outcome
+OUT_RELEASED, pending and counted cleared, and its wake line set if waiting
+is set.
+
+An abort of group *g* at epoch *e* applies to every member counted with
+group *g* and epoch *e*, whatever its sense. Each one gets the outcome
+OUT_ABORT\_ of the cause, pending and counted cleared, and its wake line set
+if waiting is set. Its result register is unchanged. When the engine writes
+the abort it also marks every arrival to *g* that is accepted but not yet
+granted, including one accepted in that same cycle. The engine refuses a
+marked arrival with OUT_REF_MARKED in whatever state the group is by then.
+
+Because a release and an abort match the epoch, a release or abort that is
+delayed in the release fan-out never touches a member that has been counted
+in a later episode of the group.
+
+One arrival pending per member
+------------------------------
+
+A member can have one arrival pending at a time. A second arrival from a
+pending member is refused as busy. A member that belongs to two groups
+therefore cannot be counted in both at once, and members of overlapping
+groups must enter them in one consistent order (for example by ascending
+group index). Otherwise two members can each wait in one group for the
+other, and both groups deadlock until a timeout aborts one of them.
+
+Wake lines
+----------
+
+``wake_o[m]`` is a level.
+
+* It is set when the release or an abort applies to member *m* while its
+  waiting bit is set.
+* It is cleared when an arrival of member *m* is accepted (a busy refusal or
+  a decode error does not clear it).
+* It is cleared by a result or status read of member *m* that was sampled
+  while the member was not pending. For a status read this means the
+  returned word shows pending 0.
+
+A read sampled before the outcome does not clear the wake line, even when
+its data is returned after the outcome.
+
+Configuration registers
+=======================
+
+The AXI4-Lite slave is 32 bits wide with 12-bit addresses. It serves one
+write at a time and one read at a time, independently. A write is executed
+when both its address and its data have been accepted, and the next write is
+executed only after the B handshake of the one before. Reads are served while
+a write waits.
+
+A write is refused with SLVERR, and changes nothing, when WSTRB is not all
+ones, when the address is not a writable register, or when the value is
+outside the register's limits. A read of an address that is not in the map
+returns SLVERR with data 0. Addresses are compared whole, so an address that
+is not a multiple of 4 is not in the map. Reserved bits read as 0 and are
+ignored on write. A read and a write of one register that are executed in
+the same cycle return the value from before the write.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 10 16 40
+
+   * - Offset
+     - Register
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - REG_ID
+     - RO
+     - 0xDDB00001
+     - Hub identifier
+   * - 0x004
+     - REG_BUILD
+     - RO
+     - build
+     - Build parameters
+   * - 0x008
+     - REG_STATUS
+     - RO
+     - 0
+     - Init done, current route
+   * - 0x00C
+     - REG_ROUTE
+     - RW
+     - 0
+     - Parent route
+   * - 0x010
+     - REG_FAULT
+     - W1C
+     - 0
+     - Fault status
+   * - 0x014
+     - REG_IRQ_EN
+     - RW
+     - 0
+     - Fault interrupt enables
+   * - 0x020
+     - REG_PRESCALE
+     - RW
+     - 256
+     - Cycles per timeout tick
+   * - 0x024
+     - REG_TIMEOUT0
+     - RW
+     - 1000
+     - Timeout value 0, ticks
+   * - 0x028
+     - REG_TIMEOUT1
+     - RW
+     - 1000
+     - Timeout value 1, ticks
+   * - 0x02C
+     - REG_TIMEOUT2
+     - RW
+     - 1000
+     - Timeout value 2, ticks
+   * - 0x030
+     - REG_REPLAY_TIMER
+     - RW
+     - 96
+     - Link replay timer, cycles
+   * - 0x034
+     - REG_RETRY_LIMIT
+     - RW
+     - 4
+     - Replays without progress before link-down
+   * - 0x038
+     - REG_KEEPALIVE
+     - RW
+     - 128
+     - Keep-alive interval, cycles
+   * - 0x03C
+     - REG_IDLE_DOWN
+     - RW
+     - 1024
+     - Receive silence before link-down, cycles
+   * - 0x040
+     - REG_STALE_COUNT
+     - RO, write clears
+     - 0
+     - Stale flits dropped
+   * - 0x044
+     - REG_PROTO_COUNT
+     - RO, write clears
+     - 0
+     - Protocol errors
+   * - 0x048
+     - REG_TIMEOUT_COUNT
+     - RO, write clears
+     - 0
+     - Groups aborted by timeout
+   * - 0x080 + 0x10 × *p*
+     - REG_LINK_CTRL
+     - RW
+     - 0
+     - Link enable and retrain of port *p*
+   * - 0x084 + 0x10 × *p*
+     - REG_LINK_STATUS
+     - RO
+     - 0
+     - Link state of port *p*
+   * - 0x088 + 0x10 × *p*
+     - REG_LINK_CRC_ERR
+     - RO
+     - 0
+     - CRC errors on port *p*
+   * - 0x08C + 0x10 × *p*
+     - REG_LINK_REPLAYS
+     - RO
+     - 0
+     - Replays on port *p*
+   * - 0x100
+     - REG_GCMD
+     - RW
+     - 0
+     - Group command
+   * - 0x104
+     - REG_GCFG_MASK_LO
+     - RW
+     - 0
+     - Command member_mask [31:0]
+   * - 0x108
+     - REG_GCFG_MASK_HI
+     - RW
+     - 0
+     - Command member_mask [63:32]
+   * - 0x10C
+     - REG_GCFG
+     - RW
+     - 0
+     - Command configuration
+   * - 0x110
+     - REG_GRD_MASK_LO
+     - RO
+     - 0
+     - Read-back member_mask [31:0]
+   * - 0x114
+     - REG_GRD_MASK_HI
+     - RO
+     - 0
+     - Read-back member_mask [63:32]
+   * - 0x118
+     - REG_GRD_CFG
+     - RO
+     - 0
+     - Read-back configuration
+   * - 0x11C
+     - REG_GRD_STATE
+     - RO
+     - 0
+     - Read-back episode state
+   * - 0x120
+     - REG_GRD_ACC_LO
+     - RO
+     - 0
+     - Read-back acc [31:0]
+   * - 0x124
+     - REG_GRD_ACC_HI
+     - RO
+     - 0
+     - Read-back acc [63:32]
+
+The link registers exist for ports 0 to 5 (offsets 0x080 to 0x0DF). With
+BACKUP_EN at 0, the registers of port 5 describe a port without a link. Its
+STATUS, CRC_ERR and REPLAYS read 0, and its enable bit has no effect.
+
+Identification and status
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Register
+     - Bits
+     - Description
+   * - REG_ID
+     - [31:0]
+     - HUB_ID, 0xDDB00001
+   * - REG_BUILD
+     - [15:0]
+     - NUM_GROUPS
+   * -
+     - [23:16]
+     - NUM_MEMBERS
+   * -
+     - [24]
+     - FP32_EN
+   * -
+     - [25]
+     - BACKUP_EN
+   * - REG_STATUS
+     - [0]
+     - Init done. Set when the init sweep after reset has written every
+       group.
+   * -
+     - [1]
+     - Current parent route (0 port 4, 1 port 5)
+   * -
+     - [2]
+     - Link-fault sweep running. Set from a link going down until the
+       sweep that covers it has aborted every group using the port.
+   * - REG_ROUTE
+     - [0]
+     - Parent route. Reads 0 and ignores writes when BACKUP_EN is 0.
+
+REG_BUILD reads 0x03400100 in the default build and 0x03100040 in the pnr
+build.
+
+The parent port that is not the current route can train and stay ACTIVE,
+but it carries only TRAIN, NULL and NAK flits. It drops sequenced flits
+offered to it and answers a received sequenced flit with NAK. A port that
+loses the route is retrained, because the two parent ports share one replay
+store and one receive store. Software must change REG_ROUTE only while no
+non-root group is ACTIVE, because the switch itself aborts nothing. Failover, which will switch the route on loss of the
+primary parent, is not built yet.
+
+Faults and interrupt
+--------------------
+
+REG_FAULT bits are set by hardware and cleared by writing 1. A bit that is
+set by hardware in the cycle of a clearing write stays set. REG_IRQ_EN has
+the same layout, and ``irq_o`` is high while any bit is set in both
+registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Bit
+     - Set when
+   * - [5:0]
+     - Link *p* left ACTIVE (bit *p*)
+   * - [8]
+     - A group at this hub was aborted by a timeout
+   * - [9]
+     - A received flit was dropped as a protocol error
+   * - [10]
+     - Failover completed (not built, stays 0)
+   * - [11]
+     - Both parent routes lost (not built, stays 0)
+
+The three counters are 16 bits wide ([15:0]) and saturate at 0xFFFF. Any
+write clears the counter. An event in the same cycle as the clearing write
+is counted after the clear, so the counter then reads 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Counter
+     - Counts
+   * - REG_STALE_COUNT
+     - Received ARRIVE, RELEASE and ABORT flits dropped as stale (tree rule 1)
+   * - REG_PROTO_COUNT
+     - Received flits dropped as protocol errors
+   * - REG_TIMEOUT_COUNT
+     - Aborts with cause TIMEOUT originated at this hub
+
+Timeout registers
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 22 44
+
+   * - Register
+     - Bits
+     - Legal values
+     - Description
+   * - REG_PRESCALE
+     - [23:0]
+     - 0, or PRESCALE_MIN to 2\ :sup:`24` - 1
+     - Cycles per tick. 0 stops the tick.
+   * - REG_TIMEOUT0 to 2
+     - [11:0]
+     - 1 to 2047
+     - Timeout in ticks
+
+A write of any other value is refused with SLVERR and leaves the register
+unchanged. PRESCALE_MIN is ceil(NUM_GROUPS × 66 / 1024) cycles, which is 17
+at 256 groups and 5 at 64 groups. The limits follow from the deadline check
+(see `Deadlines and timeouts`_).
+
+Link registers
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Register
+     - Bits
+     - Description
+   * - REG_LINK_CTRL
+     - [0]
+     - enable. The port trains and carries traffic only while it is set.
+   * -
+     - [1]
+     - retrain. Writing 1 retrains the link. Reads 0.
+   * - REG_LINK_STATUS
+     - [1:0]
+     - link_state_e: 0 DOWN, 1 TRAIN, 2 ACTIVE
+   * -
+     - [2]
+     - Receiver aligned
+   * -
+     - [3]
+     - ``phy_link_up_i`` of the port
+   * - REG_LINK_CRC_ERR
+     - [15:0]
+     - Flits received with a bad CRC while aligned, saturating
+   * - REG_LINK_REPLAYS
+     - [15:0]
+     - Replays started, saturating
+
+A write to REG_LINK_CTRL sets enable from bit 0 and, when bit 1 is 1, also
+retrains the link. REG_REPLAY_TIMER, REG_RETRY_LIMIT, REG_KEEPALIVE and
+REG_IDLE_DOWN apply to every port and accept every value. Note that
+REG_KEEPALIVE must be well below the far end's REG_IDLE_DOWN, and
+REG_REPLAY_TIMER above the 32-cycle acknowledgment loop, or healthy links
+will go down or replay.
+
+Groups
+======
+
+Group state
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - State
+     - Code
+     - Meaning
+   * - DISABLED
+     - 0
+     - Not in use. Arrivals are refused.
+   * - ACTIVE
+     - 1
+     - Episodes run
+   * - ABORTED
+     - 2
+     - Aborted. Arrivals are refused until REARM.
+   * - QUIESCING
+     - 3
+     - Reconfiguration drain (not built)
+   * - QUIESCED
+     - 4
+     - Drained and ready to rewrite (not built)
+
+An abort records its cause (0 TIMEOUT, 1 LINK, 2 REMOTE, 3 RECONFIG). A group
+carries an epoch of three bits and a sense bit, which every flit of the
+group also carries. Each episode of an ACTIVE group counts its sources down
+from popcount(member_mask) + popcount(child_mask). A source is a local
+member or a child port. When the count reaches zero the episode is complete
+at this hub (see `Tree protocol`_).
+
+A group whose member_mask and child_mask are both 0 never completes.
+
+Group commands
+--------------
+
+Software sets up REG_GCFG_MASK_LO, REG_GCFG_MASK_HI and REG_GCFG and then
+writes REG_GCMD. The engine executes the command in grant order, and the B
+response of the REG_GCMD write is returned after it has done so, OKAY when
+the command was executed and SLVERR when it was refused. No other
+configuration write is executed meanwhile, so commands are executed one at a
+time in the order written. A REG_GCMD write whose group is not below
+NUM_GROUPS or whose command code is above 8 is refused at once. CMD_NOP is
+answered OKAY at once and does nothing. Reading REG_GCMD returns the last
+command written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Register
+     - Bits
+     - Field
+   * - REG_GCMD
+     - [7:0]
+     - group
+   * -
+     - [11:8]
+     - command (cmd_e)
+   * - REG_GCFG_MASK_LO
+     - [31:0]
+     - member_mask [31:0]
+   * - REG_GCFG_MASK_HI
+     - [31:0]
+     - member_mask [63:32]
+   * - REG_GCFG
+     - [3:0]
+     - child_mask
+   * -
+     - [4]
+     - root
+   * -
+     - [11:8]
+     - op (op_e)
+   * -
+     - [15:12]
+     - tenant
+   * -
+     - [17:16]
+     - timeout_sel: 0 none, 1 to 3 select REG_TIMEOUT0 to REG_TIMEOUT2
+   * -
+     - [22:20]
+     - epoch
+   * -
+     - [23]
+     - sense
+
+Mask bits at or above NUM_MEMBERS are ignored by the group. An episode is
+reloaded by setting the count to popcount(member_mask) +
+popcount(child_mask), clearing child_arrived and armed, and setting acc to
+the operator's identity. A reload keeps the epoch and the sense.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 26 52
+
+   * - Command
+     - Code
+     - Refused when
+     - Effect
+   * - CMD_NOP
+     - 0
+     - never
+     - Nothing. The engine is not involved.
+   * - CMD_WRITE
+     - 1
+     - State ACTIVE or QUIESCING, or op not supported in this build
+     - Writes member_mask, child_mask, root, op, tenant and timeout_sel.
+       State, epoch, sense and episode fields are unchanged.
+   * - CMD_READ
+     - 2
+     - never
+     - Copies the entry to the REG_GRD registers
+   * - CMD_ENABLE
+     - 3
+     - State other than DISABLED
+     - ACTIVE, episode reloaded
+   * - CMD_DISABLE
+     - 4
+     - State ACTIVE or QUIESCING
+     - DISABLED
+   * - CMD_QUIESCE
+     - 5
+     - Always, until reconfiguration is built. It will then be refused in
+       every state but ACTIVE.
+     - See `Reconfiguration`_
+   * - CMD_REENABLE
+     - 6
+     - State other than QUIESCED
+     - ACTIVE, episode reloaded
+   * - CMD_REARM
+     - 7
+     - State other than ABORTED
+     - ACTIVE, episode reloaded
+   * - CMD_SET_EPOCH
+     - 8
+     - State ACTIVE or QUIESCING
+     - Sets epoch and sense from REG_GCFG
+
+The supported operators are listed in `Reduction operators`_. A refused
+command changes nothing.
+
+Read-back
+---------
+
+CMD_READ fills these registers before its B response. They keep their values
+until the next CMD_READ.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Register
+     - Bits
+     - Field
+   * - REG_GRD_MASK_LO, HI
+     - [31:0]
+     - member_mask
+   * - REG_GRD_CFG
+     - all
+     - Layout of REG_GCFG, with the group's current epoch and sense
+   * - REG_GRD_STATE
+     - [2:0]
+     - state
+   * -
+     - [5:4]
+     - cause of the last abort
+   * -
+     - [12:6]
+     - count of sources still to arrive
+   * -
+     - [16:13]
+     - child_arrived
+   * -
+     - [17]
+     - armed
+   * -
+     - [29:18]
+     - deadline, in ticks
+   * - REG_GRD_ACC_LO, HI
+     - [31:0]
+     - acc, the combined value of the open episode
+
+Deadlines and timeouts
+----------------------
+
+The tick is a 12-bit counter that advances once every REG_PRESCALE cycles and
+wraps. When timeout_sel is not 0, the first source counted in an episode arms
+the deadline at tick + timeout. The deadline is disarmed when the subtree of
+the episode is complete at this hub, by an abort and by a reload. A deadline
+has expired when (tick - deadline) mod 4096 is below 2048.
+
+The hub checks the groups in index order on engine slots that no other event
+uses. A check that finds an armed and expired deadline aborts the group with
+cause TIMEOUT. A check that finds nothing writes nothing. A check is forced
+after 64 cycles without one, so every group is checked at least once every
+NUM_GROUPS × 66 cycles. With REG_PRESCALE at PRESCALE_MIN or above, that is
+at most 1024 ticks, well inside the 2048-tick half range of the compare, so
+an expired deadline is always seen. Timeouts above 2047 would look expired
+when armed and are refused.
+
+The abort follows the expiry by at most NUM_GROUPS × 66 cycles plus the
+engine pipeline, provided no link-fault sweep runs. A sweep takes the
+checker's slots ahead of the checks, so checks pause while it runs.
+
+Reconfiguration
+---------------
+
+Reconfiguration is specified here but not built, so CMD_QUIESCE is refused.
+On QUIESCE of an ACTIVE group, an incomplete episode is aborted with cause
+RECONFIG. A group whose subtree is complete waits for its release or abort
+first, so the release still reaches every child. The group then enters
+QUIESCING and local arrivals are refused with OUT_REF_QUIESCED. The drain
+waits until the fan-out jobs and fold work of the group and the flits sent on
+the ports of its map have left and been acknowledged. A port that goes down
+or retrains during the drain counts as drained. The group is then QUIESCED,
+and REENABLE returns it to ACTIVE with the epoch kept.
+
+Reduction operators
+===================
+
+Operands and results are 64 bits wide. FP32 operators use operand bits
+[31:0], ignore bits [63:32] and return a result with bits [63:32] at 0. acc
+starts each episode at the operator's identity (op_identity in the package).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 7 41 40
+
+   * - op
+     - Code
+     - Result
+     - Identity
+   * - OP_NONE
+     - 0
+     - Barrier only. The result is 0.
+     - 0
+   * - OP_ADD
+     - 1
+     - Sum modulo 2\ :sup:`64` (signed and unsigned)
+     - 0
+   * - OP_MIN_S
+     - 2
+     - Signed minimum
+     - 0x7FFFFFFFFFFFFFFF
+   * - OP_MIN_U
+     - 3
+     - Unsigned minimum
+     - 0xFFFFFFFFFFFFFFFF
+   * - OP_MAX_S
+     - 4
+     - Signed maximum
+     - 0x8000000000000000
+   * - OP_MAX_U
+     - 5
+     - Unsigned maximum
+     - 0
+   * - OP_AND
+     - 6
+     - Bitwise AND
+     - 0xFFFFFFFFFFFFFFFF
+   * - OP_OR
+     - 7
+     - Bitwise OR
+     - 0
+   * - OP_XOR
+     - 8
+     - Bitwise XOR
+     - 0
+   * - OP_FADD
+     - 9
+     - FP32 sum, round to nearest even, in the fixed order below
+     - 0x0000000080000000 (-0)
+   * - OP_FMAX
+     - 10
+     - FP32 maximum
+     - 0x00000000FF800000 (-inf)
+
+Codes 11 to 15 are not operators. CMD_WRITE refuses an op that the build does
+not support: OP_FMAX when FP32_EN is 0, OP_FADD in every build until it is
+built, and codes 11 to 15. FADD not yet being built is a known issue listed in
+the README.
+
+Every operator but FADD is associative and commutative, so its result does
+not depend on arrival order. FMAX returns the canonical quiet NaN FP_QNAN
+(0x7FC00000) when any input is a NaN. Otherwise it returns the largest input,
+with -0 ordered below +0. Subnormal inputs are compared by value.
+
+FADD order
+----------
+
+FADD adds in an order fixed by member slot and port, never by arrival time.
+Every addition rounds to nearest even. Subnormals are kept. Any NaN result is
+returned as FP_QNAN, so +inf plus -inf gives 0x7FC00000. The sum of +0 and
+-0 is +0.
+
+1. The local sum is a balanced pairwise tree over member slots 0 to
+   NUM_MEMBERS - 1. Level 1 adds slots 2\ *i* and 2\ *i* + 1, and each
+   further level adds nodes 2\ *i* and 2\ *i* + 1 of the level below, until
+   one value is left (six levels at 64 members). A slot whose member is not
+   in member_mask is -0.
+2. The hub's value is ((L + C0) + (C1 + C2)) + C3, where L is the local sum
+   and C0 to C3 are the partials received from child ports 0 to 3. A child
+   that is not in child_mask is -0.
+
+-0 is an exact identity of this addition, so an absent input may be skipped.
+A root hub releases its value. A non-root hub sends it up as its ARRIVE.
+
+Flit format
+===========
+
+A flit is four 32-bit beats, sent beat 0 first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Beat
+     - Content
+   * - 0
+     - operand [31:0]
+   * - 1
+     - operand [63:32]
+   * - 2
+     - header (flit_hdr_t)
+   * - 3
+     - CRC-32 of beats 0 to 2
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Header bits
+     - Field
+     - Description
+   * - [31:28]
+     - ftype
+     - flit_type_e
+   * - [27:20]
+     - group
+     - Group index
+   * - [19]
+     - sense
+     - Sense of the episode
+   * - [18:16]
+     - epoch
+     - Epoch of the group
+   * - [15:12]
+     - op
+     - Operator of the group
+   * - [11:8]
+     - seq
+     - Sequence number, modulo 16
+   * - [7:4]
+     - ack
+     - Last sequence number received in order
+   * - [3:0]
+     - credit
+     - Receive-buffer entries freed, modulo 16
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 7 81
+
+   * - Type
+     - Code
+     - Content
+   * - NULL
+     - 0
+     - seq 0, current ack and credit. Every other field and the operand are
+       0.
+   * - TRAIN
+     - 1
+     - Beat 0 is TRAIN_MARKER (0xD0B57A1E). Beat 1 bit 0 is "I am aligned"
+       and bit 1 is "I have seen you aligned", other bits 0. Every header
+       field but ftype is 0, ack and credit included.
+   * - NAK
+     - 2
+     - As NULL. ack carries the last sequence number received in order.
+   * - ARRIVE
+     - 3
+     - Sequenced. group, sense, epoch and op of the episode. The operand is
+       the subtree value.
+   * - RELEASE
+     - 4
+     - Sequenced. group, epoch and op, sense of the episode being released.
+       The operand is the episode result.
+   * - ABORT
+     - 5
+     - Sequenced. group and op, epoch before the abort. Sense and operand
+       are not defined and are ignored by the receiver.
+
+Codes 6 to 15 are not used. A flit with an unused code is handled as a flit
+with a bad CRC. The receiver does not check the op field.
+
+CRC
+---
+
+Beat 3 is zlib's CRC-32 (reflected polynomial 0xEDB88320, initial value and
+final XOR 0xFFFFFFFF) over the 12 body bytes. The bytes are taken beat 0
+first, each beat least significant byte first. In Python this is
+``zlib.crc32(b0.to_bytes(4, 'little') + b1.to_bytes(4, 'little') +
+b2.to_bytes(4, 'little'))``.
+
+Example: ARRIVE for group 0x2A, sense 1, epoch 3, op ADD, seq 5, ack 15,
+credit 2, operand 0x0123456789ABCDEF.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Beat
+     - Value
+     - Note
+   * - 0
+     - 0x89ABCDEF
+     - operand [31:0]
+   * - 1
+     - 0x01234567
+     - operand [63:32]
+   * - 2
+     - 0x32AB15F2
+     - header
+   * - 3
+     - 0x73445AF2
+     - CRC over bytes EF CD AB 89 67 45 23 01 F2 15 AB 32
+
+A TRAIN flit with both flags set has beat 3 at 0x6D91E439, and one with both
+flags clear at 0xE31EE3DA.
+
+Link protocol
+=============
+
+Each port runs its own link. The link states are DOWN, TRAIN and ACTIVE.
+
+Transmit rules
+--------------
+
+* A port whose ``phy_link_up_i`` is low sends nothing.
+* A port that is DOWN or TRAIN sends only TRAIN flits, back to back. A port
+  that is DOWN (disabled, held down or just gone down) sends them with both
+  flags clear.
+* An ACTIVE port sends, in this priority: a NAK that is owed, replayed
+  flits, a new sequenced flit when it holds a credit, and a NULL when one is
+  owed. Otherwise it sends nothing.
+* A flit, once started, is sent whole. Beats of one flit may be separated by
+  cycles in which ``phy_tx_ready_i`` is low.
+* Every flit carries the current ack and credit, a replayed one included.
+
+Bring-up
+--------
+
+Bring-up starts when the port is enabled, not held down and
+``phy_link_up_i`` is high. The state is then TRAIN.
+
+1. The receiver looks for TRAIN_MARKER in the beat stream. A good TRAIN is
+   four beats that start with the marker, have ftype TRAIN and carry a
+   correct CRC. After eight good TRAIN flits in a row the receiver is
+   aligned, and from then on every four beats from that boundary are one
+   flit.
+2. The port sends "I am aligned" once its receiver is aligned, and "I have
+   seen you aligned" once it has received a good TRAIN with "I am aligned"
+   set.
+3. The port goes ACTIVE when it receives a good TRAIN with both flags set,
+   or, once aligned, any good NULL or sequenced flit. Its next sequence
+   number is 0, its last in-order number is 15 (none), it holds eight
+   credits and its freed count is 0. The flit that completes bring-up is
+   then handled as in ACTIVE.
+4. The first flit sent in ACTIVE is a NULL unless a sequenced flit is ready.
+   It takes the far end to ACTIVE if it is still in TRAIN.
+
+Sequencing and acknowledgment
+-----------------------------
+
+ARRIVE, RELEASE and ABORT are sequenced. Each new one takes the next
+sequence number modulo 16 and stays in the eight-entry replay buffer until it
+is acknowledged. The ack and credit fields of every good flit are applied,
+even when the flit itself is dropped. An ack of *n* acknowledges every
+unacknowledged flit up to and including *n*.
+
+A receiver handles each flit in ACTIVE as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Flit
+     - Action
+   * - Good, sequence number is the expected one (last in-order + 1)
+     - Accepted into the receive buffer. The last in-order number advances.
+   * - Good, sequence number within the eight before the expected one
+     - Duplicate. Dropped, and an acknowledgment is owed again.
+   * - Good, any other sequence number
+     - Dropped. A NAK is owed.
+   * - Bad CRC or unused type
+     - Dropped. A NAK is owed.
+   * - Good NULL or NAK
+     - Only ack and credit are applied. A NAK also starts a replay.
+
+After a NAK the receiver sends no other NAK until the expected flit has been
+accepted. The sender, on a NAK with ack *n*, replays every unacknowledged flit
+after *n*, oldest first, with their original sequence numbers and bodies.
+
+The replay timer covers a lost NAK or acknowledgment. It runs while flits
+are unacknowledged, restarts when an acknowledgment frees an entry or a
+replay starts, and starts a replay of every unacknowledged flit when it
+reaches REG_REPLAY_TIMER cycles. Each replay increments REG_LINK_REPLAYS. When
+REG_RETRY_LIMIT replays have run without an acknowledgment freeing an entry,
+the next trigger takes the link down instead.
+
+Credits and NULL
+----------------
+
+The credit field is the receiver's count of receive-buffer entries freed
+since ACTIVE, modulo 16. The sender holds 8 minus (new sequenced flits sent
+minus freed count) credits and sends a new sequenced flit only when it holds
+a credit and a free replay entry. Because the count is cumulative, a lost
+flit loses no credit.
+
+A NULL is owed when no sequenced flit can be sent and the ack or credit value
+has changed since the last flit sent or a duplicate must be acknowledged,
+credit-blocked included. A NULL is also sent when no flit has been sent for
+REG_KEEPALIVE cycles.
+
+Link down
+---------
+
+A link leaves ACTIVE or TRAIN and goes DOWN on any of these causes:
+
+* ``phy_link_up_i`` low,
+* REG_RETRY_LIMIT replays without progress, as above,
+* a retrain written to REG_LINK_CTRL,
+* enable cleared or the port held down,
+* a good TRAIN that does not have both flags set, received while ACTIVE (a
+  TRAIN with both flags set is dropped, because the far end sends it until
+  it sees the first non-TRAIN flit),
+* no good flit received for REG_IDLE_DOWN cycles while ACTIVE.
+
+Because a port that is down sends only TRAIN with cleared flags, a fault at
+one end takes the other end down too. Going down discards the port's replay
+and receive buffers and, when the link was ACTIVE, sets REG_FAULT bit *p* and
+starts the link-fault sweep (see `Link retrain`_). A port is held down while
+its fault sweep has not finished, so it cannot retrain before its own end has
+aborted every group that uses it. The parent port that is not the current
+route is held down as well.
+
+Tree protocol
+=============
+
+Each direction of a link carries one class of message. Child-to-parent
+carries ARRIVE and upward ABORT. Parent-to-child carries RELEASE and downward
+ABORT. The rules for one group at one hub are these.
+
+1. A received ARRIVE, RELEASE or ABORT whose epoch differs from the group's
+   epoch is stale. It is dropped, counted in REG_STALE_COUNT and changes
+   nothing.
+2. An ARRIVE from a child port in child_mask, with the current epoch and
+   sense, in state ACTIVE, is counted once and its operand combined. A second
+   ARRIVE from the same child in one episode, or one with the wrong sense, is
+   a protocol error.
+3. When the count reaches zero the subtree is complete and the deadline is
+   disarmed. A root hub releases at once. A non-root hub sends an ARRIVE with
+   its value to the current parent route and waits.
+4. A RELEASE from the current parent route, with the current epoch and
+   sense, at a non-root hub whose subtree is complete releases the episode.
+   The hub flips the sense, reloads the episode, releases its counted members
+   with the RELEASE's operand as result and sends RELEASE with that operand to
+   every port of child_mask. A root hub does the same with its own value when
+   it completes. A RELEASE with the current epoch in any other case is a
+   protocol error.
+5. An ABORT with the current epoch aborts the group, and so does every local
+   cause: a timeout, a link fault, a quiesce of an incomplete episode, and an
+   ARRIVE with the current epoch from a mapped child to a group that is not
+   ACTIVE. The hub sets state ABORTED with the cause (a DISABLED, QUIESCING or
+   QUIESCED group keeps its state), advances the epoch by one modulo 8, sets
+   the sense to 0 and applies the abort to its counted members. It then sends
+   ABORT with the old epoch to every neighbour of the group, which means
+   every port of child_mask and, for a non-root group, the current parent
+   route. Only a received ABORT skips the port it came from. An abort caused
+   by an ARRIVE is also sent back to that ARRIVE's sender. Hubs already past
+   that epoch drop the ABORT, so the broadcast ends with every hub one epoch
+   further and sense 0.
+6. A deadline runs only while the episode is open at this hub and its
+   subtree is incomplete. A hub that waits for a release cannot time out.
+7. Arrivals to an ABORTED group are refused until software re-arms it. REARM
+   keeps the epoch and the sense. If a re-armed child's ARRIVE reaches a
+   parent that has not been re-armed yet, rule 5 aborts the whole tree again,
+   the child included, and the epochs stay consistent.
+8. Events from the parent ports never produce an upward message. A RELEASE
+   with the current epoch is applied as in rule 4 even when a child port of
+   the group is down. Nothing is sent through the down port, and the abort for
+   that port is left to its link-fault sweep. An ABORT from the parent is sent
+   to the children only.
+9. An ARRIVE with the current epoch from a child port that is not in
+   child_mask is answered with ABORT of that epoch to that port only. The
+   group is unchanged and nothing is counted.
+
+Cause REMOTE is recorded for a received ABORT and for an abort caused by an
+ARRIVE. The link-fault abort applies only to a group in state ACTIVE, so one
+loss aborts a group at most once at each end.
+
+The following received flits are protocol errors. They are dropped, counted
+in REG_PROTO_COUNT and set REG_FAULT bit 9.
+
+* An ARRIVE on a parent port, or a RELEASE on a child port
+* A flit whose group is not below NUM_GROUPS
+* The cases named in rules 2 and 4
+* A RELEASE or ABORT on a parent port for a root group, and an ABORT from a
+  child port that is not in child_mask
+
+The port class and the group range are checked before the epoch, so these
+flits are not counted as stale.
+
+Recovery after link loss
+------------------------
+
+After any link loss, the two ends of the failed link can have aborted a
+different number of times. Software must therefore write one common epoch and
+sense with CMD_SET_EPOCH at every hub of each affected tree before it re-arms
+them. A safe choice is the furthest-advanced epoch among the hubs of the tree
+(read with CMD_READ), because every abort still in flight carries an older
+one. Software should re-arm after the lost port is ACTIVE again and REG_STATUS
+bit 2 reads 0 at both ends, since a group that uses a port under fault is
+aborted again by its next event.
+
+A link loss can give members of one episode different outcomes. When the
+link between a mid hub and a leaf fails while the mid hub's ARRIVE is
+travelling up, the root can still release its own members, while the
+members under the mid hub see the abort with cause LINK. Every member still
+sees exactly one outcome.
+
+Epochs are 3 bits wide, so a flit whose group is aborted eight times while
+the flit waits would match again. This cannot happen in the hub, because a
+received flit waits at most the scheduler's starvation bound (63 grants)
+after it reaches the head of its receive buffer, while every abort after the
+first needs software to re-arm the group.
+
+Requests that meet
+==================
+
+Events on one group are applied in the order in which the engine grants them.
+The table gives the outcome wherever two requests can meet on one group,
+register or port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - Timeout check and the completing arrival of an episode
+     - Whichever is granted first is applied first. Either the episode
+       completes and the check finds the deadline disarmed, or the group is
+       aborted with cause TIMEOUT and the arrival is refused with
+       OUT_REF_ABORTED (OUT_REF_MARKED if it was still queued when the abort
+       was written). Never both.
+   * - Release of episode *n* written to the table, and a local arrival
+       granted in the next engine slot
+     - The arrival is counted in episode *n* + 1, with the new sense. A member
+       of episode *n* is pending until the fan-out releases it, so an
+       arrival it makes earlier is refused as busy.
+   * - Last W beat of a member's arrival accepted in the cycle of the
+       release, abort or refusal of its previous arrival
+     - Busy. The pending state before that cycle's update decides.
+   * - Group command and an arrival or message on one group
+     - Applied in grant order. For example, an arrival granted before REARM is
+       refused with OUT_REF_ABORTED, and one granted after it is counted.
+   * - Result or status read sampled in the cycle of the member's release or
+       abort
+     - The read returns the value before the outcome (status shows pending
+       1) and does not clear the wake line.
+   * - Result or status read sampled in the cycle in which the member's
+       arrival is accepted
+     - The read returns the value before the arrival.
+   * - Abort of a group and arrivals to it
+     - Counted members get the abort outcome. Arrivals accepted but not yet
+       granted, including one accepted in the cycle the abort is written, are
+       marked and refused with OUT_REF_MARKED. An arrival granted before the
+       abort was written and decided after it is refused with
+       OUT_REF_ABORTED.
+   * - Abort still in the fan-out and a member counted in the re-armed
+       episode
+     - The member is untouched, because the abort matches only the aborted
+       epoch.
+   * - Quiesce and a release travelling down
+     - A quiesce of a group whose subtree is complete waits for its release or
+       abort, so the release reaches every child (reconfiguration is not
+       built).
+   * - Link loss during a reconfiguration drain
+     - The port counts as drained.
+   * - Two arrivals of one member
+     - The second is refused as busy while the first is pending.
+   * - Two group commands
+     - Executed one at a time in the order written.
+   * - Link-fault sweep and timeout checks
+     - The sweep goes first. Checks resume after it.
+   * - Link loss and an event on a group that uses the port, before the sweep
+       reaches the group
+     - The event aborts the ACTIVE group with cause LINK first, then is
+       handled against the aborted group.
+   * - Received ABORT and a local abort cause on one group
+     - The first granted sets the cause and advances the epoch. A received
+       ABORT granted second is then stale.
+   * - Two child ARRIVEs on one group in consecutive slots
+     - Each is counted once.
+   * - Arrivals of several members, or ARRIVEs from several child ports, to
+       one group in the same cycle
+     - The grant order is free. The outcome does not depend on it, because
+       counting and every operator but FADD are order independent and FADD
+       adds in the fixed order of `FADD order`_.
+   * - A read and a write on the arrival slave
+     - The R and B channels are independent, and the order between their
+       responses is free.
+   * - RELEASE from the parent while a child port of the group is down
+     - Applied as usual (rule 8). Nothing is sent on the down port.
+   * - RELEASE and the deadline of the same episode
+     - Cannot meet (rule 6).
+   * - Re-armed child's ARRIVE at a parent not yet re-armed
+     - The whole tree aborts again (rule 7).
+   * - Second link loss while a sweep runs
+     - The sweep is extended to visit every group again. Every port lost
+       meanwhile stays held down until it ends.
+   * - Configuration write and read of one register in the same cycle
+     - The read returns the value before the write.
+   * - Clearing write to REG_FAULT or a counter and a new event in the same
+       cycle
+     - The event is kept. The fault bit stays set, or the counter reads 1.
+
+Performance
+===========
+
+The hub is measured against these targets.
+
+* In a 21-hub tree of three levels with PHY models of 8 cycles each way, at
+  most 120 cycles pass from the last accepted arrival at any leaf to the last
+  wake line, for every operator. The case in which every leaf completes in the
+  same cycle is checked against the same bound.
+* One hub, the root of 8 disjoint groups of 8 members, accepts at least 0.45
+  arrivals per cycle with its 64 members arriving at random.
+* With the PHY models corrupting one flit in 1,000, every episode completes
+  exactly once and the mean barrier latency rises by no more than 15 %.
+
+The latency budget per hub is 8 cycles from the acceptance of the last W beat
+to the first transmitted beat at a leaf, 8 cycles from the last received beat
+to the first transmitted beat at a mid hub or the root, and 6 cycles from the
+last received beat to the wake line at a leaf. A hop takes 11 cycles from the
+first beat sent to the last beat received.

@@ -1,0 +1,144 @@
+"""Draws mutant lines from the RTL and appends them to dv/mutants/mutants.tsv.
+
+Lines are drawn with shuf from a fixed seed, half from control logic and half from datapath
+logic, and each line's fault is the first operator of a fixed list that applies to it. Rows
+already in the table are kept; a later draw only adds rows.
+"""
+import argparse
+import os
+import re
+import subprocess
+
+TABLE = "dv/mutants/mutants.tsv"
+HEADER = "id\tfile\tline\tclass\told\tnew\ttest\n"
+
+# fixed operator list, tried in this order
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"<=", "<"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>=", ">"),
+    (r"(?<![-<>=])>(?![>=])", ">="),
+    (r"(?<![+])\+(?![+:])", "-"),
+    (r"(?<![-])-(?![-:>])", "+"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+    (r"\^", "|"),
+]
+
+# the run that each unit's mutants are tried against
+UNIT_RUNS = [
+    (("ddb_combine_alu", "ddb_fp32_add"), "unit/alu all 1"),
+    (("ddb_event_sched", "ddb_group_engine", "ddb_engine_update", "ddb_port_map", "ddb_sram_sp"), "unit/engine all 1"),
+    (("ddb_arrival_port", "ddb_member_regs", "ddb_release_fanout"), "unit/arrival all 1"),
+    (("ddb_crc32", "ddb_link"), "unit/link all 1"),
+    (("ddb_csr", "ddb_timeout"), "unit/csr all 1"),
+    (("ddb_fold_seq",), "unit/fold all 1"),
+    (("ddb_failover",), "unit/failover all 1"),
+    (("ddb_hub", "ddb_reset_sync"), "hub1 arrive_all_ops 1"),
+]
+
+CONTROL_WORDS = re.compile(r"\b(if|case|valid|ready|pop|push|state|grant|pending|busy|full|empty|enable|done)\b|&&|\|\||==|!=")
+DECLARATION = re.compile(r"^\w+(::\w+)?(\s*\[[^\]]*\])*\s+\w+(\s*\[[^\]]*\])*\s*(=.*)?;$")
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|logic|localparam|parameter|typedef|function|endfunction|genvar|end\b|begin\b|else\s*$|default:|\.|\)|assert|cover)")
+
+
+def candidates(files):
+    rows = []
+    for path in files:
+        with open(path) as handle:
+            in_assert = False
+            for number, text in enumerate(handle, 1):
+                stripped = text.strip()
+                if "DDB_ASSERT" in stripped or "DDB_COVER" in stripped:
+                    in_assert = not stripped.endswith(")")
+                    continue
+                if in_assert:
+                    in_assert = not stripped.endswith(")")
+                    continue
+                if not stripped or SKIP.match(stripped) or "$" in stripped or "unused" in stripped:
+                    continue
+                code = stripped.split("//", 1)[0].rstrip()
+                if DECLARATION.match(code):
+                    continue
+                if mutate(code) is not None:
+                    kind = "control" if CONTROL_WORDS.search(code) else "data"
+                    rows.append(f"{kind}\t{path}\t{number}")
+    return rows
+
+
+def shuffled(lines, seed):
+    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"], capture_output=True).stdout
+    with open("/dev/shm/ddb_mutant_seed" if os.path.isdir("/dev/shm") else "ddb_mutant_seed", "wb") as handle:
+        handle.write(source)
+        seed_file = handle.name
+    result = subprocess.run(["shuf", f"--random-source={seed_file}"], input="\n".join(lines) + "\n",
+                            capture_output=True, text=True, check=True)
+    os.remove(seed_file)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def outside_brackets(code, position):
+    depth = 0
+    for character in code[:position]:
+        depth += character == "["
+        depth -= character == "]"
+    return depth == 0
+
+
+def mutate(code):
+    """The line with the first applicable operator replaced, never inside a width or index."""
+    for pattern, replacement in OPERATORS:
+        for match in re.finditer(pattern, code):
+            assignment = pattern.startswith("<=") and re.match(r"^[\w.\[\]':\s+-]*$", code[:match.start()])
+            if outside_brackets(code, match.start()) and not assignment:
+                return code[:match.start()] + replacement + code[match.end():]
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", required=True)
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("files", nargs="+")
+    args = parser.parse_args()
+
+    existing = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            existing = [line.rstrip("\n").split("\t") for line in handle][1:]
+    taken = {(row[1], row[2]) for row in existing}
+
+    pool = shuffled(candidates(args.files), args.seed)
+    picks = {"control": [], "data": []}
+    for entry in pool:
+        kind, path, number = entry.split("\t")
+        if (path, number) not in taken and len(picks[kind]) < args.count // 2:
+            picks[kind].append((path, int(number)))
+
+    next_id = len(existing) + 1
+    rows = []
+    for kind in ("control", "data"):
+        for path, number in picks[kind]:
+            with open(path) as handle:
+                old = handle.readlines()[number - 1].rstrip("\n")
+            new = mutate(old.split("//", 1)[0].rstrip())
+            name = os.path.basename(path)
+            run = next(run for prefixes, run in UNIT_RUNS if name.startswith(prefixes))
+            rows.append([f"M{next_id:02d}", path, str(number), kind, old.strip(), new.strip(), run])
+            next_id += 1
+
+    with open(TABLE, "w") as handle:
+        handle.write(HEADER)
+        for row in existing + rows:
+            handle.write("\t".join(row) + "\n")
+    print(f"{len(rows)} rows added to {TABLE}")
+
+
+if __name__ == "__main__":
+    main()

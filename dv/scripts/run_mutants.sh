@@ -1,0 +1,60 @@
+#!/usr/bin/env bash
+# Applies each mutant of dv/mutants/mutants.tsv to a copy of the tree and runs the run named in its test
+# column. These are deliberate test bugs, never part of the product. A mutant is killed when its run fails
+# (an assertion, a check or the cycle watchdog); a build error or a wall-clock time-out is not a kill.
+# Rows whose test column is "waived: <reason>" are reported and not run.
+set -u
+root=$PWD
+work=${BUILD:-build}/mutants
+mkdir -p "$work"
+killed=0
+survived=0
+broken=0
+waived=0
+
+while IFS=$'\t' read -r id file line kind old new test; do
+  [[ $id == id || -z $id ]] && continue
+  if [[ $test == waived:* ]]; then
+    waived=$((waived + 1))
+    echo "$id waived ($file:$line) ${test#waived: }"
+    continue
+  fi
+  copy=$work/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r rtl dv include "$copy"/
+  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+text = lines[number - 1]
+if text.strip() != old:
+    sys.exit(f"line {number} of {path} no longer reads: {old}")
+lines[number - 1] = text[: len(text) - len(text.lstrip())] + new
+open(path, "w").write("\n".join(lines))
+PY
+  then
+    broken=$((broken + 1))
+    echo "$id line gone ($file:$line)"
+    continue
+  fi
+  read -r topology name seed <<<"$test"
+  printf '%s %s %s ci\n' "$topology" "$name" "$seed" >"$copy/dv/tests.txt"
+  if (cd "$copy" && BUILD=build bash dv/scripts/run_tests.sh ci >run.log 2>&1); then
+    survived=$((survived + 1))
+    echo "$id SURVIVED ($file:$line) by $test"
+  elif grep -q "build failed" "$copy/run.log"; then
+    broken=$((broken + 1))
+    echo "$id does not build ($file:$line)"
+  elif grep -q "wall-clock time-out" "$copy/run.log"; then
+    broken=$((broken + 1))
+    echo "$id wall-clock time-out ($file:$line)"
+  else
+    killed=$((killed + 1))
+    echo "$id killed by $test"
+  fi
+  rm -rf "$copy/build/sim"
+done <dv/mutants/mutants.tsv
+
+echo "mutants: $killed killed, $survived survived, $broken not built or timed out, $waived waived"
+[[ $survived -eq 0 && $broken -eq 0 ]]

@@ -1,0 +1,89 @@
+#!/usr/bin/env bash
+# Builds and runs the runs of dv/tests.txt in the set named by $1 (ci, full or unit), or every run of
+# the test named by $1.
+# A run passes when it exits 0, prints a line starting with PASS and reports no %Error. Runs in the known set
+# are run and reported but do not fail the suite.
+set -u
+selection=${1:-ci}
+build=${BUILD:-build}/sim
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$build"
+
+defines_for() {
+  case "$1" in
+    nofp32) echo "-DDDB_NO_FP32" ;;
+    nobackup) echo "-DDDB_NO_BACKUP" ;;
+    minimal) echo "-DDDB_NO_FP32 -DDDB_NO_BACKUP" ;;
+    pnr) echo "-DDDB_SIZE_PNR" ;;
+    *) echo "" ;;
+  esac
+}
+
+wanted() {
+  case "$selection" in
+    ci) [[ $1 == ci || $1 == known ]] ;;
+    full) true ;;
+    unit) [[ $2 == unit/* ]] ;;
+    *) [[ $3 == "$selection" ]] ;;
+  esac
+}
+
+declare -A built
+passed=0
+failed=0
+known_failed=0
+failures=()
+
+while read -r topology test seed set; do
+  [[ -z ${topology:-} || $topology == \#* ]] && continue
+  wanted "$set" "$topology" "$test" || continue
+  bench=${topology%@*}
+  variant=default
+  [[ $topology == *@* ]] && variant=${topology#*@}
+  name=${bench//\//_}_$variant
+  if [[ -z ${built[$name]:-} ]]; then
+    if [[ $bench == unit/* ]]; then
+      unit=${bench#unit/}
+      sources="-f dv/unit/$unit/tb.f"
+      top=tb_$unit
+    else
+      sources="-f rtl/ddb_hub.f -f dv/tb/$bench.f"
+      top=tb_$bench
+    fi
+    echo "build $name"
+    if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique -j "$jobs" +incdir+rtl +incdir+dv/tb \
+      -CFLAGS "-I$PWD/include" -MAKEFLAGS "OPT_SLOW=-O0" $(defines_for "$variant") $sources \
+      --top-module "$top" -Mdir "$build/$name" -o "V$top" >"$build/$name.build.log" 2>&1; then
+      built[$name]=$build/$name/V$top
+    else
+      built[$name]=failed
+      echo "  build failed, see $build/$name.build.log"
+    fi
+  fi
+  log=$build/$name.$test.$seed.log
+  result=fail
+  if [[ ${built[$name]} != failed ]]; then
+    timeout 600 "${built[$name]}" +TEST="$test" +SEED="$seed" +verilator+seed+"$seed" \
+      +verilator+rand+reset+2 >"$log" 2>&1
+    status=$?
+    [[ $status -eq 0 ]] && grep -q "^PASS" "$log" && ! grep -q "^%Error" "$log" && result=pass
+    [[ $status -eq 124 ]] && echo "  wall-clock time-out"
+  fi
+  if [[ $result == pass ]]; then
+    passed=$((passed + 1))
+    echo "pass $topology $test $seed"
+  elif [[ $set == known ]]; then
+    known_failed=$((known_failed + 1))
+    echo "known-issue fail $topology $test $seed"
+  else
+    failed=$((failed + 1))
+    failures+=("$topology $test $seed")
+    echo "FAIL $topology $test $seed (log $log)"
+  fi
+done <dv/tests.txt
+
+for failure in "${failures[@]}"; do echo "failed: $failure"; done
+[[ $known_failed -gt 0 ]] && echo "$known_failed known-issue runs failed (listed in the README)"
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 && $passed -gt 0 ]]

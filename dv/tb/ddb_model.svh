@@ -1,0 +1,451 @@
+class ddb_model;
+
+  typedef struct {
+    gstate_e                state;
+    cause_e                 cause;
+    logic [NUM_MEMBERS-1:0] member_mask;
+    logic [NUM_CHILDREN-1:0] child_mask;
+    bit                     root;
+    op_e                    op;
+    logic [TENANT_W-1:0]    tenant;
+    logic [TIMEOUT_SEL_W-1:0] timeout_sel;
+    logic [EPOCH_W-1:0]     epoch;
+    bit                     sense;
+    int                     counter;
+    logic [NUM_CHILDREN-1:0] child_arrived;
+    logic [DATA_W-1:0]      acc;
+    bit                     armed;
+    bit                     complete;
+    bit                     episode_known;
+    longint                 armed_cycle;
+    int                     releases;
+    int                     aborts;
+  } group_t;
+
+  typedef struct {
+    bit                  pending;
+    bit                  counted;
+    int                  group;
+    logic [EPOCH_W-1:0]  epoch;
+    bit                  sense;
+    outcome_e            outcome;
+    logic [DATA_W-1:0]   result;
+    logic [DATA_W-1:0]   parked;
+    bit                  waiting;
+    bit                  wake;
+    logic [TENANT_W-1:0] tenant;
+    longint              settle_cycle;
+    int                  settles;
+  } member_t;
+
+  typedef enum int {
+    ARR_BUSY,
+    ARR_COUNTED,
+    ARR_REFUSED
+  } arr_kind_e;
+
+  int num_hubs;
+  group_t grp[MAX_HUBS][NUM_GROUPS];
+  member_t mem[MAX_HUBS][NUM_MEMBERS];
+
+  // tree wiring: parent hub and the parent's port for this hub, children by port
+  int parent_hub[MAX_HUBS];
+  int parent_port[MAX_HUBS];
+  int child_hub[MAX_HUBS][NUM_CHILDREN];
+
+  // a link that the test has broken carries nothing until the model takes it down
+  bit cut[MAX_HUBS][NUM_CHILDREN];
+
+  // hub registers that the model predicts
+  logic [FAULT_W-1:0] fault[MAX_HUBS];
+  int stale_count[MAX_HUBS];
+  int proto_count[MAX_HUBS];
+  int timeout_count[MAX_HUBS];
+
+  // events the model cannot time, accepted in a window
+  bit abort_tolerated[MAX_HUBS][NUM_GROUPS];
+
+  // release and abort log for the exactly-once checks
+  int episode_done[MAX_HUBS][NUM_GROUPS];
+
+  function new(int num_hubs);
+    this.num_hubs = num_hubs;
+    for (int h = 0; h < MAX_HUBS; h++) begin
+      parent_hub[h] = -1;
+      parent_port[h] = -1;
+      for (int p = 0; p < NUM_CHILDREN; p++) begin
+        child_hub[h][p] = -1;
+        cut[h][p] = 0;
+      end
+    end
+    for (int h = 0; h < MAX_HUBS; h++) reset_hub(h);
+  endfunction
+
+  function void connect(int parent, int port, int child);
+    child_hub[parent][port] = child;
+    parent_hub[child] = parent;
+    parent_port[child] = port;
+  endfunction
+
+  function void reset_hub(int h);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      grp[h][g].state = GS_DISABLED;
+      grp[h][g].cause = CAUSE_TIMEOUT;
+      grp[h][g].member_mask = '0;
+      grp[h][g].child_mask = '0;
+      grp[h][g].root = 0;
+      grp[h][g].op = OP_NONE;
+      grp[h][g].tenant = '0;
+      grp[h][g].timeout_sel = '0;
+      grp[h][g].epoch = '0;
+      grp[h][g].sense = 0;
+      grp[h][g].counter = 0;
+      grp[h][g].child_arrived = '0;
+      grp[h][g].acc = '0;
+      grp[h][g].armed = 0;
+      grp[h][g].complete = 0;
+      grp[h][g].episode_known = 1;
+      grp[h][g].armed_cycle = 0;
+      grp[h][g].releases = 0;
+      grp[h][g].aborts = 0;
+      abort_tolerated[h][g] = 0;
+      episode_done[h][g] = 0;
+    end
+    for (int m = 0; m < NUM_MEMBERS; m++) begin
+      mem[h][m].pending = 0;
+      mem[h][m].counted = 0;
+      mem[h][m].group = 0;
+      mem[h][m].epoch = '0;
+      mem[h][m].sense = 0;
+      mem[h][m].outcome = OUT_NONE;
+      mem[h][m].result = '0;
+      mem[h][m].parked = '0;
+      mem[h][m].waiting = 0;
+      mem[h][m].wake = 0;
+      mem[h][m].tenant = '0;
+      mem[h][m].settle_cycle = -1000000;
+      mem[h][m].settles = 0;
+    end
+    fault[h] = '0;
+    stale_count[h] = 0;
+    proto_count[h] = 0;
+    timeout_count[h] = 0;
+  endfunction
+
+  // operators
+
+  static function logic [31:0] fp_key(logic [31:0] x);
+    return x[31] ? ~x : (x | 32'h8000_0000);
+  endfunction
+
+  static function bit fp_is_nan(logic [31:0] x);
+    return (x[30:23] == 8'hff) && (x[22:0] != 0);
+  endfunction
+
+  static function logic [31:0] fmax32(logic [31:0] a, logic [31:0] b);
+    if (fp_is_nan(a) || fp_is_nan(b)) return FP_QNAN;
+    return (fp_key(a) >= fp_key(b)) ? a : b;
+  endfunction
+
+  static function logic [DATA_W-1:0] combine(op_e op, logic [DATA_W-1:0] a, logic [DATA_W-1:0] b);
+    case (op)
+      OP_ADD: return a + b;
+      OP_MIN_S: return ($signed(a) < $signed(b)) ? a : b;
+      OP_MIN_U: return (a < b) ? a : b;
+      OP_MAX_S: return ($signed(a) > $signed(b)) ? a : b;
+      OP_MAX_U: return (a > b) ? a : b;
+      OP_AND: return a & b;
+      OP_OR: return a | b;
+      OP_XOR: return a ^ b;
+      OP_FMAX: return {32'h0, fmax32(a[31:0], b[31:0])};
+      default: return a;
+    endcase
+  endfunction
+
+  static function int popcount(logic [NUM_MEMBERS-1:0] members, logic [NUM_CHILDREN-1:0] children);
+    int n = 0;
+    for (int i = 0; i < NUM_MEMBERS; i++) n += members[i];
+    for (int i = 0; i < NUM_CHILDREN; i++) n += children[i];
+    return n;
+  endfunction
+
+  function void reload(int h, int g);
+    grp[h][g].counter = popcount(grp[h][g].member_mask, grp[h][g].child_mask);
+    grp[h][g].child_arrived = '0;
+    grp[h][g].acc = op_identity(grp[h][g].op);
+    grp[h][g].armed = 0;
+    grp[h][g].complete = 0;
+    grp[h][g].episode_known = 1;
+  endfunction
+
+  // group commands, applied when the GCMD write responds
+
+  function bit command(int h, int g, cmd_e cmd, gcfg_t cfg);
+    gstate_e state = grp[h][g].state;
+    bit settable = state inside {GS_DISABLED, GS_ABORTED, GS_QUIESCED};
+    case (cmd)
+      CMD_NOP, CMD_READ: return 1;
+      CMD_WRITE: begin
+        if (!settable || !op_supported(cfg.op) || g >= NUM_GROUPS) return 0;
+        grp[h][g].member_mask = cfg.member_mask;
+        grp[h][g].child_mask = cfg.child_mask;
+        grp[h][g].root = cfg.root;
+        grp[h][g].op = cfg.op;
+        grp[h][g].tenant = cfg.tenant;
+        grp[h][g].timeout_sel = cfg.timeout_sel;
+        return 1;
+      end
+      CMD_SET_EPOCH: begin
+        if (!settable) return 0;
+        grp[h][g].epoch = cfg.epoch;
+        grp[h][g].sense = cfg.sense;
+        return 1;
+      end
+      CMD_ENABLE, CMD_REARM, CMD_REENABLE: begin
+        if (cmd == CMD_ENABLE && state != GS_DISABLED) return 0;
+        if (cmd == CMD_REARM && state != GS_ABORTED) return 0;
+        if (cmd == CMD_REENABLE && state != GS_QUIESCED) return 0;
+        grp[h][g].state = GS_ACTIVE;
+        reload(h, g);
+        return 1;
+      end
+      CMD_DISABLE: begin
+        if (state inside {GS_ACTIVE, GS_QUIESCING}) return 0;
+        grp[h][g].state = GS_DISABLED;
+        return 1;
+      end
+      default: return 0;
+    endcase
+  endfunction
+
+  // local arrival, applied when its W beat is accepted
+
+  function arr_kind_e arrive(int h, int m, int g, logic [TENANT_W-1:0] tenant, logic [DATA_W-1:0] operand,
+                             bit waiting, longint now, output outcome_e reason);
+    reason = OUT_NONE;
+    if (!accept(h, m, g, tenant, operand, waiting)) return ARR_BUSY;
+    return decide(h, m, now, reason);
+  endfunction
+
+  // the arrival port takes the arrival; 0 when the member is busy
+  function bit accept(int h, int m, int g, logic [TENANT_W-1:0] tenant, logic [DATA_W-1:0] operand, bit waiting);
+    if (mem[h][m].pending) return 0;
+    mem[h][m].pending = 1;
+    mem[h][m].counted = 0;
+    mem[h][m].parked = operand;
+    mem[h][m].result = operand;
+    mem[h][m].outcome = OUT_NONE;
+    mem[h][m].waiting = waiting;
+    mem[h][m].wake = 0;
+    mem[h][m].tenant = tenant;
+    mem[h][m].group = g;
+    return 1;
+  endfunction
+
+  // the engine decides the pending arrival of member m
+  function arr_kind_e decide(int h, int m, longint now, output outcome_e reason);
+    int g = mem[h][m].group;
+    reason = OUT_NONE;
+    if (mem[h][m].tenant != grp[h][g].tenant) reason = OUT_REF_TENANT;
+    else if (!grp[h][g].member_mask[m]) reason = OUT_REF_MEMBER;
+    else if (grp[h][g].state == GS_DISABLED) reason = OUT_REF_DISABLED;
+    else if (grp[h][g].state == GS_ABORTED) reason = OUT_REF_ABORTED;
+    else if (grp[h][g].state inside {GS_QUIESCING, GS_QUIESCED}) reason = OUT_REF_QUIESCED;
+    if (reason != OUT_NONE) begin
+      refuse(h, m, reason, now);
+      return ARR_REFUSED;
+    end
+
+    mem[h][m].counted = 1;
+    mem[h][m].epoch = grp[h][g].epoch;
+    mem[h][m].sense = grp[h][g].sense;
+    count_source(h, g, mem[h][m].parked, now);
+    return ARR_COUNTED;
+  endfunction
+
+  function void refuse(int h, int m, outcome_e reason, longint now);
+    mem[h][m].pending = 0;
+    mem[h][m].outcome = reason;
+    mem[h][m].settle_cycle = now;
+    mem[h][m].settles++;
+  endfunction
+
+  function void count_source(int h, int g, logic [DATA_W-1:0] operand, longint now);
+    if (!grp[h][g].armed && grp[h][g].timeout_sel != 0 && !grp[h][g].complete) begin
+      grp[h][g].armed = 1;
+      grp[h][g].armed_cycle = now;
+    end
+    grp[h][g].acc = combine(grp[h][g].op, grp[h][g].acc, operand);
+    grp[h][g].counter--;
+    if (grp[h][g].counter > 0) return;
+
+    grp[h][g].armed = 0;
+    grp[h][g].complete = 1;
+    if (grp[h][g].root || parent_hub[h] < 0) release_group(h, g, grp[h][g].acc, now);
+    else if (!cut[parent_hub[h]][parent_port[h]])
+      child_arrive(parent_hub[h], parent_port[h], g, grp[h][g].epoch, grp[h][g].sense, grp[h][g].acc, now);
+  endfunction
+
+  // ARRIVE flit from child port p at hub h
+  function void child_arrive(int h, int p, int g, logic [EPOCH_W-1:0] epoch, bit sense,
+                             logic [DATA_W-1:0] operand, longint now);
+    if (epoch != grp[h][g].epoch) begin
+      stale_count[h]++;
+      return;
+    end
+    if (!grp[h][g].child_mask[p]) begin
+      if (child_hub[h][p] >= 0) remote_abort(child_hub[h][p], g, epoch, PORT_PARENT, now);
+      return;
+    end
+    if (grp[h][g].state != GS_ACTIVE) begin
+      abort_group(h, g, CAUSE_REMOTE, -1, now);
+      return;
+    end
+    if (grp[h][g].child_arrived[p] || sense != grp[h][g].sense) begin
+      protocol_error(h);
+      return;
+    end
+    grp[h][g].child_arrived[p] = 1;
+    count_source(h, g, operand, now);
+  endfunction
+
+  function void protocol_error(int h);
+    proto_count[h]++;
+    fault[h][FAULT_PROTOCOL] = 1;
+  endfunction
+
+  // release of the open episode at h and below it
+  function void release_group(int h, int g, logic [DATA_W-1:0] result, longint now);
+    logic [EPOCH_W-1:0] epoch = grp[h][g].epoch;
+    bit sense = grp[h][g].sense;
+    for (int m = 0; m < NUM_MEMBERS; m++) begin
+      if (mem[h][m].counted && mem[h][m].group == g && mem[h][m].epoch == epoch && mem[h][m].sense == sense) begin
+        mem[h][m].result = result;
+        mem[h][m].outcome = OUT_RELEASED;
+        mem[h][m].pending = 0;
+        mem[h][m].counted = 0;
+        mem[h][m].wake = mem[h][m].waiting;
+        mem[h][m].settle_cycle = now;
+        mem[h][m].settles++;
+      end
+    end
+    grp[h][g].sense = !sense;
+    grp[h][g].releases++;
+    episode_done[h][g]++;
+    reload(h, g);
+    for (int p = 0; p < NUM_CHILDREN; p++)
+      if (grp[h][g].child_mask[p] && child_hub[h][p] >= 0 && !cut[h][p]) child_release(child_hub[h][p], g, result, now);
+  endfunction
+
+  // RELEASE flit from the parent
+  function void child_release(int h, int g, logic [DATA_W-1:0] result, longint now);
+    if (grp[h][g].state != GS_ACTIVE || !grp[h][g].complete) begin
+      if (grp[h][g].state == GS_ACTIVE) protocol_error(h);
+      else stale_count[h]++;
+      return;
+    end
+    release_group(h, g, result, now);
+  endfunction
+
+  // abort at h, sent on to every neighbour except the port it came from
+  function void abort_group(int h, int g, cause_e cause, int from_port, longint now);
+    logic [EPOCH_W-1:0] epoch = grp[h][g].epoch;
+    if (grp[h][g].state inside {GS_ACTIVE, GS_ABORTED}) grp[h][g].state = GS_ABORTED;
+    grp[h][g].cause = cause;
+    grp[h][g].epoch = epoch + 1'b1;
+    grp[h][g].sense = 0;
+    grp[h][g].armed = 0;
+    grp[h][g].episode_known = 0;
+    grp[h][g].aborts++;
+    for (int m = 0; m < NUM_MEMBERS; m++) begin
+      if (mem[h][m].counted && mem[h][m].group == g && mem[h][m].epoch == epoch) begin
+        mem[h][m].outcome = abort_outcome(cause);
+        mem[h][m].pending = 0;
+        mem[h][m].counted = 0;
+        mem[h][m].wake = mem[h][m].waiting;
+        mem[h][m].settle_cycle = now;
+        mem[h][m].settles++;
+      end
+    end
+    if (cause == CAUSE_TIMEOUT) begin
+      fault[h][FAULT_TIMEOUT] = 1;
+      timeout_count[h]++;
+    end
+
+    for (int p = 0; p < NUM_CHILDREN; p++)
+      if (p != from_port && grp[h][g].child_mask[p] && child_hub[h][p] >= 0 && !cut[h][p])
+        remote_abort(child_hub[h][p], g, epoch, PORT_PARENT, now);
+    if (!grp[h][g].root && parent_hub[h] >= 0 && from_port != PORT_PARENT && !cut[parent_hub[h]][parent_port[h]])
+      remote_abort(parent_hub[h], g, epoch, parent_port[h], now);
+  endfunction
+
+  function void remote_abort(int h, int g, logic [EPOCH_W-1:0] epoch, int port, longint now);
+    if (epoch != grp[h][g].epoch) begin
+      stale_count[h]++;
+      return;
+    end
+    abort_group(h, g, CAUSE_REMOTE, port, now);
+  endfunction
+
+  // a link that went down at both ends aborts every group that uses it
+  function void link_down(int parent, int port, longint now);
+    int child = child_hub[parent][port];
+    fault[parent][FAULT_LINK_LSB+port] = 1;
+    if (child >= 0) fault[child][FAULT_LINK_LSB+PORT_PARENT] = 1;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (grp[parent][g].state == GS_ACTIVE && grp[parent][g].child_mask[port])
+        abort_group(parent, g, CAUSE_LINK, port, now);
+      if (child >= 0 && grp[child][g].state == GS_ACTIVE && !grp[child][g].root)
+        abort_group(child, g, CAUSE_LINK, PORT_PARENT, now);
+    end
+  endfunction
+
+  // software view
+
+  function member_status_t status(int h, int m);
+    member_status_t s = '0;
+    s.tenant = mem[h][m].tenant;
+    s.wake = mem[h][m].wake;
+    s.waiting = mem[h][m].waiting;
+    s.counted = mem[h][m].counted;
+    s.pending = mem[h][m].pending;
+    s.outcome = mem[h][m].outcome;
+    s.sense = mem[h][m].sense;
+    s.epoch = mem[h][m].epoch;
+    s.group = FLIT_GROUP_W'(mem[h][m].group);
+    return s;
+  endfunction
+
+  function logic [31:0] grd_cfg(int h, int g);
+    logic [31:0] v = '0;
+    v[3:0] = grp[h][g].child_mask;
+    v[4] = grp[h][g].root;
+    v[11:8] = grp[h][g].op;
+    v[15:12] = grp[h][g].tenant;
+    v[17:16] = grp[h][g].timeout_sel;
+    v[22:20] = grp[h][g].epoch;
+    v[23] = grp[h][g].sense;
+    return v;
+  endfunction
+
+  // the deadline is never predicted, and the episode fields are unknown after an abort until a reload
+  function logic [31:0] grd_state_mask(int h, int g);
+    return grp[h][g].episode_known ? 32'h0003_ffff : 32'h0002_003f;
+  endfunction
+
+  function logic [31:0] grd_state(int h, int g);
+    logic [31:0] v = '0;
+    v[2:0] = grp[h][g].state;
+    v[5:4] = grp[h][g].cause;
+    v[12:6] = 7'(grp[h][g].counter);
+    v[16:13] = grp[h][g].child_arrived;
+    v[17] = grp[h][g].armed;
+    return v;
+  endfunction
+
+  // the group state that a member register can show once settled
+  function bit settled(int h, int m);
+    return !mem[h][m].pending;
+  endfunction
+
+endclass

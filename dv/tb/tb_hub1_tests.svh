@@ -1,0 +1,1062 @@
+int active_workers;
+
+// common steps
+
+task automatic kill_workers();
+  foreach (workers[i]) workers[i].kill();
+  workers.delete();
+  active_workers = 0;
+endtask
+
+task automatic wait_workers(int limit = 400000);
+  int waited = 0;
+  while (active_workers > 0 && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  env.check(active_workers == 0, $sformatf("%0d members still busy after %0d cycles", active_workers, limit));
+endtask
+
+task automatic wait_init(int limit = 8 * NUM_GROUPS + 200);
+  logic [31:0] status;
+  int polls = 0;
+  do begin
+    env.reg_read(0, REG_STATUS, status);
+    polls++;
+  end while (!status[0] && polls < limit / 4);
+  env.check(status[0], "init_done never set");
+endtask
+
+task automatic release_reset(int hold = 8);
+  repeat (hold) @(posedge clk);
+  @(negedge clk);
+  #($urandom_range(3, 1));
+  rst_n = 1'b1;
+  env.monitors_on[0] = 1;
+endtask
+
+task automatic boot();
+  release_reset();
+  wait_init();
+endtask
+
+// an asynchronous reset at a random point of the cycle, with the model reset too
+task automatic hub_reset(int hold = 6);
+  kill_workers();
+  #($urandom_range(9, 1));
+  rst_n = 1'b0;
+  env.monitors_on[0] = 0;
+  env.axi[0].stop();
+  env.lite[0].stop();
+  env.model.reset_hub(0);
+  env.clear_hub_tracking(0);
+  repeat (hold) @(posedge clk);
+  @(negedge clk);
+  #($urandom_range(3, 1));
+  rst_n = 1'b1;
+  env.axi[0].start();
+  env.monitors_on[0] = 1;
+endtask
+
+function automatic void shuffle_members(ref int members[$]);
+  members.delete();
+  for (int m = 0; m < NUM_MEMBERS; m++) members.push_back(m);
+  members.shuffle();
+endfunction
+
+function automatic int random_group(ref bit used[NUM_GROUPS]);
+  int g;
+  do g = $urandom_range(NUM_GROUPS - 1, 0); while (used[g]);
+  used[g] = 1;
+  return g;
+endfunction
+
+function automatic gcfg_t root_cfg(logic [NUM_MEMBERS-1:0] members, op_e op, logic [TENANT_W-1:0] tenant);
+  gcfg_t cfg = '0;
+  cfg.member_mask = members;
+  cfg.root = 1'b1;
+  cfg.op = op;
+  cfg.tenant = tenant;
+  return cfg;
+endfunction
+
+// one member running episodes on one group
+task automatic member_run(int m, int g, int episodes, int max_gap, int wait_mode);
+  for (int e = 0; e < episodes; e++) begin
+    logic [1:0] resp;
+    bit waiting = (wait_mode == 2) ? 1'($urandom) : 1'(wait_mode);
+    repeat ($urandom_range(max_gap, 0)) @(posedge clk);
+    env.arrive(0, m, g, ddb_env::random_operand(env.model.grp[0][g].op), waiting, resp, env.model.grp[0][g].tenant);
+    if (resp == AXI_OKAY) env.await_outcome(0, m, waiting);
+  end
+endtask
+
+task automatic spawn_member(int m, int g, int episodes, int max_gap, int wait_mode);
+  active_workers++;
+  fork
+    begin
+      workers.push_back(process::self());
+      member_run(m, g, episodes, max_gap, wait_mode);
+      active_workers--;
+    end
+  join_none
+  #0;
+endtask
+
+// groups over disjoint random member sets, one per operator
+task automatic setup_op_groups(ref op_e ops[$], ref int group_of[NUM_MEMBERS], input int max_size);
+  int members[$];
+  bit used[NUM_GROUPS];
+  shuffle_members(members);
+  foreach (group_of[m]) group_of[m] = -1;
+  foreach (ops[i]) begin
+    logic [NUM_MEMBERS-1:0] mask = '0;
+    int size = $urandom_range(max_size, 1);
+    int g = random_group(used);
+    for (int k = 0; k < size && members.size() > 0; k++) begin
+      int m = members.pop_front();
+      mask[m] = 1'b1;
+      group_of[m] = g;
+    end
+    env.configure(0, g, root_cfg(mask, ops[i], TENANT_W'($urandom)));
+  end
+endtask
+
+function automatic void all_ops(ref op_e ops[$]);
+  ops = {OP_NONE, OP_ADD, OP_MIN_S, OP_MIN_U, OP_MAX_S, OP_MAX_U, OP_AND, OP_OR, OP_XOR};
+  if (FP32_EN) ops.push_back(OP_FMAX);
+endfunction
+
+task automatic check_all_groups();
+  for (int g = 0; g < NUM_GROUPS; g++)
+    if (env.model.grp[0][g].state != GS_DISABLED || env.model.grp[0][g].member_mask != 0) env.check_group(0, g);
+  env.check_wakes(0);
+endtask
+
+// tests
+
+task automatic test_reset_and_init();
+  logic [1:0] resp;
+  logic [31:0] id;
+  member_status_t status;
+  gcfg_t cfg;
+  logic [DATA_W-1:0] operand = {$urandom, $urandom};
+
+  // accesses presented in the first cycle after reset ends are held, then served
+  release_reset();
+  fork
+    begin
+      env.reg_read(0, REG_ID, id);
+      env.check(id == HUB_ID, $sformatf("REG_ID %08h", id));
+    end
+    env.arrive(0, 5, 7, 64'h1234, 1'b1, resp, 4'h0);
+    env.read_status(0, 9, status);
+  join
+  env.check(status == '0, $sformatf("member 9 status after reset %h", status));
+  env.read_status(0, 5, status);
+
+  // a group command before init ends waits for the sweep
+  cfg = root_cfg(64'h1, OP_ADD, 4'h3);
+  env.configure(0, 0, cfg);
+  wait_init();
+
+  env.reg_expect(0, REG_BUILD, {6'h0, BACKUP_EN, FP32_EN, 8'(NUM_MEMBERS), 16'(NUM_GROUPS)});
+  env.reg_expect(0, REG_STATUS, 32'h1);
+  env.reg_expect(0, REG_ROUTE, 32'h0);
+  env.reg_expect(0, REG_FAULT, 32'h0);
+  env.reg_expect(0, REG_IRQ_EN, 32'h0);
+  env.reg_expect(0, REG_PRESCALE, 32'(PRESCALE_RESET));
+  env.reg_expect(0, REG_TIMEOUT0, 32'(TIMEOUT_RESET));
+  env.reg_expect(0, REG_TIMEOUT1, 32'(TIMEOUT_RESET));
+  env.reg_expect(0, REG_TIMEOUT2, 32'(TIMEOUT_RESET));
+  env.reg_expect(0, REG_REPLAY_TIMER, 32'(REPLAY_TIMER_RESET));
+  env.reg_expect(0, REG_RETRY_LIMIT, 32'(RETRY_LIMIT_RESET));
+  env.reg_expect(0, REG_KEEPALIVE, 32'(KEEPALIVE_RESET));
+  env.reg_expect(0, REG_IDLE_DOWN, 32'(IDLE_DOWN_RESET));
+  env.reg_expect(0, REG_STALE_COUNT, 32'h0);
+  env.reg_expect(0, REG_PROTO_COUNT, 32'h0);
+  env.reg_expect(0, REG_TIMEOUT_COUNT, 32'h0);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    logic [LITE_ADDR_W-1:0] base = REG_LINK_BASE + LITE_ADDR_W'(p) * REG_LINK_STRIDE;
+    env.reg_expect(0, base + REG_LINK_CTRL, 32'h0);
+    env.reg_expect(0, base + REG_LINK_STATUS, 32'h0, 32'hf);
+    env.reg_expect(0, base + REG_LINK_CRC_ERR, 32'h0);
+    env.reg_expect(0, base + REG_LINK_REPLAYS, 32'h0);
+  end
+  env.check(env.lite_vif[0].irq === 1'b0, "irq_o set after reset");
+  env.check(env.axi_vif[0].wake === '0, "wake_o set after reset");
+
+  // unconfigured groups read back disabled and empty
+  for (int k = 0; k < 8; k++) env.check_group(0, (k == 0) ? NUM_GROUPS - 1 : $urandom_range(NUM_GROUPS - 1, 1));
+
+  // the group configured during init works
+  env.arrive(0, 0, 0, operand, 1'b1, resp, 4'h3);
+  env.await_outcome(0, 0, 1'b1);
+  env.check_group(0, 0);
+  env.check_wakes(0);
+endtask
+
+task automatic test_cfg_program_readback();
+  bit used[NUM_GROUPS];
+  int groups[$];
+  op_e ops[$];
+  boot();
+  all_ops(ops);
+
+  // random configurations read back
+  for (int k = 0; k < 24; k++) begin
+    bit ok;
+    gcfg_t cfg;
+    int g = random_group(used);
+    cfg.member_mask = {$urandom, $urandom};
+    cfg.child_mask = 4'($urandom);
+    cfg.root = 1'($urandom);
+    cfg.op = ops[$urandom_range(ops.size() - 1, 0)];
+    cfg.tenant = 4'($urandom);
+    cfg.timeout_sel = 2'($urandom);
+    cfg.epoch = 3'($urandom);
+    cfg.sense = 1'($urandom);
+    env.group_command(0, g, CMD_WRITE, cfg, ok);
+    env.check_group(0, g);
+    if (k % 2) begin
+      cfg.epoch = 3'($urandom);
+      cfg.sense = 1'($urandom);
+      env.group_command(0, g, CMD_SET_EPOCH, cfg, ok);
+      env.check_group(0, g);
+    end
+    groups.push_back(g);
+  end
+
+  // operators that this build does not support are refused and change nothing
+  begin
+    bit ok;
+    gcfg_t cfg = root_cfg(64'hff, OP_FADD, 4'h1);
+    env.group_command(0, groups[0], CMD_WRITE, cfg, ok);
+    cfg.op = op_e'(4'd11);
+    env.group_command(0, groups[0], CMD_WRITE, cfg, ok);
+    cfg.op = op_e'(4'd15);
+    env.group_command(0, groups[0], CMD_WRITE, cfg, ok);
+    env.check_group(0, groups[0]);
+  end
+
+  // enable half and read back the reloaded episode state
+  foreach (groups[i]) begin
+    if (i % 2) continue;
+    env.group_cmd(0, groups[i], CMD_ENABLE);
+    env.check_group(0, groups[i]);
+  end
+
+  // every command in every reachable state
+  for (int state = 0; state < 3; state++) begin
+    for (int c = int'(CMD_NOP); c <= int'(CMD_SET_EPOCH) + 1; c++) begin
+      bit ok;
+      gcfg_t cfg = root_cfg(64'h3 << (2 * c), OP_ADD, 4'h2);
+      int g = random_group(used);
+      cfg.timeout_sel = 2'd1;
+      env.configure(0, g, cfg);
+      if (state == 0) env.group_cmd(0, g, CMD_DISABLE);
+      if (state == 2) begin
+        env.reg_write(0, REG_PRESCALE, PRESCALE_MIN);
+        env.reg_write(0, REG_TIMEOUT0, 1);
+        force_timeout(g, 2 * c);
+      end
+      cfg = root_cfg({$urandom, $urandom}, OP_XOR, 4'($urandom));
+      cfg.epoch = 3'($urandom);
+      cfg.sense = 1'($urandom);
+      env.group_command(0, g, cmd_e'(c), cfg, ok);
+      env.check_group(0, g);
+    end
+  end
+  check_all_groups();
+endtask
+
+// one member of g arrives and waits until the group times out
+task automatic force_timeout(int g, int m);
+  logic [1:0] resp;
+  env.model.abort_tolerated[0][g] = 1'b1;
+  env.arrive(0, m, g, 64'h55, 1'b1, resp, env.model.grp[0][g].tenant);
+  repeat (4 * NUM_GROUPS + 8 * PRESCALE_MIN) @(posedge clk);
+  env.model.abort_group(0, g, CAUSE_TIMEOUT, -1, env.cycle);
+  env.model.abort_tolerated[0][g] = 1'b0;
+  env.await_outcome(0, m, 1'b1);
+endtask
+
+task automatic test_arrive_all_ops();
+  op_e ops[$];
+  int group_of[NUM_MEMBERS];
+  boot();
+  all_ops(ops);
+  setup_op_groups(ops, group_of, 6);
+  for (int m = 0; m < NUM_MEMBERS; m++) if (group_of[m] >= 0) spawn_member(m, group_of[m], 6, 20, 2);
+  wait_workers();
+  check_all_groups();
+endtask
+
+task automatic test_arrive_back_to_back();
+  bit used[NUM_GROUPS];
+  int members[$];
+  logic [NUM_MEMBERS-1:0] mask = '0;
+  int size = NUM_MEMBERS / 2;
+  int g;
+  boot();
+  env.axi[0].quiet_timing();
+  shuffle_members(members);
+  g = random_group(used);
+  for (int k = 0; k < size; k++) mask[members[k]] = 1'b1;
+  env.configure(0, g, root_cfg(mask, OP_ADD, 4'h9));
+  for (int k = 0; k < size; k++) spawn_member(members[k], g, 8, 0, 1);
+  wait_workers();
+
+  // two groups interleaved beat by beat
+  begin
+    logic [NUM_MEMBERS-1:0] mask_b = '0;
+    int g2 = random_group(used);
+    for (int k = size; k < size + size / 2; k++) mask_b[members[k]] = 1'b1;
+    env.configure(0, g2, root_cfg(mask_b, OP_XOR, 4'h9));
+    for (int k = 0; k < size + size / 2; k++) spawn_member(members[k], (k < size) ? g : g2, 6, 0, 1);
+    wait_workers();
+  end
+  check_all_groups();
+endtask
+
+// a member arrives for episode n+1 a few cycles after the release of episode n
+task automatic test_arrive_next_episode();
+  bit used[NUM_GROUPS];
+  int members[$];
+  boot();
+  env.axi[0].quiet_timing();
+  shuffle_members(members);
+  for (int size = 1; size <= 4; size++) begin
+    logic [NUM_MEMBERS-1:0] mask = '0;
+    int g = random_group(used);
+    int group_members[$];
+    for (int k = 0; k < size; k++) begin
+      group_members.push_back(members.pop_front());
+      mask[group_members[k]] = 1'b1;
+    end
+    env.configure(0, g, root_cfg(mask, OP_ADD, 4'h1));
+    for (int delay = 0; delay < 4; delay++) begin
+      foreach (group_members[k]) begin
+        automatic int m = group_members[k];
+        automatic int d = delay;
+        automatic int gg = g;
+        active_workers++;
+        fork
+          begin
+            logic [1:0] resp;
+            workers.push_back(process::self());
+            for (int e = 0; e < 4; e++) begin
+              env.arrive(0, m, gg, ddb_env::random_operand(OP_ADD), 1'b1, resp, 4'h1);
+              while (env.axi_vif[0].wake[m] !== 1'b1) @(posedge clk);
+              repeat (d) @(posedge clk);
+            end
+            env.await_outcome(0, m, 1'b1);
+            active_workers--;
+          end
+        join_none
+      end
+      #0;
+      wait_workers();
+    end
+  end
+  check_all_groups();
+endtask
+
+task automatic test_axi_errors();
+  logic [1:0] resp;
+  member_status_t status;
+  logic [DATA_W-1:0] result;
+  int g = 3;
+  boot();
+  env.configure(0, g, root_cfg(64'h6, OP_ADD, 4'h4));
+
+  // member 1 released with its wake high; member 2 pending
+  env.arrive(0, 1, g, 64'h11, 1'b1, resp, 4'h4);
+  env.arrive(0, 2, g, 64'h22, 1'b1, resp, 4'h4);
+  while (env.axi_vif[0].wake[1] !== 1'b1) @(posedge clk);
+  env.arrive(0, 2, g, 64'h33, 1'b1, resp, 4'h4);
+  env.wait_cycles(20);
+
+  for (int m = 1; m <= 2; m++) begin
+    for (int kind = 0; kind < 8; kind++) begin
+      ddb_axi_req req = env.make_write(m, ADDR_WAIT + 16'(8 * g), 64'hbad, 4'h4);
+      case (kind)
+        0: req.addr = ADDR_RESULT;
+        1: req.addr = ADDR_ARRIVE + 16'(8 * g) + 16'h4;
+        2: begin
+          req.len = 8'd3;
+          for (int b = 0; b < 3; b++) begin
+            req.wdata.push_back(64'hbad);
+            req.wstrb.push_back('1);
+          end
+        end
+        3: req.wstrb[0] = 8'h0f;
+        4: req.size = 3'd2;
+        5: req.burst = 2'b10;
+        6: req.burst = 2'b11;
+        default: req.addr = 16'h2000 + 16'(8 * $urandom_range(255, 0));
+      endcase
+      env.transfer(0, req);
+    end
+
+    // reads
+    for (int kind = 0; kind < 5; kind++) begin
+      ddb_axi_req req = env.make_read(m, ADDR_RESULT);
+      case (kind)
+        0: req.addr = ADDR_ARRIVE;
+        1: req.addr = 16'h1010;
+        2: req.len = 8'd3;
+        3: req.size = 3'd2;
+        default: req.addr = ADDR_STATUS + 16'h4;
+      endcase
+      env.transfer(0, req);
+    end
+  end
+
+  // member indices and groups past the build size only exist in the smaller builds
+  if (NUM_MEMBERS < 64) begin
+    ddb_axi_req req = env.make_write(NUM_MEMBERS + 1, ADDR_ARRIVE + 16'(8 * g), 64'h1, 4'h4);
+    env.transfer(0, req);
+    req = env.make_read(NUM_MEMBERS + 1, ADDR_STATUS);
+    env.transfer(0, req);
+  end
+  if (NUM_GROUPS < 256) begin
+    ddb_axi_req req = env.make_write(1, ADDR_ARRIVE + 16'(8 * NUM_GROUPS), 64'h1, 4'h4);
+    env.transfer(0, req);
+  end
+
+  env.check_wakes(0);
+  env.read_status(0, 2, status);
+  env.check(status.pending, "member 2 lost its pending arrival to a refused access");
+  env.arrive(0, 1, g, 64'h44, 1'b0, resp, 4'h4);
+  env.await_outcome(0, 1, 1'b0);
+  env.await_outcome(0, 2, 1'b1);
+
+  // refused accesses mixed with arrivals under backpressure
+  for (int k = 0; k < 40; k++) begin
+    automatic int kk = k;
+    active_workers++;
+    fork
+      begin
+        ddb_axi_req req;
+        workers.push_back(process::self());
+        req = env.make_write(8 + kk, ADDR_ARRIVE + 16'(8 * (kk % 4)), 64'(kk), 4'h4);
+        if (kk % 3 == 0) req.wstrb[0] = 8'hfe;
+        if (kk % 3 == 1) req.addr = 16'h3000;
+        env.transfer(0, req);
+        active_workers--;
+      end
+    join_none
+  end
+  #0;
+  wait_workers();
+  check_all_groups();
+endtask
+
+task automatic test_busy_refusal();
+  logic [1:0] resp;
+  member_status_t status;
+  int g = 10;
+  int g2 = 11;
+  boot();
+  env.configure(0, g, root_cfg(64'h7, OP_ADD, 4'h5));
+  env.configure(0, g2, root_cfg(64'h38, OP_OR, 4'h5));
+
+  // a counted member arriving again, on its own group and on another
+  env.arrive(0, 0, g, 64'h100, 1'b0, resp, 4'h5);
+  env.arrive(0, 0, g, 64'h200, 1'b1, resp, 4'h5);
+  env.arrive(0, 0, g2, 64'h300, 1'b1, resp, 4'h5);
+  env.arrive(0, 0, g, 64'h400, 1'b0, resp, 4'h0);
+  env.read_status(0, 0, status);
+  begin
+    logic [DATA_W-1:0] result;
+    env.read_result(0, 0, result);
+  end
+
+  // two arrivals back to back: the second finds the first still queued
+  env.axi[0].quiet_timing();
+  for (int k = 0; k < 6; k++) begin
+    ddb_axi_req first = env.make_write(1, ADDR_WAIT + 16'(8 * g), 64'h10 + 64'(k), 4'h5);
+    ddb_axi_req second = env.make_write(1, ADDR_ARRIVE + 16'(8 * g), 64'h20 + 64'(k), 4'h5);
+    env.axi[0].submit(first);
+    env.axi[0].submit(second);
+    while (!(first.done && second.done)) @(posedge clk);
+    if (k == 0) begin
+      env.arrive(0, 2, g, 64'h1000, 1'b1, resp, 4'h5);
+      env.await_outcome(0, 0, 1'b0);
+      env.await_outcome(0, 1, 1'b1);
+      env.await_outcome(0, 2, 1'b1);
+    end else begin
+      env.arrive(0, 0, g, 64'h1, 1'b0, resp, 4'h5);
+      env.arrive(0, 2, g, 64'h2, 1'b1, resp, 4'h5);
+      env.await_outcome(0, 1, 1'b1);
+      env.await_outcome(0, 0, 1'b0);
+      env.await_outcome(0, 2, 1'b1);
+    end
+  end
+
+  // random traffic in which members sometimes arrive again too early
+  for (int m = 3; m < 6; m++) spawn_member(m, g2, 10, 5, 2);
+  for (int m = 3; m < 6; m++) begin
+    automatic int mm = m;
+    active_workers++;
+    fork
+      begin
+        workers.push_back(process::self());
+        repeat (30) begin
+          repeat ($urandom_range(60, 1)) @(posedge clk);
+          if (env.model.mem[0][mm].pending && env.model.mem[0][mm].counted) begin
+            logic [1:0] r;
+            env.arrive(0, mm, g2, 64'hdead, 1'($urandom), r, 4'h5);
+          end
+        end
+        active_workers--;
+      end
+    join_none
+  end
+  #0;
+  wait_workers();
+  check_all_groups();
+endtask
+
+// reads of result and status at swept offsets around a release
+task automatic test_result_read_race();
+  int g = 20;
+  boot();
+  env.axi[0].quiet_timing();
+  env.configure(0, g, root_cfg(64'h3, OP_ADD, 4'h6));
+  for (int offset = 0; offset < 24; offset++) begin
+    logic [1:0] resp;
+    bit seen_settled = 0;
+    env.arrive(0, 0, g, ddb_env::random_operand(OP_ADD), 1'b1, resp, 4'h6);
+    fork
+      env.arrive(0, 1, g, ddb_env::random_operand(OP_ADD), 1'b0, resp, 4'h6);
+      begin
+        repeat (offset) @(posedge clk);
+        repeat (6) begin
+          member_status_t status;
+          logic [DATA_W-1:0] result;
+          env.read_status(0, 0, status);
+          env.check(!(seen_settled && status.pending), "status went back to pending after showing the release");
+          if (!status.pending) seen_settled = 1;
+          env.read_result(0, 0, result);
+        end
+      end
+    join
+    env.await_outcome(0, 0, 1'b0);
+    env.await_outcome(0, 1, 1'b0);
+  end
+  check_all_groups();
+endtask
+
+// one status read sampled near the release must not clear a wake that rises after it
+task automatic test_wake_read_race();
+  int g = 21;
+  boot();
+  env.axi[0].quiet_timing();
+  env.configure(0, g, root_cfg(64'h3, OP_MAX_U, 4'h7));
+  for (int offset = 0; offset < 30; offset++) begin
+    logic [1:0] resp;
+    member_status_t status;
+    env.arrive(0, 0, g, 64'(offset), 1'b1, resp, 4'h7);
+    fork
+      env.arrive(0, 1, g, 64'(offset * 3), 1'b0, resp, 4'h7);
+      begin
+        repeat (offset / 2) @(posedge clk);
+        env.read_status(0, 0, status);
+      end
+    join
+    repeat (40) @(posedge clk);
+    if (status.pending)
+      env.check(env.axi_vif[0].wake[0] === 1'b1, $sformatf("offset %0d: wake low after a read that showed pending",
+                                                           offset));
+    else
+      env.check(env.axi_vif[0].wake[0] === 1'b0, $sformatf("offset %0d: wake high after a read that showed the release",
+                                                           offset));
+    env.check_wakes(0);
+    env.await_outcome(0, 0, 1'b0);
+    env.await_outcome(0, 1, 1'b0);
+  end
+  check_all_groups();
+endtask
+
+task automatic test_reg_limits();
+  logic [31:0] data;
+  boot();
+
+  // prescaler: 0 stops the tick, 1..PRESCALE_MIN-1 are refused
+  env.reg_write(0, REG_PRESCALE, 0);
+  env.reg_expect(0, REG_PRESCALE, 0);
+  env.reg_write(0, REG_PRESCALE, 1, AXI_SLVERR);
+  env.reg_write(0, REG_PRESCALE, PRESCALE_MIN - 1, AXI_SLVERR);
+  env.reg_expect(0, REG_PRESCALE, 0);
+  env.reg_write(0, REG_PRESCALE, PRESCALE_MIN);
+  env.reg_expect(0, REG_PRESCALE, PRESCALE_MIN);
+  env.reg_write(0, REG_PRESCALE, 32'hff_ffff);
+  env.reg_expect(0, REG_PRESCALE, 32'hff_ffff);
+  env.reg_write(0, REG_PRESCALE, $urandom_range(PRESCALE_MIN - 1, 2), AXI_SLVERR);
+  env.reg_expect(0, REG_PRESCALE, 32'hff_ffff);
+
+  // timeouts: TIMEOUT_MIN..TIMEOUT_MAX
+  for (int t = 0; t < NUM_TIMEOUTS; t++) begin
+    logic [LITE_ADDR_W-1:0] addr = REG_TIMEOUT0 + LITE_ADDR_W'(4 * t);
+    int value = $urandom_range(TIMEOUT_MAX, TIMEOUT_MIN);
+    env.reg_write(0, addr, 0, AXI_SLVERR);
+    env.reg_expect(0, addr, TIMEOUT_RESET);
+    env.reg_write(0, addr, TIMEOUT_MIN);
+    env.reg_expect(0, addr, TIMEOUT_MIN);
+    env.reg_write(0, addr, TIMEOUT_MAX);
+    env.reg_expect(0, addr, TIMEOUT_MAX);
+    env.reg_write(0, addr, TIMEOUT_MAX + 1, AXI_SLVERR);
+    env.reg_write(0, addr, 4095, AXI_SLVERR);
+    env.reg_expect(0, addr, TIMEOUT_MAX);
+    env.reg_write(0, addr, value);
+    env.reg_expect(0, addr, value);
+  end
+
+  // plain read-write fields
+  begin
+    logic [15:0] replay = 16'($urandom_range(65535, 1));
+    logic [7:0] retry = 8'($urandom_range(255, 1));
+    logic [15:0] keepalive = 16'($urandom_range(65535, 1));
+    logic [15:0] idle = 16'($urandom_range(65535, 1));
+    env.reg_write(0, REG_REPLAY_TIMER, 32'(replay));
+    env.reg_write(0, REG_RETRY_LIMIT, 32'(retry));
+    env.reg_write(0, REG_KEEPALIVE, 32'(keepalive));
+    env.reg_write(0, REG_IDLE_DOWN, 32'(idle));
+    env.reg_expect(0, REG_REPLAY_TIMER, 32'(replay), 32'hffff);
+    env.reg_expect(0, REG_RETRY_LIMIT, 32'(retry), 32'hff);
+    env.reg_expect(0, REG_KEEPALIVE, 32'(keepalive), 32'hffff);
+    env.reg_expect(0, REG_IDLE_DOWN, 32'(idle), 32'hffff);
+  end
+
+  // route, interrupt enables and the write-one-to-clear fault register
+  env.reg_write(0, REG_ROUTE, 1);
+  env.reg_expect(0, REG_ROUTE, 32'(BACKUP_EN), 32'h1);
+  env.reg_expect(0, REG_STATUS, {30'h0, BACKUP_EN, 1'b1}, 32'h3);
+  env.reg_write(0, REG_ROUTE, 0);
+  env.reg_expect(0, REG_STATUS, 32'h1, 32'h3);
+  env.reg_write(0, REG_IRQ_EN, 32'hffff_ffff);
+  env.reg_expect(0, REG_IRQ_EN, 32'h0000_0f3f);
+  env.reg_write(0, REG_FAULT, 32'hfff);
+  env.reg_expect(0, REG_FAULT, 32'h0, 32'hfff);
+  env.check(env.lite_vif[0].irq === 1'b0, "irq_o with no fault");
+  for (int c = 0; c < 3; c++) begin
+    env.reg_write(0, REG_STALE_COUNT + LITE_ADDR_W'(4 * c), $urandom);
+    env.reg_expect(0, REG_STALE_COUNT + LITE_ADDR_W'(4 * c), 0);
+  end
+
+  // refused accesses change nothing
+  env.reg_write(0, REG_ID, 32'h1234, AXI_SLVERR);
+  env.reg_write(0, REG_BUILD, 32'h0, AXI_SLVERR);
+  env.reg_write(0, REG_STATUS, 32'h0, AXI_SLVERR);
+  env.reg_write(0, 12'h018, 32'h1, AXI_SLVERR);
+  env.reg_write(0, REG_PRESCALE + 12'h2, 32'h40, AXI_SLVERR);
+  begin
+    logic [1:0] resp;
+    env.lite[0].write(REG_PRESCALE, 32'h40, resp, 4'h3);
+    env.check(resp == AXI_SLVERR, "partial strobe write accepted");
+    env.lite[0].write(REG_IRQ_EN, 32'h1, resp, 4'h1);
+    env.check(resp == AXI_SLVERR, "partial strobe write accepted");
+  end
+  env.reg_expect(0, REG_PRESCALE, 32'hff_ffff);
+  env.reg_expect(0, REG_IRQ_EN, 32'h0000_0f3f);
+  env.reg_read_refused(0, 12'h018);
+  env.reg_read_refused(0, 12'h002);
+  env.reg_read_refused(0, 12'h0e0);
+  env.reg_read_refused(0, 12'h128);
+  env.reg_read_refused(0, 12'hffc);
+  env.reg_expect(0, REG_ID, HUB_ID);
+
+  // REG_GCMD reads the last command accepted; a refused write changes nothing
+  env.reg_write(0, REG_GCMD, 32'h0000_0007);
+  env.reg_expect(0, REG_GCMD, 32'h0000_0007, 32'hfff);
+  env.reg_write(0, REG_GCMD, 32'h0000_0905, AXI_SLVERR);
+  env.reg_expect(0, REG_GCMD, 32'h0000_0007, 32'hfff);
+
+  // link control: retrain reads 0, a port with link-up low stays down
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    logic [LITE_ADDR_W-1:0] base = REG_LINK_BASE + LITE_ADDR_W'(p) * REG_LINK_STRIDE;
+    env.reg_write(0, base + REG_LINK_CTRL, 32'h3);
+    env.reg_expect(0, base + REG_LINK_CTRL, 32'h1, 32'h3);
+    env.wait_cycles(50);
+    env.reg_expect(0, base + REG_LINK_STATUS, 32'h0, 32'hf);
+    env.reg_write(0, base + REG_LINK_CTRL, 32'h0);
+    env.reg_expect(0, base + REG_LINK_CTRL, 32'h0, 32'h3);
+  end
+  env.reg_expect(0, REG_FAULT, 32'h0, 32'hfff);
+
+  // a timeout sets its fault bit and the interrupt follows FAULT & IRQ_EN
+  env.reg_write(0, REG_IRQ_EN, 32'h0);
+  env.reg_write(0, REG_PRESCALE, PRESCALE_MIN);
+  env.reg_write(0, REG_TIMEOUT1, 2);
+  begin
+    gcfg_t cfg = root_cfg(64'h3, OP_ADD, 4'h0);
+    cfg.timeout_sel = 2'd2;
+    env.configure(0, 40, cfg);
+    force_timeout(40, 0);
+  end
+  env.reg_expect(0, REG_FAULT, 32'(1 << FAULT_TIMEOUT), 32'hfff);
+  env.reg_expect(0, REG_TIMEOUT_COUNT, 1);
+  env.check(env.lite_vif[0].irq === 1'b0, "irq_o with the fault masked");
+  env.reg_write(0, REG_IRQ_EN, 32'(1 << FAULT_TIMEOUT));
+  env.wait_cycles(2);
+  env.check(env.lite_vif[0].irq === 1'b1, "irq_o low with a timeout fault enabled");
+  env.reg_write(0, REG_FAULT, 32'(1 << FAULT_PROTOCOL));
+  env.wait_cycles(2);
+  env.check(env.lite_vif[0].irq === 1'b1, "clearing another fault bit dropped irq_o");
+  env.reg_write(0, REG_FAULT, 32'(1 << FAULT_TIMEOUT));
+  env.wait_cycles(2);
+  env.check(env.lite_vif[0].irq === 1'b0, "irq_o still set after the fault was cleared");
+  env.reg_write(0, REG_TIMEOUT_COUNT, 0);
+  env.reg_expect(0, REG_TIMEOUT_COUNT, 0);
+  check_all_groups();
+endtask
+
+// arrivals refused by the engine, each reason in its order
+task automatic test_arrive_refusals();
+  logic [1:0] resp;
+  int g = 50;
+  gcfg_t cfg = root_cfg(64'hf0, OP_MIN_S, 4'ha);
+  boot();
+  env.configure(0, g, cfg);
+  env.arrive(0, 4, g, 64'h1, 1'b1, resp, 4'hb);
+  env.await_outcome(0, 4, 1'b0);
+  env.arrive(0, 1, g, 64'h1, 1'b1, resp, 4'ha);
+  env.await_outcome(0, 1, 1'b0);
+  env.arrive(0, 1, g, 64'h1, 1'b0, resp, 4'hb);
+  env.await_outcome(0, 1, 1'b0);
+  env.arrive(0, 5, g + 1, 64'h1, 1'b1, resp, 4'h0);
+  env.await_outcome(0, 5, 1'b0);
+
+  // aborted group: refused until re-armed
+  env.reg_write(0, REG_PRESCALE, PRESCALE_MIN);
+  env.reg_write(0, REG_TIMEOUT2, 1);
+  cfg.timeout_sel = 2'd3;
+  env.configure(0, g + 2, cfg);
+  force_timeout(g + 2, 6);
+  env.check_group(0, g + 2);
+  env.arrive(0, 7, g + 2, 64'h1, 1'b1, resp, 4'ha);
+  env.await_outcome(0, 7, 1'b0);
+  env.arrive(0, 7, g + 2, 64'h1, 1'b1, resp, 4'h1);
+  env.await_outcome(0, 7, 1'b0);
+  env.group_cmd(0, g + 2, CMD_REARM);
+  env.check_group(0, g + 2);
+  for (int m = 4; m < 8; m++) spawn_member(m, g + 2, 3, 10, 2);
+  wait_workers();
+
+  // a written but disabled group: tenant and membership are checked first
+  begin
+    bit ok;
+    env.group_command(0, g + 3, CMD_WRITE, root_cfg(64'hf0, OP_ADD, 4'ha), ok);
+    env.arrive(0, 4, g + 3, 64'h1, 1'b0, resp, 4'hb);
+    env.await_outcome(0, 4, 1'b0);
+    env.arrive(0, 1, g + 3, 64'h1, 1'b1, resp, 4'ha);
+    env.await_outcome(0, 1, 1'b0);
+    env.arrive(0, 4, g + 3, 64'h1, 1'b0, resp, 4'ha);
+    env.await_outcome(0, 4, 1'b0);
+  end
+
+  // DISABLE is refused while ACTIVE, accepted once aborted
+  env.group_cmd(0, g, CMD_DISABLE);
+  env.group_cmd(0, g + 2, CMD_DISABLE);
+  check_all_groups();
+endtask
+
+task automatic test_timeout_abort();
+  logic [1:0] resp;
+  int g = 60;
+  gcfg_t cfg = root_cfg(64'hff00, OP_ADD, 4'h2);
+  boot();
+  env.reg_write(0, REG_PRESCALE, PRESCALE_MIN);
+  env.reg_write(0, REG_TIMEOUT0, 3);
+  env.reg_write(0, REG_IRQ_EN, 32'(1 << FAULT_TIMEOUT));
+  cfg.timeout_sel = 2'd1;
+  env.configure(0, g, cfg);
+
+  // three members counted, the rest never come
+  env.model.abort_tolerated[0][g] = 1'b1;
+  for (int m = 8; m < 11; m++) env.arrive(0, m, g, 64'(m), 1'(m % 2), resp, 4'h2);
+  repeat (4 * NUM_GROUPS + 8 * PRESCALE_MIN) @(posedge clk);
+  env.model.abort_group(0, g, CAUSE_TIMEOUT, -1, env.cycle);
+  env.model.abort_tolerated[0][g] = 1'b0;
+  env.check_wakes(0);
+  env.check(env.lite_vif[0].irq === 1'b1, "no interrupt for the timeout");
+  for (int m = 8; m < 11; m++) env.await_outcome(0, m, 1'(m % 2));
+  env.check_group(0, g);
+  env.reg_expect(0, REG_TIMEOUT_COUNT, 1);
+
+  // re-arm and complete at the new epoch, with the deadline armed again
+  env.group_cmd(0, g, CMD_REARM);
+  for (int m = 8; m < 16; m++) spawn_member(m, g, 3, 4, 2);
+  wait_workers();
+  env.reg_write(0, REG_FAULT, 32'hfff);
+  env.check(env.lite_vif[0].irq === 1'b0, "interrupt still set after clearing");
+  check_all_groups();
+endtask
+
+task automatic test_throughput();
+  bit used[NUM_GROUPS];
+  int members[$];
+  int episodes = 120;
+  int first, last;
+  real rate;
+  boot();
+  env.axi[0].quiet_timing();
+  shuffle_members(members);
+  for (int i = 0; i < 8; i++) begin
+    logic [NUM_MEMBERS-1:0] mask = '0;
+    int g = random_group(used);
+    for (int k = 0; k < 8; k++) mask[members[8*i+k]] = 1'b1;
+    env.configure(0, g, root_cfg(mask, OP_ADD, 4'h0));
+    for (int k = 0; k < 8; k++) begin
+      automatic int m = members[8*i+k];
+      automatic int gg = g;
+      active_workers++;
+      fork
+        begin
+          workers.push_back(process::self());
+          for (int e = 0; e < episodes; e++) begin
+            logic [1:0] resp;
+            repeat ($urandom_range(2, 0)) @(posedge clk);
+            env.arrive(0, m, gg, {$urandom, $urandom}, 1'b1, resp, 4'h0);
+            while (env.axi_vif[0].wake[m] !== 1'b1) @(posedge clk);
+          end
+          active_workers--;
+        end
+      join_none
+    end
+  end
+  #0;
+  env.accept_log.delete();
+  wait_workers();
+
+  // the window leaves out the ramp at both ends
+  first = env.accept_log.size() / 10;
+  last = env.accept_log.size() - 1 - env.accept_log.size() / 10;
+  rate = real'(last - first) / real'(env.accept_log[last] - env.accept_log[first]);
+  $display("throughput: %0.3f accepted arrivals per cycle over %0d arrivals (target 0.45)", rate, last - first);
+  env.check(rate >= 0.45, $sformatf("throughput %0.3f below 0.45", rate));
+  for (int m = 0; m < NUM_MEMBERS; m++) env.await_outcome(0, m, 1'b1);
+  check_all_groups();
+endtask
+
+task automatic test_hub_reset_mid_traffic();
+  op_e ops[$];
+  int group_of[NUM_MEMBERS];
+  all_ops(ops);
+  boot();
+  for (int round = 0; round < 3; round++) begin
+    logic [1:0] resp;
+    logic [31:0] data;
+    member_status_t status;
+    int busy_member = -1;
+
+    setup_op_groups(ops, group_of, 6);
+    for (int m = 0; m < NUM_MEMBERS; m++) if (group_of[m] >= 0) spawn_member(m, group_of[m], 50, 10, 2);
+    if (round == 2) env.reg_write(0, REG_PRESCALE, PRESCALE_MIN);
+    repeat ($urandom_range(1500, 200)) @(posedge clk);
+    for (int m = 0; m < NUM_MEMBERS; m++) if (env.model.mem[0][m].pending) busy_member = m;
+    hub_reset();
+
+    // the first cycle after reset: registers, an arrival and a status read
+    fork
+      env.reg_read(0, REG_PRESCALE, data);
+      env.arrive(0, 2, 5, 64'h1, 1'b1, resp, 4'h0);
+      if (busy_member >= 0) env.read_status(0, busy_member, status);
+    join
+    env.check(data == PRESCALE_RESET, $sformatf("PRESCALE %0d after reset", data));
+    if (busy_member >= 0) env.check(status == '0, $sformatf("member %0d status %h after reset", busy_member, status));
+    wait_init();
+    env.check_wakes(0);
+    for (int k = 0; k < 4; k++) env.check_group(0, $urandom_range(NUM_GROUPS - 1, 0));
+  end
+
+  // traffic runs to the end after the last reset
+  setup_op_groups(ops, group_of, 6);
+  for (int m = 0; m < NUM_MEMBERS; m++) if (group_of[m] >= 0) spawn_member(m, group_of[m], 4, 10, 2);
+  wait_workers();
+  check_all_groups();
+endtask
+
+// the completing arrival swept across the expiry of the deadline: either outcome, never both
+task automatic test_timeout_race();
+  int g = 70;
+  int completed = 0;
+  int aborted = 0;
+  gcfg_t cfg = root_cfg(64'h30, OP_ADD, 4'h1);
+  boot();
+  env.axi[0].quiet_timing();
+  env.reg_write(0, REG_PRESCALE, PRESCALE_MIN);
+  env.reg_write(0, REG_TIMEOUT0, 1);
+  cfg.timeout_sel = 2'd1;
+  env.configure(0, g, cfg);
+  for (int trial = 0; trial < 120; trial++) begin
+    logic [1:0] resp;
+    outcome_e reason;
+    member_status_t status;
+    ddb_axi_req late;
+    env.model.abort_tolerated[0][g] = 1'b1;
+    env.arrive(0, 4, g, ddb_env::random_operand(OP_ADD), 1'b0, resp, 4'h1);
+    repeat (trial * 5 + $urandom_range(4, 0)) @(posedge clk);
+    env.defer[0][g] = 1'b1;
+    late = env.make_write(5, ADDR_ARRIVE + 16'(8 * g), ddb_env::random_operand(OP_ADD), 4'h1);
+    env.transfer(0, late);
+    env.defer[0][g] = 1'b0;
+    env.deferred.delete();
+    repeat (2 * NUM_GROUPS + 2 * PRESCALE_MIN + 200) @(posedge clk);
+
+    if (late.bresp == AXI_OKAY) begin
+      void'(env.model.decide(0, 5, env.cycle, reason));
+      completed++;
+    end else begin
+      env.model.abort_group(0, g, CAUSE_TIMEOUT, -1, env.cycle);
+      env.peek_status(0, 5, status);
+      env.check(status.outcome inside {OUT_REF_ABORTED, OUT_REF_MARKED} && !status.pending,
+                $sformatf("trial %0d: late arrival refused with status %h", trial, status));
+      env.model.refuse(0, 5, status.outcome, env.cycle);
+      aborted++;
+    end
+    env.model.abort_tolerated[0][g] = 1'b0;
+    env.await_outcome(0, 4, 1'b0);
+    env.await_outcome(0, 5, 1'b0);
+    env.check_group(0, g);
+    if (env.model.grp[0][g].state == GS_ABORTED) env.group_cmd(0, g, CMD_REARM);
+  end
+  $display("timeout_race: %0d episodes completed, %0d aborted", completed, aborted);
+  env.check(completed > 0 && aborted > 0, "the sweep never crossed the expiry");
+  check_all_groups();
+endtask
+
+// arrivals queued at an abort are refused, and a re-arm racing them counts each member at most once
+task automatic test_abort_queued_arrivals();
+  int g = 71;
+  int members[$];
+  int burst[$];
+  logic [NUM_MEMBERS-1:0] mask = '0;
+  gcfg_t cfg;
+  int classes[4] = '{0, 0, 0, 0};
+  // the burst must outlast the forced check interval, so the check lands inside it
+  int group_size = NUM_MEMBERS - 4;
+  boot();
+  env.axi[0].quiet_timing();
+  shuffle_members(members);
+  for (int k = 0; k < group_size; k++) mask[members[k]] = 1'b1;
+  cfg = root_cfg(mask, OP_ADD, 4'h2);
+  cfg.timeout_sel = 2'd1;
+  env.reg_write(0, REG_PRESCALE, PRESCALE_MIN);
+  env.reg_write(0, REG_TIMEOUT0, 1);
+  env.configure(0, g, cfg);
+
+  for (int trial = 0; trial < 24; trial++) begin
+    logic [1:0] resp;
+    logic [1:0] rearm_resp;
+    member_status_t status;
+    bit aborted;
+    bit rearmed = 0;
+    int phase = 0;
+    int early_refused = 0;
+    int first = members[0];
+
+    // one counted member arms the deadline, then a burst races the expiry and a re-arm
+    env.reg_write(0, REG_TIMEOUT0, 1);
+    env.model.abort_tolerated[0][g] = 1'b1;
+    env.arrive(0, first, g, ddb_env::random_operand(OP_ADD), 1'b0, resp, 4'h2);
+    repeat ($urandom_range(40, 0)) @(posedge clk);
+    env.defer[0][g] = 1'b1;
+    burst.delete();
+    for (int k = 1; k < group_size - 1; k++) burst.push_back(members[k]);
+    // arrivals spread over a whole scan of the table, so the expiry check lands among them
+    fork
+      foreach (burst[k]) begin
+        automatic ddb_axi_req req = env.make_write(burst[k], ADDR_ARRIVE + 16'(8 * g),
+                                                   ddb_env::random_operand(OP_ADD), 4'h2);
+        env.axi[0].submit(req);
+        repeat ($urandom_range(2 * NUM_GROUPS / group_size + 2, 1)) @(posedge clk);
+      end
+      begin
+        // a long timeout keeps the re-armed episode from timing out again
+        env.reg_write(0, REG_TIMEOUT0, TIMEOUT_MAX);
+        repeat ($urandom_range(4 * NUM_GROUPS, 0)) @(posedge clk);
+        env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_REARM), 8'(g)}, rearm_resp);
+      end
+    join
+    while (env.axi[0].outstanding() > 0) @(posedge clk);
+    repeat (2 * NUM_GROUPS + 2 * PRESCALE_MIN + 200) @(posedge clk);
+    env.defer[0][g] = 1'b0;
+
+    // resolve in acceptance order: counted before the abort, refused while in the pipeline, marked while
+    // queued, refused after the abort, counted after the re-arm
+    env.peek_status(0, first, status);
+    aborted = (status.outcome == OUT_ABORT_TIMEOUT);
+    foreach (env.deferred[i]) begin
+      ddb_axi_req req = env.deferred[i];
+      int m = req.member;
+      int cls;
+      int next;
+      outcome_e reason;
+      env.peek_status(0, m, status);
+      if (req.bresp == AXI_OKAY) cls = (status.pending && aborted) ? 3 : 0;
+      else cls = (status.outcome == OUT_REF_MARKED) ? 1 : 2;
+      case (cls)
+        0: next = (phase == 0) ? 0 : -1;
+        1: next = (phase <= 2) ? 2 : -1;
+        2: next = (phase <= 1) ? 1 : ((phase <= 3) ? 3 : -1);
+        default: next = 4;
+      endcase
+      if (cls == 2 && next == 1) early_refused++;
+      env.check(next >= 0 && !(cls == 1 && early_refused > 2), $sformatf(
+                "trial %0d: member %0d outcome %s out of order", trial, m, status.outcome.name()));
+      if (cls > 0 && phase == 0) env.model.abort_group(0, g, CAUSE_TIMEOUT, -1, env.cycle);
+      if (cls == 3 && !rearmed) begin
+        env.check(rearm_resp == AXI_OKAY, $sformatf("trial %0d: member %0d counted again with the re-arm refused",
+                                                    trial, m));
+        env.check(env.model.command(0, g, CMD_REARM, cfg), "re-arm refused by the model");
+        rearmed = 1;
+      end
+      if (next != phase) $display("trial %0d: arrival %0d of the burst starts phase %0d", trial, i, next);
+      if (next >= 0) phase = next;
+      classes[cls]++;
+      if (cls == 1) env.model.refuse(0, m, OUT_REF_MARKED, env.cycle);
+      else void'(env.model.decide(0, m, env.cycle, reason));
+    end
+    env.deferred.delete();
+    env.check(aborted, $sformatf("trial %0d: the group never timed out", trial));
+    if (phase == 0) env.model.abort_group(0, g, CAUSE_TIMEOUT, -1, env.cycle);
+    if (!rearmed && rearm_resp == AXI_OKAY) void'(env.model.command(0, g, CMD_REARM, cfg));
+    if (!rearmed && rearm_resp != AXI_OKAY) env.group_cmd(0, g, CMD_REARM);
+    env.model.abort_tolerated[0][g] = 1'b0;
+
+    // the members still out complete the open episode
+    for (int k = 0; k < group_size; k++)
+      if (!env.model.mem[0][members[k]].pending) spawn_member(members[k], g, 1, 4, 0);
+    wait_workers();
+    for (int k = 0; k < group_size; k++) env.await_outcome(0, members[k], 1'b0);
+    env.check_group(0, g);
+  end
+  $display("abort_queued_arrivals: %0d counted before the abort, %0d marked, %0d refused, %0d counted after the re-arm",
+           classes[0], classes[1], classes[2], classes[3]);
+  check_all_groups();
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "reset_and_init": test_reset_and_init();
+    "cfg_program_readback": test_cfg_program_readback();
+    "arrive_all_ops": test_arrive_all_ops();
+    "arrive_back_to_back": test_arrive_back_to_back();
+    "arrive_next_episode": test_arrive_next_episode();
+    "arrive_refusals": test_arrive_refusals();
+    "axi_errors": test_axi_errors();
+    "busy_refusal": test_busy_refusal();
+    "result_read_race": test_result_read_race();
+    "wake_read_race": test_wake_read_race();
+    "reg_limits": test_reg_limits();
+    "timeout_abort": test_timeout_abort();
+    "throughput": test_throughput();
+    "timeout_race": test_timeout_race();
+    "abort_queued_arrivals": test_abort_queued_arrivals();
+    "hub_reset_mid_traffic": test_hub_reset_mid_traffic();
+    default: $fatal(1, "FAIL %s: no such test in tb_hub1", name);
+  endcase
+endtask

@@ -1,0 +1,197 @@
+// a random subtree of the root; hub 4 needs hub 1 above it
+function automatic logic [NUM_HUBS-1:0] random_hubs();
+  logic [NUM_HUBS-1:0] hubs = NUM_HUBS'($urandom) | 1;
+  if (hubs[4]) hubs[1] = 1'b1;
+  return hubs;
+endfunction
+
+// tests
+
+task automatic test_tree_all_ops();
+  op_e ops[$] = {OP_NONE, OP_ADD, OP_MIN_S, OP_MIN_U, OP_MAX_S, OP_MAX_U, OP_AND, OP_OR, OP_XOR};
+  if (FP32_EN) ops.push_back(OP_FMAX);
+  boot_tree();
+  foreach (ops[i]) tree_group(pick_group(), ops[i], 4'($urandom), random_hubs(), 4);
+  foreach (tree_groups[i]) spawn_group(tree_groups[i], 5, 30);
+  wait_workers();
+  check_tree();
+endtask
+
+task automatic test_link_corrupt();
+  int rates[2] = '{100, 1000};
+  boot_tree();
+  foreach (rates[r]) begin
+    int first = tree_groups.size();
+    set_corruption(rates[r]);
+    for (int k = 0; k < 4; k++) tree_group(pick_group(), (k % 2) ? OP_ADD : OP_XOR, 4'h3, 5'h1f, 3);
+    for (int i = first; i < tree_groups.size(); i++) spawn_group(tree_groups[i], (r == 0) ? 6 : 10, 20);
+    wait_workers();
+    $display("corruption 1 in %0d flits:", rates[r]);
+    report_links();
+  end
+  set_corruption(0);
+  env.wait_cycles(500);
+  check_tree();
+  for (int h = 0; h < NUM_HUBS; h++) env.reg_expect(h, REG_STALE_COUNT, 0);
+endtask
+
+// one direction of link 0 corrupted until both ends give up (root to hub 1)
+task automatic test_link_one_way_down();
+  int g;
+  logic [NUM_HUBS-1:0] hubs = 5'b10011;
+  int last_member;
+  logic [1:0] resp;
+  boot_tree();
+  g = pick_group();
+  tree_group(g, OP_ADD, 4'h5, hubs, 3);
+  spawn_group(g, 2, 10);
+  wait_workers();
+
+  // everyone but one root member arrives, waiting
+  for (int m = 0; m < NUM_MEMBERS; m++) if (tree_members[g][0][m]) last_member = m;
+  for (int h = 0; h < NUM_HUBS; h++)
+    for (int m = 0; m < NUM_MEMBERS; m++)
+      if (tree_members[g][h][m] && !(h == 0 && m == last_member)) env.arrive(h, m, g, 64'(m + 1), 1'b1, resp, 4'h5);
+  env.wait_cycles(300);
+
+  // the release from the root never gets through
+  env.model.cut[0][0] = 1'b1;
+  u_tree.corrupt_ab[0] = 1;
+  tolerate_aborts(g, 1'b1);
+  env.arrive(0, last_member, g, 64'h100, 1'b1, resp, 4'h5);
+  env.wait_link_lost(0, 0);
+  env.wait_link_lost(1, PORT_PARENT);
+  env.wait_cycles(4 * NUM_GROUPS + 200);
+  env.model.link_down(0, 0, env.cycle);
+  env.model.cut[0][0] = 1'b0;
+  tolerate_aborts(g, 1'b0);
+  for (int h = 0; h < NUM_HUBS; h++)
+    for (int m = 0; m < NUM_MEMBERS; m++) if (tree_members[g][h][m]) env.await_outcome(h, m, 1'b1);
+  env.reg_expect(0, REG_FAULT, 32'h1, 32'h1);
+  env.reg_expect(1, REG_FAULT, 32'h10, 32'h10);
+
+  // healed: realign and run again
+  u_tree.corrupt_ab[0] = 0;
+  wait_link_active(0, 20000);
+  realign(g);
+  spawn_group(g, 2, 10);
+  wait_workers();
+  check_tree();
+endtask
+
+// idle groups on a lost link split their epochs until software realigns them
+task automatic test_link_loss_idle_groups();
+  int g_lost, g_other;
+  boot_tree();
+  g_lost = pick_group();
+  tree_group(g_lost, OP_MAX_S, 4'h1, 5'b10111, 3);
+  g_other = pick_group();
+  tree_group(g_other, OP_ADD, 4'h1, 5'b01001, 3);
+  spawn_group(g_lost, 2, 10);
+  spawn_group(g_other, 2, 10);
+  wait_workers();
+
+  // the other group keeps running while link 0 is lost and comes back
+  spawn_group(g_other, 8, 40);
+  u_tree.link_en[0] = 1'b0;
+  env.model.link_down(0, 0, env.cycle);
+  env.wait_cycles(300);
+  u_tree.link_en[0] = 1'b1;
+  wait_link_active(0, 20000);
+  wait_workers();
+  foreach (tree_groups[i])
+    for (int h = 0; h < NUM_HUBS; h++) if (tree_hubs[tree_groups[i]][h]) env.check_group(h, tree_groups[i]);
+
+  realign(g_lost);
+  spawn_group(g_lost, 3, 10);
+  spawn_group(g_other, 2, 10);
+  wait_workers();
+  check_tree();
+endtask
+
+// after a timeout at the root, the leaves are re-armed first and abort the tree again
+task automatic test_rearm_leaves_first();
+  int g;
+  int skip;
+  logic [1:0] resp;
+  boot_tree();
+  env.reg_write(0, REG_PRESCALE, PRESCALE_MIN);
+  env.reg_write(0, REG_TIMEOUT0, 4);
+  g = pick_group();
+  tree_group(g, OP_OR, 4'h2, 5'h1f, 2, 1);
+  spawn_group(g, 2, 10);
+  wait_workers();
+
+  // every member but one at the root arrives; the root times out
+  for (int m = 0; m < NUM_MEMBERS; m++) if (tree_members[g][0][m]) skip = m;
+  tolerate_aborts(g, 1'b1);
+  for (int h = 0; h < NUM_HUBS; h++)
+    for (int m = 0; m < NUM_MEMBERS; m++)
+      if (tree_members[g][h][m] && !(h == 0 && m == skip)) env.arrive(h, m, g, 64'(1 << m), 1'b1, resp, 4'h2);
+  env.wait_cycles(4 * NUM_GROUPS + 16 * PRESCALE_MIN + 400);
+  env.model.abort_group(0, g, CAUSE_TIMEOUT, -1, env.cycle);
+  tolerate_aborts(g, 1'b0);
+  for (int h = 0; h < NUM_HUBS; h++)
+    for (int m = 0; m < NUM_MEMBERS; m++)
+      if (tree_members[g][h][m] && !(h == 0 && m == skip)) env.await_outcome(h, m, 1'b1);
+
+  // leaves first: each completing leaf aborts the whole tree again
+  foreach (LINK_CHILD[l]) begin
+    int leaf = LINK_CHILD[l];
+    if (!primary_link(l) || leaf == 1) continue;
+    env.group_cmd(leaf, g, CMD_REARM);
+    for (int m = 0; m < NUM_MEMBERS; m++) if (tree_members[g][leaf][m]) env.arrive(leaf, m, g, 64'h1, 1'b1, resp, 4'h2);
+    for (int m = 0; m < NUM_MEMBERS; m++) if (tree_members[g][leaf][m]) env.await_outcome(leaf, m, 1'b1);
+    env.wait_cycles(400);
+    for (int h = 0; h < NUM_HUBS; h++) env.check_group(h, g);
+  end
+
+  // root first, then every hub: the tree completes again
+  env.group_cmd(0, g, CMD_REARM);
+  for (int h = 1; h < NUM_HUBS; h++) if (env.model.grp[h][g].state == GS_ABORTED) env.group_cmd(h, g, CMD_REARM);
+  spawn_group(g, 3, 10);
+  wait_workers();
+  check_tree();
+endtask
+
+// a software retrain of link 1 while other groups run
+task automatic test_link_retrain_mid_traffic();
+  int g_link, g_other;
+  logic [1:0] resp;
+  int member = -1;
+  boot_tree();
+  g_link = pick_group();
+  tree_group(g_link, OP_MIN_U, 4'h6, 5'b00101, 3);
+  g_other = pick_group();
+  tree_group(g_other, OP_XOR, 4'h6, 5'b11011, 3);
+  spawn_group(g_link, 2, 10);
+  wait_workers();
+
+  spawn_group(g_other, 10, 30);
+  env.wait_cycles($urandom_range(600, 100));
+  env.reg_write(0, env.link_reg(1, REG_LINK_CTRL), 32'h3);
+  env.model.link_down(0, 1, env.cycle);
+  env.wait_link_lost(2, PORT_PARENT, 2000);
+  wait_link_active(1, 20000);
+
+  // an arrival right after the link is back finds the group aborted
+  for (int m = 0; m < NUM_MEMBERS; m++) if (tree_members[g_link][2][m]) member = m;
+  env.arrive(2, member, g_link, 64'h7, 1'b0, resp, 4'h6);
+  env.await_outcome(2, member, 1'b0);
+  realign(g_link);
+  spawn_group(g_link, 3, 10);
+  wait_workers();
+  check_tree();
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "tree_all_ops": test_tree_all_ops();
+    "link_corrupt": test_link_corrupt();
+    "link_one_way_down": test_link_one_way_down();
+    "link_loss_idle_groups": test_link_loss_idle_groups();
+    "rearm_leaves_first": test_rearm_leaves_first();
+    "link_retrain_mid_traffic": test_link_retrain_mid_traffic();
+    default: $fatal(1, "FAIL %s: no such test in tb_hub5", name);
+  endcase
+endtask

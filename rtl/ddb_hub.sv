@@ -1,0 +1,443 @@
+`include "ddb_assert.svh"
+
+module ddb_hub
+  import ddb_pkg::*;
+(
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+
+  // arrival slave
+  input  logic                                s_axi_awvalid_i,
+  output logic                                s_axi_awready_o,
+  input  logic [AXI_ID_W-1:0]                 s_axi_awid_i,
+  input  logic [AXI_ADDR_W-1:0]               s_axi_awaddr_i,
+  input  logic [7:0]                          s_axi_awlen_i,
+  input  logic [2:0]                          s_axi_awsize_i,
+  input  logic [1:0]                          s_axi_awburst_i,
+  input  logic [AXI_USER_W-1:0]               s_axi_awuser_i,
+  input  logic                                s_axi_wvalid_i,
+  output logic                                s_axi_wready_o,
+  input  logic [AXI_DATA_W-1:0]               s_axi_wdata_i,
+  input  logic [AXI_STRB_W-1:0]               s_axi_wstrb_i,
+  input  logic                                s_axi_wlast_i,
+  output logic                                s_axi_bvalid_o,
+  input  logic                                s_axi_bready_i,
+  output logic [AXI_ID_W-1:0]                 s_axi_bid_o,
+  output logic [1:0]                          s_axi_bresp_o,
+  input  logic                                s_axi_arvalid_i,
+  output logic                                s_axi_arready_o,
+  input  logic [AXI_ID_W-1:0]                 s_axi_arid_i,
+  input  logic [AXI_ADDR_W-1:0]               s_axi_araddr_i,
+  input  logic [7:0]                          s_axi_arlen_i,
+  input  logic [2:0]                          s_axi_arsize_i,
+  input  logic [1:0]                          s_axi_arburst_i,
+  input  logic [AXI_USER_W-1:0]               s_axi_aruser_i,
+  output logic                                s_axi_rvalid_o,
+  input  logic                                s_axi_rready_i,
+  output logic [AXI_ID_W-1:0]                 s_axi_rid_o,
+  output logic [AXI_DATA_W-1:0]               s_axi_rdata_o,
+  output logic [1:0]                          s_axi_rresp_o,
+  output logic                                s_axi_rlast_o,
+
+  // configuration slave
+  input  logic                                cfg_awvalid_i,
+  output logic                                cfg_awready_o,
+  input  logic [LITE_ADDR_W-1:0]              cfg_awaddr_i,
+  input  logic                                cfg_wvalid_i,
+  output logic                                cfg_wready_o,
+  input  logic [LITE_DATA_W-1:0]              cfg_wdata_i,
+  input  logic [LITE_DATA_W/8-1:0]            cfg_wstrb_i,
+  output logic                                cfg_bvalid_o,
+  input  logic                                cfg_bready_i,
+  output logic [1:0]                          cfg_bresp_o,
+  input  logic                                cfg_arvalid_i,
+  output logic                                cfg_arready_o,
+  input  logic [LITE_ADDR_W-1:0]              cfg_araddr_i,
+  output logic                                cfg_rvalid_o,
+  input  logic                                cfg_rready_i,
+  output logic [LITE_DATA_W-1:0]              cfg_rdata_o,
+  output logic [1:0]                          cfg_rresp_o,
+
+  // cores
+  output logic [NUM_MEMBERS-1:0]              wake_o,
+  output logic                                irq_o,
+
+  // die-to-die PHY
+  output logic [NUM_PORTS-1:0][PHY_W-1:0]     phy_tx_data_o,
+  output logic [NUM_PORTS-1:0]                phy_tx_valid_o,
+  input  logic [NUM_PORTS-1:0]                phy_tx_ready_i,
+  input  logic [NUM_PORTS-1:0][PHY_W-1:0]     phy_rx_data_i,
+  input  logic [NUM_PORTS-1:0]                phy_rx_valid_i,
+  input  logic [NUM_PORTS-1:0]                phy_link_up_i
+);
+
+  logic rst_n;
+
+  // arrivals
+  logic arr_ev_valid;
+  event_t arr_ev;
+  logic arr_ev_pop;
+  logic arr_dec_valid;
+  arr_decision_t arr_dec;
+  logic mark_valid;
+  logic [GROUP_W-1:0] mark_group;
+  logic rel_valid;
+  member_release_t rel;
+
+  // group commands
+  logic cmd_valid;
+  event_t cmd_ev;
+  logic cmd_pop;
+  logic cmd_resp_valid;
+  cmd_resp_t cmd_resp;
+
+  // timeout scan and link-fault sweep
+  logic [PRESCALE_W-1:0] prescale;
+  logic [NUM_TIMEOUTS-1:0][TICK_W-1:0] timeout;
+  logic [TICK_W-1:0] tick;
+  logic check_valid;
+  logic [GROUP_W-1:0] check_group;
+  logic check_pop;
+  logic sweep_valid;
+  logic [GROUP_W-1:0] sweep_group;
+  logic sweep_pop;
+  logic [NUM_PORTS-1:0] port_fault;
+  logic sweep_busy;
+
+  // engine
+  logic init_done;
+  logic up_valid;
+  msg_t up_msg;
+  logic dj_valid;
+  down_job_t dj;
+  logic [DJ_FREE_W-1:0] dj_free;
+  logic [SLOT_W-1:0] up_free;
+  logic stale;
+  logic proto_err;
+  logic timeout_abort;
+  logic route;
+
+  // links
+  link_cfg_t [NUM_PORTS-1:0] csr_link_cfg;
+  link_cfg_t [NUM_PORTS-1:0] link_cfg;
+  logic [NUM_PORTS-1:0] link_retrain;
+  link_status_t [NUM_PORTS-1:0] link_status;
+  logic [NUM_PORTS-1:0] link_down;
+  logic [NUM_PORTS-1:0] link_active;
+  logic [NUM_PORTS-1:0] tx_valid;
+  msg_t [NUM_PORTS-1:0] tx_msg;
+  logic [NUM_PORTS-1:0] tx_ready;
+  logic [NUM_PORTS-1:0][SLOT_W-1:0] tx_free;
+  logic [NUM_PORTS-1:0] rx_valid;
+  msg_t [NUM_PORTS-1:0] rx_msg;
+  logic [NUM_PORTS-1:0] rx_pop;
+  logic [NUM_CHILDREN-1:0] child_tx_valid;
+  msg_t [NUM_CHILDREN-1:0] child_tx_msg;
+
+  ddb_reset_sync u_reset_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_n)
+  );
+
+  ddb_csr u_csr (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .cfg_awvalid_i   (cfg_awvalid_i),
+    .cfg_awready_o   (cfg_awready_o),
+    .cfg_awaddr_i    (cfg_awaddr_i),
+    .cfg_wvalid_i    (cfg_wvalid_i),
+    .cfg_wready_o    (cfg_wready_o),
+    .cfg_wdata_i     (cfg_wdata_i),
+    .cfg_wstrb_i     (cfg_wstrb_i),
+    .cfg_bvalid_o    (cfg_bvalid_o),
+    .cfg_bready_i    (cfg_bready_i),
+    .cfg_bresp_o     (cfg_bresp_o),
+    .cfg_arvalid_i   (cfg_arvalid_i),
+    .cfg_arready_o   (cfg_arready_o),
+    .cfg_araddr_i    (cfg_araddr_i),
+    .cfg_rvalid_o    (cfg_rvalid_o),
+    .cfg_rready_i    (cfg_rready_i),
+    .cfg_rdata_o     (cfg_rdata_o),
+    .cfg_rresp_o     (cfg_rresp_o),
+    .irq_o           (irq_o),
+    .cmd_valid_o     (cmd_valid),
+    .cmd_event_o     (cmd_ev),
+    .cmd_pop_i       (cmd_pop),
+    .cmd_resp_valid_i(cmd_resp_valid),
+    .cmd_resp_i      (cmd_resp),
+    .link_cfg_o      (csr_link_cfg),
+    .link_retrain_o  (link_retrain),
+    .link_status_i   (link_status),
+    .link_down_i     (link_down),
+    .route_o         (route),
+    .prescale_o      (prescale),
+    .timeout_o       (timeout),
+    .stale_i         (stale),
+    .proto_err_i     (proto_err),
+    .timeout_abort_i (timeout_abort),
+    .init_done_i     (init_done),
+    .sweep_busy_i    (sweep_busy)
+  );
+
+  ddb_arrival_port u_arrival (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .s_axi_awvalid_i(s_axi_awvalid_i),
+    .s_axi_awready_o(s_axi_awready_o),
+    .s_axi_awid_i   (s_axi_awid_i),
+    .s_axi_awaddr_i (s_axi_awaddr_i),
+    .s_axi_awlen_i  (s_axi_awlen_i),
+    .s_axi_awsize_i (s_axi_awsize_i),
+    .s_axi_awburst_i(s_axi_awburst_i),
+    .s_axi_awuser_i (s_axi_awuser_i),
+    .s_axi_wvalid_i (s_axi_wvalid_i),
+    .s_axi_wready_o (s_axi_wready_o),
+    .s_axi_wdata_i  (s_axi_wdata_i),
+    .s_axi_wstrb_i  (s_axi_wstrb_i),
+    .s_axi_wlast_i  (s_axi_wlast_i),
+    .s_axi_bvalid_o (s_axi_bvalid_o),
+    .s_axi_bready_i (s_axi_bready_i),
+    .s_axi_bid_o    (s_axi_bid_o),
+    .s_axi_bresp_o  (s_axi_bresp_o),
+    .s_axi_arvalid_i(s_axi_arvalid_i),
+    .s_axi_arready_o(s_axi_arready_o),
+    .s_axi_arid_i   (s_axi_arid_i),
+    .s_axi_araddr_i (s_axi_araddr_i),
+    .s_axi_arlen_i  (s_axi_arlen_i),
+    .s_axi_arsize_i (s_axi_arsize_i),
+    .s_axi_arburst_i(s_axi_arburst_i),
+    .s_axi_aruser_i (s_axi_aruser_i),
+    .s_axi_rvalid_o (s_axi_rvalid_o),
+    .s_axi_rready_i (s_axi_rready_i),
+    .s_axi_rid_o    (s_axi_rid_o),
+    .s_axi_rdata_o  (s_axi_rdata_o),
+    .s_axi_rresp_o  (s_axi_rresp_o),
+    .s_axi_rlast_o  (s_axi_rlast_o),
+    .wake_o         (wake_o),
+    .ev_valid_o     (arr_ev_valid),
+    .ev_o           (arr_ev),
+    .ev_pop_i       (arr_ev_pop),
+    .dec_valid_i    (arr_dec_valid),
+    .dec_i          (arr_dec),
+    .mark_valid_i   (mark_valid),
+    .mark_group_i   (mark_group),
+    .rel_valid_i    (rel_valid),
+    .rel_i          (rel)
+  );
+
+  ddb_timeout u_timeout (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .init_done_i (init_done),
+    .prescale_i  (prescale),
+    .tick_o      (tick),
+    .check_valid_o(check_valid),
+    .check_group_o(check_group),
+    .check_pop_i (check_pop),
+    .link_down_i (link_down),
+    .sweep_valid_o(sweep_valid),
+    .sweep_group_o(sweep_group),
+    .sweep_pop_i (sweep_pop),
+    .port_fault_o(port_fault),
+    .sweep_busy_o(sweep_busy)
+  );
+
+  logic ev_valid;
+  event_t ev;
+  logic ev_up;
+  logic ev_dj;
+  logic retire_up;
+  logic retire_dj;
+
+  ddb_event_sched u_sched (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .init_done_i  (init_done),
+    .arr_valid_i  (arr_ev_valid),
+    .arr_event_i  (arr_ev),
+    .arr_pop_o    (arr_ev_pop),
+    .rx_valid_i   (rx_valid),
+    .rx_msg_i     (rx_msg),
+    .rx_pop_o     (rx_pop),
+    .check_valid_i(check_valid),
+    .check_group_i(check_group),
+    .check_pop_o  (check_pop),
+    .sweep_valid_i(sweep_valid),
+    .sweep_group_i(sweep_group),
+    .sweep_pop_o  (sweep_pop),
+    .cmd_valid_i  (cmd_valid),
+    .cmd_event_i  (cmd_ev),
+    .cmd_pop_o    (cmd_pop),
+    .up_free_i    (up_free),
+    .dj_free_i    (dj_free),
+    .route_i      (route),
+    .link_active_i(link_active),
+    .retire_up_i  (retire_up),
+    .retire_dj_i  (retire_dj),
+    .ev_valid_o   (ev_valid),
+    .ev_o         (ev),
+    .ev_up_o      (ev_up),
+    .ev_dj_o      (ev_dj)
+  );
+
+  ddb_group_engine u_engine (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .ev_valid_i      (ev_valid),
+    .ev_i            (ev),
+    .ev_up_i         (ev_up),
+    .ev_dj_i         (ev_dj),
+    .retire_up_o     (retire_up),
+    .retire_dj_o     (retire_dj),
+    .tick_i          (tick),
+    .timeout_i       (timeout),
+    .route_i         (route),
+    .link_active_i   (link_active),
+    .port_fault_i    (port_fault),
+    .init_done_o     (init_done),
+    .arr_dec_valid_o (arr_dec_valid),
+    .arr_dec_o       (arr_dec),
+    .mark_valid_o    (mark_valid),
+    .mark_group_o    (mark_group),
+    .up_valid_o      (up_valid),
+    .up_msg_o        (up_msg),
+    .dj_valid_o      (dj_valid),
+    .dj_o            (dj),
+    .cmd_resp_valid_o(cmd_resp_valid),
+    .cmd_resp_o      (cmd_resp),
+    .stale_o         (stale),
+    .proto_err_o     (proto_err),
+    .timeout_abort_o (timeout_abort)
+  );
+
+  ddb_release_fanout u_fanout (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .dj_valid_i      (dj_valid),
+    .dj_i            (dj),
+    .dj_free_o       (dj_free),
+    .rel_valid_o     (rel_valid),
+    .rel_o           (rel),
+    .child_tx_valid_o(child_tx_valid),
+    .child_tx_msg_o  (child_tx_msg),
+    .child_tx_ready_i(tx_ready[NUM_CHILDREN-1:0])
+  );
+
+  // transmit sources: children take down messages, the parent route takes up messages
+  always_comb begin
+    tx_valid = '0;
+    tx_msg = '0;
+    tx_valid[NUM_CHILDREN-1:0] = child_tx_valid;
+    tx_msg[NUM_CHILDREN-1:0] = child_tx_msg;
+    tx_valid[PORT_PARENT] = up_valid && !route;
+    tx_msg[PORT_PARENT] = up_msg;
+    tx_valid[PORT_BACKUP] = up_valid && route;
+    tx_msg[PORT_BACKUP] = up_msg;
+  end
+
+  assign up_free = route ? tx_free[PORT_BACKUP] : tx_free[PORT_PARENT];
+
+  // a port stays down until its own fault sweep is over
+  always_comb begin
+    link_cfg = csr_link_cfg;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      link_cfg[port].hold_down = port_fault[port];
+    end
+  end
+
+  for (genvar port = 0; port < NUM_CHILDREN; port++) begin : g_child_link
+    ddb_link u_link (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cfg_i         (link_cfg[port]),
+      .retrain_i     (link_retrain[port]),
+      .tx_valid_i    (tx_valid[port]),
+      .tx_msg_i      (tx_msg[port]),
+      .tx_ready_o    (tx_ready[port]),
+      .tx_free_o     (tx_free[port]),
+      .rx_valid_o    (rx_valid[port]),
+      .rx_msg_o      (rx_msg[port]),
+      .rx_pop_i      (rx_pop[port]),
+      .status_o      (link_status[port]),
+      .down_o        (link_down[port]),
+      .phy_tx_data_o (phy_tx_data_o[port]),
+      .phy_tx_valid_o(phy_tx_valid_o[port]),
+      .phy_tx_ready_i(phy_tx_ready_i[port]),
+      .phy_rx_data_i (phy_rx_data_i[port]),
+      .phy_rx_valid_i(phy_rx_valid_i[port]),
+      .phy_link_up_i (phy_link_up_i[port])
+    );
+  end
+
+  // the parent and backup ports share one replay store and one receive store
+  if (BACKUP_EN) begin : g_parent_pair
+    ddb_link_pair u_links (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .route_i       (route),
+      .cfg_i         (link_cfg[PORT_BACKUP:PORT_PARENT]),
+      .retrain_i     (link_retrain[PORT_BACKUP:PORT_PARENT]),
+      .tx_valid_i    (tx_valid[PORT_BACKUP:PORT_PARENT]),
+      .tx_msg_i      (tx_msg[PORT_BACKUP:PORT_PARENT]),
+      .tx_ready_o    (tx_ready[PORT_BACKUP:PORT_PARENT]),
+      .tx_free_o     (tx_free[PORT_BACKUP:PORT_PARENT]),
+      .rx_valid_o    (rx_valid[PORT_BACKUP:PORT_PARENT]),
+      .rx_msg_o      (rx_msg[PORT_BACKUP:PORT_PARENT]),
+      .rx_pop_i      (rx_pop[PORT_BACKUP:PORT_PARENT]),
+      .status_o      (link_status[PORT_BACKUP:PORT_PARENT]),
+      .down_o        (link_down[PORT_BACKUP:PORT_PARENT]),
+      .phy_tx_data_o (phy_tx_data_o[PORT_BACKUP:PORT_PARENT]),
+      .phy_tx_valid_o(phy_tx_valid_o[PORT_BACKUP:PORT_PARENT]),
+      .phy_tx_ready_i(phy_tx_ready_i[PORT_BACKUP:PORT_PARENT]),
+      .phy_rx_data_i (phy_rx_data_i[PORT_BACKUP:PORT_PARENT]),
+      .phy_rx_valid_i(phy_rx_valid_i[PORT_BACKUP:PORT_PARENT]),
+      .phy_link_up_i (phy_link_up_i[PORT_BACKUP:PORT_PARENT])
+    );
+  end else begin : g_parent_link
+    ddb_link u_link (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .cfg_i         (link_cfg[PORT_PARENT]),
+      .retrain_i     (link_retrain[PORT_PARENT]),
+      .tx_valid_i    (tx_valid[PORT_PARENT]),
+      .tx_msg_i      (tx_msg[PORT_PARENT]),
+      .tx_ready_o    (tx_ready[PORT_PARENT]),
+      .tx_free_o     (tx_free[PORT_PARENT]),
+      .rx_valid_o    (rx_valid[PORT_PARENT]),
+      .rx_msg_o      (rx_msg[PORT_PARENT]),
+      .rx_pop_i      (rx_pop[PORT_PARENT]),
+      .status_o      (link_status[PORT_PARENT]),
+      .down_o        (link_down[PORT_PARENT]),
+      .phy_tx_data_o (phy_tx_data_o[PORT_PARENT]),
+      .phy_tx_valid_o(phy_tx_valid_o[PORT_PARENT]),
+      .phy_tx_ready_i(phy_tx_ready_i[PORT_PARENT]),
+      .phy_rx_data_i (phy_rx_data_i[PORT_PARENT]),
+      .phy_rx_valid_i(phy_rx_valid_i[PORT_PARENT]),
+      .phy_link_up_i (phy_link_up_i[PORT_PARENT])
+    );
+
+    // the backup port is left out of this build
+    logic unused_backup;
+    assign unused_backup = ^{phy_tx_ready_i[PORT_BACKUP], phy_rx_data_i[PORT_BACKUP],
+                             phy_rx_valid_i[PORT_BACKUP], phy_link_up_i[PORT_BACKUP],
+                             link_cfg[PORT_BACKUP], link_retrain[PORT_BACKUP],
+                             tx_valid[PORT_BACKUP], tx_msg[PORT_BACKUP], rx_pop[PORT_BACKUP]};
+    assign tx_ready[PORT_BACKUP] = 1'b1;
+    assign tx_free[PORT_BACKUP] = '0;
+    assign rx_valid[PORT_BACKUP] = 1'b0;
+    assign rx_msg[PORT_BACKUP] = '0;
+    assign link_status[PORT_BACKUP] = '0;
+    assign link_down[PORT_BACKUP] = 1'b0;
+    assign phy_tx_data_o[PORT_BACKUP] = '0;
+    assign phy_tx_valid_o[PORT_BACKUP] = 1'b0;
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_active
+    assign link_active[port] = link_status[port].state == LINK_ACTIVE;
+  end
+
+  `DDB_ASSERT(a_up_has_room, up_valid |-> (route ? tx_ready[PORT_BACKUP] : tx_ready[PORT_PARENT]))
+  `DDB_ASSERT(a_known_wake, !$isunknown(wake_o))
+
+endmodule
