@@ -65,6 +65,16 @@ corruption:
 mutants:
 	@bash dv/scripts/run_mutants.sh
 
+formal:
+	@mkdir -p $(BUILD)/formal
+	@failed=""; for proof in dv/formal/*.sby; do \
+	  name=$$(basename $$proof .sby); \
+	  echo "formal $$name"; \
+	  sby -f -d $(BUILD)/formal/$$name $$proof >$(BUILD)/formal/$$name.log 2>&1 || failed="$$failed $$name"; \
+	  tail -n 1 $(BUILD)/formal/$$name.log; \
+	done; \
+	if [ -n "$$failed" ]; then echo "proofs failed:$$failed"; exit 1; fi
+
 model:
 	@mkdir -p $(BUILD)/model
 	@failed=""; for model in tree link engine; do \

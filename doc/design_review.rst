@@ -27,7 +27,7 @@ status column says whether the covering test is in the suite yet.
        TRAIN, and an ACTIVE receiver goes down on such a TRAIN or after a
        programmed time without a good flit.
      - link_one_way_down
-     - both ends going down passes in the link testbench, the top-level aborts are planned
+     - passes (link testbench and five-hub tree)
    * - DR-02
      - A link drops while the child end is idle in a group. The parent aborts
        and its tree moves one epoch on, the child stays behind, and its later
@@ -38,7 +38,7 @@ status column says whether the covering test is in the suite yet.
        idle. Software can set the epoch and sense of a group that is not
        ACTIVE.
      - link_loss_idle_groups, hub_reset_realign
-     - planned
+     - link_loss_idle_groups passes, hub_reset_realign planned
    * - DR-03
      - After a timeout, a leaf that is re-armed before the root completes and
        sends ARRIVE. The root aborts again but skips the port of that ARRIVE,
@@ -47,7 +47,7 @@ status column says whether the covering test is in the suite yet.
      - Only a received ABORT skips the port it came from. An abort caused by
        an ARRIVE goes to every neighbour, the sender included.
      - rearm_leaves_first
-     - planned
+     - passes
    * - DR-04
      - An abort kept the sense. A link fault below a mid hub while a release
        travels down leaves that subtree at the old sense and the rest of the
@@ -66,7 +66,7 @@ status column says whether the covering test is in the suite yet.
      - An abort clears only counted members and marks queued arrivals. The
        engine refuses a marked arrival in any group state.
      - abort_queued_arrivals
-     - planned
+     - passes
    * - DR-06
      - A link fault aborts an FADD group while the root is still folding. The
        abort reaches the members first, and the release that follows
@@ -94,7 +94,7 @@ status column says whether the covering test is in the suite yet.
        arrive, and a fixed tree of at most three levels over the local sum
        and the children.
      - latency (make latency)
-     - planned
+     - passes for NONE and ADD, FADD planned
    * - DR-09
      - A burst of arrivals queued deep before the engine grant and added
        about 28 cycles after the last accepted arrival. Simultaneous
@@ -103,7 +103,7 @@ status column says whether the covering test is in the suite yet.
      - W is accepted only while fewer than two accepted arrivals wait for a
        grant. The simultaneous case is checked against the bound.
      - latency_leaf_burst
-     - planned
+     - passes, run by the latency test
    * - DR-10
      - Both ends of a link are credit-blocked. NULL went out only when nothing
        else was queued and replays carried stale ack and credit, so credits
@@ -128,8 +128,8 @@ status column says whether the covering test is in the suite yet.
      - moderate
      - The drain waits only on the ports of the group's map, and a port that
        goes down or retrains during the drain counts as drained.
-     - reconfig_link_fault
-     - planned
+     - reconfig_link_loss
+     - passes (reconfig_link_loss)
    * - DR-13
      - With a short prescaler and a saturated engine, the 12-bit deadline
        wrapped before the scan reached the group, so an expired episode was
@@ -192,7 +192,7 @@ status column says whether the covering test is in the suite yet.
      - The fan-out applies an abort only to members counted at the aborted
        epoch and a release only to members counted in its epoch and sense.
      - abort_delayed_rearm
-     - planned
+     - fan-out matching passes in the arrival testbench, top-level test planned
    * - DR-20
      - A RELEASE from the parent meets a down child port. Aborting for that
        port needs an up slot, which events from the parent ports do not
@@ -220,7 +220,7 @@ status column says whether the covering test is in the suite yet.
      - A read clears the wake line only when it was sampled while the member
        was not pending.
      - wake_read_race
-     - planned
+     - passes
    * - DR-23
      - A child removed from a group's map still sends ARRIVE with the current
        epoch. The parent drops it, and the child waits for a release that
@@ -229,4 +229,4 @@ status column says whether the covering test is in the suite yet.
      - The parent answers with ABORT of that epoch to that port only and
        leaves the group unchanged.
      - arrive_unmapped_child
-     - planned
+     - engine testbench passes (child_errors), top-level test planned

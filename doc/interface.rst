@@ -39,11 +39,12 @@ define at compile time.
    * - FP32_EN
      - 1
      - 1
-     - FMAX is available. Cleared by ``DDB_NO_FP32``.
+     - FMAX and FADD are available. Cleared by ``DDB_NO_FP32``.
    * - BACKUP_EN
      - 1
      - 1
-     - Port 5 (backup parent) is present. Cleared by ``DDB_NO_BACKUP``.
+     - Port 5 (backup parent) and failover are present. Cleared by
+       ``DDB_NO_BACKUP``.
 
 ``DDB_SIZE_PNR`` selects the pnr size. The shipped builds are the default,
 ``DDB_NO_FP32``, ``DDB_NO_BACKUP``, both of these, and the pnr size.
@@ -541,6 +542,10 @@ arrival that is not refused is counted in the group's open episode.
    * - Group QUIESCING or QUIESCED
      - OUT_REF_QUIESCED
      - as above
+   * - FADD group without an open episode at this hub, while three FADD
+       episodes are open (see `FADD episodes`_)
+     - OUT_REF_FOLD
+     - as above
    * - None of these
      - counted
      - counted set with the episode's epoch and sense, pending stays set,
@@ -678,6 +683,9 @@ field is 0 after reset.
    * - OUT_REF_MARKED
      - 13
      - Refused, the arrival was queued when the group was aborted
+   * - OUT_REF_FOLD
+     - 14
+     - Refused, the hub already has three FADD episodes open
 
 Result register
 ---------------
@@ -687,6 +695,11 @@ operand when an arrival is accepted and the episode result when the episode
 is released. An abort or a refusal leaves it holding the operand. A busy
 refusal or a decode error does not change it. For FP32 operators the result
 is in bits [31:0] and bits [63:32] are 0.
+
+FADD is an exception, because the hub folds the local sum in the result
+registers of the counted members. While an FADD member is pending, and after
+an abort, its result register holds an intermediate value of the local tree,
+which need not be its own operand. After a release it holds the group's sum.
 
 Release and abort of members
 ----------------------------
@@ -778,7 +791,7 @@ Register map
      - REG_STATUS
      - RO
      - 0
-     - Init done, current route
+     - Init done, current route, sweep running
    * - 0x00C
      - REG_ROUTE
      - RW
@@ -959,7 +972,12 @@ Identification and status
    * -
      - [2]
      - Link-fault sweep running. Set from a link going down until the
-       sweep that covers it has aborted every group using the port.
+       sweep that covers it has visited every group and its last event has
+       left the engine (four cycles after the last visit is granted).
+   * -
+     - [3]
+     - Reconfiguration drain running. Set from an accepted CMD_QUIESCE until
+       the group is QUIESCED.
    * - REG_ROUTE
      - [0]
      - Parent route. Reads 0 and ignores writes when BACKUP_EN is 0.
@@ -967,13 +985,7 @@ Identification and status
 REG_BUILD reads 0x03400100 in the default build and 0x03100040 in the pnr
 build.
 
-The parent port that is not the current route can train and stay ACTIVE,
-but it carries only TRAIN, NULL and NAK flits. It drops sequenced flits
-offered to it and answers a received sequenced flit with NAK. A port that
-loses the route is retrained, because the two parent ports share one replay
-store and one receive store. Software must change REG_ROUTE only while no
-non-root group is ACTIVE, because the switch itself aborts nothing. Failover, which will switch the route on loss of the
-primary parent, is not built yet.
+The route and failover are described in `Parent route and failover`_.
 
 Faults and interrupt
 --------------------
@@ -996,9 +1008,9 @@ registers.
    * - [9]
      - A received flit was dropped as a protocol error
    * - [10]
-     - Failover completed (not built, stays 0)
+     - Failover done. The route moved to port 5.
    * - [11]
-     - Both parent routes lost (not built, stays 0)
+     - Route lost. The route port went down and the route could not move.
 
 The three counters are 16 bits wide ([15:0]) and saturate at 0xFFFF. Any
 write clears the counter. An event in the same cycle as the clearing write
@@ -1038,7 +1050,7 @@ Timeout registers
      - Timeout in ticks
 
 A write of any other value is refused with SLVERR and leaves the register
-unchanged. PRESCALE_MIN is ceil(NUM_GROUPS × 66 / 1024) cycles, which is 17
+unchanged. PRESCALE_MIN is ceil(NUM_GROUPS × 68 / 1024) cycles, which is 17
 at 256 groups and 5 at 64 groups. The limits follow from the deadline check
 (see `Deadlines and timeouts`_).
 
@@ -1105,10 +1117,10 @@ Group state
      - Aborted. Arrivals are refused until REARM.
    * - QUIESCING
      - 3
-     - Reconfiguration drain (not built)
+     - Reconfiguration drain. Arrivals are refused.
    * - QUIESCED
      - 4
-     - Drained and ready to rewrite (not built)
+     - Drained and ready to rewrite. Arrivals are refused until REENABLE.
 
 An abort records its cause (0 TIMEOUT, 1 LINK, 2 REMOTE, 3 RECONFIG). A group
 carries an epoch of three bits and a sense bit, which every flit of the
@@ -1209,9 +1221,9 @@ the operator's identity. A reload keeps the epoch and the sense.
      - DISABLED
    * - CMD_QUIESCE
      - 5
-     - Always, until reconfiguration is built. It will then be refused in
-       every state but ACTIVE.
-     - See `Reconfiguration`_
+     - State other than ACTIVE, a non-root group whose subtree is complete,
+       or a drain running on any group
+     - QUIESCING, then QUIESCED. See `Reconfiguration`_
    * - CMD_REENABLE
      - 6
      - State other than QUIESCED
@@ -1281,28 +1293,51 @@ has expired when (tick - deadline) mod 4096 is below 2048.
 The hub checks the groups in index order on engine slots that no other event
 uses. A check that finds an armed and expired deadline aborts the group with
 cause TIMEOUT. A check that finds nothing writes nothing. A check is forced
-after 64 cycles without one, so every group is checked at least once every
-NUM_GROUPS × 66 cycles. With REG_PRESCALE at PRESCALE_MIN or above, that is
+after 64 cycles without one, and a forced check can wait one more engine slot
+behind an event on its own group. Every group is therefore checked at least
+once every NUM_GROUPS × 68 cycles. With REG_PRESCALE at PRESCALE_MIN or above, that is
 at most 1024 ticks, well inside the 2048-tick half range of the compare, so
 an expired deadline is always seen. Timeouts above 2047 would look expired
 when armed and are refused.
 
-The abort follows the expiry by at most NUM_GROUPS × 66 cycles plus the
+The abort follows the expiry by at most NUM_GROUPS × 68 cycles plus the
 engine pipeline, provided no link-fault sweep runs. A sweep takes the
 checker's slots ahead of the checks, so checks pause while it runs.
 
 Reconfiguration
 ---------------
 
-Reconfiguration is specified here but not built, so CMD_QUIESCE is refused.
-On QUIESCE of an ACTIVE group, an incomplete episode is aborted with cause
-RECONFIG. A group whose subtree is complete waits for its release or abort
-first, so the release still reaches every child. The group then enters
-QUIESCING and local arrivals are refused with OUT_REF_QUIESCED. The drain
-waits until the fan-out jobs and fold work of the group and the flits sent on
-the ports of its map have left and been acknowledged. A port that goes down
-or retrains during the drain counts as drained. The group is then QUIESCED,
-and REENABLE returns it to ACTIVE with the epoch kept.
+CMD_QUIESCE takes one group out of service while the other groups run. On
+an ACTIVE group whose episode is incomplete at this hub (its count is not
+zero, or no source has arrived yet), the episode is aborted with cause
+RECONFIG as in rule 5 of the `Tree protocol`_. Counted members get
+OUT_ABORT_RECONFIG, the epoch advances by one, the sense becomes 0 and ABORT
+is sent to every neighbour of the group. The group enters QUIESCING instead
+of ABORTED, and the B response of the REG_GCMD write is OKAY. A group with
+member_mask and child_mask both 0 is treated as incomplete.
+
+A non-root group whose subtree is complete is waiting for its release. Its
+quiesce is refused with SLVERR and changes nothing, so the release still
+reaches every child. Software retries, and the retry finds the next episode
+incomplete once the release or an abort has arrived. Only one group drains
+at a time. A CMD_QUIESCE written while REG_STATUS bit 3 is set is refused
+with SLVERR, whatever its group.
+
+While the group is QUIESCING, local arrivals are refused with
+OUT_REF_QUIESCED. The hub then drains the group. It waits until its fold
+work has ended, the fan-out jobs queued at that point have left, and the
+flits queued on the ports of the group's map (the child ports of child_mask
+and, for a non-root group, the parent port of the current route) have been
+acknowledged. A port that goes down or retrains during the drain counts as
+drained. The group is then QUIESCED and REG_STATUS bit 3 clears. CMD_WRITE
+and CMD_SET_EPOCH may rewrite it, and CMD_REENABLE reloads the episode and
+returns it to ACTIVE. The drain itself takes one engine slot, for the event
+that writes QUIESCED, so the other groups run at full rate throughout.
+
+The neighbours of a quiesced hub receive ABORT and end in ABORTED with cause
+REMOTE. To change a tree, software quiesces one hub of the group, rewrites
+every hub, writes one epoch with CMD_SET_EPOCH at every hub, re-arms the
+aborted hubs from the root down and re-enables the quiesced hub last.
 
 Reduction operators
 ===================
@@ -1365,9 +1400,8 @@ starts each episode at the operator's identity (op_identity in the package).
      - 0x00000000FF800000 (-inf)
 
 Codes 11 to 15 are not operators. CMD_WRITE refuses an op that the build does
-not support: OP_FMAX when FP32_EN is 0, OP_FADD in every build until it is
-built, and codes 11 to 15. FADD not yet being built is a known issue listed in
-the README.
+not support, which means OP_FMAX and OP_FADD when FP32_EN is 0, and codes 11
+to 15.
 
 Every operator but FADD is associative and commutative, so its result does
 not depend on arrival order. FMAX returns the canonical quiet NaN FP_QNAN
@@ -1379,8 +1413,9 @@ FADD order
 
 FADD adds in an order fixed by member slot and port, never by arrival time.
 Every addition rounds to nearest even. Subnormals are kept. Any NaN result is
-returned as FP_QNAN, so +inf plus -inf gives 0x7FC00000. The sum of +0 and
--0 is +0.
+returned as FP_QNAN, so +inf plus -inf gives 0x7FC00000. A NaN that is the
+only input present, and so is passed on without an add, is also returned as
+FP_QNAN. The sum of +0 and -0 is +0.
 
 1. The local sum is a balanced pairwise tree over member slots 0 to
    NUM_MEMBERS - 1. Level 1 adds slots 2\ *i* and 2\ *i* + 1, and each
@@ -1393,6 +1428,20 @@ returned as FP_QNAN, so +inf plus -inf gives 0x7FC00000. The sum of +0 and
 
 -0 is an exact identity of this addition, so an absent input may be skipped.
 A root hub releases its value. A non-root hub sends it up as its ARRIVE.
+
+FADD episodes
+-------------
+
+An FADD episode is open at a hub from its first counted local arrival or
+child ARRIVE until its sum is finished. At most three FADD episodes can be
+open at once on a hub. A local arrival that would open a fourth is refused
+with OUT_REF_FOLD (SLVERR), after every other refusal reason has been
+checked, and software retries it later. A child ARRIVE is never refused for
+this reason. The hub keeps a fourth fold context for child ARRIVEs that
+complete an FADD group without local members, and a child ARRIVE that finds
+no free context waits in its receive buffer until one is free. Groups of
+every other operator never wait for a context and are never refused with
+OUT_REF_FOLD.
 
 Flit format
 ===========
@@ -1588,6 +1637,12 @@ A receiver handles each flit in ACTIVE as follows.
 After a NAK the receiver sends no other NAK until the expected flit has been
 accepted. The sender, on a NAK with ack *n*, replays every unacknowledged flit
 after *n*, oldest first, with their original sequence numbers and bodies.
+The replay and receive buffers hold ARRIVE, RELEASE and ABORT flits only.
+
+A flit that is being replayed when an acknowledgment frees its entry is
+still sent to the end. If the entry is refilled at once, beat 1 of that flit
+can carry the new flit's operand [63:32]. The CRC covers the beats as sent,
+and the far end drops the flit as a duplicate either way.
 
 The replay timer covers a lost NAK or acknowledgment. It runs while flits
 are unacknowledged, restarts when an acknowledgment frees an entry or a
@@ -1630,7 +1685,7 @@ and receive buffers and, when the link was ACTIVE, sets REG_FAULT bit *p* and
 starts the link-fault sweep (see `Link retrain`_). A port is held down while
 its fault sweep has not finished, so it cannot retrain before its own end has
 aborted every group that uses it. The parent port that is not the current
-route is held down as well.
+route is not held down (see `Parent route and failover`_).
 
 Tree protocol
 =============
@@ -1723,6 +1778,58 @@ received flit waits at most the scheduler's starvation bound (63 grants)
 after it reaches the head of its receive buffer, while every abort after the
 first needs software to re-arm the group.
 
+Parent route and failover
+-------------------------
+
+Every non-root group sends its ARRIVEs and upward ABORTs to the current
+parent route and takes RELEASE and ABORT from it. The route is port 4 after
+reset, is shown in REG_STATUS bit 1, and changes only by a REG_ROUTE write or
+by failover. With BACKUP_EN at 0, REG_ROUTE reads 0, a write to it gets OKAY
+and is ignored, and REG_FAULT bits 10 and 11 stay 0.
+
+The parent port that is not the route is not held down. It trains and can be
+ACTIVE, but it carries only TRAIN, NULL and NAK flits. It drops sequenced
+flits offered to it and answers a received sequenced flit with NAK. The two
+parent ports share one replay store and one receive store, so a port that
+loses the route is retrained. Moving the route away from an ACTIVE port
+therefore sets its REG_FAULT link bit.
+
+Failover follows these rules.
+
+1. The route moves only for a loss of the port that carries it. A loss of
+   the other parent port or of a child port never moves it.
+2. The decision is taken on the first clock edge after the link-fault sweep
+   that covers the loss has finished and its last event has left the engine.
+   A further loss during the sweep extends it and delays the decision until
+   the extended sweep ends.
+3. If port 4 was the route and port 5 is ACTIVE at that edge, the route
+   becomes port 5 and REG_FAULT bit 10 is set. Otherwise the route stays and
+   bit 11 is set. A loss of port 5 while it is the route always sets bit 11,
+   and the route does not move back to port 4 by itself.
+4. Bits 10 and 11 are set one cycle after the decision, so every affected
+   group is already aborted when software sees them.
+5. Every ACTIVE non-root group is aborted with cause LINK, by the sweep or by
+   its next event, whether its episode is open or not. Root groups are not
+   touched.
+6. A REG_ROUTE write sets the route from the next cycle and cancels a
+   decision that is still waiting, including one due in the same cycle.
+   Nothing is reported for a cancelled decision. A loss of the route port in
+   the same cycle as the write starts no decision.
+7. Software must change REG_ROUTE only while no non-root group is ACTIVE.
+   The write aborts nothing, and events already granted hold up-message
+   reservations taken against the old link.
+
+After a failover, software recovers each tree in this order. It writes the
+group at the backup parent with the new child port (CMD_WRITE), sets that
+group's epoch to the leaf's with CMD_SET_EPOCH, enables or re-arms it, and
+then re-arms the group at the leaf. Port 4 may retrain, but it is not used
+until software writes REG_ROUTE back to 0.
+
+Note that the parent pair has a known issue. If the port that is not the
+route is ACTIVE and a sequenced flit reaches it across a route change, the
+flit can be committed with lanes it never wrote, and the hub then handles a
+message that no neighbour sent.
+
 Requests that meet
 ==================
 
@@ -1771,9 +1878,11 @@ register or port.
      - The member is untouched, because the abort matches only the aborted
        epoch.
    * - Quiesce and a release travelling down
-     - A quiesce of a group whose subtree is complete waits for its release or
-       abort, so the release reaches every child (reconfiguration is not
-       built).
+     - A quiesce of a group whose subtree is complete is refused with SLVERR.
+       The release reaches every child, and a quiesce after it aborts the
+       next episode.
+   * - Quiesce while another group drains
+     - Refused with SLVERR. Commands other than CMD_QUIESCE are executed.
    * - Link loss during a reconfiguration drain
      - The port counts as drained.
    * - Two arrivals of one member
@@ -1807,7 +1916,18 @@ register or port.
      - The whole tree aborts again (rule 7).
    * - Second link loss while a sweep runs
      - The sweep is extended to visit every group again. Every port lost
-       meanwhile stays held down until it ends.
+       meanwhile stays held down until it ends, and a failover decision
+       waits for the end of the extended sweep.
+   * - Loss of the route port and a REG_ROUTE write
+     - The write wins, in the same cycle or while the decision waits. The
+       route is as written and neither REG_FAULT bit 10 nor bit 11 is set.
+   * - Loss of port 5 while a decision on the loss of port 4 waits
+     - Route lost. The route stays at port 4 and REG_FAULT bit 11 is set.
+   * - Local FADD arrival that would open a fourth episode, and a context
+       that finishes its sum
+     - Either outcome can occur. The count of open episodes when the
+       arrival is granted decides, and the hub does not retry a refused
+       arrival.
    * - Configuration write and read of one register in the same cycle
      - The read returns the value before the write.
    * - Clearing write to REG_FAULT or a counter and a new event in the same
@@ -1833,3 +1953,8 @@ to the first transmitted beat at a leaf, 8 cycles from the last received beat
 to the first transmitted beat at a mid hub or the root, and 6 cycles from the
 last received beat to the wake line at a leaf. A hop takes 11 cycles from the
 first beat sent to the last beat received.
+
+FADD takes longer, because the fold finishes after the last input. The fold
+takes 14 cycles after the last member at a hub of 64 members without
+children, and 7 cycles when the last input is a child partial (fold unit
+testbench, ``make unit``).

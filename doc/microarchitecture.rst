@@ -34,13 +34,16 @@ Units
      - AXI4 decode, outstanding writes, the queue of arrivals waiting for a
        grant, member status, result registers and wake lines
    * - Group engine
-     - ddb_group_engine, ddb_port_map
+     - ddb_group_engine, ddb_engine_update, ddb_port_map
      - Read-modify-write pipeline on the group table with forwarding,
        counting, completion, deadlines, aborts and state changes
    * - Combine ALU
      - ddb_combine_alu, ddb_fp32_add
-     - Integer, logical and FP32 max operators. The FP32 adder and the fold
-       sequencer serve FADD.
+     - Integer, logical and FP32 max operators, and the two-stage FP32
+       adder
+   * - Fold sequencer
+     - ddb_fold_seq
+     - FADD local and top trees in four contexts on the shared adder
    * - Event scheduler
      - ddb_event_sched
      - Merges the event sources, holds output reservations and keeps the
@@ -49,25 +52,23 @@ Units
      - ddb_release_fanout
      - Job queue, member release writes, child RELEASE and ABORT flits
    * - Link layer
-     - ddb_link, ddb_link_tx, ddb_link_rx, ddb_crc32
-     - Bring-up, CRC, go-back-N replay, credits and link-down, one per port
+     - ddb_link, ddb_link_pair, ddb_link_tx, ddb_link_rx, ddb_link_store,
+       ddb_crc32
+     - Bring-up, CRC, go-back-N replay, credits and link-down. One link per
+       child port and one pair for the two parent ports.
    * - Timeout and abort
      - ddb_timeout
      - Tick, deadline scan and the link-fault sweep
    * - Failover
      - ddb_failover
-     - Parent route switch on loss of the primary parent (BACKUP_EN only)
+     - Parent route decision after a loss of the route port (BACKUP_EN
+       only)
    * - Reconfiguration
      - ddb_reconfig
      - Quiesce, drain, rewrite and re-enable of one group
    * - Wrappers
      - ddb_sram_sp, ddb_reset_sync
      - Group table RAM and the reset synchronizer
-
-The fold sequencer with FADD, failover and reconfiguration are not built yet.
-Until they are, CMD_WRITE refuses OP_FADD, CMD_QUIESCE is refused, REG_ROUTE
-is changed only by software, and the parent and backup ports each have their
-own link stores.
 
 Block diagram
 =============
@@ -90,7 +91,7 @@ Block diagram
      child rx |  | parent rx |
               |  |  +--------v-----------------------+      +-----------+
               |  |  | group engine  S0 S1 S2 S3      |<---->| group     |
-              |  |  | port map, combine ALU          |      | table     |
+              |  |  | port map, ALU, fold sequencer  |      | table     |
               |  |  +--------+---------------+-------+      | 1 port    |
               |  |    up job |               | down job     +-----------+
               |  |  +--------v------+  +-----v------------+
@@ -168,14 +169,18 @@ everything it can produce, so the units after the engine never stall it.
    * - Local arrivals, child messages, timeout checks, sweep visits, group
        commands
      - One free replay entry of the parent route link and one fan-out job
-       slot, and one fold slot for an FADD group once FADD is built
+       slot
+   * - FADD local arrivals and child ARRIVEs to a group without a fold
+       context
+     - One fold context as well, from the grant until the job reaches the
+       fold sequencer at S3
 
 An up job is written straight into the replay buffer of the current parent
 route, which is also that link's transmit queue. A link that is not ACTIVE
 takes and drops whatever it is given, so the up reservation must not hold an
-event back while the parent route is down. While a group has fold work
-outstanding, the scheduler will hold every event on that group, so a group's
-outputs leave in engine order and an abort never overtakes a release.
+event back while the parent route is down. When an FADD episode completes,
+its up or down reservation stays taken until the fold sequencer hands its
+output on, and is then returned.
 
 Event scheduler
 ===============
@@ -207,13 +212,40 @@ Event scheduler
      - Slots that no other source wants, and a forced slot after 64 cycles
        without one
 
-Only one of the two parent ports carries sequenced traffic at a time, because
-the port off the route is held down. The forced check is granted ahead of
+Only the parent port on the route carries sequenced traffic, because the
+other one drops and refuses sequenced flits. The forced check is granted ahead of
 every other source. While a sweep runs it takes the checker's place, so
 checks pause until it ends. At most eight parent grants precede each
 round-robin grant and at most six other round-robin sources are ahead of a
 waiting one, so an eligible round-robin source is granted within 63 grants,
 not counting forced checks (at most one in 33 slots).
+
+The scheduler keeps one bit per group that is set when the group's operator
+is FADD. It is written from the engine's command responses. A CMD_WRITE that
+sets FADD counts as FADD while it is in flight, so that an older response to
+the same group cannot clear the bit for one slot. With FP32_EN set, the
+scheduler holds an event in these cases:
+
+* its group has a fold context with a finished sum, or a completing fold job
+  at S3, so that nothing overtakes the fold's output,
+* the event granted two cycles earlier is on the same group, and that group
+  has a fold context or that event reserved one, because a context it opens
+  is not visible yet,
+* the event is a check or a sweep visit behind an event on its own group
+  granted two cycles earlier, because that event can be the only source of
+  its episode and complete it before the fold holds a context.
+
+Because of the last hold a forced check can wait one more slot, so
+SCAN_GAP_MAX is SCAN_FORCE_CYCLES + 4 (68 cycles) and PRESCALE_MIN is taken
+from it.
+
+The scheduler also counts the open FADD episodes, which are the contexts
+without a finished sum plus the local arrivals on their way to open one. At
+FOLD_CTX - 1 (3), a local FADD arrival to a group without a context is still
+granted, with a flag that makes the engine refuse it with OUT_REF_FOLD after
+every other refusal reason. The arrival queue is therefore never held up by
+the limit. A child ARRIVE needs only a free context, so the fourth context
+remains for child ARRIVEs that complete a group without local members.
 
 Release fan-out
 ===============
@@ -235,27 +267,72 @@ and a queue of at most two arrivals waiting for an engine grant. An abort mark
 sets the marked bit of every queued arrival to the group, the one entering
 the queue in that cycle included. The member registers hold the status and
 result of each member. The result registers are 4,096 flops at full size and
-have no reset. The fold sequencer will read parked operands through the same
-multiplexer that serves result reads.
+have no reset.
+
+Result writes go through one write stage, and every write lands in the
+result register one cycle after the park or release that makes it. There are
+two write buses, because a park and a release can meet in one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Bus
+     - Writes
+   * - Single-member bus
+     - The parked operand of an accepted arrival
+   * - Episode bus
+     - Episode results from the fan-out, to every matching member at once,
+       and fold node values, one member at a time
+
+Each result bit selects one of the two buses or keeps its value. A read in
+the cycle after a write takes the staged value, so the stage is not visible
+at the AXI port. A park cannot wait, because the W beat is already accepted,
+and the fold adder cannot stall. Fold writes therefore take the episode bus
+and the fan-out waits a cycle while the fold writes.
+
+Fold reads use the result-read multiplexer. In a cycle in which the fold
+reads, the AXI read address is not accepted, so an AXI read is still sampled
+in the cycle in which its address is accepted.
 
 Fold sequencer
 ==============
 
-The fold sequencer is planned and not built. It will fold the local FADD tree
-as operands arrive, keeping each finished node in the result register of the
-node's lowest present member, and will park child partials in acc and park
-of the entry. When the episode completes it finishes the local tree, evaluates
-the small tree ((L + C0) + (C1 + C2)) + C3 and hands the job on. After the last
-input at most six adder latencies remain at a 64-member hub without children,
-and three at a hub whose last input is a child. The FP32 adder (ddb_fp32_add)
-has a latency of two cycles. An abort cancels the group's outstanding fold
-work.
+ddb_fold_seq has FOLD_CTX (4) contexts, one per FADD group with fold work,
+and one two-stage FP32 adder (ddb_fp32_add) shared by all of them. The engine
+hands it a fold_job_t at S3 for every counted FADD member operand and for the
+completion of an episode. The first job of a group takes a free context,
+which is released when the context's output leaves or when an abort of the
+group cancels it.
+
+The member tree is folded as members are counted. Each context keeps one
+toggle bit per tree node. The first input of a node sets the toggle and
+stays in the result register where it already is. The second input reads
+that value through the result-read multiplexer, is added to it, and the sum
+is written to the result register of the node's lowest present member. The
+sum then becomes the input of the next node up, and levels whose other half
+has no member in member_mask are passed without an add. Leaves that cannot
+get the read port or the adder at once wait in a four-entry leaf queue.
+Member adds have a fixed adder slot, and the top trees of all contexts share
+the others.
+
+Child partials are parked in the entry, children 0 and 1 in acc[31:0] and
+acc[63:32], children 2 and 3 in park[31:0] and park[63:32]. At completion
+the context finishes the local sum L and evaluates ((L + C0) + (C1 + C2)) +
+C3, skipping absent inputs because -0 is an exact identity. A lone NaN that
+reaches the output without an add is replaced by FP_QNAN there. Finished
+sums leave in completion order, as an ARRIVE to the parent route or as a
+down job, on the reservations taken by the completing event. An ARRIVE whose
+parent link was down at completion is dropped, as the engine drops its own.
+
+After the last input, 14 cycles remain at a 64-member hub without children
+when a member is last, and 7 when the last input is a child.
 
 Link datapath
 =============
 
 Each link has a transmit side, a receive side and its own CRC. The replay
-buffer has REPLAY_DEPTH (8) entries of msg_t and is also the transmit queue,
+buffer has REPLAY_DEPTH (8) entries and is also the transmit queue,
 so there is no separate egress FIFO. The receive buffer has RX_DEPTH (8)
 entries. Eight entries cover the round trip of four beats, 8 PHY cycles each
 way and the turnaround at both ends, which is about 32 cycles.
@@ -268,14 +345,117 @@ sends one flit every four cycles. The receiver hunts for the TRAIN marker
 until it is aligned, checks the CRC a beat per cycle, checks the sequence
 number and writes good in-order flits to the receive buffer.
 
-Parent and backup stores
-========================
+Link stores
+===========
 
-Only one of the parent and backup parent ports carries sequenced traffic at a
-time, and a route change discards the old route's queue. The two ports will
-therefore share one replay store and one receive store while each keeps its
-own link state. This saves about 3,600 cells. Until that step is done both
-ports have full stores of their own.
+The replay and receive buffers are built from ddb_link_store. An entry is
+82 bits wide (operand [31:0], operand [63:32] and an 18-bit header of
+type, group, sense, epoch and op) in three lanes. Sequence number, ack and
+credit stay with the link. Only ARRIVE, RELEASE and ABORT are stored, so the
+type takes two bits.
+
+The write selects are one-hot per row and lane and are registered, each with
+its own inverted copy, so that every stored bit costs one and-or cell. A
+write therefore lands one cycle after it is requested. The read row is
+one-hot and comes from the caller's registers, which keeps the read
+multiplexer an and-or tree as well. The receive store is written a lane per
+received beat. A new flit can start from its entry in the cycle after the
+entry is written, and it reads only operand [31:0] then.
+
+One consequence is visible on the wire. When an acknowledgment frees the
+entry of a flit that is still being replayed and the source refills the
+entry at once, beat 1 of that flit can carry the new operand. The far end
+drops the flit as a duplicate either way.
+
+Parent pair
+===========
+
+ddb_link_pair holds the link state of the parent and backup parent ports and
+one replay store and one receive store, which only the port on the route
+uses. This saves about 3,600 cells. The other port keeps training and can be
+ACTIVE, but it sends only TRAIN, NULL and NAK and answers a sequenced flit
+with NAK. A port that loses the route is retrained, because its entries in
+the shared stores now belong to the other port.
+
+Note that the pair has an open finding. If the port off the route is ACTIVE
+and a sequenced flit reaches it across a route change, the flit can be
+committed with lanes it never wrote. This is listed as a known issue.
+
+Failover
+========
+
+ddb_failover holds the route. A link-down pulse of the port that carries the
+route sets a pending decision. The decision is taken once that port's fault
+has cleared, which is when the link-fault sweep covering the loss has
+finished and its last event has left the engine. The route is kept until
+then because the port map finds the groups to abort through the current
+route, and the sweep would abort none if the route had already moved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - At the decision
+     - Result
+   * - Route on port 4 and port 5 ACTIVE
+     - Route to port 5, failover pulse (REG_FAULT bit 10)
+   * - Any other case
+     - Route kept, route-lost pulse (REG_FAULT bit 11)
+
+The pulses are registered, so the fault bits are set one cycle after the
+decision. A REG_ROUTE write sets the route from the next cycle, clears a
+pending decision and suppresses a report due in the same cycle. Child ports
+have their own sweeps and never reach the unit. With BACKUP_EN at 0 the unit
+is left out and the route is tied to port 4.
+
+Reconfiguration
+===============
+
+ddb_reconfig sits on the command path between ddb_csr and the scheduler's
+command source, which it shares with the drain. It passes one command at a
+time to the engine and routes the answer back to the register block, except
+for its own drain event, whose answer it keeps. A CMD_QUIESCE from software
+while a drain runs is refused by the unit itself, without an engine slot, so
+one group drains at a time.
+
+The engine executes CMD_QUIESCE on an ACTIVE group. An episode whose counter
+is not zero, or a group with no sources at all, is aborted with cause
+RECONFIG as for any other abort, and the group is written QUIESCING. A
+non-root group whose counter is zero waits for its release, so the command
+is refused and the entry is left as it is. When the answer of an accepted
+quiesce comes back, the unit takes the group's map from the entry in the
+answer (child_mask, and the parent port of the current route for a non-root
+group) and drains in these steps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Step
+     - Waits until
+   * - Fold
+     - No fold context still holds the group. The abort's mark cancels them,
+       and the scheduler holds a quiesce while the group has a finished sum
+       on its way out.
+   * - Jobs
+     - Every job in the fan-out queue at the start of the step has left. The
+       queue is in order, so these jobs are gone once the queue holds no
+       more jobs than were pushed after the start.
+   * - Links
+     - Every flit in the replay buffer of each port of the map at the start
+       of the step has been acknowledged, counted the same way from tx_free
+       and the accepted flits. A port that leaves ACTIVE at any time during
+       the drain counts as drained, because going down or retraining drops
+       its replay buffer.
+   * - Issue
+     - The drain event, a CMD_QUIESCE on the QUIESCING group, has been
+       granted and answered. The engine writes QUIESCED.
+
+The steps run one after another so that the links are sampled only after
+the group's last jobs have handed their flits to the child links. The drain
+costs about one link round trip, 32 cycles on a link with 8-cycle PHY
+models. REG_STATUS bit 3 is set from the accepted quiesce until QUIESCED is
+written.
 
 Timeout and sweep
 =================
@@ -285,7 +465,8 @@ the group indices for the checks. A link-down pulse sets that port's fault and
 starts a sweep over every group. A pulse during a sweep reloads its count so
 that every group is visited after the newest pulse. The faults of the swept
 ports clear four cycles after the last sweep grant, when that event has left
-the engine. The top level holds a faulted port down until then.
+the engine. The top level holds a faulted port down until then, and
+REG_STATUS bit 2 shows the sweep over the same time.
 
 Budgets
 =======
@@ -322,12 +503,17 @@ by the latency test.
      - 8 + 4 × 11 + 3 × 8 + 6
      - 82
 
-FADD adds at most 12 cycles at the leaf and 6 at each of the mid hub and the
-root on the way up, which gives 106. When every leaf completes in the same
-cycle, the four ARRIVEs at a mid hub and the four at the root queue for the
-engine, and the last of each waits three slots (6 cycles). That gives 94
-cycles for the other operators and 118 for FADD, within the bound of 120.
-A 10-cycle turnaround would bring FADD to 124 (DR-21).
+When every leaf completes in the same cycle, the four ARRIVEs at a mid hub
+and the four at the root queue for the engine, and the last of each waits
+three slots (6 cycles). That gives 94 cycles for the operators other than
+FADD.
+
+The budget allowed FADD 12 cycles at the leaf and 6 at each of the mid hub
+and the root on the way up, which gave 106, and 118 when every leaf completes
+in the same cycle. As built, the fold takes longer than that (see `Fold
+sequencer`_). The margin of FADD under the bound of
+120 is therefore smaller than budgeted. A 10-cycle turnaround
+would cut it further (DR-21).
 
 Throughput
 ----------

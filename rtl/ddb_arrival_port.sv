@@ -70,7 +70,15 @@ module ddb_arrival_port
 
     // episode results from the fan-out
     input logic            rel_valid_i,
-    input member_release_t rel_i
+    input member_release_t rel_i,
+
+    // fold sequencer access to the result registers
+    input  logic                fold_read_valid_i,
+    input  logic [MEMBER_W-1:0] fold_read_member_i,
+    output logic [    FP_W-1:0] fold_read_result_o,
+    input  logic                fold_write_valid_i,
+    input  logic [MEMBER_W-1:0] fold_write_member_i,
+    input  logic [  DATA_W-1:0] fold_write_result_i
 );
 
   localparam int unsigned BEAT_SIZE = $clog2(AXI_STRB_W);
@@ -118,6 +126,7 @@ module ddb_arrival_port
   logic park_valid;
   logic read_valid;
   logic [MEMBER_W-1:0] read_member;
+  logic [MEMBER_W-1:0] ar_member;
   logic [DATA_W-1:0] read_result;
   member_status_t read_status;
   logic [NUM_MEMBERS-1:0] member_pending;
@@ -338,12 +347,16 @@ module ddb_arrival_port
   assign ar_status = s_axi_araddr_i == ADDR_STATUS;
   assign ar_ok = (ar_result || ar_status) && (s_axi_arlen_i == '0) &&
       (32'(s_axi_arsize_i) == BEAT_SIZE) && (32'(ar_user.member) < NUM_MEMBERS);
-  assign read_member = MEMBER_W'(ar_user.member);
+  assign ar_member = MEMBER_W'(ar_user.member);
+  assign read_member = fold_read_valid_i ? fold_read_member_i : ar_member;
+  assign fold_read_result_o = read_result[FP_W-1:0];
   assign ar_data = ar_result ? read_result : AXI_DATA_W'(read_status);
 
   assign read_valid = ar_fire && ar_ok;
 
   // read beats
+  // The fold sequencer reads through the same multiplexer, so the read address waits in those
+  // cycles. A read is sampled when its address is taken, which keeps the order against releases.
   read_beat_t [READ_DEPTH-1:0] read_d;
   read_beat_t [READ_DEPTH-1:0] read_q;
   logic [READ_COUNT_W-1:0] read_count_d;
@@ -358,7 +371,7 @@ module ddb_arrival_port
   read_beat_t read_beat;
 
   assign read_room = 32'(read_count_q) < READ_DEPTH;
-  assign s_axi_arready_o = live_q && !burst_active_q && read_room;
+  assign s_axi_arready_o = live_q && !burst_active_q && read_room && !fold_read_valid_i;
   assign ar_fire = s_axi_arvalid_i && s_axi_arready_o;
   assign read_pop = s_axi_rvalid_o && s_axi_rready_i;
 
@@ -436,26 +449,29 @@ module ddb_arrival_port
   assign unused_w_id = ^w_slot.id;
 
   ddb_member_regs u_members (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .park_valid_i  (park_valid),
-      .park_member_i (w_slot.member),
-      .park_group_i  (w_slot.group),
-      .park_tenant_i (w_slot.tenant),
-      .park_waiting_i(w_slot.waiting),
-      .park_operand_i(s_axi_wdata_i),
-      .dec_valid_i   (dec_valid_i),
-      .dec_i         (dec_i),
-      .rel_valid_i   (rel_valid_i),
-      .rel_i         (rel_i),
-      .read_valid_i  (read_valid),
-      .read_member_i (read_member),
-      .read_result_o (read_result),
-      .read_status_o (read_status),
-      .pending_o     (member_pending),
-      .counted_o     (member_counted),
-      .group_o       (member_group),
-      .wake_o        (wake_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .park_valid_i       (park_valid),
+      .park_member_i      (w_slot.member),
+      .park_group_i       (w_slot.group),
+      .park_tenant_i      (w_slot.tenant),
+      .park_waiting_i     (w_slot.waiting),
+      .park_operand_i     (s_axi_wdata_i),
+      .dec_valid_i        (dec_valid_i),
+      .dec_i              (dec_i),
+      .rel_valid_i        (rel_valid_i),
+      .rel_i              (rel_i),
+      .fold_write_valid_i (fold_write_valid_i),
+      .fold_write_member_i(fold_write_member_i),
+      .fold_write_result_i(fold_write_result_i),
+      .read_valid_i       (read_valid),
+      .read_member_i      (read_member),
+      .read_result_o      (read_result),
+      .read_status_o      (read_status),
+      .pending_o          (member_pending),
+      .counted_o          (member_counted),
+      .group_o            (member_group),
+      .wake_o             (wake_o)
   );
 
   // axi handshakes
@@ -494,6 +510,7 @@ module ddb_arrival_port
   `DDB_ASSERT(a_queue_bound, 32'(queue_count_q) <= ARR_WAITING_MAX)
   `DDB_ASSERT(a_pop_valid, ev_pop_i |-> ev_valid_o)
   `DDB_ASSERT(a_read_bound, 32'(read_count_q) <= READ_DEPTH)
+  `DDB_ASSERT(a_fold_read_alone, fold_read_valid_i |-> !ar_fire)
 
   for (genvar i = 0; i < ARR_WAITING_MAX; i++) begin : g_queue_check
     logic [MEMBER_W-1:0] member;

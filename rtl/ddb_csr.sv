@@ -42,7 +42,11 @@ module ddb_csr
     output logic         [NUM_PORTS-1:0] link_retrain_o,
     input  link_status_t [NUM_PORTS-1:0] link_status_i,
     input  logic         [NUM_PORTS-1:0] link_down_i,
-    output logic                         route_o,
+    output logic                         route_write_o,
+    output logic                         route_value_o,
+    input  logic                         route_i,
+    input  logic                         failover_i,
+    input  logic                         route_lost_i,
 
     // timeout
     output logic [  PRESCALE_W-1:0]             prescale_o,
@@ -53,7 +57,8 @@ module ddb_csr
     input logic proto_err_i,
     input logic timeout_abort_i,
     input logic init_done_i,
-    input logic sweep_busy_i
+    input logic sweep_busy_i,
+    input logic drain_busy_i
 );
 
   localparam int unsigned STRB_W = LITE_DATA_W / 8;
@@ -72,6 +77,7 @@ module ddb_csr
   localparam int unsigned STATUS_INIT_BIT = 0;
   localparam int unsigned STATUS_ROUTE_BIT = 1;
   localparam int unsigned STATUS_SWEEP_BIT = 2;
+  localparam int unsigned STATUS_DRAIN_BIT = 3;
   localparam int unsigned ROUTE_BIT = 0;
   localparam int unsigned LINK_ENABLE_BIT = 0;
   localparam int unsigned LINK_RETRAIN_BIT = 1;
@@ -284,7 +290,6 @@ module ddb_csr
   logic        [      DATA_W-1:0]             grd_acc_q;
 
   // configuration and status
-  logic                                       route_q;
   logic        [     FAULT_W-1:0]             fault_q;
   logic        [     FAULT_W-1:0]             fault_d;
   logic        [     FAULT_W-1:0]             fault_set;
@@ -505,7 +510,8 @@ module ddb_csr
     fault_set[FAULT_LINK_LSB+:NUM_PORTS] = link_down_i;
     fault_set[FAULT_TIMEOUT] = timeout_abort_i;
     fault_set[FAULT_PROTOCOL] = proto_err_i;
-    // failover done and route lost have no input on this unit, so they stay 0
+    fault_set[FAULT_FAILOVER] = BACKUP_EN && failover_i;
+    fault_set[FAULT_ROUTE_LOST] = BACKUP_EN && route_lost_i;
     fault_clear = (write_ok && write_decode.sel == SEL_FAULT) ? w_data_q[FAULT_W-1:0] : '0;
     fault_d = ((fault_q & ~fault_clear) | fault_set) & FAULT_DEFINED;
   end
@@ -523,7 +529,6 @@ module ddb_csr
   // configuration registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      route_q <= 1'b0;
       fault_q <= '0;
       irq_en_q <= '0;
       prescale_q <= PRESCALE_RESET;
@@ -551,7 +556,6 @@ module ddb_csr
       );
       if (write_ok) begin
         unique case (write_decode.sel)
-          SEL_ROUTE: route_q <= BACKUP_EN && w_data_q[ROUTE_BIT];
           SEL_IRQ_EN: irq_en_q <= w_data_q[FAULT_W-1:0] & FAULT_DEFINED;
           SEL_PRESCALE: prescale_q <= prescale_value;
           SEL_TIMEOUT: timeout_q[write_decode.index] <= timeout_value;
@@ -566,7 +570,9 @@ module ddb_csr
     end
   end
 
-  assign route_o = route_q;
+  // the route register is kept by the failover unit
+  assign route_write_o = BACKUP_EN && write_ok && write_decode.sel == SEL_ROUTE;
+  assign route_value_o = w_data_q[ROUTE_BIT];
   assign prescale_o = prescale_q;
   assign timeout_o = timeout_q;
   assign link_retrain_o = link_retrain_q;
@@ -601,10 +607,11 @@ module ddb_csr
       end
       SEL_STATUS: begin
         read_data[STATUS_INIT_BIT]  = init_done_i;
-        read_data[STATUS_ROUTE_BIT] = route_q;
+        read_data[STATUS_ROUTE_BIT] = BACKUP_EN && route_i;
         read_data[STATUS_SWEEP_BIT] = sweep_busy_i;
+        read_data[STATUS_DRAIN_BIT] = drain_busy_i;
       end
-      SEL_ROUTE: read_data[ROUTE_BIT] = route_q;
+      SEL_ROUTE: read_data[ROUTE_BIT] = BACKUP_EN && route_i;
       SEL_FAULT: read_data[FAULT_W-1:0] = fault_q;
       SEL_IRQ_EN: read_data[FAULT_W-1:0] = irq_en_q;
       SEL_PRESCALE: read_data[PRESCALE_W-1:0] = prescale_q;
@@ -681,6 +688,7 @@ module ddb_csr
   `DDB_ASSERT_KNOWN(a_rvalid_known, cfg_rvalid_o)
   `DDB_ASSERT_KNOWN(a_cmd_valid_known, cmd_valid_o)
   `DDB_ASSERT_KNOWN(a_irq_known, irq_o)
+  `DDB_ASSERT_KNOWN(a_route_write_known, route_write_o)
 
   // master handshakes
   `DDB_ASSERT(a_aw_hold, cfg_awvalid_i && !cfg_awready_o |=> cfg_awvalid_i && $stable(cfg_awaddr_i))
@@ -697,8 +705,10 @@ module ddb_csr
   // invariants
   `DDB_ASSERT(a_retrain_pulse, |link_retrain_o |=> link_retrain_o == '0)
   `DDB_ASSERT(a_b_not_while_cmd, gcmd_state_q != GCMD_IDLE |-> !cfg_bvalid_o)
+  `DDB_ASSERT(a_route_write_once, route_write_o |-> bvalid_d && !bvalid_q)
   if (!BACKUP_EN) begin : g_no_backup
-    `DDB_ASSERT(a_route_primary, !route_o)
+    `DDB_ASSERT(a_route_fixed, !route_write_o)
+    `DDB_ASSERT(a_no_route_faults, !fault_q[FAULT_FAILOVER] && !fault_q[FAULT_ROUTE_LOST])
   end
 
 endmodule

@@ -8,6 +8,7 @@ module ddb_engine_update
     input  logic          [     COUNT_W-1:0]             reload_i,
     input  logic                                         member_in_i,
     input  logic                                         fault_i,
+    input  logic                                         fold_full_i,
     input  logic          [      PORT_W-1:0]             parent_port_i,
     input  logic          [      DATA_W-1:0]             combined_i,
     input  logic          [      TICK_W-1:0]             tick_i,
@@ -25,6 +26,8 @@ module ddb_engine_update
     output outcome_e                                     dj_outcome_o,
     output logic                                         dj_local_o,
     output logic          [NUM_CHILDREN-1:0]             dj_ports_o,
+    output logic                                         fold_o,
+    output logic                                         fold_complete_o,
     output logic                                         cmd_o,
     output logic                                         cmd_ok_o,
     output logic                                         stale_o,
@@ -45,12 +48,16 @@ module ddb_engine_update
 
   logic                      count;
   logic                      count_child;
+  logic                      quiesce;
   logic                      release_episode;
   logic                      abort;
   cause_e                    abort_cause;
   logic                      abort_from_parent;
   logic   [NUM_CHILDREN-1:0] abort_skip;
   logic   [     COUNT_W-1:0] counter_next;
+  logic                      fold_group;
+  logic   [      DATA_W-1:0] parked_acc;
+  logic   [      DATA_W-1:0] parked_park;
 
   // where a message came from
   assign from_parent = event_i.port >= PORT_W'(NUM_CHILDREN);
@@ -69,6 +76,21 @@ module ddb_engine_update
   assign timeout_ticks = (entry_i.timeout_sel == '0) ? '0 : timeout_i[entry_i.timeout_sel-1];
 
   assign counter_next = entry_i.counter - COUNT_W'(1);
+
+  // FADD keeps child partials apart for the fold: children 0 and 1 in acc, 2 and 3 in park
+  assign fold_group = FP32_EN && (entry_i.op == OP_FADD);
+
+  always_comb begin
+    parked_acc  = entry_i.acc;
+    parked_park = entry_i.park;
+    for (int unsigned i = 0; i < NUM_CHILDREN; i++) begin
+      if (port_bit[i] && (i < 2)) begin
+        parked_acc[FP_W*(i%2)+:FP_W] = event_i.msg.operand[FP_W-1:0];
+      end else if (port_bit[i]) begin
+        parked_park[FP_W*(i%2)+:FP_W] = event_i.msg.operand[FP_W-1:0];
+      end
+    end
+  end
 
   always_comb begin
     entry_o = entry_i;
@@ -90,6 +112,8 @@ module ddb_engine_update
     dj_outcome_o = OUT_RELEASED;
     dj_local_o = 1'b1;
     dj_ports_o = entry_i.child_mask;
+    fold_o = 1'b0;
+    fold_complete_o = 1'b0;
     cmd_o = 1'b0;
     cmd_ok_o = 1'b0;
     stale_o = 1'b0;
@@ -98,6 +122,7 @@ module ddb_engine_update
 
     count = 1'b0;
     count_child = 1'b0;
+    quiesce = 1'b0;
     release_episode = 1'b0;
     abort = 1'b0;
     abort_cause = CAUSE_REMOTE;
@@ -124,6 +149,8 @@ module ddb_engine_update
           dec_o.outcome = OUT_REF_ABORTED;
           abort = 1'b1;
           abort_cause = CAUSE_LINK;
+        end else if (fold_group && fold_full_i) begin
+          dec_o.outcome = OUT_REF_FOLD;
         end else begin
           dec_o.counted = 1'b1;
           count = 1'b1;
@@ -244,8 +271,22 @@ module ddb_engine_update
               entry_o.state = GS_DISABLED;
             end
           end
+          CMD_QUIESCE: begin
+            // a subtree that is complete waits for its release, so the command is refused and
+            // software retries; an empty group never completes and is aborted like an open one
+            if ((entry_i.state == GS_ACTIVE) && ((entry_i.counter != '0) || (reload_i == '0))) begin
+              cmd_ok_o = 1'b1;
+              quiesce = 1'b1;
+              abort = 1'b1;
+              abort_cause = CAUSE_RECONFIG;
+            end else if (entry_i.state == GS_QUIESCING) begin
+              // only the drain sends this, because software's quiesce is refused while one runs
+              cmd_ok_o = 1'b1;
+              write_o = 1'b1;
+              entry_o.state = GS_QUIESCED;
+            end
+          end
           default: begin
-            // quiesce belongs to reconfiguration, which is not built, so it is refused
             cmd_ok_o = 1'b0;
           end
         endcase
@@ -262,11 +303,23 @@ module ddb_engine_update
       if (count_child) begin
         entry_o.child_arrived = entry_i.child_arrived | port_bit;
       end
+      if (fold_group) begin
+        entry_o.acc = count_child ? parked_acc : entry_i.acc;
+        entry_o.park = count_child ? parked_park : entry_i.park;
+        fold_o = !count_child;
+        result_o = entry_o.acc;
+      end
       if (counter_next != '0) begin
         if (!entry_i.armed && (entry_i.timeout_sel != '0)) begin
           entry_o.armed = 1'b1;
           entry_o.deadline = tick_i + timeout_ticks;
         end
+      end else if (fold_group) begin
+        // the fold sequencer sends the ARRIVE or the release once the sum is done
+        fold_o = 1'b1;
+        fold_complete_o = 1'b1;
+        entry_o.armed = 1'b0;
+        release_episode = entry_i.root;
       end else if (entry_i.root) begin
         release_episode = 1'b1;
         result_o = combined_i;
@@ -281,7 +334,7 @@ module ddb_engine_update
     // release, from the root's own completion or from the parent
     if (release_episode) begin
       write_o = 1'b1;
-      dj_o = 1'b1;
+      dj_o = !fold_complete_o;
       dj_kind_o = DJ_RELEASE;
       dj_outcome_o = OUT_RELEASED;
       entry_o.sense = !entry_i.sense;
@@ -296,7 +349,9 @@ module ddb_engine_update
       write_o  = 1'b1;
       mark_o   = 1'b1;
       result_o = '0;
-      if ((entry_i.state == GS_ACTIVE) || (entry_i.state == GS_ABORTED)) begin
+      if (quiesce) begin
+        entry_o.state = GS_QUIESCING;
+      end else if ((entry_i.state == GS_ACTIVE) || (entry_i.state == GS_ABORTED)) begin
         entry_o.state = GS_ABORTED;
       end
       entry_o.cause = abort_cause;
@@ -329,6 +384,12 @@ module ddb_engine_update
       a_count_or_abort :
       assert final (!(count && abort))
       else $error("%m: count and abort in one event");
+      a_quiesce_aborts :
+      assert final (!quiesce || (abort && (entry_i.state == GS_ACTIVE)))
+      else $error("%m: quiesce without an abort of an active group");
+      a_fold_counted :
+      assert final (!fold_o || (count && fold_group))
+      else $error("%m: fold job without a counted FADD source");
     end
   end
 `endif

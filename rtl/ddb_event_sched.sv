@@ -29,9 +29,11 @@ module ddb_event_sched
     output logic               sweep_pop_o,
 
     // group commands
-    input  logic   cmd_valid_i,
-    input  event_t cmd_event_i,
-    output logic   cmd_pop_o,
+    input  logic      cmd_valid_i,
+    input  event_t    cmd_event_i,
+    output logic      cmd_pop_o,
+    input  logic      cmd_resp_valid_i,
+    input  cmd_resp_t cmd_resp_i,
 
     // room for engine outputs
     input logic [   SLOT_W-1:0] up_free_i,
@@ -41,11 +43,23 @@ module ddb_event_sched
     input logic                 retire_up_i,
     input logic                 retire_dj_i,
 
+    // fold sequencer
+    input logic [FOLD_FREE_W-1:0]              fold_free_i,
+    input logic [   FOLD_CTX-1:0]              fold_ctx_valid_i,
+    input logic [   FOLD_CTX-1:0]              fold_ctx_complete_i,
+    input logic [   FOLD_CTX-1:0][GROUP_W-1:0] fold_ctx_group_i,
+    input logic                                fold_job_valid_i,
+    input logic                                fold_job_complete_i,
+    input logic [    GROUP_W-1:0]              fold_job_group_i,
+    input logic                                fold_retire_up_i,
+    input logic                                fold_retire_dj_i,
+
     // engine
     output logic   ev_valid_o,
     output event_t ev_o,
     output logic   ev_up_o,
-    output logic   ev_dj_o
+    output logic   ev_dj_o,
+    output logic   ev_fold_full_o
 );
 
   localparam int unsigned SRC_ARRIVE = 0;
@@ -58,47 +72,84 @@ module ddb_event_sched
   localparam int unsigned PARENT_BURST = 8;
   localparam int unsigned BURST_W = $clog2(PARENT_BURST + 1);
   localparam int unsigned STARVE_W = $clog2(SCAN_FORCE_CYCLES + 1);
+  // a grant reaches the fold sequencer four cycles later, at s3
+  localparam int unsigned FOLD_LAG = 4;
+  localparam int unsigned SRC_PARENT = NUM_SOURCES;
+  localparam int unsigned SRC_CHECK = SRC_PARENT + NUM_PARENTS;
+  localparam int unsigned NUM_GROUPED = SRC_CHECK + 1;
+  // one context stays out of reach of local arrivals, so a completion can always get one
+  localparam int unsigned FOLD_OPEN_MAX = FOLD_CTX - 1;
 
-  logic                     slot_q;
-  logic   [    BURST_W-1:0] burst_q;
-  logic   [    BURST_W-1:0] burst_d;
-  logic   [   STARVE_W-1:0] starve_q;
-  logic   [   STARVE_W-1:0] starve_d;
-  logic   [   SOURCE_W-1:0] next_q;
-  logic   [   SOURCE_W-1:0] next_d;
-  logic                     parent_next_q;
-  logic                     parent_next_d;
-  logic   [     SLOT_W-1:0] up_resv_q;
-  logic   [     SLOT_W-1:0] up_resv_d;
-  logic   [  DJ_FREE_W-1:0] dj_resv_q;
-  logic   [  DJ_FREE_W-1:0] dj_resv_d;
-  logic                     ev_valid_q;
-  event_t                   ev_q;
-  event_t                   ev_d;
-  logic                     ev_up_q;
-  logic                     ev_up_d;
-  logic                     ev_dj_q;
+  typedef struct packed {
+    logic               valid;
+    logic [GROUP_W-1:0] group;
+    logic               fadd;
+  } cmd_track_t;
 
-  logic                     route_active;
-  logic                     up_room;
-  logic                     dj_room;
-  logic                     full_room;
-  logic                     slot;
-  logic                     force_check;
+  logic                                      slot_q;
+  logic       [    BURST_W-1:0]              burst_q;
+  logic       [    BURST_W-1:0]              burst_d;
+  logic       [   STARVE_W-1:0]              starve_q;
+  logic       [   STARVE_W-1:0]              starve_d;
+  logic       [   SOURCE_W-1:0]              next_q;
+  logic       [   SOURCE_W-1:0]              next_d;
+  logic                                      parent_next_q;
+  logic                                      parent_next_d;
+  logic       [     SLOT_W-1:0]              up_resv_q;
+  logic       [     SLOT_W-1:0]              up_resv_d;
+  logic       [  DJ_FREE_W-1:0]              dj_resv_q;
+  logic       [  DJ_FREE_W-1:0]              dj_resv_d;
+  logic                                      ev_valid_q;
+  event_t                                    ev_q;
+  event_t                                    ev_d;
+  logic                                      ev_up_q;
+  logic                                      ev_up_d;
+  logic                                      ev_dj_q;
+  logic                                      ev_fold_full_q;
+  logic                                      ev_fold_full_d;
 
-  logic   [NUM_SOURCES-1:0] other_request;
-  logic   [NUM_SOURCES-1:0] other_ready;
-  logic   [NUM_SOURCES-1:0] other_above;
-  logic   [NUM_SOURCES-1:0] other_candidates;
-  logic   [NUM_SOURCES-1:0] other_pick;
-  logic   [NUM_PARENTS-1:0] parent_ready;
-  logic   [NUM_PARENTS-1:0] parent_pick;
-  logic                     check_ready;
+  logic                                      route_active;
+  logic                                      up_room;
+  logic                                      dj_room;
+  logic                                      full_room;
+  logic                                      slot;
+  logic                                      force_check;
 
-  logic                     grant_check;
-  logic                     grant_parent;
-  logic                     grant_other;
-  logic                     grant;
+  logic       [NUM_SOURCES-1:0]              other_request;
+  logic       [NUM_SOURCES-1:0]              other_ready;
+  logic       [NUM_SOURCES-1:0]              other_above;
+  logic       [NUM_SOURCES-1:0]              other_candidates;
+  logic       [NUM_SOURCES-1:0]              other_pick;
+  logic       [NUM_PARENTS-1:0]              parent_ready;
+  logic       [NUM_PARENTS-1:0]              parent_pick;
+  logic                                      check_ready;
+
+  // fold work
+  logic       [NUM_GROUPED-1:0][GROUP_W-1:0] source_group;
+  logic       [NUM_GROUPED-1:0]              source_held;
+  logic       [NUM_GROUPED-1:0]              source_ctx;
+  logic       [   FOLD_LAG-1:0]              fold_resv_q;
+  logic       [            1:0]              granted_q;
+  logic       [FOLD_FREE_W-1:0]              fold_resv;
+  logic                                      fold_room;
+  logic                                      fold_need;
+  logic                                      open_need;
+
+  // operator of every group
+  logic       [ NUM_GROUPS-1:0]              fadd_q;
+  cmd_track_t [   FOLD_LAG-1:0]              cmd_track_q;
+  cmd_track_t                                cmd_track_d;
+  logic       [NUM_GROUPED-1:0]              source_fadd;
+  logic       [NUM_SOURCES-1:0]              source_fold;
+  logic       [NUM_SOURCES-1:0]              source_open;
+  logic       [   FOLD_LAG-1:0]              open_resv_q;
+  logic       [FOLD_FREE_W-1:0]              open_count;
+  logic                                      open_full;
+
+  logic                                      grant_check;
+  logic                                      grant_parent;
+  logic                                      grant_other;
+  logic                                      grant;
 
   function automatic event_t msg_event(logic [PORT_W-1:0] port, msg_t msg);
     event_t event_out;
@@ -128,10 +179,112 @@ module ddb_event_sched
     other_request[SRC_CMD]   = cmd_valid_i;
   end
 
-  assign other_ready = full_room ? other_request : '0;
-  assign parent_ready[0] = rx_valid_i[PORT_PARENT] && dj_room;
-  assign parent_ready[1] = BACKUP_EN && rx_valid_i[PORT_BACKUP] && dj_room;
-  assign check_ready = check_valid_i && full_room;
+  // groups of the waiting events
+  always_comb begin
+    source_group = '0;
+    source_group[SRC_ARRIVE] = arr_event_i.group;
+    for (int child = 0; child < NUM_CHILDREN; child++) begin
+      source_group[SRC_CHILD+child] = rx_msg_i[child].group[GROUP_W-1:0];
+    end
+    source_group[SRC_SWEEP] = sweep_group_i;
+    source_group[SRC_CMD] = cmd_event_i.group;
+    source_group[SRC_PARENT] = rx_msg_i[PORT_PARENT].group[GROUP_W-1:0];
+    source_group[SRC_PARENT+1] = rx_msg_i[PORT_BACKUP].group[GROUP_W-1:0];
+    source_group[SRC_CHECK] = check_group_i;
+  end
+
+  // A WRITE in flight that sets FADD counts as FADD until its response is in the table, because an
+  // older response to the same group would otherwise clear the bit for one slot.
+  always_comb begin
+    for (int source = 0; source < NUM_GROUPED; source++) begin
+      source_fadd[source] = fadd_q[source_group[source]];
+      for (int stage = 1; stage < FOLD_LAG; stage += 2) begin
+        if (cmd_track_q[stage].valid && cmd_track_q[stage].fadd &&
+            (cmd_track_q[stage].group == source_group[source])) begin
+          source_fadd[source] = 1'b1;
+        end
+      end
+      source_fadd[source] = FP32_EN && source_fadd[source];
+    end
+  end
+
+  // An event waits while its group has a finished sum on the way out, so that nothing overtakes
+  // the fold's output. The completion becomes visible in the contexts only a cycle after s3, and
+  // the event granted two cycles earlier is still unseen, so both are matched by group here.
+  // A check or sweep behind an event of its group also waits, because that event can be the
+  // only source of its episode and may complete it before the fold holds a context.
+  always_comb begin
+    source_held = '0;
+    source_ctx  = '0;
+    for (int source = 0; source < NUM_GROUPED; source++) begin
+      logic complete_hit;
+      logic behind;
+      complete_hit = fold_job_valid_i && fold_job_complete_i &&
+          (fold_job_group_i == source_group[source]);
+      source_ctx[source] = fold_job_valid_i && (fold_job_group_i == source_group[source]);
+      for (int c = 0; c < FOLD_CTX; c++) begin
+        if (fold_ctx_valid_i[c] && (fold_ctx_group_i[c] == source_group[source])) begin
+          source_ctx[source] = 1'b1;
+          complete_hit = complete_hit || fold_ctx_complete_i[c];
+        end
+      end
+      // the context that an event two cycles ahead is opening is not visible yet either
+      behind = granted_q[1] && (ev_q.group == source_group[source]) &&
+          (source_ctx[source] || fold_resv_q[1] || (source == SRC_SWEEP) ||
+           (source == SRC_CHECK));
+      source_held[source] = FP32_EN && (complete_hit || behind);
+    end
+  end
+
+  // only counted sources open fold work, and one without a context reserves one until s3
+  always_comb begin
+    fold_resv = '0;
+    for (int stage = 0; stage < FOLD_LAG; stage++) begin
+      fold_resv = fold_resv + FOLD_FREE_W'(fold_resv_q[stage]);
+    end
+  end
+
+  assign fold_room = !FP32_EN || (fold_free_i > fold_resv);
+
+  // episodes holding a context without their sum, and local arrivals on the way to open one
+  always_comb begin
+    open_count = '0;
+    for (int c = 0; c < FOLD_CTX; c++) begin
+      open_count = open_count + FOLD_FREE_W'(fold_ctx_valid_i[c] && !fold_ctx_complete_i[c]);
+    end
+    for (int stage = 0; stage < FOLD_LAG; stage++) begin
+      open_count = open_count + FOLD_FREE_W'(open_resv_q[stage]);
+    end
+  end
+
+  assign open_full = open_count >= FOLD_FREE_W'(FOLD_OPEN_MAX);
+
+  // Only an FADD arrival or child ARRIVE without a context needs one. A local arrival that would
+  // open an episode past the limit is granted anyway and refused by the engine, so it never
+  // holds up the arrival queue.
+  always_comb begin
+    source_fold = '0;
+    source_fold[SRC_ARRIVE] = source_fadd[SRC_ARRIVE] && !source_ctx[SRC_ARRIVE];
+    for (int child = 0; child < NUM_CHILDREN; child++) begin
+      source_fold[SRC_CHILD+child] = source_fadd[SRC_CHILD+child] &&
+          !source_ctx[SRC_CHILD+child] && (rx_msg_i[child].ftype == FLIT_ARRIVE);
+    end
+    source_open = '0;
+    source_open[SRC_ARRIVE] = source_fold[SRC_ARRIVE] && !open_full;
+  end
+
+  always_comb begin
+    other_ready = '0;
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      other_ready[source] = full_room && other_request[source] && !source_held[source] &&
+          (fold_room || !source_fold[source] || ((source == SRC_ARRIVE) && open_full));
+    end
+  end
+
+  assign parent_ready[0] = rx_valid_i[PORT_PARENT] && dj_room && !source_held[SRC_PARENT];
+  assign parent_ready[1] = BACKUP_EN && rx_valid_i[PORT_BACKUP] && dj_room &&
+      !source_held[SRC_PARENT+1];
+  assign check_ready = check_valid_i && full_room && !source_held[SRC_CHECK];
 
   // round robin over the other sources
   always_comb begin
@@ -201,6 +354,18 @@ module ddb_event_sched
   end
 
   assign ev_up_d = !grant_parent && route_active;
+  assign ev_fold_full_d = grant_other && other_pick[SRC_ARRIVE] && source_fold[SRC_ARRIVE] &&
+      open_full;
+  assign fold_need = grant_other && (|(other_pick & source_fold)) && !ev_fold_full_d;
+  assign open_need = grant_other && (|(other_pick & source_open));
+
+  // operator bit from the command responses, in grant order
+  always_comb begin
+    cmd_track_d = '0;
+    cmd_track_d.valid = grant_other && other_pick[SRC_CMD];
+    cmd_track_d.group = cmd_event_i.group;
+    cmd_track_d.fadd = (cmd_event_i.cmd == CMD_WRITE) && (cmd_event_i.cfg.op == OP_FADD);
+  end
 
   // arbitration state
   always_comb begin
@@ -242,17 +407,13 @@ module ddb_event_sched
     if (grant && ev_up_d) begin
       up_resv_d = up_resv_d + SLOT_W'(1);
     end
-    if (retire_up_i) begin
-      up_resv_d = up_resv_d - SLOT_W'(1);
-    end
+    up_resv_d = up_resv_d - SLOT_W'(retire_up_i) - SLOT_W'(fold_retire_up_i);
 
     dj_resv_d = dj_resv_q;
     if (grant) begin
       dj_resv_d = dj_resv_d + DJ_FREE_W'(1);
     end
-    if (retire_dj_i) begin
-      dj_resv_d = dj_resv_d - DJ_FREE_W'(1);
-    end
+    dj_resv_d = dj_resv_d - DJ_FREE_W'(retire_dj_i) - DJ_FREE_W'(fold_retire_dj_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -268,7 +429,20 @@ module ddb_event_sched
       ev_q <= '0;
       ev_up_q <= 1'b0;
       ev_dj_q <= 1'b0;
+      fold_resv_q <= '0;
+      open_resv_q <= '0;
+      granted_q <= '0;
+      ev_fold_full_q <= 1'b0;
+      fadd_q <= '0;
+      cmd_track_q <= '0;
     end else begin
+      fold_resv_q <= {fold_resv_q[FOLD_LAG-2:0], fold_need};
+      open_resv_q <= {open_resv_q[FOLD_LAG-2:0], open_need};
+      cmd_track_q <= {cmd_track_q[FOLD_LAG-2:0], cmd_track_d};
+      if (cmd_resp_valid_i) begin
+        fadd_q[cmd_track_q[FOLD_LAG-1].group] <= FP32_EN && (cmd_resp_i.entry.op == OP_FADD);
+      end
+      granted_q <= {granted_q[0], grant};
       slot_q <= !slot_q;
       burst_q <= burst_d;
       starve_q <= starve_d;
@@ -281,6 +455,7 @@ module ddb_event_sched
         ev_q <= ev_d;
         ev_up_q <= ev_up_d;
         ev_dj_q <= 1'b1;
+        ev_fold_full_q <= ev_fold_full_d;
       end
     end
   end
@@ -290,6 +465,10 @@ module ddb_event_sched
   assign ev_o = ev_q;
   assign ev_up_o = ev_up_q;
   assign ev_dj_o = ev_dj_q;
+  assign ev_fold_full_o = ev_fold_full_q;
+
+  logic unused_cmd_resp;
+  assign unused_cmd_resp = ^cmd_resp_i;
 
   // checks
   `DDB_ASSERT(a_one_grant_per_two_cycles, ev_valid_o |=> !ev_valid_o)
@@ -302,8 +481,15 @@ module ddb_event_sched
   `DDB_ASSERT(a_pop_cmd_valid, cmd_pop_o |-> cmd_valid_i)
   `DDB_ASSERT(a_arrival_kind, arr_valid_i |-> (arr_event_i.kind == EV_ARRIVE))
   `DDB_ASSERT(a_cmd_kind, cmd_valid_i |-> (cmd_event_i.kind == EV_CMD))
-  `DDB_ASSERT(a_up_resv_not_negative, retire_up_i |-> (up_resv_q != '0))
-  `DDB_ASSERT(a_dj_resv_not_negative, retire_dj_i |-> (dj_resv_q != '0))
+  `DDB_ASSERT(a_up_resv_not_negative, 32'(retire_up_i) + 32'(fold_retire_up_i) <= 32'(up_resv_q))
+  `DDB_ASSERT(a_dj_resv_not_negative, 32'(retire_dj_i) + 32'(fold_retire_dj_i) <= 32'(dj_resv_q))
+  `DDB_ASSERT(a_fold_resv_bounded, 32'(fold_resv) <= FOLD_LAG / 2)
+  `DDB_ASSERT(a_cmd_resp_tracked, cmd_resp_valid_i |-> cmd_track_q[FOLD_LAG-1].valid)
+  `DDB_ASSERT(a_cmd_tracked_resp, cmd_track_q[FOLD_LAG-1].valid |-> cmd_resp_valid_i)
+  `DDB_ASSERT(a_open_bounded, 32'(open_count) <= FOLD_OPEN_MAX)
+  `DDB_ASSERT(a_fold_only_fadd, fold_need |-> (|(other_pick & source_fadd[NUM_SOURCES-1:0])))
+  `DDB_ASSERT(a_full_only_fadd_arrival, ev_fold_full_d |-> arr_pop_o && source_fadd[SRC_ARRIVE])
+  `DDB_ASSERT(a_fold_no_grant_held, grant_other |-> !(|(other_pick & source_held[NUM_SOURCES-1:0])))
   `DDB_ASSERT(a_up_resv_bounded, up_resv_q <= SLOT_W'(REPLAY_DEPTH))
   `DDB_ASSERT(a_dj_resv_bounded, dj_resv_q <= DJ_FREE_W'(DJ_DEPTH))
   `DDB_ASSERT(a_grant_has_dj_room, grant |-> (dj_free_i > dj_resv_q))
@@ -312,5 +498,10 @@ module ddb_event_sched
   `DDB_COVER(c_parent_burst_cut,
              slot && (burst_q == BURST_W'(PARENT_BURST)) && (|parent_ready) && grant_other)
   `DDB_COVER(c_forced_check, grant_check && (|other_ready))
+  `DDB_COVER(c_fold_hold, slot && (|(other_request & source_held[NUM_SOURCES-1:0])))
+  `DDB_COVER(c_fold_room, slot && arr_valid_i && !fold_room)
+  `DDB_COVER(c_fold_full_grant, ev_fold_full_d)
+  `DDB_COVER(c_integer_without_room,
+             grant_other && other_pick[SRC_ARRIVE] && !fold_room && !source_fadd[SRC_ARRIVE])
 
 endmodule

@@ -23,6 +23,7 @@ module ddb_fold_seq
     input logic [        FP_W-1:0] job_operand_i,
     input logic                    job_complete_i,
     input logic                    job_root_i,
+    input logic                    job_send_i,
     input logic [NUM_CHILDREN-1:0] job_child_mask_i,
     input logic [      DATA_W-1:0] job_acc_i,
     input logic [      DATA_W-1:0] job_park_i,
@@ -176,6 +177,7 @@ module ddb_fold_seq
   logic    [NUM_CTX-1:0]                             local_done_q;
   logic    [NUM_CTX-1:0]                             complete_q;
   logic    [NUM_CTX-1:0]                             root_q;
+  logic    [NUM_CTX-1:0]                             send_q;
   logic    [NUM_CTX-1:0][     EPOCH_W-1:0]           epoch_q;
   logic    [NUM_CTX-1:0]                             sense_q;
   logic    [NUM_CTX-1:0][NUM_CHILDREN-1:0]           child_q;
@@ -591,9 +593,13 @@ module ddb_fold_seq
   end
 
   assign out_sum = canonical(final_value[out_ctx]);
-  assign out_valid = out_any && final_ready[out_ctx] && !cancel_hit[out_ctx];
-  assign out_fire = out_valid && out_ready_i;
-  assign up_valid_o = out_valid && !root_q[out_ctx];
+  // an ARRIVE whose parent link was down at completion is dropped, as the engine drops its own
+  logic out_drop;
+
+  assign out_drop   = !root_q[out_ctx] && !send_q[out_ctx];
+  assign out_valid  = out_any && final_ready[out_ctx] && !cancel_hit[out_ctx];
+  assign out_fire   = out_valid && (out_ready_i || out_drop);
+  assign up_valid_o = out_valid && !root_q[out_ctx] && !out_drop;
   assign dj_valid_o = out_valid && root_q[out_ctx];
 
   always_comb begin
@@ -624,7 +630,7 @@ module ddb_fold_seq
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
       free_now[c] = cancel_hit[c] || (out_fire && (out_ctx == CTX_W'(c)));
       if (complete_q[c] && free_now[c]) begin
-        retire_up_o = retire_up_o || !root_q[c];
+        retire_up_o = retire_up_o || (!root_q[c] && send_q[c]);
         retire_dj_o = retire_dj_o || root_q[c];
       end
     end
@@ -662,6 +668,7 @@ module ddb_fold_seq
       local_done_q <= '0;
       complete_q <= '0;
       root_q <= '0;
+      send_q <= '0;
       epoch_q <= '0;
       sense_q <= '0;
       child_q <= '0;
@@ -680,6 +687,7 @@ module ddb_fold_seq
         if (complete_now[c]) begin
           complete_q[c] <= 1'b1;
           root_q[c] <= job_root_i;
+          send_q[c] <= job_send_i;
           epoch_q[c] <= job_epoch_i;
           sense_q[c] <= job_sense_i;
           child_q[c] <= job_child_mask_i;

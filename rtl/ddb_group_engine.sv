@@ -14,6 +14,7 @@ module ddb_group_engine
     input  event_t ev_i,
     input  logic   ev_up_i,
     input  logic   ev_dj_i,
+    input  logic   ev_fold_full_i,
     output logic   retire_up_o,
     output logic   retire_dj_o,
 
@@ -34,6 +35,8 @@ module ddb_group_engine
     output msg_t                        up_msg_o,
     output logic                        dj_valid_o,
     output down_job_t                   dj_o,
+    output logic                        fold_valid_o,
+    output fold_job_t                   fold_o,
     output logic                        cmd_resp_valid_o,
     output cmd_resp_t                   cmd_resp_o,
     output logic                        stale_o,
@@ -79,6 +82,7 @@ module ddb_group_engine
   logic                               s2_parent_live_q;
   logic                               s2_up_q;
   logic                               s2_dj_q;
+  logic                               s2_fold_full_q;
   logic          [        DATA_W-1:0] s2_operand;
   logic          [        DATA_W-1:0] s2_combined;
 
@@ -95,6 +99,8 @@ module ddb_group_engine
   outcome_e                           next_dj_outcome;
   logic                               next_dj_local;
   logic          [  NUM_CHILDREN-1:0] next_dj_ports;
+  logic                               next_fold;
+  logic                               next_fold_complete;
   logic                               next_cmd;
   logic                               next_cmd_ok;
   logic                               next_stale;
@@ -109,6 +115,10 @@ module ddb_group_engine
   logic                               s3_up_q;
   logic                               s3_dj_q;
   logic                               s3_cmd_q;
+  logic                               s3_fold_q;
+  logic                               s3_fold_complete_q;
+  logic                               s3_fold_send_q;
+  logic          [          FP_W-1:0] s3_fold_operand_q;
   logic                               s3_stale_q;
   logic                               s3_proto_q;
   logic                               s3_timeout_q;
@@ -210,33 +220,36 @@ module ddb_group_engine
   );
 
   ddb_engine_update u_update (
-      .event_i      (s2_event_q),
-      .entry_i      (s2_entry_q),
-      .reload_i     (s2_reload_q),
-      .member_in_i  (s2_member_in_q),
-      .fault_i      (s2_fault_q),
-      .parent_port_i(s2_parent_port_q),
-      .combined_i   (s2_combined),
-      .tick_i       (tick_i),
-      .timeout_i    (timeout_i),
-      .entry_o      (next_entry),
-      .write_o      (next_write),
-      .result_o     (next_result),
-      .arr_o        (next_arr),
-      .dec_o        (next_dec),
-      .mark_o       (next_mark),
-      .up_o         (next_up),
-      .up_type_o    (next_up_type),
-      .dj_o         (next_dj),
-      .dj_kind_o    (next_dj_kind),
-      .dj_outcome_o (next_dj_outcome),
-      .dj_local_o   (next_dj_local),
-      .dj_ports_o   (next_dj_ports),
-      .cmd_o        (next_cmd),
-      .cmd_ok_o     (next_cmd_ok),
-      .stale_o      (next_stale),
-      .proto_o      (next_proto),
-      .timeout_o    (next_timeout)
+      .event_i        (s2_event_q),
+      .entry_i        (s2_entry_q),
+      .reload_i       (s2_reload_q),
+      .member_in_i    (s2_member_in_q),
+      .fault_i        (s2_fault_q),
+      .fold_full_i    (s2_fold_full_q),
+      .parent_port_i  (s2_parent_port_q),
+      .combined_i     (s2_combined),
+      .tick_i         (tick_i),
+      .timeout_i      (timeout_i),
+      .entry_o        (next_entry),
+      .write_o        (next_write),
+      .result_o       (next_result),
+      .arr_o          (next_arr),
+      .dec_o          (next_dec),
+      .mark_o         (next_mark),
+      .up_o           (next_up),
+      .up_type_o      (next_up_type),
+      .dj_o           (next_dj),
+      .dj_kind_o      (next_dj_kind),
+      .dj_outcome_o   (next_dj_outcome),
+      .dj_local_o     (next_dj_local),
+      .dj_ports_o     (next_dj_ports),
+      .fold_o         (next_fold),
+      .fold_complete_o(next_fold_complete),
+      .cmd_o          (next_cmd),
+      .cmd_ok_o       (next_cmd_ok),
+      .stale_o        (next_stale),
+      .proto_o        (next_proto),
+      .timeout_o      (next_timeout)
   );
 
   // pipeline control
@@ -251,6 +264,8 @@ module ddb_group_engine
       s3_up_q <= 1'b0;
       s3_dj_q <= 1'b0;
       s3_cmd_q <= 1'b0;
+      s3_fold_q <= 1'b0;
+      s3_fold_complete_q <= 1'b0;
       s3_stale_q <= 1'b0;
       s3_proto_q <= 1'b0;
       s3_timeout_q <= 1'b0;
@@ -268,6 +283,8 @@ module ddb_group_engine
       s3_up_q <= s2_valid_q && next_up && s2_up_q && s2_parent_live_q;
       s3_dj_q <= s2_valid_q && next_dj;
       s3_cmd_q <= s2_valid_q && next_cmd;
+      s3_fold_q <= s2_valid_q && next_fold;
+      s3_fold_complete_q <= s2_valid_q && next_fold_complete;
       s3_stale_q <= s2_valid_q && next_stale;
       s3_proto_q <= s2_valid_q && next_proto;
       s3_timeout_q <= s2_valid_q && next_timeout;
@@ -291,6 +308,7 @@ module ddb_group_engine
       s2_parent_live_q <= s1_parent_live;
       s2_up_q <= ev_up_i;
       s2_dj_q <= ev_dj_i;
+      s2_fold_full_q <= ev_fold_full_i;
     end
     if (s2_valid_q) begin
       s3_entry_q <= next_entry;
@@ -304,12 +322,21 @@ module ddb_group_engine
       s3_cmd_ok_q <= next_cmd_ok;
       s3_epoch_q <= s2_entry_q.epoch;
       s3_sense_q <= s2_entry_q.sense;
+      // a completion is sent up only when the event held its up slot towards a live parent
+      s3_fold_send_q <= s2_entry_q.root || (s2_up_q && s2_parent_live_q);
+      s3_fold_operand_q <= s2_operand[FP_W-1:0];
     end
   end
 
   // s3 outputs
-  assign retire_up_o = s3_resv_up_q;
-  assign retire_dj_o = s3_resv_dj_q;
+  // the fold sequencer keeps the slot of a completion it is going to send and retires it itself
+  logic fold_keeps_up;
+  logic fold_keeps_dj;
+
+  assign fold_keeps_up = s3_fold_complete_q && !s3_entry_q.root && s3_fold_send_q;
+  assign fold_keeps_dj = s3_fold_complete_q && s3_entry_q.root;
+  assign retire_up_o = s3_resv_up_q && !fold_keeps_up;
+  assign retire_dj_o = s3_resv_dj_q && !fold_keeps_dj;
 
   assign arr_dec_valid_o = s3_arr_q;
   assign arr_dec_o = s3_dec_q;
@@ -342,6 +369,24 @@ module ddb_group_engine
     dj_o.result = s3_result_q;
   end
 
+  assign fold_valid_o = s3_fold_q;
+  always_comb begin
+    fold_o = '0;
+    fold_o.group = s3_group_q;
+    fold_o.epoch = s3_epoch_q;
+    fold_o.sense = s3_sense_q;
+    fold_o.member_mask = s3_entry_q.member_mask;
+    fold_o.count = s3_arr_q;
+    fold_o.member = s3_dec_q.member[MEMBER_W-1:0];
+    fold_o.operand = s3_fold_operand_q;
+    fold_o.complete = s3_fold_complete_q;
+    fold_o.root = s3_entry_q.root;
+    fold_o.send = s3_fold_send_q;
+    fold_o.child_mask = s3_entry_q.child_mask;
+    fold_o.acc = s3_result_q;
+    fold_o.park = s3_entry_q.park;
+  end
+
   assign cmd_resp_valid_o = s3_cmd_q;
   assign cmd_resp_o.ok = s3_cmd_ok_q;
   assign cmd_resp_o.entry = s3_entry_q;
@@ -356,10 +401,15 @@ module ddb_group_engine
   // pipeline checks
   `DDB_ASSERT(a_one_event_per_two_cycles, ev_valid_i |=> !ev_valid_i)
   `DDB_ASSERT(a_event_after_init, ev_valid_i |-> init_done_o)
-  `DDB_ASSERT(a_event_held, ev_valid_i |=> ($stable(ev_i) && $stable(ev_up_i) && $stable(ev_dj_i)))
+  `DDB_ASSERT(a_event_held, ev_valid_i |=> ($stable(ev_i) && $stable(ev_up_i) && $stable(ev_dj_i) &&
+                                             $stable(ev_fold_full_i)))
   `DDB_ASSERT(a_read_not_on_write, ev_valid_i |-> !(s3_write_q || init_busy_q))
   `DDB_ASSERT(a_dj_reserved, dj_valid_o |-> s3_resv_dj_q)
   `DDB_ASSERT(a_up_reserved, up_valid_o |-> s3_resv_up_q)
+  `DDB_ASSERT(a_fold_kept_up, fold_keeps_up |-> s3_resv_up_q)
+  `DDB_ASSERT(a_fold_alone, fold_valid_o |-> !up_valid_o && !dj_valid_o && !mark_valid_o)
+  `DDB_ASSERT(a_fold_count_arrival,
+              fold_valid_o && fold_o.count |-> arr_dec_valid_o && arr_dec_o.counted)
   `DDB_ASSERT(a_one_output_per_event, s3_valid_q |-> $onehot0({s3_arr_q, s3_cmd_q, s3_stale_q,
                                                                s3_proto_q}))
   `DDB_ASSERT_KNOWN(a_known_valids, {arr_dec_valid_o, mark_valid_o, up_valid_o, dj_valid_o,

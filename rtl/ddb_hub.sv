@@ -85,11 +85,17 @@ module ddb_hub
   member_release_t rel;
 
   // group commands
+  logic csr_cmd_valid;
+  event_t csr_cmd_ev;
+  logic csr_cmd_pop;
+  logic csr_resp_valid;
+  cmd_resp_t csr_resp;
   logic cmd_valid;
   event_t cmd_ev;
   logic cmd_pop;
   logic cmd_resp_valid;
   cmd_resp_t cmd_resp;
+  logic drain_busy;
 
   // timeout scan and link-fault sweep
   logic [PRESCALE_W-1:0] prescale;
@@ -106,6 +112,10 @@ module ddb_hub
 
   // engine
   logic init_done;
+  logic engine_up_valid;
+  msg_t engine_up_msg;
+  logic engine_dj_valid;
+  down_job_t engine_dj;
   logic up_valid;
   msg_t up_msg;
   logic dj_valid;
@@ -116,6 +126,31 @@ module ddb_hub
   logic proto_err;
   logic timeout_abort;
   logic route;
+  logic route_write;
+  logic route_value;
+  logic failover;
+  logic route_lost;
+
+  // fold sequencer
+  logic fold_job_valid;
+  fold_job_t fold_job;
+  logic [FOLD_FREE_W-1:0] fold_free;
+  logic [FOLD_CTX-1:0] fold_ctx_valid;
+  logic [FOLD_CTX-1:0] fold_ctx_complete;
+  logic [FOLD_CTX-1:0][GROUP_W-1:0] fold_ctx_group;
+  logic fold_read_valid;
+  logic [MEMBER_W-1:0] fold_read_member;
+  logic [FP_W-1:0] fold_read_result;
+  logic fold_write_valid;
+  logic [MEMBER_W-1:0] fold_write_member;
+  logic [DATA_W-1:0] fold_write_result;
+  logic fold_up_valid;
+  msg_t fold_up_msg;
+  logic fold_dj_valid;
+  down_job_t fold_dj;
+  logic fold_retire_up;
+  logic fold_retire_dj;
+  logic fold_out_ready;
 
   // links
   link_cfg_t [NUM_PORTS-1:0] csr_link_cfg;
@@ -161,23 +196,28 @@ module ddb_hub
     .cfg_rdata_o     (cfg_rdata_o),
     .cfg_rresp_o     (cfg_rresp_o),
     .irq_o           (irq_o),
-    .cmd_valid_o     (cmd_valid),
-    .cmd_event_o     (cmd_ev),
-    .cmd_pop_i       (cmd_pop),
-    .cmd_resp_valid_i(cmd_resp_valid),
-    .cmd_resp_i      (cmd_resp),
+    .cmd_valid_o     (csr_cmd_valid),
+    .cmd_event_o     (csr_cmd_ev),
+    .cmd_pop_i       (csr_cmd_pop),
+    .cmd_resp_valid_i(csr_resp_valid),
+    .cmd_resp_i      (csr_resp),
     .link_cfg_o      (csr_link_cfg),
     .link_retrain_o  (link_retrain),
     .link_status_i   (link_status),
     .link_down_i     (link_down),
-    .route_o         (route),
+    .route_write_o   (route_write),
+    .route_value_o   (route_value),
+    .route_i         (route),
+    .failover_i      (failover),
+    .route_lost_i    (route_lost),
     .prescale_o      (prescale),
     .timeout_o       (timeout),
     .stale_i         (stale),
     .proto_err_i     (proto_err),
     .timeout_abort_i (timeout_abort),
     .init_done_i     (init_done),
-    .sweep_busy_i    (sweep_busy)
+    .sweep_busy_i    (sweep_busy),
+    .drain_busy_i    (drain_busy)
   );
 
   ddb_arrival_port u_arrival (
@@ -223,7 +263,13 @@ module ddb_hub
     .mark_valid_i   (mark_valid),
     .mark_group_i   (mark_group),
     .rel_valid_i    (rel_valid),
-    .rel_i          (rel)
+    .rel_i          (rel),
+    .fold_read_valid_i  (fold_read_valid),
+    .fold_read_member_i (fold_read_member),
+    .fold_read_result_o (fold_read_result),
+    .fold_write_valid_i (fold_write_valid),
+    .fold_write_member_i(fold_write_member),
+    .fold_write_result_i(fold_write_result)
   );
 
   ddb_timeout u_timeout (
@@ -243,10 +289,34 @@ module ddb_hub
     .sweep_busy_o(sweep_busy)
   );
 
+  // parent route
+  if (BACKUP_EN) begin : g_failover
+    ddb_failover u_failover (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .route_write_i(route_write),
+      .route_value_i(route_value),
+      .link_down_i  (link_down),
+      .link_active_i(link_active),
+      .port_fault_i (port_fault),
+      .route_o      (route),
+      .failover_o   (failover),
+      .route_lost_o (route_lost)
+    );
+  end else begin : g_fixed_route
+    // this build has no backup port, so route writes are dropped
+    logic unused_route_write;
+    assign unused_route_write = ^{route_write, route_value};
+    assign route = 1'b0;
+    assign failover = 1'b0;
+    assign route_lost = 1'b0;
+  end
+
   logic ev_valid;
   event_t ev;
   logic ev_up;
   logic ev_dj;
+  logic ev_fold_full;
   logic retire_up;
   logic retire_dj;
 
@@ -269,16 +339,28 @@ module ddb_hub
     .cmd_valid_i  (cmd_valid),
     .cmd_event_i  (cmd_ev),
     .cmd_pop_o    (cmd_pop),
+    .cmd_resp_valid_i(cmd_resp_valid),
+    .cmd_resp_i   (cmd_resp),
     .up_free_i    (up_free),
     .dj_free_i    (dj_free),
     .route_i      (route),
     .link_active_i(link_active),
     .retire_up_i  (retire_up),
     .retire_dj_i  (retire_dj),
+    .fold_free_i  (fold_free),
+    .fold_ctx_valid_i(fold_ctx_valid),
+    .fold_ctx_complete_i(fold_ctx_complete),
+    .fold_ctx_group_i(fold_ctx_group),
+    .fold_job_valid_i(fold_job_valid),
+    .fold_job_complete_i(fold_job.complete),
+    .fold_job_group_i(fold_job.group),
+    .fold_retire_up_i(fold_retire_up),
+    .fold_retire_dj_i(fold_retire_dj),
     .ev_valid_o   (ev_valid),
     .ev_o         (ev),
     .ev_up_o      (ev_up),
-    .ev_dj_o      (ev_dj)
+    .ev_dj_o      (ev_dj),
+    .ev_fold_full_o(ev_fold_full)
   );
 
   ddb_group_engine u_engine (
@@ -287,6 +369,7 @@ module ddb_hub
     .ev_valid_i      (ev_valid),
     .ev_i            (ev),
     .ev_up_i         (ev_up),
+    .ev_fold_full_i  (ev_fold_full),
     .ev_dj_i         (ev_dj),
     .retire_up_o     (retire_up),
     .retire_dj_o     (retire_dj),
@@ -300,16 +383,86 @@ module ddb_hub
     .arr_dec_o       (arr_dec),
     .mark_valid_o    (mark_valid),
     .mark_group_o    (mark_group),
-    .up_valid_o      (up_valid),
-    .up_msg_o        (up_msg),
-    .dj_valid_o      (dj_valid),
-    .dj_o            (dj),
+    .up_valid_o      (engine_up_valid),
+    .up_msg_o        (engine_up_msg),
+    .dj_valid_o      (engine_dj_valid),
+    .dj_o            (engine_dj),
+    .fold_valid_o    (fold_job_valid),
+    .fold_o          (fold_job),
     .cmd_resp_valid_o(cmd_resp_valid),
     .cmd_resp_o      (cmd_resp),
     .stale_o         (stale),
     .proto_err_o     (proto_err),
     .timeout_abort_o (timeout_abort)
   );
+
+  // FADD sums, which leave only in cycles the engine leaves free
+  assign fold_out_ready = !engine_up_valid && !engine_dj_valid;
+
+  if (FP32_EN) begin : g_fold
+    ddb_fold_seq #(
+      .NUM_CTX(FOLD_CTX)
+    ) u_fold (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .job_valid_i      (fold_job_valid),
+      .job_group_i      (fold_job.group),
+      .job_epoch_i      (fold_job.epoch),
+      .job_sense_i      (fold_job.sense),
+      .job_member_mask_i(fold_job.member_mask),
+      .job_count_i      (fold_job.count),
+      .job_member_i     (fold_job.member),
+      .job_operand_i    (fold_job.operand),
+      .job_complete_i   (fold_job.complete),
+      .job_root_i       (fold_job.root),
+      .job_send_i       (fold_job.send),
+      .job_child_mask_i (fold_job.child_mask),
+      .job_acc_i        (fold_job.acc),
+      .job_park_i       (fold_job.park),
+      .cancel_valid_i   (mark_valid),
+      .cancel_group_i   (mark_group),
+      .rd_valid_o       (fold_read_valid),
+      .rd_member_o      (fold_read_member),
+      .rd_result_i      (fold_read_result),
+      .wr_valid_o       (fold_write_valid),
+      .wr_member_o      (fold_write_member),
+      .wr_result_o      (fold_write_result),
+      .ctx_free_o       (fold_free),
+      .ctx_valid_o      (fold_ctx_valid),
+      .ctx_complete_o   (fold_ctx_complete),
+      .ctx_group_o      (fold_ctx_group),
+      .out_ready_i      (fold_out_ready),
+      .up_valid_o       (fold_up_valid),
+      .up_msg_o         (fold_up_msg),
+      .dj_valid_o       (fold_dj_valid),
+      .dj_o             (fold_dj),
+      .retire_up_o      (fold_retire_up),
+      .retire_dj_o      (fold_retire_dj)
+    );
+  end else begin : g_no_fold
+    logic unused_fold;
+    assign unused_fold = ^{fold_job_valid, fold_job, fold_read_result, fold_out_ready};
+    assign fold_free = FOLD_FREE_W'(FOLD_CTX);
+    assign fold_ctx_valid = '0;
+    assign fold_ctx_complete = '0;
+    assign fold_ctx_group = '0;
+    assign fold_read_valid = 1'b0;
+    assign fold_read_member = '0;
+    assign fold_write_valid = 1'b0;
+    assign fold_write_member = '0;
+    assign fold_write_result = '0;
+    assign fold_up_valid = 1'b0;
+    assign fold_up_msg = '0;
+    assign fold_dj_valid = 1'b0;
+    assign fold_dj = '0;
+    assign fold_retire_up = 1'b0;
+    assign fold_retire_dj = 1'b0;
+  end
+
+  assign up_valid = engine_up_valid || fold_up_valid;
+  assign up_msg = fold_up_valid ? fold_up_msg : engine_up_msg;
+  assign dj_valid = engine_dj_valid || fold_dj_valid;
+  assign dj = fold_dj_valid ? fold_dj : engine_dj;
 
   ddb_release_fanout u_fanout (
     .clk_i           (clk_i),
@@ -319,9 +472,37 @@ module ddb_hub
     .dj_free_o       (dj_free),
     .rel_valid_o     (rel_valid),
     .rel_o           (rel),
+    .rel_ready_i     (!fold_write_valid),
     .child_tx_valid_o(child_tx_valid),
     .child_tx_msg_o  (child_tx_msg),
     .child_tx_ready_i(tx_ready[NUM_CHILDREN-1:0])
+  );
+
+  // quiesce drain, which shares the command source with the registers
+  ddb_reconfig u_reconfig (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .csr_cmd_valid_i (csr_cmd_valid),
+    .csr_cmd_event_i (csr_cmd_ev),
+    .csr_cmd_pop_o   (csr_cmd_pop),
+    .csr_resp_valid_o(csr_resp_valid),
+    .csr_resp_o      (csr_resp),
+    .cmd_valid_o     (cmd_valid),
+    .cmd_event_o     (cmd_ev),
+    .cmd_pop_i       (cmd_pop),
+    .cmd_resp_valid_i(cmd_resp_valid),
+    .cmd_resp_i      (cmd_resp),
+    .route_i         (route),
+    .dj_valid_i      (dj_valid),
+    .dj_free_i       (dj_free),
+    .fold_ctx_valid_i(fold_ctx_valid),
+    .fold_ctx_group_i(fold_ctx_group),
+    .tx_valid_i      (tx_valid),
+    .tx_ready_i      (tx_ready),
+    .tx_free_i       (tx_free),
+    .link_active_i   (link_active),
+    .link_down_i     (link_down),
+    .busy_o          (drain_busy)
   );
 
   // transmit sources: children take down messages, the parent route takes up messages
@@ -438,6 +619,8 @@ module ddb_hub
   end
 
   `DDB_ASSERT(a_up_has_room, up_valid |-> (route ? tx_ready[PORT_BACKUP] : tx_ready[PORT_PARENT]))
+  `DDB_ASSERT(a_one_up, !(engine_up_valid && fold_up_valid))
+  `DDB_ASSERT(a_one_dj, !(engine_dj_valid && fold_dj_valid))
   `DDB_ASSERT(a_known_wake, !$isunknown(wake_o))
 
 endmodule

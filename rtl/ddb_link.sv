@@ -51,13 +51,13 @@ module ddb_link
   logic [BODY_BEATS-1:0] replay_wr_lane;
   logic [REPLAY_INDEX_W-1:0] replay_wr_index;
   msg_t replay_wr_msg;
-  logic [REPLAY_INDEX_W-1:0] replay_rd_index;
+  logic [REPLAY_DEPTH-1:0] replay_rd_row;
   msg_t replay_rd_msg;
 
   logic [BODY_BEATS-1:0] receive_wr_lane;
   logic [RX_INDEX_W-1:0] receive_wr_index;
   msg_t receive_wr_msg;
-  logic [RX_INDEX_W-1:0] receive_rd_index;
+  logic [RX_DEPTH-1:0] receive_rd_row;
   msg_t receive_rd_msg;
 
   ddb_link_rx u_rx (
@@ -73,7 +73,7 @@ module ddb_link
       .store_wr_lane_o (receive_wr_lane),
       .store_wr_index_o(receive_wr_index),
       .store_wr_msg_o  (receive_wr_msg),
-      .store_rd_index_o(receive_rd_index),
+      .store_rd_row_o  (receive_rd_row),
       .store_rd_msg_i  (receive_rd_msg),
       .rx_valid_o      (rx_valid_o),
       .rx_msg_o        (rx_msg_o),
@@ -112,7 +112,7 @@ module ddb_link
       .store_wr_lane_o (replay_wr_lane),
       .store_wr_index_o(replay_wr_index),
       .store_wr_msg_o  (replay_wr_msg),
-      .store_rd_index_o(replay_rd_index),
+      .store_rd_row_o  (replay_rd_row),
       .store_rd_msg_i  (replay_rd_msg),
       .peer_valid_i    (peer_valid),
       .peer_ack_i      (peer_ack),
@@ -129,27 +129,32 @@ module ddb_link
       .phy_tx_ready_i  (phy_tx_ready_i)
   );
 
+  // a new flit can start from its entry in the cycle after the entry is written, and it reads
+  // only the low operand word then
   ddb_link_store #(
-      .DEPTH(REPLAY_DEPTH)
+      .DEPTH  (REPLAY_DEPTH),
+      .FORWARD(3'b001)
   ) u_replay_store (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .wr_lane_i (replay_wr_lane),
       .wr_index_i(replay_wr_index),
       .wr_msg_i  (replay_wr_msg),
-      .rd_index_i(replay_rd_index),
+      .rd_row_i  (replay_rd_row),
       .rd_msg_o  (replay_rd_msg)
   );
 
   ddb_link_store #(
-      .DEPTH(RX_DEPTH)
+      .DEPTH  (RX_DEPTH),
+      .FORWARD   (3'b000),
+      .BEAT_WRITE(1'b1)
   ) u_receive_store (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .wr_lane_i (receive_wr_lane),
       .wr_index_i(receive_wr_index),
       .wr_msg_i  (receive_wr_msg),
-      .rd_index_i(receive_rd_index),
+      .rd_row_i  (receive_rd_row),
       .rd_msg_o  (receive_rd_msg)
   );
 

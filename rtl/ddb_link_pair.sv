@@ -71,13 +71,13 @@ module ddb_link_pair
   logic [PAIR-1:0][BODY_BEATS-1:0] replay_wr_lane;
   logic [PAIR-1:0][REPLAY_INDEX_W-1:0] replay_wr_index;
   msg_t [PAIR-1:0] replay_wr_msg;
-  logic [PAIR-1:0][REPLAY_INDEX_W-1:0] replay_rd_index;
+  logic [PAIR-1:0][REPLAY_DEPTH-1:0] replay_rd_row;
   msg_t replay_rd_msg;
 
   logic [PAIR-1:0][BODY_BEATS-1:0] receive_wr_lane;
   logic [PAIR-1:0][RX_INDEX_W-1:0] receive_wr_index;
   msg_t [PAIR-1:0] receive_wr_msg;
-  logic [PAIR-1:0][RX_INDEX_W-1:0] receive_rd_index;
+  logic [PAIR-1:0][RX_DEPTH-1:0] receive_rd_row;
   msg_t receive_rd_msg;
 
   for (genvar port = 0; port < PAIR; port++) begin : g_port
@@ -94,7 +94,7 @@ module ddb_link_pair
         .store_wr_lane_o (receive_wr_lane[port]),
         .store_wr_index_o(receive_wr_index[port]),
         .store_wr_msg_o  (receive_wr_msg[port]),
-        .store_rd_index_o(receive_rd_index[port]),
+        .store_rd_row_o  (receive_rd_row[port]),
         .store_rd_msg_i  (receive_rd_msg),
         .rx_valid_o      (rx_valid_o[port]),
         .rx_msg_o        (rx_msg_o[port]),
@@ -133,7 +133,7 @@ module ddb_link_pair
         .store_wr_lane_o (replay_wr_lane[port]),
         .store_wr_index_o(replay_wr_index[port]),
         .store_wr_msg_o  (replay_wr_msg[port]),
-        .store_rd_index_o(replay_rd_index[port]),
+        .store_rd_row_o  (replay_rd_row[port]),
         .store_rd_msg_i  (replay_rd_msg),
         .peer_valid_i    (peer_valid[port]),
         .peer_ack_i      (peer_ack[port]),
@@ -161,27 +161,32 @@ module ddb_link_pair
   end
 
   // shared stores, driven by the routed port
+  // a new flit can start from its entry in the cycle after the entry is written, and it reads
+  // only the low operand word then
   ddb_link_store #(
-      .DEPTH(REPLAY_DEPTH)
+      .DEPTH  (REPLAY_DEPTH),
+      .FORWARD(3'b001)
   ) u_replay_store (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .wr_lane_i (replay_wr_lane[route_i]),
       .wr_index_i(replay_wr_index[route_i]),
       .wr_msg_i  (replay_wr_msg[route_i]),
-      .rd_index_i(replay_rd_index[route_i]),
+      .rd_row_i  (replay_rd_row[route_i]),
       .rd_msg_o  (replay_rd_msg)
   );
 
   ddb_link_store #(
-      .DEPTH(RX_DEPTH)
+      .DEPTH  (RX_DEPTH),
+      .FORWARD   (3'b000),
+      .BEAT_WRITE(1'b1)
   ) u_receive_store (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .wr_lane_i (receive_wr_lane[route_i]),
       .wr_index_i(receive_wr_index[route_i]),
       .wr_msg_i  (receive_wr_msg[route_i]),
-      .rd_index_i(receive_rd_index[route_i]),
+      .rd_row_i  (receive_rd_row[route_i]),
       .rd_msg_o  (receive_rd_msg)
   );
 

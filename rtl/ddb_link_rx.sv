@@ -22,7 +22,7 @@ module ddb_link_rx
     output logic        [  BODY_BEATS-1:0] store_wr_lane_o,
     output logic        [     INDEX_W-1:0] store_wr_index_o,
     output msg_t                           store_wr_msg_o,
-    output logic        [     INDEX_W-1:0] store_rd_index_o,
+    output logic        [    RX_DEPTH-1:0] store_rd_row_o,
     input  msg_t                           store_rd_msg_i,
     output logic                           rx_valid_o,
     output msg_t                           rx_msg_o,
@@ -68,6 +68,7 @@ module ddb_link_rx
   logic seen_d, seen_q;
   logic [SEQ_W-1:0] write_d, write_q;
   logic [SEQ_W-1:0] read_d, read_q;
+  logic [RX_DEPTH-1:0] read_row_d, read_row_q;
   logic nak_pending_d, nak_pending_q;
   logic [LINK_TIMER_W-1:0] idle_d, idle_q;
   logic [LINK_COUNT_W-1:0] crc_errors_d, crc_errors_q;
@@ -160,12 +161,16 @@ module ddb_link_rx
 
   // bring-up
   logic good_other;
+  logic hold;
   logic activate;
   logic [RUN_W-1:0] run_next;
 
   assign good_other = good && (header_q.ftype != FLIT_TRAIN);
   assign run_next = (run_q == ALIGN_RUN) ? run_q : run_q + RUN_W'(1);
-  assign activate = (state_q == LINK_TRAIN) &&
+  // a hold wins over activation, because the state goes down and a flit committed in that
+  // cycle would leave an entry in the buffer of a link that is down
+  assign hold = !phy_link_up_i || !cfg_i.enable || cfg_i.hold_down || retrain_i;
+  assign activate = (state_q == LINK_TRAIN) && !hold &&
       ((good_train && train_both && (aligned_q || (run_next == ALIGN_RUN))) ||
        (good_other && aligned_q));
 
@@ -208,6 +213,7 @@ module ddb_link_rx
 
   assign write_d = commit ? write_q + SEQ_W'(1) : write_q;
   assign read_d = pop ? read_q + SEQ_W'(1) : read_q;
+  assign read_row_d = pop ? {read_row_q[RX_DEPTH-2:0], read_row_q[RX_DEPTH-1]} : read_row_q;
   assign nak_request_o = dropped && !nak_pending_q;
   assign nak_pending_d = commit ? 1'b0 : (nak_pending_q || dropped);
 
@@ -221,12 +227,10 @@ module ddb_link_rx
       (handle && good_other && sequenced && duplicate);
 
   // link state
-  logic hold;
   logic idle_expired;
   logic peer_restart;
   logic fall;
 
-  assign hold = !phy_link_up_i || !cfg_i.enable || cfg_i.hold_down || retrain_i;
   assign idle_expired = (cfg_i.idle_down != '0) && (idle_q >= cfg_i.idle_down);
   assign peer_restart = good_train && !train_both;
   assign fall = hold || retry_exceeded_i || peer_restart || idle_expired;
@@ -296,6 +300,7 @@ module ddb_link_rx
       seen_q <= 1'b0;
       write_q <= '0;
       read_q <= '0;
+      read_row_q <= RX_DEPTH'(1);
       nak_pending_q <= 1'b0;
       idle_q <= '0;
     end else if (state_q == LINK_DOWN || (state_q == LINK_ACTIVE && fall)) begin
@@ -306,6 +311,7 @@ module ddb_link_rx
       seen_q <= 1'b0;
       write_q <= '0;
       read_q <= '0;
+      read_row_q <= RX_DEPTH'(1);
       nak_pending_q <= 1'b0;
       idle_q <= '0;
     end else begin
@@ -316,12 +322,13 @@ module ddb_link_rx
       seen_q <= seen_d;
       write_q <= write_d;
       read_q <= read_d;
+      read_row_q <= read_row_d;
       nak_pending_q <= nak_pending_d;
       idle_q <= idle_d;
     end
   end
 
-  assign store_rd_index_o = read_q[INDEX_W-1:0];
+  assign store_rd_row_o = read_row_q;
   assign rx_valid_o = active && route_i && (count != '0);
   assign rx_msg_o = store_rd_msg_i;
 
@@ -337,8 +344,11 @@ module ddb_link_rx
   `DDB_ASSERT(rx_count_in_range, count <= SEQ_W'(RX_DEPTH))
   `DDB_ASSERT(rx_no_overflow, commit |-> !full)
   `DDB_ASSERT(rx_commit_consecutive, commit |-> (header_q.seq == write_q))
+  `DDB_ASSERT(rx_read_row, read_row_q == (RX_DEPTH'(1) << read_q[INDEX_W-1:0]))
   `DDB_ASSERT(rx_pop_when_valid, rx_pop_i |-> rx_valid_o)
   `DDB_ASSERT(rx_empty_unless_active, !active |-> (count == '0))
+  `DDB_ASSERT(rx_read_after_store_write, rx_valid_o |-> !$past(|store_wr_lane_o) || ($past
+                                         (store_wr_index_o) != read_q[INDEX_W-1:0]))
 
   // link state
   `DDB_ASSERT(rx_down_after_active, down_o |-> (state_q == LINK_DOWN) && $past(active))

@@ -26,7 +26,7 @@ module ddb_link_tx
     output logic      [  BODY_BEATS-1:0] store_wr_lane_o,
     output logic      [     INDEX_W-1:0] store_wr_index_o,
     output msg_t                         store_wr_msg_o,
-    output logic      [     INDEX_W-1:0] store_rd_index_o,
+    output logic      [REPLAY_DEPTH-1:0] store_rd_row_o,
     input  msg_t                         store_rd_msg_i,
     input  logic                         peer_valid_i,
     input  logic      [       SEQ_W-1:0] peer_ack_i,
@@ -136,6 +136,7 @@ module ddb_link_tx
   logic [BEAT_W-1:0] next_index;
   kind_e next_kind;
   logic load;
+  logic [INDEX_W-1:0] read_index;
 
   assign beat_move = beat_valid_q && phy_tx_ready_i;
   assign in_flit = beat_valid_q && (beat_index_q != BEAT_CRC);
@@ -168,7 +169,7 @@ module ddb_link_tx
   assign load = start_flit || continue_flit;
   assign next_index = start_flit ? BEAT_LOW : beat_index_q + BEAT_W'(1);
   assign next_kind = start_flit ? start_kind : kind_q;
-  assign store_rd_index_o = in_flit ? flit_seq_q[INDEX_W-1:0] : send_q[INDEX_W-1:0];
+  assign read_index = in_flit ? flit_seq_q[INDEX_W-1:0] : send_q[INDEX_W-1:0];
 
   // beat contents; ack and credit are taken as the header beat is loaded
   logic [PHY_W-1:0] crc;
@@ -316,6 +317,23 @@ module ddb_link_tx
     end
   end
 
+  // one-hot read row for the next cycle, so that the store reads through and-or cells
+  logic [INDEX_W-1:0] read_index_d;
+  logic [REPLAY_DEPTH-1:0] read_row_q;
+
+  assign read_index_d = (beat_valid_d && (beat_index_d != BEAT_CRC)) ? flit_seq_d[INDEX_W-1:0] :
+      (active_i ? send_d[INDEX_W-1:0] : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_row_q <= REPLAY_DEPTH'(1);
+    end else begin
+      read_row_q <= REPLAY_DEPTH'(1) << read_index_d;
+    end
+  end
+
+  assign store_rd_row_o = read_row_q;
+
   // state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -400,6 +418,15 @@ module ddb_link_tx
   `DDB_ASSERT(tx_credits_held, {1'b0, credit_used} <= (SEQ_W + 1)'(RX_DEPTH))
   `DDB_ASSERT(tx_new_flit_has_credit, (start_seq && (send_q == high_q)) |-> !blocked)
   `DDB_ASSERT(tx_accept_has_room, accept |-> !full)
+  `DDB_ASSERT(tx_read_row, read_row_q == (REPLAY_DEPTH'(1) << read_index))
+  `DDB_ASSERT(tx_accept_sequenced,
+              accept |-> (tx_msg_i.ftype inside {FLIT_ARRIVE, FLIT_RELEASE, FLIT_ABORT}))
+  // a body lane of a flit on the wire is read from a row rewritten in the cycle before only when
+  // an acknowledgment has freed that flit's entry, and the peer then drops the flit as a duplicate
+  `DDB_ASSERT(tx_read_after_store_write,
+              (load && (next_kind == KIND_SEQ) && (next_index != BEAT_LOW) && $past(accept)
+              && ($past(tail_q[INDEX_W-1:0])
+              == read_index)) |-> ((flit_seq_q - ack_q - SEQ_W'(1)) >= used))
   `DDB_ASSERT(tx_idle_when_down, (!active_i && !$past(active_i)
                                  ) |-> (used == '0) && (outstanding == '0))
 

@@ -25,6 +25,11 @@ module ddb_member_regs
     input logic            rel_valid_i,
     input member_release_t rel_i,
 
+    // fold sequencer node value
+    input logic                fold_write_valid_i,
+    input logic [MEMBER_W-1:0] fold_write_member_i,
+    input logic [  DATA_W-1:0] fold_write_result_i,
+
     // register read
     input  logic                          read_valid_i,
     input  logic           [MEMBER_W-1:0] read_member_i,
@@ -132,7 +137,8 @@ module ddb_member_regs
   // Writes land in the result registers one cycle after the park or release that makes them,
   // and reads take the staged value meanwhile. Parks and releases can meet in one cycle, so
   // writes of one member and episode results have a bus each and every result bit picks one
-  // of them or itself. Any further source that writes one member belongs on the single bus.
+  // of them or itself. A park cannot wait without showing on the W channel and the fold's
+  // adder cannot stall, so fold node values share the release bus and the fan-out yields it.
   logic [NUM_MEMBERS-1:0] single_sel_d;
   logic [NUM_MEMBERS-1:0] single_sel_q;
   logic [NUM_MEMBERS-1:0] release_sel_d;
@@ -142,8 +148,18 @@ module ddb_member_regs
   logic [DATA_W-1:0] single_data_q;
   logic [DATA_W-1:0] release_data_q;
 
-  assign single_sel_d  = park_hit;
-  assign release_sel_d = rel_released ? rel_hit : '0;
+  logic [NUM_MEMBERS-1:0] fold_hit;
+  logic rel_write;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
+      fold_hit[m] = fold_write_valid_i && (fold_write_member_i == MEMBER_W'(m));
+    end
+  end
+
+  assign rel_write = rel_valid_i && rel_released;
+  assign single_sel_d = park_hit;
+  assign release_sel_d = fold_write_valid_i ? fold_hit : (rel_write ? rel_hit : '0);
   assign hold_sel_d    = ~(single_sel_d | release_sel_d);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -161,7 +177,7 @@ module ddb_member_regs
   // loaded every cycle, the selects mark the cycle that counts
   always_ff @(posedge clk_i) begin
     single_data_q  <= park_operand_i;
-    release_data_q <= rel_i.result;
+    release_data_q <= fold_write_valid_i ? fold_write_result_i : rel_i.result;
   end
 
   // result registers hold data only, so they are left without reset to save area
@@ -244,6 +260,8 @@ module ddb_member_regs
 
   // result write stage
   `DDB_ASSERT(a_write_one_hot, (single_sel_q & release_sel_q) == '0)
+  `DDB_ASSERT(a_fold_bus, fold_write_valid_i |-> !rel_write)
+  `DDB_ASSERT(a_fold_counted, fold_write_valid_i |-> counted_o[fold_write_member_i])
   `DDB_ASSERT_KNOWN(a_known_write, {single_sel_q, release_sel_q, hold_sel_q})
 
 endmodule

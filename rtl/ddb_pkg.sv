@@ -71,9 +71,14 @@ package ddb_pkg;
   localparam int unsigned DJ_DEPTH = 4;
   localparam int unsigned DJ_FREE_W = $clog2(DJ_DEPTH + 1);
 
+  // fold sequencer contexts, one per FADD group with fold work
+  localparam int unsigned FOLD_CTX = 4;
+  localparam int unsigned FOLD_FREE_W = $clog2(FOLD_CTX + 1);
+
   // timeout scan
   localparam int unsigned SCAN_FORCE_CYCLES = 64;
-  localparam int unsigned SCAN_GAP_MAX = SCAN_FORCE_CYCLES + 2;
+  // a forced check can wait one more slot behind an event on its own group
+  localparam int unsigned SCAN_GAP_MAX = SCAN_FORCE_CYCLES + 4;
   localparam int unsigned PRESCALE_MIN = (NUM_GROUPS * SCAN_GAP_MAX + 1023) / 1024;
   localparam int unsigned TIMEOUT_MIN = 1;
   localparam int unsigned TIMEOUT_MAX = 2047;
@@ -191,7 +196,7 @@ package ddb_pkg;
     unique case (op)
       OP_NONE, OP_ADD, OP_MIN_S, OP_MIN_U, OP_MAX_S, OP_MAX_U, OP_AND, OP_OR, OP_XOR:
       op_supported = 1'b1;
-      OP_FMAX: op_supported = FP32_EN;
+      OP_FADD, OP_FMAX: op_supported = FP32_EN;
       default: op_supported = 1'b0;
     endcase
   endfunction
@@ -334,7 +339,8 @@ package ddb_pkg;
     OUT_REF_DISABLED   = 4'd10,
     OUT_REF_ABORTED    = 4'd11,
     OUT_REF_QUIESCED   = 4'd12,
-    OUT_REF_MARKED     = 4'd13
+    OUT_REF_MARKED     = 4'd13,
+    OUT_REF_FOLD       = 4'd14
   } outcome_e;
 
   function automatic outcome_e abort_outcome(cause_e cause);
@@ -422,6 +428,23 @@ package ddb_pkg;
     op_e                     op;
     logic [DATA_W-1:0]       result;
   } down_job_t;
+
+  // work for the fold sequencer: a counted member operand, the completion of the episode, or both
+  typedef struct packed {
+    logic [GROUP_W-1:0]      group;
+    logic [EPOCH_W-1:0]      epoch;
+    logic                    sense;
+    logic [NUM_MEMBERS-1:0]  member_mask;
+    logic                    count;
+    logic [MEMBER_W-1:0]     member;
+    logic [FP_W-1:0]         operand;
+    logic                    complete;
+    logic                    root;
+    logic                    send;
+    logic [NUM_CHILDREN-1:0] child_mask;
+    logic [DATA_W-1:0]       acc;
+    logic [DATA_W-1:0]       park;
+  } fold_job_t;
 
   // one-cycle write of the results of an episode into the member registers
   typedef struct packed {

@@ -14,9 +14,10 @@ module ddb_release_fanout
     input  down_job_t                 dj_i,
     output logic      [DJ_FREE_W-1:0] dj_free_o,
 
-    // member register write
+    // member register write, which waits while the fold sequencer has the result bus
     output logic            rel_valid_o,
     output member_release_t rel_o,
+    input  logic            rel_ready_i,
 
     // child links
     output logic [NUM_CHILDREN-1:0] child_tx_valid_o,
@@ -35,6 +36,7 @@ module ddb_release_fanout
   down_job_t head;
   logic head_valid;
   logic children_ready;
+  logic members_ready;
   logic pop;
   msg_t head_msg;
 
@@ -43,7 +45,8 @@ module ddb_release_fanout
 
   // a link that is not in child_ports never holds a job back
   assign children_ready = &(child_tx_ready_i | ~head.child_ports);
-  assign pop = head_valid && children_ready;
+  assign members_ready = !head.local_members || written_q || rel_ready_i;
+  assign pop = head_valid && children_ready && members_ready;
 
   function automatic logic [JOB_PTR_W-1:0] next_ptr(logic [JOB_PTR_W-1:0] ptr);
     next_ptr = (32'(ptr) == DJ_DEPTH - 1) ? '0 : ptr + 1'b1;
@@ -73,8 +76,8 @@ module ddb_release_fanout
 
       count_q   <= count_q + DJ_FREE_W'(dj_valid_i) - DJ_FREE_W'(pop);
 
-      // the member write is issued in the first cycle at the head, children may hold the job
-      written_q <= head_valid && !pop;
+      // the member write is issued once, and children may hold the job after it
+      written_q <= (written_q || rel_valid_o) && !pop;
     end
   end
 
@@ -91,7 +94,7 @@ module ddb_release_fanout
     rel_o.result = head.result;
   end
 
-  assign rel_valid_o = head_valid && head.local_members && !written_q;
+  assign rel_valid_o = head_valid && head.local_members && !written_q && rel_ready_i;
 
   // child flits
   always_comb begin

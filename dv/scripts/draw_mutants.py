@@ -10,6 +10,7 @@ import re
 import subprocess
 
 TABLE = "dv/mutants/mutants.tsv"
+NOTE = "# deliberate test bugs: each row is applied to a copy of the tree by dv/scripts/run_mutants.sh, never to the product\n"
 HEADER = "id\tfile\tline\tclass\told\tnew\ttest\n"
 
 # fixed operator list, tried in this order
@@ -40,6 +41,7 @@ UNIT_RUNS = [
     (("ddb_csr", "ddb_timeout"), "unit/csr all 1"),
     (("ddb_fold_seq",), "unit/fold all 1"),
     (("ddb_failover",), "unit/failover all 1"),
+    (("ddb_reconfig",), "hub1 reconfig_incomplete 1"),
     (("ddb_hub", "ddb_reset_sync"), "hub1 arrive_all_ops 1"),
 ]
 
@@ -111,7 +113,7 @@ def main():
     existing = []
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
-            existing = [line.rstrip("\n").split("\t") for line in handle][1:]
+            existing = [line.rstrip("\n").split("\t") for line in handle if not line.startswith("#")][1:]
     taken = {(row[1], row[2]) for row in existing}
 
     pool = shuffled(candidates(args.files), args.seed)
@@ -134,6 +136,7 @@ def main():
             next_id += 1
 
     with open(TABLE, "w") as handle:
+        handle.write(NOTE)
         handle.write(HEADER)
         for row in existing + rows:
             handle.write("\t".join(row) + "\n")

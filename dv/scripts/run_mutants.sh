@@ -2,7 +2,8 @@
 # Applies each mutant of dv/mutants/mutants.tsv to a copy of the tree and runs the run named in its test
 # column. These are deliberate test bugs, never part of the product. A mutant is killed when its run fails
 # (an assertion, a check or the cycle watchdog); a build error or a wall-clock time-out is not a kill.
-# Rows whose test column is "waived: <reason>" are reported and not run.
+# Rows whose test column is "eqy <module>" are proved equivalent to the original module with eqy instead,
+# and rows whose test column is "waived: <reason>" are reported and not run.
 set -u
 root=$PWD
 work=${BUILD:-build}/mutants
@@ -11,9 +12,10 @@ killed=0
 survived=0
 broken=0
 waived=0
+equivalent=0
 
 while IFS=$'\t' read -r id file line kind old new test; do
-  [[ $id == id || -z $id ]] && continue
+  [[ $id == id || $id == \#* || -z $id ]] && continue
   if [[ $test == waived:* ]]; then
     waived=$((waived + 1))
     echo "$id waived ($file:$line) ${test#waived: }"
@@ -38,6 +40,30 @@ PY
     echo "$id line gone ($file:$line)"
     continue
   fi
+  if [[ $test == eqy\ * ]]; then
+    module=${test#eqy }
+    copy_path=$(realpath "$copy")
+    sources=$(grep -v '^\s*$' rtl/ddb_hub.f | tr '\n' ' ')
+    {
+      echo "[gold]"
+      echo "read_slang -D SYNTHESIS -I $root/rtl $(for f in $sources; do printf '%s/%s ' "$root" "$f"; done)--top $module"
+      echo "prep -top $module"
+      echo "[gate]"
+      echo "read_slang -D SYNTHESIS -I $copy_path/rtl $(for f in $sources; do printf '%s/%s ' "$copy_path" "$f"; done)--top $module"
+      echo "prep -top $module"
+      echo "[strategy sat]"
+      echo "use sat"
+      echo "depth 5"
+    } >"$copy/equivalence.eqy"
+    if (cd "$copy" && eqy -f equivalence.eqy >eqy.log 2>&1) && grep -q "DONE (PASS" "$copy/eqy.log"; then
+      equivalent=$((equivalent + 1))
+      echo "$id proved equivalent by eqy ($file:$line)"
+    else
+      survived=$((survived + 1))
+      echo "$id NOT proved equivalent ($file:$line), see $copy/eqy.log"
+    fi
+    continue
+  fi
   read -r topology name seed <<<"$test"
   printf '%s %s %s ci\n' "$topology" "$name" "$seed" >"$copy/dv/tests.txt"
   if (cd "$copy" && BUILD=build bash dv/scripts/run_tests.sh ci >run.log 2>&1); then
@@ -56,5 +82,5 @@ PY
   rm -rf "$copy/build/sim"
 done <dv/mutants/mutants.tsv
 
-echo "mutants: $killed killed, $survived survived, $broken not built or timed out, $waived waived"
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $broken not built or timed out, $waived waived"
 [[ $survived -eq 0 && $broken -eq 0 ]]

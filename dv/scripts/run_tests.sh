@@ -47,7 +47,7 @@ while read -r topology test seed set; do
       sources="-f dv/unit/$unit/tb.f"
       top=tb_$unit
     else
-      sources="-f rtl/ddb_hub.f -f dv/tb/$bench.f"
+      sources="-f rtl/ddb_hub.f -f dv/formal/sva.f -f dv/tb/$bench.f"
       top=tb_$bench
     fi
     echo "build $name"

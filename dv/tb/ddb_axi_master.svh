@@ -66,6 +66,14 @@ class ddb_axi_master;
     this.hub = hub;
   endfunction
 
+  function void random_timing();
+    aw_delay_max = 3;
+    w_delay_max = 3;
+    ar_delay_max = 3;
+    bready_low_pct = 30;
+    rready_low_pct = 30;
+  endfunction
+
   function void quiet_timing();
     aw_delay_max = 0;
     w_delay_max = 0;

@@ -357,12 +357,7 @@ class ddb_env;
     member_status_t status;
     logic [DATA_W-1:0] result;
     if (waiting) begin
-      int waited = 0;
-      while (axi_vif[h].wake[m] !== 1'b1 && waited < limit) begin
-        @(posedge axi_vif[h].clk_i);
-        waited++;
-      end
-      check(waited < limit, $sformatf("hub %0d member %0d: no wake within %0d cycles", h, m, limit));
+      wait_wake(h, m, limit);
       read_status(h, m, status);
     end else begin
       int polls = 0;
@@ -375,6 +370,76 @@ class ddb_env;
                                        status));
     end
     read_result(h, m, result);
+  endtask
+
+  task automatic wait_wake(int h, int m, int limit = 20000);
+    int waited = 0;
+    while (axi_vif[h].wake[m] !== 1'b1 && waited < limit) begin
+      @(posedge axi_vif[h].clk_i);
+      waited++;
+    end
+    check(waited < limit, $sformatf("hub %0d member %0d: no wake within %0d cycles", h, m, limit));
+  endtask
+
+  // member threads; wait_mode 0 arrives, 1 arrives and waits, 2 picks at random each time
+  process workers[$];
+  int     active_workers;
+
+  task automatic member_run(int h, int m, int g, int episodes, int gap_min, int gap_max, int wait_mode,
+                            bit reads = 1);
+    for (int e = 0; e < episodes; e++) begin
+      logic [1:0] resp;
+      bit waiting = (wait_mode == 2) ? 1'($urandom) : 1'(wait_mode);
+      repeat ($urandom_range(gap_max, gap_min)) @(posedge axi_vif[h].clk_i);
+      arrive(h, m, g, random_operand(model.grp[h][g].op), waiting, resp, model.grp[h][g].tenant);
+      if (resp != AXI_OKAY) continue;
+      if (reads) await_outcome(h, m, waiting, 50000);
+      else if (waiting) wait_wake(h, m, 50000);
+    end
+  endtask
+
+  task automatic spawn_member(int h, int m, int g, int episodes, int gap_min, int gap_max, int wait_mode,
+                              bit reads = 1);
+    active_workers++;
+    fork
+      begin
+        workers.push_back(process::self());
+        member_run(h, m, g, episodes, gap_min, gap_max, wait_mode, reads);
+        active_workers--;
+      end
+    join_none
+    #0;
+  endtask
+
+  // one arrival with a given operand, then the outcome
+  task automatic spawn_arrival(int h, int m, int g, logic [DATA_W-1:0] operand, int gap_max, bit waiting);
+    active_workers++;
+    fork
+      begin
+        logic [1:0] resp;
+        workers.push_back(process::self());
+        repeat ($urandom_range(gap_max, 0)) @(posedge axi_vif[h].clk_i);
+        arrive(h, m, g, operand, waiting, resp, model.grp[h][g].tenant);
+        if (resp == AXI_OKAY) await_outcome(h, m, waiting, 50000);
+        active_workers--;
+      end
+    join_none
+    #0;
+  endtask
+
+  function void kill_workers();
+    foreach (workers[i]) workers[i].kill();
+    workers.delete();
+    active_workers = 0;
+  endfunction
+
+  task automatic wait_workers(int limit = 400000);
+    int waited = 0;
+    while (active_workers > 0 && waited < limit) begin
+      @(posedge axi_vif[0].clk_i);
+      waited++;
+    end
+    check(active_workers == 0, $sformatf("%0d members still busy after %0d cycles", active_workers, limit));
   endtask
 
   // configuration
@@ -428,9 +493,21 @@ class ddb_env;
     reg_write(h, REG_GCFG_MASK_HI, mask[63:32]);
     reg_write(h, REG_GCFG, pack_cfg(cfg));
     lite[h].write(REG_GCMD, {20'h0, 4'(cmd), 8'(g)}, resp);
-    ok = model.command(h, g, cmd, cfg);
+    ok = model.command(h, g, cmd, cfg, cycle);
+    if (cmd == CMD_QUIESCE && resp == AXI_OKAY) wait_drain(h);
     check(resp == (ok ? AXI_OKAY : AXI_SLVERR), $sformatf("hub %0d group %0d: %s answered %0d, model %s", h, g,
                                                           cmd.name(), resp, ok ? "accepts" : "refuses"));
+  endtask
+
+  // REG_STATUS bit 3 is set while a quiesced group drains
+  task automatic wait_drain(int h, int limit = 2000);
+    logic [31:0] status;
+    int polls = 0;
+    do begin
+      reg_read(h, REG_STATUS, status);
+      polls++;
+    end while (status[3] && polls < limit);
+    check(!status[3], $sformatf("hub %0d: drain did not end", h));
   endtask
 
   task automatic group_cmd(int h, int g, cmd_e cmd);

@@ -65,6 +65,9 @@ class ddb_model;
   // events the model cannot time, accepted in a window
   bit abort_tolerated[MAX_HUBS][NUM_GROUPS];
 
+  // FADD is not computed here: the test sets each episode's sum from the generated episodes
+  logic [FP_W-1:0] fadd_expected[MAX_HUBS][NUM_GROUPS];
+
   // release and abort log for the exactly-once checks
   int episode_done[MAX_HUBS][NUM_GROUPS];
 
@@ -180,7 +183,7 @@ class ddb_model;
 
   // group commands, applied when the GCMD write responds
 
-  function bit command(int h, int g, cmd_e cmd, gcfg_t cfg);
+  function bit command(int h, int g, cmd_e cmd, gcfg_t cfg, longint now = 0);
     gstate_e state = grp[h][g].state;
     bit settable = state inside {GS_DISABLED, GS_ABORTED, GS_QUIESCED};
     case (cmd)
@@ -212,6 +215,14 @@ class ddb_model;
       CMD_DISABLE: begin
         if (state inside {GS_ACTIVE, GS_QUIESCING}) return 0;
         grp[h][g].state = GS_DISABLED;
+        return 1;
+      end
+      // an open episode is aborted, a complete subtree refuses until its release or abort
+      CMD_QUIESCE: begin
+        if (state != GS_ACTIVE || grp[h][g].complete) return 0;
+        abort_group(h, g, CAUSE_RECONFIG, -1, now);
+        // the environment waits for the end of the drain before it goes on
+        grp[h][g].state = GS_QUIESCED;
         return 1;
       end
       default: return 0;
@@ -281,6 +292,7 @@ class ddb_model;
 
     grp[h][g].armed = 0;
     grp[h][g].complete = 1;
+    if (grp[h][g].op == OP_FADD) grp[h][g].acc = {32'h0, fadd_expected[h][g]};
     if (grp[h][g].root || parent_hub[h] < 0) release_group(h, g, grp[h][g].acc, now);
     else if (!cut[parent_hub[h]][parent_port[h]])
       child_arrive(parent_hub[h], parent_port[h], g, grp[h][g].epoch, grp[h][g].sense, grp[h][g].acc, now);

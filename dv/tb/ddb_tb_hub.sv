@@ -1,6 +1,4 @@
-module ddb_tb_hub #(
-  parameter int unsigned HUB = 0
-) (
+module ddb_tb_hub (
   input  logic                                clk_i,
   input  logic                                rst_ni,
   output logic [ddb_pkg::NUM_PORTS-1:0][31:0] phy_tx_data_o,
@@ -21,11 +19,6 @@ module ddb_tb_hub #(
     .clk_i (clk_i),
     .rst_ni(rst_ni)
   );
-
-  initial begin
-    ddb_tb_pkg::axi_vifs[HUB] = axi;
-    ddb_tb_pkg::lite_vifs[HUB] = lite;
-  end
 
   ddb_hub u_hub (
     .clk_i            (clk_i),

@@ -3,9 +3,20 @@ package ddb_tb_pkg;
 
   localparam int unsigned MAX_HUBS = 21;
 
-  // each hub harness registers its interfaces here at time zero
-  virtual ddb_axi_if  axi_vifs[MAX_HUBS];
-  virtual ddb_lite_if lite_vifs[MAX_HUBS];
+  // the interfaces of one hub, handed from the bench to the environment
+  class ddb_hub_ports;
+    int                 hub;
+    virtual ddb_axi_if  axi;
+    virtual ddb_lite_if lite;
+
+    function new(int hub, virtual ddb_axi_if axi, virtual ddb_lite_if lite);
+      this.hub = hub;
+      this.axi = axi;
+      this.lite = lite;
+    endfunction
+  endclass
+
+  ddb_hub_ports hub_ports[$];
 
   `include "ddb_model.svh"
   `include "ddb_axi_master.svh"

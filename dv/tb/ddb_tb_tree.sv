@@ -47,10 +47,15 @@ module ddb_tb_tree #(
   logic        b_rx_valid[NUM_LINKS];
   logic        b_up     [NUM_LINKS];
 
+  // each hub hands its interfaces over in a small object, because an array of virtual interfaces
+  // in a module does not build
   for (genvar h = 0; h < NUM_HUBS; h++) begin : g_hub
-    ddb_tb_hub #(
-      .HUB(h)
-    ) u_hub (
+    initial begin
+      ddb_tb_pkg::ddb_hub_ports ports = new(h, u_hub.axi, u_hub.lite);
+      ddb_tb_pkg::hub_ports.push_back(ports);
+    end
+
+    ddb_tb_hub u_hub (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .phy_tx_data_o (tx_data[h]),

@@ -1,3 +1,7 @@
+// loop bounds held in variables, so that Verilator does not unroll the member loops of every hub
+int member_count = NUM_MEMBERS;
+int hub_count = NUM_HUBS;
+
 logic [NUM_MEMBERS-1:0] used_members[NUM_HUBS];
 bit                     used_groups[NUM_GROUPS];
 int                     tree_groups[$];
@@ -6,19 +10,8 @@ logic [NUM_MEMBERS-1:0] tree_members[NUM_GROUPS][NUM_HUBS];
 
 // common steps
 
-task automatic kill_workers();
-  foreach (workers[i]) workers[i].kill();
-  workers.delete();
-  active_workers = 0;
-endtask
-
 task automatic wait_workers(int limit = 300000);
-  int waited = 0;
-  while (active_workers > 0 && waited < limit) begin
-    @(posedge clk);
-    waited++;
-  end
-  env.check(active_workers == 0, $sformatf("%0d members still busy after %0d cycles", active_workers, limit));
+  env.wait_workers(limit);
 endtask
 
 function automatic bit primary_link(int l);
@@ -39,8 +32,8 @@ task automatic boot_tree();
   repeat (8) @(posedge clk);
   @(negedge clk);
   rst_n = 1'b1;
-  for (int h = 0; h < NUM_HUBS; h++) env.monitors_on[h] = 1;
-  for (int h = 0; h < NUM_HUBS; h++) env.wait_init(h);
+  for (int h = 0; h < hub_count; h++) env.monitors_on[h] = 1;
+  for (int h = 0; h < hub_count; h++) env.wait_init(h);
   for (int l = 0; l < NUM_LINKS; l++) if (primary_link(l)) enable_link(l);
   for (int l = 0; l < NUM_LINKS; l++) if (primary_link(l)) wait_link_active(l);
 endtask
@@ -80,7 +73,7 @@ task automatic tree_group(int g, op_e op, logic [TENANT_W-1:0] tenant, logic [NU
                           int root_timeout_sel = 0, logic [NUM_HUBS-1:0] member_hubs = '1);
   tree_groups.push_back(g);
   tree_hubs[g] = hubs;
-  for (int h = 0; h < NUM_HUBS; h++) begin
+  for (int h = 0; h < hub_count; h++) begin
     gcfg_t cfg = '0;
     tree_members[g][h] = '0;
     if (!hubs[h]) continue;
@@ -96,39 +89,18 @@ task automatic tree_group(int g, op_e op, logic [TENANT_W-1:0] tenant, logic [NU
   end
 endtask
 
-task automatic tree_member_run(int h, int m, int g, int episodes, int max_gap);
-  for (int e = 0; e < episodes; e++) begin
-    logic [1:0] resp;
-    bit waiting = 1'($urandom);
-    repeat ($urandom_range(max_gap, 0)) @(posedge clk);
-    env.arrive(h, m, g, ddb_env::random_operand(env.model.grp[h][g].op), waiting, resp, env.model.grp[h][g].tenant);
-    if (resp == AXI_OKAY) env.await_outcome(h, m, waiting, 50000);
-  end
-endtask
-
+// every member of g runs its episodes, arriving at random with random waiting
 task automatic spawn_group(int g, int episodes, int max_gap);
-  for (int h = 0; h < NUM_HUBS; h++)
-    for (int m = 0; m < NUM_MEMBERS; m++)
-      if (tree_members[g][h][m]) begin
-        automatic int hh = h;
-        automatic int mm = m;
-        automatic int gg = g;
-        active_workers++;
-        fork
-          begin
-            workers.push_back(process::self());
-            tree_member_run(hh, mm, gg, episodes, max_gap);
-            active_workers--;
-          end
-        join_none
-      end
-  #0;
+  int todo[$];
+  for (int h = 0; h < hub_count; h++)
+    for (int m = 0; m < member_count; m++) if (tree_members[g][h][m]) todo.push_back(h * NUM_MEMBERS + m);
+  foreach (todo[i]) env.spawn_member(todo[i] / NUM_MEMBERS, todo[i] % NUM_MEMBERS, g, episodes, 0, max_gap, 2);
 endtask
 
 task automatic check_tree();
   foreach (tree_groups[i])
-    for (int h = 0; h < NUM_HUBS; h++) if (tree_hubs[tree_groups[i]][h]) env.check_group(h, tree_groups[i]);
-  for (int h = 0; h < NUM_HUBS; h++) begin
+    for (int h = 0; h < hub_count; h++) if (tree_hubs[tree_groups[i]][h]) env.check_group(h, tree_groups[i]);
+  for (int h = 0; h < hub_count; h++) begin
     env.check_wakes(h);
     env.reg_expect(h, REG_PROTO_COUNT, env.model.proto_count[h]);
   end
@@ -157,9 +129,9 @@ endtask
 // the furthest epoch of a group, written to every hub of it and re-armed from the root down
 task automatic realign(int g);
   logic [EPOCH_W-1:0] epoch = env.model.grp[0][g].epoch;
-  for (int h = 0; h < NUM_HUBS; h++)
+  for (int h = 0; h < hub_count; h++)
     if (tree_hubs[g][h] && 3'(env.model.grp[h][g].epoch - epoch) < 3'd4) epoch = env.model.grp[h][g].epoch;
-  for (int h = 0; h < NUM_HUBS; h++) begin
+  for (int h = 0; h < hub_count; h++) begin
     bit ok;
     gcfg_t cfg = '0;
     if (!tree_hubs[g][h]) continue;
@@ -168,10 +140,10 @@ task automatic realign(int g);
     env.group_command(h, g, CMD_SET_EPOCH, cfg, ok);
     env.check(ok, $sformatf("hub %0d group %0d: SET_EPOCH refused", h, g));
   end
-  for (int h = 0; h < NUM_HUBS; h++) if (tree_hubs[g][h]) env.group_cmd(h, g, CMD_REARM);
+  for (int h = 0; h < hub_count; h++) if (tree_hubs[g][h]) env.group_cmd(h, g, CMD_REARM);
 endtask
 
 task automatic tolerate_aborts(int g, bit on);
-  for (int h = 0; h < NUM_HUBS; h++) env.model.abort_tolerated[h][g] = on;
+  for (int h = 0; h < hub_count; h++) env.model.abort_tolerated[h][g] = on;
 endtask
 

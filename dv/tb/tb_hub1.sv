@@ -25,9 +25,7 @@ module tb_hub1;
     end
   end
 
-  ddb_tb_hub #(
-    .HUB(0)
-  ) u_hub0 (
+  ddb_tb_hub u_hub0 (
     .clk_i         (clk),
     .rst_ni        (rst_n),
     .phy_tx_data_o (tx_data),
@@ -41,7 +39,6 @@ module tb_hub1;
   ddb_env env;
   string  test_name;
   int     seed;
-  process workers[$];
 
   `include "tb_hub1_tests.svh"
 
@@ -51,9 +48,8 @@ module tb_hub1;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     process::self().srandom(seed);
     #1 rst_n = 1'b0;
-    wait (axi_vifs[0] != null);
     env = new(1, test_name);
-    env.attach(0, axi_vifs[0], lite_vifs[0]);
+    env.attach(0, u_hub0.axi, u_hub0.lite);
     env.start();
     run_test(test_name);
     env.finish();

@@ -1,20 +1,10 @@
-int active_workers;
+// a variable loop bound, so that Verilator does not unroll the member loops
+int member_count = NUM_MEMBERS;
 
 // common steps
 
-task automatic kill_workers();
-  foreach (workers[i]) workers[i].kill();
-  workers.delete();
-  active_workers = 0;
-endtask
-
 task automatic wait_workers(int limit = 400000);
-  int waited = 0;
-  while (active_workers > 0 && waited < limit) begin
-    @(posedge clk);
-    waited++;
-  end
-  env.check(active_workers == 0, $sformatf("%0d members still busy after %0d cycles", active_workers, limit));
+  env.wait_workers(limit);
 endtask
 
 task automatic wait_init(int limit = 8 * NUM_GROUPS + 200);
@@ -42,7 +32,7 @@ endtask
 
 // an asynchronous reset at a random point of the cycle, with the model reset too
 task automatic hub_reset(int hold = 6);
-  kill_workers();
+  env.kill_workers();
   #($urandom_range(9, 1));
   rst_n = 1'b0;
   env.monitors_on[0] = 0;
@@ -60,7 +50,7 @@ endtask
 
 function automatic void shuffle_members(ref int members[$]);
   members.delete();
-  for (int m = 0; m < NUM_MEMBERS; m++) members.push_back(m);
+  for (int m = 0; m < member_count; m++) members.push_back(m);
   members.shuffle();
 endfunction
 
@@ -80,27 +70,8 @@ function automatic gcfg_t root_cfg(logic [NUM_MEMBERS-1:0] members, op_e op, log
   return cfg;
 endfunction
 
-// one member running episodes on one group
-task automatic member_run(int m, int g, int episodes, int max_gap, int wait_mode);
-  for (int e = 0; e < episodes; e++) begin
-    logic [1:0] resp;
-    bit waiting = (wait_mode == 2) ? 1'($urandom) : 1'(wait_mode);
-    repeat ($urandom_range(max_gap, 0)) @(posedge clk);
-    env.arrive(0, m, g, ddb_env::random_operand(env.model.grp[0][g].op), waiting, resp, env.model.grp[0][g].tenant);
-    if (resp == AXI_OKAY) env.await_outcome(0, m, waiting);
-  end
-endtask
-
 task automatic spawn_member(int m, int g, int episodes, int max_gap, int wait_mode);
-  active_workers++;
-  fork
-    begin
-      workers.push_back(process::self());
-      member_run(m, g, episodes, max_gap, wait_mode);
-      active_workers--;
-    end
-  join_none
-  #0;
+  env.spawn_member(0, m, g, episodes, 0, max_gap, wait_mode);
 endtask
 
 // groups over disjoint random member sets, one per operator
@@ -250,7 +221,8 @@ task automatic test_cfg_program_readback();
   for (int state = 0; state < 3; state++) begin
     for (int c = int'(CMD_NOP); c <= int'(CMD_SET_EPOCH) + 1; c++) begin
       bit ok;
-      gcfg_t cfg = root_cfg(64'h3 << (2 * c), OP_ADD, 4'h2);
+      int m = (2 * c) % NUM_MEMBERS;
+      gcfg_t cfg = root_cfg(64'h3 << m, OP_ADD, 4'h2);
       int g = random_group(used);
       cfg.timeout_sel = 2'd1;
       env.configure(0, g, cfg);
@@ -258,7 +230,7 @@ task automatic test_cfg_program_readback();
       if (state == 2) begin
         env.reg_write(0, REG_PRESCALE, PRESCALE_MIN);
         env.reg_write(0, REG_TIMEOUT0, 1);
-        force_timeout(g, 2 * c);
+        force_timeout(g, m);
       end
       cfg = root_cfg({$urandom, $urandom}, OP_XOR, 4'($urandom));
       cfg.epoch = 3'($urandom);
@@ -287,7 +259,7 @@ task automatic test_arrive_all_ops();
   boot();
   all_ops(ops);
   setup_op_groups(ops, group_of, 6);
-  for (int m = 0; m < NUM_MEMBERS; m++) if (group_of[m] >= 0) spawn_member(m, group_of[m], 6, 20, 2);
+  for (int m = 0; m < member_count; m++) if (group_of[m] >= 0) spawn_member(m, group_of[m], 6, 20, 2);
   wait_workers();
   check_all_groups();
 endtask
@@ -336,27 +308,9 @@ task automatic test_arrive_next_episode();
     end
     env.configure(0, g, root_cfg(mask, OP_ADD, 4'h1));
     for (int delay = 0; delay < 4; delay++) begin
-      foreach (group_members[k]) begin
-        automatic int m = group_members[k];
-        automatic int d = delay;
-        automatic int gg = g;
-        active_workers++;
-        fork
-          begin
-            logic [1:0] resp;
-            workers.push_back(process::self());
-            for (int e = 0; e < 4; e++) begin
-              env.arrive(0, m, gg, ddb_env::random_operand(OP_ADD), 1'b1, resp, 4'h1);
-              while (env.axi_vif[0].wake[m] !== 1'b1) @(posedge clk);
-              repeat (d) @(posedge clk);
-            end
-            env.await_outcome(0, m, 1'b1);
-            active_workers--;
-          end
-        join_none
-      end
-      #0;
+      foreach (group_members[k]) env.spawn_member(0, group_members[k], g, 4, delay, delay, 1, 0);
       wait_workers();
+      foreach (group_members[k]) env.await_outcome(0, group_members[k], 1'b1);
     end
   end
   check_all_groups();
@@ -435,16 +389,16 @@ task automatic test_axi_errors();
   // refused accesses mixed with arrivals under backpressure
   for (int k = 0; k < 40; k++) begin
     automatic int kk = k;
-    active_workers++;
+    env.active_workers++;
     fork
       begin
         ddb_axi_req req;
-        workers.push_back(process::self());
+        env.workers.push_back(process::self());
         req = env.make_write(8 + kk, ADDR_ARRIVE + 16'(8 * (kk % 4)), 64'(kk), 4'h4);
         if (kk % 3 == 0) req.wstrb[0] = 8'hfe;
         if (kk % 3 == 1) req.addr = 16'h3000;
         env.transfer(0, req);
-        active_workers--;
+        env.active_workers--;
       end
     join_none
   end
@@ -495,27 +449,26 @@ task automatic test_busy_refusal();
     end
   end
 
-  // random traffic in which members sometimes arrive again too early
-  for (int m = 3; m < 6; m++) spawn_member(m, g2, 10, 5, 2);
-  for (int m = 3; m < 6; m++) begin
-    automatic int mm = m;
-    active_workers++;
-    fork
-      begin
-        workers.push_back(process::self());
-        repeat (30) begin
-          repeat ($urandom_range(60, 1)) @(posedge clk);
-          if (env.model.mem[0][mm].pending && env.model.mem[0][mm].counted) begin
-            logic [1:0] r;
-            env.arrive(0, mm, g2, 64'hdead, 1'($urandom), r, 4'h5);
-          end
-        end
-        active_workers--;
+  // episodes in which the counted members try again before the last member arrives
+  env.axi[0].random_timing();
+  for (int e = 0; e < 10; e++) begin
+    bit waiting[6];
+    for (int m = 3; m < 5; m++) begin
+      waiting[m] = 1'($urandom);
+      env.arrive(0, m, g2, ddb_env::random_operand(OP_OR), waiting[m], resp, 4'h5);
+    end
+    repeat ($urandom_range(4, 1)) begin
+      int m = $urandom_range(4, 3);
+      env.arrive(0, m, g2, ddb_env::random_operand(OP_OR), 1'($urandom), resp, 4'h5);
+      if ($urandom % 2) begin
+        member_status_t early;
+        env.read_status(0, m, early);
       end
-    join_none
+    end
+    waiting[5] = 1'($urandom);
+    env.arrive(0, 5, g2, ddb_env::random_operand(OP_OR), waiting[5], resp, 4'h5);
+    for (int m = 3; m < 6; m++) env.await_outcome(0, m, waiting[m]);
   end
-  #0;
-  wait_workers();
   check_all_groups();
 endtask
 
@@ -552,6 +505,7 @@ endtask
 // one status read sampled near the release must not clear a wake that rises after it
 task automatic test_wake_read_race();
   int g = 21;
+  int before_release = 0;
   boot();
   env.axi[0].quiet_timing();
   env.configure(0, g, root_cfg(64'h3, OP_MAX_U, 4'h7));
@@ -567,6 +521,7 @@ task automatic test_wake_read_race();
       end
     join
     repeat (40) @(posedge clk);
+    before_release += status.pending;
     if (status.pending)
       env.check(env.axi_vif[0].wake[0] === 1'b1, $sformatf("offset %0d: wake low after a read that showed pending",
                                                            offset));
@@ -577,6 +532,8 @@ task automatic test_wake_read_race();
     env.await_outcome(0, 0, 1'b0);
     env.await_outcome(0, 1, 1'b0);
   end
+  $display("wake_read_race: %0d reads sampled before the release, %0d after", before_release, 30 - before_release);
+  env.check(before_release > 0 && before_release < 30, "the offsets never straddled the release");
   check_all_groups();
 endtask
 
@@ -809,25 +766,8 @@ task automatic test_throughput();
     int g = random_group(used);
     for (int k = 0; k < 8; k++) mask[members[8*i+k]] = 1'b1;
     env.configure(0, g, root_cfg(mask, OP_ADD, 4'h0));
-    for (int k = 0; k < 8; k++) begin
-      automatic int m = members[8*i+k];
-      automatic int gg = g;
-      active_workers++;
-      fork
-        begin
-          workers.push_back(process::self());
-          for (int e = 0; e < episodes; e++) begin
-            logic [1:0] resp;
-            repeat ($urandom_range(2, 0)) @(posedge clk);
-            env.arrive(0, m, gg, {$urandom, $urandom}, 1'b1, resp, 4'h0);
-            while (env.axi_vif[0].wake[m] !== 1'b1) @(posedge clk);
-          end
-          active_workers--;
-        end
-      join_none
-    end
+    for (int k = 0; k < 8; k++) env.spawn_member(0, members[8*i+k], g, episodes, 0, 2, 1, 0);
   end
-  #0;
   env.accept_log.delete();
   wait_workers();
 
@@ -837,7 +777,7 @@ task automatic test_throughput();
   rate = real'(last - first) / real'(env.accept_log[last] - env.accept_log[first]);
   $display("throughput: %0.3f accepted arrivals per cycle over %0d arrivals (target 0.45)", rate, last - first);
   env.check(rate >= 0.45, $sformatf("throughput %0.3f below 0.45", rate));
-  for (int m = 0; m < NUM_MEMBERS; m++) env.await_outcome(0, m, 1'b1);
+  for (int m = 0; m < member_count; m++) env.await_outcome(0, m, 1'b1);
   check_all_groups();
 endtask
 
@@ -853,10 +793,18 @@ task automatic test_hub_reset_mid_traffic();
     int busy_member = -1;
 
     setup_op_groups(ops, group_of, 6);
-    for (int m = 0; m < NUM_MEMBERS; m++) if (group_of[m] >= 0) spawn_member(m, group_of[m], 50, 10, 2);
+    for (int m = 0; m < member_count; m++) if (group_of[m] >= 0) spawn_member(m, group_of[m], 50, 10, 2);
     if (round == 2) env.reg_write(0, REG_PRESCALE, PRESCALE_MIN);
     repeat ($urandom_range(1500, 200)) @(posedge clk);
-    for (int m = 0; m < NUM_MEMBERS; m++) if (env.model.mem[0][m].pending) busy_member = m;
+    begin
+      int pending = 0;
+      for (int m = 0; m < member_count; m++)
+        if (env.model.mem[0][m].pending) begin
+          busy_member = m;
+          pending++;
+        end
+      $display("reset %0d at cycle %0d with %0d arrivals pending", round, env.cycle, pending);
+    end
     hub_reset();
 
     // the first cycle after reset: registers, an arrival and a status read
@@ -874,7 +822,7 @@ task automatic test_hub_reset_mid_traffic();
 
   // traffic runs to the end after the last reset
   setup_op_groups(ops, group_of, 6);
-  for (int m = 0; m < NUM_MEMBERS; m++) if (group_of[m] >= 0) spawn_member(m, group_of[m], 4, 10, 2);
+  for (int m = 0; m < member_count; m++) if (group_of[m] >= 0) spawn_member(m, group_of[m], 4, 10, 2);
   wait_workers();
   check_all_groups();
 endtask
@@ -1039,6 +987,168 @@ task automatic test_abort_queued_arrivals();
   check_all_groups();
 endtask
 
+// FP32 sums in the fixed order, against the generated episodes of one hub without children
+task automatic test_fadd_order();
+  string path;
+  int fd;
+  int episodes = 0;
+  int g = 0;
+  if (!$value$plusargs("FADD_EPISODES=%s", path)) path = "dv/tests/cases/fadd_episodes.txt";
+  fd = $fopen(path, "r");
+  if (fd == 0) $fatal(1, "FAIL fadd_order: cannot open %s", path);
+  env.check(NUM_MEMBERS == 64, "the generated episodes are for 64 member slots");
+  boot();
+  while (!$feof(fd) && env.errors == 0) begin
+    string line;
+    logic [63:0] mask;
+    logic [3:0] child_mask;
+    logic [31:0] expected;
+    logic [31:0] operand[64];
+    logic [31:0] partial[4];
+    int members[$];
+    bit ok;
+    gcfg_t cfg;
+    int offset;
+    void'($fgets(line, fd));
+    if (line.len() < 16 || line[0] == "#") continue;
+    void'($sscanf(line, "%h %h %h", mask, child_mask, expected));
+    if (child_mask != 0) continue;
+    offset = 28;
+    for (int i = 0; i < 64; i++) begin
+      void'($sscanf(line.substr(offset, offset + 7), "%h", operand[i]));
+      offset += 9;
+    end
+
+    // a fresh group per episode, because an ACTIVE group cannot be rewritten
+    cfg = root_cfg(mask, OP_FADD, 4'h7);
+    env.group_command(0, g, CMD_WRITE, cfg, ok);
+    if (!ok) begin
+      env.fail("CMD_WRITE with OP_FADD refused");
+      break;
+    end
+    env.group_cmd(0, g, CMD_ENABLE);
+    env.model.fadd_expected[0][g] = expected;
+    for (int m = 0; m < 64; m++) if (mask[m]) members.push_back(m);
+    members.shuffle();
+
+    // all but one arrive, one of them tries again with another operand, then the last one
+    for (int k = 0; k < members.size() - 1; k++)
+      env.spawn_arrival(0, members[k], g, {$urandom, operand[members[k]]}, 20, 1'($urandom));
+    if (members.size() > 1) begin
+      logic [1:0] resp;
+      while (!env.model.mem[0][members[0]].counted) @(posedge clk);
+      env.arrive(0, members[0], g, 64'h7f80_0000, 1'b0, resp, 4'h7);
+    end
+    env.spawn_arrival(0, members[members.size() - 1], g, {$urandom, operand[members[members.size() - 1]]}, 5,
+                      1'($urandom));
+    wait_workers();
+    g = (g + 1) % NUM_GROUPS;
+    episodes++;
+  end
+  $fclose(fd);
+  $display("fadd_order: %0d episodes", episodes);
+  check_all_groups();
+endtask
+
+// quiesce of an open episode, rewrite of its members and episodes on the new map, while another
+// group runs episodes throughout
+task automatic test_reconfig_incomplete();
+  bit used[NUM_GROUPS];
+  int members[$];
+  int old_members[$];
+  int new_members[$];
+  int busy_members[$];
+  logic [NUM_MEMBERS-1:0] old_mask = '0;
+  logic [NUM_MEMBERS-1:0] new_mask = '0;
+  logic [NUM_MEMBERS-1:0] busy_mask = '0;
+  int size = NUM_MEMBERS / 4;
+  int g;
+  int g_busy;
+  int busy_before;
+  bit ok;
+  bit drain_seen = 0;
+  bit watch = 1;
+  logic [1:0] resp;
+  logic [31:0] status;
+  member_status_t member_status;
+  gcfg_t cfg;
+  boot();
+  shuffle_members(members);
+  for (int k = 0; k < size; k++) begin
+    old_members.push_back(members.pop_front());
+    new_members.push_back(members.pop_front());
+    busy_members.push_back(members.pop_front());
+    old_mask[old_members[k]] = 1'b1;
+    new_mask[new_members[k]] = 1'b1;
+    busy_mask[busy_members[k]] = 1'b1;
+  end
+  g = random_group(used);
+  g_busy = random_group(used);
+
+  // the quiesced group maps two child ports, which are down and count as drained
+  cfg = root_cfg(old_mask, OP_ADD, 4'h5);
+  cfg.child_mask = 4'b0101;
+  cfg.timeout_sel = 2'd1;
+  env.configure(0, g, cfg);
+  env.configure(0, g_busy, root_cfg(busy_mask, OP_XOR, 4'h6));
+  foreach (busy_members[k]) spawn_member(busy_members[k], g_busy, 16, 40, 2);
+
+  // an open episode with half of its members counted
+  env.model.abort_tolerated[0][g] = 1'b1;
+  for (int k = 0; k < size / 2; k++) begin
+    env.arrive(0, old_members[k], g, 64'(k + 1), 1'(k % 2), resp, 4'h5);
+    env.check(resp == AXI_OKAY, "arrival to the open episode refused");
+  end
+
+  fork
+    while (watch) begin
+      @(posedge clk);
+      if (u_hub0.u_hub.u_reconfig.busy_o) drain_seen = 1'b1;
+    end
+  join_none
+  repeat (20) @(posedge clk);
+  busy_before = env.model.grp[0][g_busy].releases;
+  env.group_command(0, g, CMD_QUIESCE, cfg, ok);
+  env.model.abort_tolerated[0][g] = 1'b0;
+  env.check(ok, "quiesce of an open episode refused");
+  env.check(drain_seen, "REG_STATUS drain bit never set");
+  env.reg_read(0, REG_STATUS, status);
+  env.check(!status[3], "drain bit still set after the drain");
+  for (int k = 0; k < size / 2; k++) env.await_outcome(0, old_members[k], 1'(k % 2));
+  for (int k = 0; k < size / 2; k++) begin
+    env.read_status(0, old_members[k], member_status);
+    env.check(member_status.outcome == OUT_ABORT_RECONFIG,
+              $sformatf("member %0d outcome %s", old_members[k], member_status.outcome.name()));
+  end
+  env.check_group(0, g);
+
+  // quiesced: arrivals refused, a second quiesce refused, the configuration rewritten
+  env.arrive(0, old_members[size-1], g, 64'd9, 1'b0, resp, 4'h5);
+  env.check(resp == AXI_SLVERR, "arrival to a quiesced group accepted");
+  env.read_status(0, old_members[size-1], member_status);
+  env.check(member_status.outcome == OUT_REF_QUIESCED, "arrival to a quiesced group not refused");
+  env.group_command(0, g, CMD_QUIESCE, cfg, ok);
+  env.check(!ok, "second quiesce accepted");
+  cfg = root_cfg(new_mask, OP_MAX_U, 4'h7);
+  cfg.epoch = 3'd5;
+  cfg.sense = 1'b1;
+  env.group_command(0, g, CMD_WRITE, cfg, ok);
+  env.group_command(0, g, CMD_SET_EPOCH, cfg, ok);
+  env.group_cmd(0, g, CMD_REENABLE);
+  env.check_group(0, g);
+  env.check(env.model.grp[0][g_busy].releases > busy_before,
+            "the other group made no progress during the reconfiguration");
+
+  // episodes with the new map, and an old member refused
+  env.arrive(0, old_members[0], g, 64'd1, 1'b0, resp, 4'h7);
+  env.check(resp == AXI_SLVERR, "old member accepted by the new map");
+  foreach (new_members[k]) spawn_member(new_members[k], g, 6, 20, 2);
+  wait_workers();
+  watch = 0;
+  env.check(env.model.grp[0][g].releases == 6, "episodes of the new map");
+  check_all_groups();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "reset_and_init": test_reset_and_init();
@@ -1054,9 +1164,11 @@ task automatic run_test(string name);
     "reg_limits": test_reg_limits();
     "timeout_abort": test_timeout_abort();
     "throughput": test_throughput();
+    "fadd_order": test_fadd_order();
     "timeout_race": test_timeout_race();
     "abort_queued_arrivals": test_abort_queued_arrivals();
     "hub_reset_mid_traffic": test_hub_reset_mid_traffic();
+    "reconfig_incomplete": test_reconfig_incomplete();
     default: $fatal(1, "FAIL %s: no such test in tb_hub1", name);
   endcase
 endtask

@@ -51,8 +51,6 @@ module tb_hub21;
   ddb_env env;
   string  test_name;
   int     seed;
-  process workers[$];
-  int     active_workers;
 
   `include "ddb_tree_steps.svh"
   `include "tb_hub21_tests.svh"
@@ -63,11 +61,11 @@ module tb_hub21;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     process::self().srandom(seed);
     #1 rst_n = 1'b0;
-    for (int h = 0; h < NUM_HUBS; h++) wait (axi_vifs[h] != null && lite_vifs[h] != null);
+    wait (hub_ports.size() == NUM_HUBS);
     env = new(NUM_HUBS, test_name);
     env.lag_window = 600;
     env.watchdog_limit = 2000000;
-    for (int h = 0; h < NUM_HUBS; h++) env.attach(h, axi_vifs[h], lite_vifs[h]);
+    foreach (hub_ports[i]) env.attach(hub_ports[i].hub, hub_ports[i].axi, hub_ports[i].lite);
     for (int l = 0; l < NUM_LINKS; l++) env.model.connect(LINK_PARENT[l], LINK_PARENT_PORT[l], LINK_CHILD[l]);
     env.start();
     run_test(test_name);

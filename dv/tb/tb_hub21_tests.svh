@@ -1,47 +1,42 @@
 localparam logic [NUM_HUBS-1:0] ALL_HUBS = '1;
 localparam logic [NUM_HUBS-1:0] LEAF_HUBS = ALL_HUBS << FIRST_LEAF;
 
+localparam int SAVED_EPISODES = 200;
+
 int latencies[$];
 int delay[NUM_HUBS][NUM_MEMBERS];
-int saved_delay[40][NUM_HUBS][NUM_MEMBERS];
+int saved_delay[SAVED_EPISODES][NUM_HUBS][NUM_MEMBERS];
+
+// episode counts in variables, so that the loops calling timed_episode are not unrolled
+int random_episodes = 12;
+int burst_episodes = 4;
+int saved_episodes = SAVED_EPISODES;
 
 // one episode: every member of g arrives and waits after its own delay; returns the latency
 task automatic timed_episode(int g, output int latency);
   longint last_accept = 0;
   longint last_wake = 0;
-  for (int h = 0; h < NUM_HUBS; h++)
-    for (int m = 0; m < NUM_MEMBERS; m++)
-      if (tree_members[g][h][m]) begin
-        automatic int hh = h;
-        automatic int mm = m;
-        automatic int wait_cycles = delay[h][m];
-        active_workers++;
-        fork
-          begin
-            logic [1:0] resp;
-            workers.push_back(process::self());
-            repeat (wait_cycles) @(posedge clk);
-            env.arrive(hh, mm, g, ddb_env::random_operand(env.model.grp[hh][g].op), 1'b1, resp,
-                       env.model.grp[hh][g].tenant);
-            if (resp == AXI_OKAY) env.await_outcome(hh, mm, 1'b1, 20000);
-            active_workers--;
-          end
-        join_none
-      end
-  #0;
+  int todo[$];
+  for (int h = 0; h < hub_count; h++)
+    for (int m = 0; m < member_count; m++) if (tree_members[g][h][m]) todo.push_back(h * NUM_MEMBERS + m);
+  foreach (todo[i]) begin
+    int h = todo[i] / NUM_MEMBERS;
+    int m = todo[i] % NUM_MEMBERS;
+    env.spawn_member(h, m, g, 1, delay[h][m], delay[h][m], 1);
+  end
   wait_workers();
-  for (int h = FIRST_LEAF; h < NUM_HUBS; h++)
-    for (int m = 0; m < NUM_MEMBERS; m++)
+  for (int h = FIRST_LEAF; h < hub_count; h++)
+    for (int m = 0; m < member_count; m++)
       if (tree_members[g][h][m] && env.accept_cycle[h][m] > last_accept) last_accept = env.accept_cycle[h][m];
-  for (int h = 0; h < NUM_HUBS; h++)
-    for (int m = 0; m < NUM_MEMBERS; m++)
+  for (int h = 0; h < hub_count; h++)
+    for (int m = 0; m < member_count; m++)
       if (tree_members[g][h][m] && env.rise_cycle[h][m] > last_wake) last_wake = env.rise_cycle[h][m];
   latency = int'(last_wake - last_accept);
 endtask
 
 function automatic void random_delays(int g, int spread);
-  for (int h = 0; h < NUM_HUBS; h++)
-    for (int m = 0; m < NUM_MEMBERS; m++) delay[h][m] = tree_members[g][h][m] ? $urandom_range(spread, 0) : 0;
+  for (int h = 0; h < hub_count; h++)
+    for (int m = 0; m < member_count; m++) delay[h][m] = tree_members[g][h][m] ? $urandom_range(spread, 0) : 0;
 endfunction
 
 function automatic void report(string what, ref int values[$]);
@@ -92,7 +87,7 @@ endtask
 task automatic test_latency();
   int g_none, g_add, g_single, burst_leaf, latency;
   boot_tree();
-  for (int h = 0; h < NUM_HUBS; h++) env.axi[h].quiet_timing();
+  for (int h = 0; h < hub_count; h++) env.axi[h].quiet_timing();
   latency_groups(g_none, g_add, burst_leaf);
   g_single = pick_group();
   tree_group(g_single, OP_ADD, 4'h2, ALL_HUBS, 1, 0, LEAF_HUBS);
@@ -100,7 +95,7 @@ task automatic test_latency();
   // random arrivals
   foreach (tree_groups[i]) begin
     int g = tree_groups[i];
-    for (int e = 0; e < 12; e++) begin
+    for (int e = 0; e < random_episodes; e++) begin
       random_delays(g, 60);
       timed_episode(g, latency);
       check_latency($sformatf("group %0d episode %0d", g, e), latency);
@@ -110,9 +105,9 @@ task automatic test_latency();
 
   // a burst of sixteen members of one leaf arriving last
   latencies.delete();
-  for (int e = 0; e < 4; e++) begin
+  for (int e = 0; e < burst_episodes; e++) begin
     random_delays(g_add, 30);
-    for (int m = 0; m < NUM_MEMBERS; m++) if (tree_members[g_add][burst_leaf][m]) delay[burst_leaf][m] = 200;
+    for (int m = 0; m < member_count; m++) if (tree_members[g_add][burst_leaf][m]) delay[burst_leaf][m] = 200;
     timed_episode(g_add, latency);
     check_latency("burst", latency);
   end
@@ -120,8 +115,8 @@ task automatic test_latency();
 
   // every leaf completes in the same cycle
   latencies.delete();
-  for (int e = 0; e < 4; e++) begin
-    for (int h = 0; h < NUM_HUBS; h++) for (int m = 0; m < NUM_MEMBERS; m++) delay[h][m] = 20;
+  for (int e = 0; e < burst_episodes; e++) begin
+    for (int h = 0; h < hub_count; h++) for (int m = 0; m < member_count; m++) delay[h][m] = 20;
     timed_episode(g_single, latency);
     check_latency("simultaneous leaves", latency);
   end
@@ -136,21 +131,21 @@ task automatic test_latency_corrupt();
   int g, latency;
   real clean_mean, noisy_mean;
   boot_tree();
-  for (int h = 0; h < NUM_HUBS; h++) env.axi[h].quiet_timing();
+  for (int h = 0; h < hub_count; h++) env.axi[h].quiet_timing();
   g = pick_group();
   tree_group(g, OP_ADD, 4'h3, ALL_HUBS, 4, 0, LEAF_HUBS);
-  foreach (saved_delay[e]) begin
+  for (int e = 0; e < saved_episodes; e++) begin
     random_delays(g, 60);
     saved_delay[e] = delay;
   end
 
-  foreach (saved_delay[e]) begin
+  for (int e = 0; e < saved_episodes; e++) begin
     delay = saved_delay[e];
     timed_episode(g, latency);
     clean.push_back(latency);
   end
   set_corruption(1000);
-  foreach (saved_delay[e]) begin
+  for (int e = 0; e < saved_episodes; e++) begin
     delay = saved_delay[e];
     timed_episode(g, latency);
     noisy.push_back(latency);

@@ -23,8 +23,8 @@ task automatic test_link_corrupt();
   foreach (rates[r]) begin
     int first = tree_groups.size();
     set_corruption(rates[r]);
-    for (int k = 0; k < 4; k++) tree_group(pick_group(), (k % 2) ? OP_ADD : OP_XOR, 4'h3, 5'h1f, 3);
-    for (int i = first; i < tree_groups.size(); i++) spawn_group(tree_groups[i], (r == 0) ? 6 : 10, 20);
+    for (int k = 0; k < hub_count - 1; k++) tree_group(pick_group(), (k % 2) ? OP_ADD : OP_XOR, 4'h3, 5'h1f, 3);
+    for (int i = first; i < tree_groups.size(); i++) spawn_group(tree_groups[i], (r == 0) ? 20 : 30, 20);
     wait_workers();
     $display("corruption 1 in %0d flits:", rates[r]);
     report_links();
@@ -32,7 +32,7 @@ task automatic test_link_corrupt();
   set_corruption(0);
   env.wait_cycles(500);
   check_tree();
-  for (int h = 0; h < NUM_HUBS; h++) env.reg_expect(h, REG_STALE_COUNT, 0);
+  for (int h = 0; h < hub_count; h++) env.reg_expect(h, REG_STALE_COUNT, 0);
 endtask
 
 // one direction of link 0 corrupted until both ends give up (root to hub 1)
@@ -48,9 +48,9 @@ task automatic test_link_one_way_down();
   wait_workers();
 
   // everyone but one root member arrives, waiting
-  for (int m = 0; m < NUM_MEMBERS; m++) if (tree_members[g][0][m]) last_member = m;
-  for (int h = 0; h < NUM_HUBS; h++)
-    for (int m = 0; m < NUM_MEMBERS; m++)
+  for (int m = 0; m < member_count; m++) if (tree_members[g][0][m]) last_member = m;
+  for (int h = 0; h < hub_count; h++)
+    for (int m = 0; m < member_count; m++)
       if (tree_members[g][h][m] && !(h == 0 && m == last_member)) env.arrive(h, m, g, 64'(m + 1), 1'b1, resp, 4'h5);
   env.wait_cycles(300);
 
@@ -65,8 +65,8 @@ task automatic test_link_one_way_down();
   env.model.link_down(0, 0, env.cycle);
   env.model.cut[0][0] = 1'b0;
   tolerate_aborts(g, 1'b0);
-  for (int h = 0; h < NUM_HUBS; h++)
-    for (int m = 0; m < NUM_MEMBERS; m++) if (tree_members[g][h][m]) env.await_outcome(h, m, 1'b1);
+  for (int h = 0; h < hub_count; h++)
+    for (int m = 0; m < member_count; m++) if (tree_members[g][h][m]) env.await_outcome(h, m, 1'b1);
   env.reg_expect(0, REG_FAULT, 32'h1, 32'h1);
   env.reg_expect(1, REG_FAULT, 32'h10, 32'h10);
 
@@ -100,7 +100,7 @@ task automatic test_link_loss_idle_groups();
   wait_link_active(0, 20000);
   wait_workers();
   foreach (tree_groups[i])
-    for (int h = 0; h < NUM_HUBS; h++) if (tree_hubs[tree_groups[i]][h]) env.check_group(h, tree_groups[i]);
+    for (int h = 0; h < hub_count; h++) if (tree_hubs[tree_groups[i]][h]) env.check_group(h, tree_groups[i]);
 
   realign(g_lost);
   spawn_group(g_lost, 3, 10);
@@ -123,16 +123,16 @@ task automatic test_rearm_leaves_first();
   wait_workers();
 
   // every member but one at the root arrives; the root times out
-  for (int m = 0; m < NUM_MEMBERS; m++) if (tree_members[g][0][m]) skip = m;
+  for (int m = 0; m < member_count; m++) if (tree_members[g][0][m]) skip = m;
   tolerate_aborts(g, 1'b1);
-  for (int h = 0; h < NUM_HUBS; h++)
-    for (int m = 0; m < NUM_MEMBERS; m++)
+  for (int h = 0; h < hub_count; h++)
+    for (int m = 0; m < member_count; m++)
       if (tree_members[g][h][m] && !(h == 0 && m == skip)) env.arrive(h, m, g, 64'(1 << m), 1'b1, resp, 4'h2);
   env.wait_cycles(4 * NUM_GROUPS + 16 * PRESCALE_MIN + 400);
   env.model.abort_group(0, g, CAUSE_TIMEOUT, -1, env.cycle);
   tolerate_aborts(g, 1'b0);
-  for (int h = 0; h < NUM_HUBS; h++)
-    for (int m = 0; m < NUM_MEMBERS; m++)
+  for (int h = 0; h < hub_count; h++)
+    for (int m = 0; m < member_count; m++)
       if (tree_members[g][h][m] && !(h == 0 && m == skip)) env.await_outcome(h, m, 1'b1);
 
   // leaves first: each completing leaf aborts the whole tree again
@@ -140,15 +140,15 @@ task automatic test_rearm_leaves_first();
     int leaf = LINK_CHILD[l];
     if (!primary_link(l) || leaf == 1) continue;
     env.group_cmd(leaf, g, CMD_REARM);
-    for (int m = 0; m < NUM_MEMBERS; m++) if (tree_members[g][leaf][m]) env.arrive(leaf, m, g, 64'h1, 1'b1, resp, 4'h2);
-    for (int m = 0; m < NUM_MEMBERS; m++) if (tree_members[g][leaf][m]) env.await_outcome(leaf, m, 1'b1);
+    for (int m = 0; m < member_count; m++) if (tree_members[g][leaf][m]) env.arrive(leaf, m, g, 64'h1, 1'b1, resp, 4'h2);
+    for (int m = 0; m < member_count; m++) if (tree_members[g][leaf][m]) env.await_outcome(leaf, m, 1'b1);
     env.wait_cycles(400);
-    for (int h = 0; h < NUM_HUBS; h++) env.check_group(h, g);
+    for (int h = 0; h < hub_count; h++) env.check_group(h, g);
   end
 
   // root first, then every hub: the tree completes again
   env.group_cmd(0, g, CMD_REARM);
-  for (int h = 1; h < NUM_HUBS; h++) if (env.model.grp[h][g].state == GS_ABORTED) env.group_cmd(h, g, CMD_REARM);
+  for (int h = 1; h < hub_count; h++) if (env.model.grp[h][g].state == GS_ABORTED) env.group_cmd(h, g, CMD_REARM);
   spawn_group(g, 3, 10);
   wait_workers();
   check_tree();
@@ -175,11 +175,141 @@ task automatic test_link_retrain_mid_traffic();
   wait_link_active(1, 20000);
 
   // an arrival right after the link is back finds the group aborted
-  for (int m = 0; m < NUM_MEMBERS; m++) if (tree_members[g_link][2][m]) member = m;
+  for (int m = 0; m < member_count; m++) if (tree_members[g_link][2][m]) member = m;
   env.arrive(2, member, g_link, 64'h7, 1'b0, resp, 4'h6);
   env.await_outcome(2, member, 1'b0);
   realign(g_link);
   spawn_group(g_link, 3, 10);
+  wait_workers();
+  check_tree();
+endtask
+
+// a leaf quiesces an open episode, which aborts it across the tree, and rejoins with new members
+// while another group runs throughout
+task automatic test_reconfig_tree();
+  int g;
+  int g_other;
+  int leaf = 4;
+  int waiting[$];
+  int other_before;
+  int drain_cycles = 0;
+  logic [1:0] resp;
+  bit ok;
+  gcfg_t cfg = '0;
+  boot_tree();
+  g = pick_group();
+  tree_group(g, OP_ADD, 4'h5, 5'b10011, 3);
+  g_other = pick_group();
+  tree_group(g_other, OP_XOR, 4'h6, 5'b01101, 3);
+  spawn_group(g, 2, 10);
+  wait_workers();
+  spawn_group(g_other, 12, 40);
+
+  // an open episode in which the root's members wait
+  tolerate_aborts(g, 1'b1);
+  for (int m = 0; m < member_count; m++) begin
+    if (!tree_members[g][0][m]) continue;
+    env.arrive(0, m, g, 64'(m + 1), 1'b1, resp, 4'h5);
+    env.check(resp == AXI_OKAY, "root arrival refused");
+    waiting.push_back(m);
+  end
+  env.wait_cycles(100);
+
+  // the leaf's abort goes up the tree, and its drain waits for the parent link's acknowledgment
+  other_before = env.model.grp[0][g_other].releases;
+  fork
+    forever begin
+      @(posedge clk);
+      if (u_tree.g_hub[4].u_hub.u_hub.u_reconfig.busy_o) drain_cycles++;
+    end
+  join_none
+  env.group_command(leaf, g, CMD_QUIESCE, cfg, ok);
+  env.check(ok, "quiesce at the leaf refused");
+  $display("leaf drain: %0d cycles", drain_cycles);
+  env.check(drain_cycles >= 16, $sformatf("drain of %0d cycles did not wait for the parent link",
+                                          drain_cycles));
+  foreach (waiting[i]) env.await_outcome(0, waiting[i], 1'b1);
+  tolerate_aborts(g, 1'b0);
+  env.check(env.model.grp[leaf][g].state == GS_QUIESCED && env.model.grp[0][g].state == GS_ABORTED,
+            "group states after the quiesce");
+  for (int h = 0; h < hub_count; h++) if (tree_hubs[g][h]) env.check_group(h, g);
+
+  // new members at the leaf, one epoch for the tree, then the leaf re-enabled last
+  tree_members[g][leaf] = take_members(leaf, 2);
+  cfg.member_mask = tree_members[g][leaf];
+  cfg.op = OP_ADD;
+  cfg.tenant = 4'h5;
+  env.group_command(leaf, g, CMD_WRITE, cfg, ok);
+  env.check(ok, "rewrite of the quiesced leaf refused");
+  realign(g);
+  env.group_cmd(leaf, g, CMD_REENABLE);
+  spawn_group(g, 3, 10);
+  wait_workers();
+  env.check(env.model.grp[0][g_other].releases > other_before,
+            "the other group made no progress during the reconfiguration");
+  check_tree();
+endtask
+
+// the leaf's parent link fails while the leaf drains, and the port counts as drained
+task automatic test_reconfig_link_loss();
+  int g;
+  int leaf = 4;
+  int link = 3;
+  int g_idle;
+  int drain_cycles = 0;
+  logic [31:0] status;
+  logic [1:0] resp;
+  bit ok;
+  gcfg_t cfg = '0;
+  boot_tree();
+  g = pick_group();
+  tree_group(g, OP_MAX_U, 4'h4, 5'b10011, 3);
+  g_idle = pick_group();
+  tree_group(g_idle, OP_OR, 4'h2, 5'b10011, 2);
+  spawn_group(g, 2, 10);
+  wait_workers();
+
+  // every flit from the leaf to its parent is corrupted, so the leaf's abort is never acknowledged
+  tolerate_aborts(g, 1'b1);
+  for (int m = 0; m < member_count; m++) begin
+    if (!tree_members[g][0][m]) continue;
+    env.arrive(0, m, g, 64'(m + 1), 1'b1, resp, 4'h4);
+  end
+  env.wait_cycles(100);
+  env.model.cut[LINK_PARENT[link]][LINK_PARENT_PORT[link]] = 1'b1;
+  u_tree.corrupt_ba[link] = 1;
+  fork
+    forever begin
+      @(posedge clk);
+      if (u_tree.g_hub[4].u_hub.u_hub.u_reconfig.busy_o) drain_cycles++;
+    end
+  join_none
+  env.lite[leaf].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g)}, resp);
+  ok = env.model.command(leaf, g, CMD_QUIESCE, cfg, env.cycle);
+  env.check(ok && resp == AXI_OKAY, "quiesce at the leaf refused");
+
+  // one drain at a time: a second quiesce is refused and changes nothing
+  env.lite[leaf].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g_idle)}, resp);
+  env.check(resp == AXI_SLVERR, "second quiesce accepted during a drain");
+  env.reg_read(leaf, REG_STATUS, status);
+  env.check(status[3], "REG_STATUS drain bit clear during the drain");
+  env.wait_drain(leaf);
+  $display("leaf drain over a failing link: %0d cycles", drain_cycles);
+  env.check(drain_cycles > 96, "drain ended before the link gave up");
+  env.wait_link_lost(LINK_PARENT[link], LINK_PARENT_PORT[link]);
+  env.wait_link_lost(leaf, PORT_PARENT);
+  env.model.link_down(LINK_PARENT[link], LINK_PARENT_PORT[link], env.cycle);
+  u_tree.corrupt_ba[link] = 0;
+  env.model.cut[LINK_PARENT[link]][LINK_PARENT_PORT[link]] = 1'b0;
+  wait_link_active(link, 20000);
+  env.wait_cycles(200);
+  tolerate_aborts(g, 1'b0);
+  for (int h = 0; h < hub_count; h++) if (tree_hubs[g][h]) env.check_group(h, g);
+
+  // the tree rejoins with the leaf re-enabled last
+  realign(g);
+  env.group_cmd(leaf, g, CMD_REENABLE);
+  spawn_group(g, 3, 10);
   wait_workers();
   check_tree();
 endtask
@@ -192,6 +322,8 @@ task automatic run_test(string name);
     "link_loss_idle_groups": test_link_loss_idle_groups();
     "rearm_leaves_first": test_rearm_leaves_first();
     "link_retrain_mid_traffic": test_link_retrain_mid_traffic();
+    "reconfig_tree": test_reconfig_tree();
+    "reconfig_link_loss": test_reconfig_link_loss();
     default: $fatal(1, "FAIL %s: no such test in tb_hub5", name);
   endcase
 endtask

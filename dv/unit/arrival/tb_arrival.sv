@@ -7,106 +7,129 @@ module tb_arrival;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [1:0] BURST_WRAP = 2'b10;
 
-  logic clk;
-  logic rst_n;
-  int unsigned cycle;
+  logic                               clk;
+  logic                               rst_n;
+  int unsigned                        cycle;
 
   // axi master
-  logic awvalid;
-  logic awready;
-  logic [AXI_ID_W-1:0] awid;
-  logic [AXI_ADDR_W-1:0] awaddr;
-  logic [7:0] awlen;
-  logic [2:0] awsize;
-  logic [1:0] awburst;
-  logic [AXI_USER_W-1:0] awuser;
-  logic wvalid;
-  logic wready;
-  logic [AXI_DATA_W-1:0] wdata;
-  logic [AXI_STRB_W-1:0] wstrb;
-  logic wlast;
-  logic bvalid;
-  logic bready;
-  logic [AXI_ID_W-1:0] bid;
-  logic [1:0] bresp;
-  logic arvalid;
-  logic arready;
-  logic [AXI_ID_W-1:0] arid;
-  logic [AXI_ADDR_W-1:0] araddr;
-  logic [7:0] arlen;
-  logic [2:0] arsize;
-  logic [1:0] arburst;
-  logic [AXI_USER_W-1:0] aruser;
-  logic rvalid;
-  logic rready;
-  logic [AXI_ID_W-1:0] rid;
-  logic [AXI_DATA_W-1:0] rdata;
-  logic [1:0] rresp;
-  logic rlast;
-  logic [NUM_MEMBERS-1:0] wake;
+  logic                               awvalid;
+  logic                               awready;
+  logic            [    AXI_ID_W-1:0] awid;
+  logic            [  AXI_ADDR_W-1:0] awaddr;
+  logic            [             7:0] awlen;
+  logic            [             2:0] awsize;
+  logic            [             1:0] awburst;
+  logic            [  AXI_USER_W-1:0] awuser;
+  logic                               wvalid;
+  logic                               wready;
+  logic            [  AXI_DATA_W-1:0] wdata;
+  logic            [  AXI_STRB_W-1:0] wstrb;
+  logic                               wlast;
+  logic                               bvalid;
+  logic                               bready;
+  logic            [    AXI_ID_W-1:0] bid;
+  logic            [             1:0] bresp;
+  logic                               arvalid;
+  logic                               arready;
+  logic            [    AXI_ID_W-1:0] arid;
+  logic            [  AXI_ADDR_W-1:0] araddr;
+  logic            [             7:0] arlen;
+  logic            [             2:0] arsize;
+  logic            [             1:0] arburst;
+  logic            [  AXI_USER_W-1:0] aruser;
+  logic                               rvalid;
+  logic                               rready;
+  logic            [    AXI_ID_W-1:0] rid;
+  logic            [  AXI_DATA_W-1:0] rdata;
+  logic            [             1:0] rresp;
+  logic                               rlast;
+  logic            [ NUM_MEMBERS-1:0] wake;
 
   // engine side
-  logic ev_valid;
-  event_t ev;
-  logic ev_pop;
-  logic dec_valid;
-  arr_decision_t dec;
-  logic mark_valid;
-  logic [GROUP_W-1:0] mark_group;
-  logic rel_valid;
-  member_release_t rel;
-  logic dj_valid;
-  down_job_t dj;
-  logic [DJ_FREE_W-1:0] dj_free;
-  logic [NUM_CHILDREN-1:0] child_valid;
-  msg_t [NUM_CHILDREN-1:0] child_msg;
-  logic [NUM_CHILDREN-1:0] child_ready;
+  logic                               ev_valid;
+  event_t                             ev;
+  logic                               ev_pop;
+  logic                               dec_valid;
+  arr_decision_t                      dec;
+  logic                               mark_valid;
+  logic            [     GROUP_W-1:0] mark_group;
+  logic                               rel_valid;
+  member_release_t                    rel;
+  logic                               dj_valid;
+  down_job_t                          dj;
+  logic            [   DJ_FREE_W-1:0] dj_free;
+  logic            [NUM_CHILDREN-1:0] child_valid;
+  msg_t            [NUM_CHILDREN-1:0] child_msg;
+  logic            [NUM_CHILDREN-1:0] child_ready;
+
+  // fold reads take the read multiplexer at random, so read addresses must wait for them
+  logic                               fold_read_valid;
+  logic            [    MEMBER_W-1:0] fold_read_member;
+  logic            [        FP_W-1:0] fold_read_result;
+  int unsigned                        fold_reads;
+  int unsigned                        fold_read_stalls;
 
   ddb_arrival_port u_port (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .s_axi_awvalid_i(awvalid),
-      .s_axi_awready_o(awready),
-      .s_axi_awid_i   (awid),
-      .s_axi_awaddr_i (awaddr),
-      .s_axi_awlen_i  (awlen),
-      .s_axi_awsize_i (awsize),
-      .s_axi_awburst_i(awburst),
-      .s_axi_awuser_i (awuser),
-      .s_axi_wvalid_i (wvalid),
-      .s_axi_wready_o (wready),
-      .s_axi_wdata_i  (wdata),
-      .s_axi_wstrb_i  (wstrb),
-      .s_axi_wlast_i  (wlast),
-      .s_axi_bvalid_o (bvalid),
-      .s_axi_bready_i (bready),
-      .s_axi_bid_o    (bid),
-      .s_axi_bresp_o  (bresp),
-      .s_axi_arvalid_i(arvalid),
-      .s_axi_arready_o(arready),
-      .s_axi_arid_i   (arid),
-      .s_axi_araddr_i (araddr),
-      .s_axi_arlen_i  (arlen),
-      .s_axi_arsize_i (arsize),
-      .s_axi_arburst_i(arburst),
-      .s_axi_aruser_i (aruser),
-      .s_axi_rvalid_o (rvalid),
-      .s_axi_rready_i (rready),
-      .s_axi_rid_o    (rid),
-      .s_axi_rdata_o  (rdata),
-      .s_axi_rresp_o  (rresp),
-      .s_axi_rlast_o  (rlast),
-      .wake_o         (wake),
-      .ev_valid_o     (ev_valid),
-      .ev_o           (ev),
-      .ev_pop_i       (ev_pop),
-      .dec_valid_i    (dec_valid),
-      .dec_i          (dec),
-      .mark_valid_i   (mark_valid),
-      .mark_group_i   (mark_group),
-      .rel_valid_i    (rel_valid),
-      .rel_i          (rel)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .s_axi_awvalid_i    (awvalid),
+      .s_axi_awready_o    (awready),
+      .s_axi_awid_i       (awid),
+      .s_axi_awaddr_i     (awaddr),
+      .s_axi_awlen_i      (awlen),
+      .s_axi_awsize_i     (awsize),
+      .s_axi_awburst_i    (awburst),
+      .s_axi_awuser_i     (awuser),
+      .s_axi_wvalid_i     (wvalid),
+      .s_axi_wready_o     (wready),
+      .s_axi_wdata_i      (wdata),
+      .s_axi_wstrb_i      (wstrb),
+      .s_axi_wlast_i      (wlast),
+      .s_axi_bvalid_o     (bvalid),
+      .s_axi_bready_i     (bready),
+      .s_axi_bid_o        (bid),
+      .s_axi_bresp_o      (bresp),
+      .s_axi_arvalid_i    (arvalid),
+      .s_axi_arready_o    (arready),
+      .s_axi_arid_i       (arid),
+      .s_axi_araddr_i     (araddr),
+      .s_axi_arlen_i      (arlen),
+      .s_axi_arsize_i     (arsize),
+      .s_axi_arburst_i    (arburst),
+      .s_axi_aruser_i     (aruser),
+      .s_axi_rvalid_o     (rvalid),
+      .s_axi_rready_i     (rready),
+      .s_axi_rid_o        (rid),
+      .s_axi_rdata_o      (rdata),
+      .s_axi_rresp_o      (rresp),
+      .s_axi_rlast_o      (rlast),
+      .wake_o             (wake),
+      .ev_valid_o         (ev_valid),
+      .ev_o               (ev),
+      .ev_pop_i           (ev_pop),
+      .dec_valid_i        (dec_valid),
+      .dec_i              (dec),
+      .mark_valid_i       (mark_valid),
+      .mark_group_i       (mark_group),
+      .rel_valid_i        (rel_valid),
+      .rel_i              (rel),
+      .fold_read_valid_i  (fold_read_valid),
+      .fold_read_member_i (fold_read_member),
+      .fold_read_result_o (fold_read_result),
+      .fold_write_valid_i (1'b0),
+      .fold_write_member_i('0),
+      .fold_write_result_i('0)
   );
+
+  always @(posedge clk) begin
+    fold_read_valid  <= rst_n && ($urandom_range(99) < 20);
+    fold_read_member <= MEMBER_W'($urandom);
+    if (rst_n && fold_read_valid) begin
+      fold_reads++;
+      if (arvalid) fold_read_stalls++;
+      if (arready) $fatal(1, "read address taken while the fold reads");
+    end
+  end
 
   ddb_release_fanout u_fanout (
       .clk_i           (clk),
@@ -116,6 +139,7 @@ module tb_arrival;
       .dj_free_o       (dj_free),
       .rel_valid_o     (rel_valid),
       .rel_o           (rel),
+      .rel_ready_i     (1'b1),
       .child_tx_valid_o(child_valid),
       .child_tx_msg_o  (child_msg),
       .child_tx_ready_i(child_ready)
@@ -1232,6 +1256,9 @@ module tb_arrival;
     test_latency();
     test_park_release();
     test_reset();
+    $display("fold reads %0d, of them %0d with a read address waiting", fold_reads,
+             fold_read_stalls);
+    if (fold_read_stalls == 0) $fatal(1, "no read address ever waited for a fold read");
     $display("PASS tb_arrival");
     $finish;
   end

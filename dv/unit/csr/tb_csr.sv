@@ -50,6 +50,12 @@ module tb_csr;
   link_status_t [NUM_PORTS-1:0] link_status;
   logic [NUM_PORTS-1:0] link_down;
   logic route;
+  logic route_write;
+  logic route_value;
+  logic failover;
+  logic route_lost;
+  logic route_hold;
+  int unsigned route_writes;
   logic [PRESCALE_W-1:0] prescale;
   logic [NUM_TIMEOUTS-1:0][TICK_W-1:0] timeout;
 
@@ -65,6 +71,7 @@ module tb_csr;
   logic sweep_pop_enable;
   logic [NUM_PORTS-1:0] port_fault;
   logic sweep_busy;
+  logic drain_busy;
 
   assign check_pop = check_valid && check_pop_enable;
   assign sweep_pop = sweep_valid && sweep_pop_enable;
@@ -99,14 +106,19 @@ module tb_csr;
       .link_retrain_o  (link_retrain),
       .link_status_i   (link_status),
       .link_down_i     (link_down),
-      .route_o         (route),
+      .route_write_o   (route_write),
+      .route_value_o   (route_value),
+      .route_i         (route),
+      .failover_i      (failover),
+      .route_lost_i    (route_lost),
       .prescale_o      (prescale),
       .timeout_o       (timeout),
       .stale_i         (stale),
       .proto_err_i     (proto_err),
       .timeout_abort_i (timeout_abort),
       .init_done_i     (init_done),
-      .sweep_busy_i    (sweep_busy)
+      .sweep_busy_i    (sweep_busy),
+      .drain_busy_i    (drain_busy)
   );
 
   ddb_timeout u_timeout (
@@ -125,6 +137,23 @@ module tb_csr;
       .port_fault_o (port_fault),
       .sweep_busy_o (sweep_busy)
   );
+
+  // stand-in for the failover unit, which keeps the route the CSR forwards
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route <= 1'b0;
+    end else if (route_write && !route_hold) begin
+      route <= route_value;
+    end
+  end
+
+  initial route_writes = 0;
+  always @(posedge clk) begin
+    if (rst_n && route_write) begin
+      route_writes++;
+      if (!BACKUP_EN) fail("route write forwarded in a build without the backup port");
+    end
+  end
 
   // clock and watchdog
   initial begin
@@ -220,7 +249,8 @@ module tb_csr;
       12'h000: data = 32'hDDB0_0001;
       12'h004:
       data = 32'(NUM_GROUPS) | 32'(NUM_MEMBERS) << 16 | 32'(FP32_EN) << 24 | 32'(BACKUP_EN) << 25;
-      12'h008: data = 32'(init_done) | 32'(m_route) << 1 | 32'(sweep_busy) << 2;
+      12'h008:
+      data = 32'(init_done) | 32'(m_route) << 1 | 32'(sweep_busy) << 2 | 32'(drain_busy) << 3;
       12'h00C: data = 32'(m_route);
       12'h010: data = 32'(m_fault);
       12'h014: data = 32'(m_irq_en);
@@ -410,18 +440,24 @@ module tb_csr;
   // Every pulse starts on a fresh edge. Verilator loses the second of two nonblocking writes to
   // one variable in a time step, so a clear and the next set must not meet.
   task automatic pulse_events(input logic [NUM_PORTS-1:0] down, input logic stale_pulse,
-                              input logic proto_pulse, input logic timeout_pulse);
+                              input logic proto_pulse, input logic timeout_pulse,
+                              input logic failover_pulse = 1'b0, input logic lost_pulse = 1'b0);
     @(posedge clk);
     link_down <= down;
     stale <= stale_pulse;
     proto_err <= proto_pulse;
     timeout_abort <= timeout_pulse;
+    failover <= failover_pulse;
+    route_lost <= lost_pulse;
     @(posedge clk);
     link_down <= '0;
     stale <= 1'b0;
     proto_err <= 1'b0;
     timeout_abort <= 1'b0;
+    failover <= 1'b0;
+    route_lost <= 1'b0;
     m_fault = m_fault | FAULT_W'(down) | FAULT_W'(timeout_pulse) << 8 | FAULT_W'(proto_pulse) << 9;
+    if (BACKUP_EN) m_fault = m_fault | FAULT_W'(failover_pulse) << 10 | FAULT_W'(lost_pulse) << 11;
     m_stale += 32'(stale_pulse);
     m_proto += 32'(proto_pulse);
     m_timeouts += 32'(timeout_pulse);
@@ -692,7 +728,7 @@ module tb_csr;
         4, 5, 6: read_expect(writable[$urandom_range(0, writable.size()-1)]);
         7: begin
           pulse_events(NUM_PORTS'($urandom_range(0, 3) == 0 ? $urandom : 0), 1'($urandom),
-                       1'($urandom), 1'($urandom));
+                       1'($urandom), 1'($urandom), 1'($urandom % 4 == 0), 1'($urandom % 4 == 0));
         end
         8: begin
           link_status[$urandom_range(0, NUM_PORTS-1)] = random_link_status();
@@ -755,6 +791,68 @@ module tb_csr;
     read_expect(REG_TIMEOUT_COUNT);
     $display("fault_irq done");
   endtask
+
+  // failover reports and the forwarded route
+  task automatic test_route_reports();
+    int unsigned writes;
+    write_expect(REG_FAULT, 32'hFFFF_FFFF);
+    write_expect(REG_IRQ_EN, 32'(1) << FAULT_FAILOVER);
+    pulse_events('0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0);
+    check_outputs();
+    read_expect(REG_FAULT);
+    if (irq !== BACKUP_EN) fail("irq_o does not follow failover done");
+    drain_busy = 1'b1;
+    read_expect(REG_STATUS);
+    drain_busy = 1'b0;
+    read_expect(REG_STATUS);
+    pulse_events('0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
+    read_expect(REG_FAULT);
+    write_expect(REG_FAULT, 32'(1) << FAULT_FAILOVER);
+    check_outputs();
+    read_expect(REG_FAULT);
+    write_expect(REG_IRQ_EN, 32'(1) << FAULT_ROUTE_LOST);
+    check_outputs();
+    if (irq !== BACKUP_EN) fail("irq_o does not follow route lost");
+
+    // a report in the cycle of its clearing write stays set
+    fork
+      axi_write(REG_FAULT, 32'hFFFF_FFFF, 4'hF, resp_unused);
+      begin
+        do @(posedge clk); while (!(u_csr.write_fire && u_csr.aw_addr_q == REG_FAULT));
+        route_lost <= 1'b1;
+        @(posedge clk);
+        route_lost <= 1'b0;
+      end
+    join
+    m_fault = BACKUP_EN ? FAULT_W'(1) << FAULT_ROUTE_LOST : '0;
+    read_expect(REG_FAULT);
+    write_expect(REG_FAULT, 32'hFFFF_FFFF);
+
+    // every accepted write of REG_ROUTE is forwarded once; a refused one never
+    writes = route_writes;
+    write_expect(REG_ROUTE, 32'h3);
+    write_expect(REG_ROUTE, 32'h1, 4'b0001);
+    write_expect(REG_ROUTE, 32'h2);
+    check_outputs();
+    if (route_writes != writes + (BACKUP_EN ? 2 : 0)) fail("route writes not forwarded once each");
+
+    // the register and the status bit read the route held outside the CSR
+    route_hold = 1'b1;
+    write_expect(REG_ROUTE, 32'h1);
+    m_route = 1'b0;
+    read_expect(REG_ROUTE);
+    read_expect(REG_STATUS);
+    route_hold = 1'b0;
+    write_expect(REG_ROUTE, 32'h1);
+    read_expect(REG_ROUTE);
+    read_expect(REG_STATUS);
+    write_expect(REG_ROUTE, 32'h0);
+    write_expect(REG_IRQ_EN, 32'h0);
+    check_outputs();
+    $display("route_reports done");
+  endtask
+
+  axi_resp_e resp_unused;
 
   task automatic test_reg_limits();
     logic [LITE_DATA_W-1:0] values[$];
@@ -1000,6 +1098,7 @@ module tb_csr;
     disable pending_command;
     rst_n = 1'b0;
     init_done = 1'b0;
+    drain_busy = 1'b0;
     cfg_bready = 1'b0;
     cfg_awvalid = 1'b1;
     cfg_awaddr = REG_IRQ_EN;
@@ -1064,7 +1163,11 @@ module tb_csr;
     stale = 1'b0;
     proto_err = 1'b0;
     timeout_abort = 1'b0;
+    failover = 1'b0;
+    route_lost = 1'b0;
+    route_hold = 1'b0;
     init_done = 1'b0;
+    drain_busy = 1'b0;
     link_down = '0;
     check_pop_enable = 1'b0;
     sweep_pop_enable = 1'b0;
@@ -1084,6 +1187,7 @@ module tb_csr;
     test_link_registers();
     test_random_registers();
     test_fault_irq();
+    test_route_reports();
     test_reg_limits();
     test_group_commands();
     test_tick();

@@ -15,6 +15,8 @@ package engine_tb_pkg;
     bit            stale;
     bit            proto;
     bit            timeout;
+    bit            has_fold;
+    fold_job_t     fold;
   } expect_t;
 
   function automatic bit fp_is_nan(logic [FP_W-1:0] value);
@@ -55,6 +57,8 @@ package engine_tb_pkg;
   class engine_model;
     entry_t table_q[int];
     logic [NUM_MEMBERS-1:0] counted[int];
+    // the scheduler found every fold context taken when it granted the arrival
+    bit fold_full;
 
     function entry_t get(int group);
       if (!table_q.exists(group)) begin
@@ -137,6 +141,46 @@ package engine_tb_pkg;
       reload(e, group);
     endfunction
 
+    // FADD: child partials are parked and every counted member and the completion go to the fold
+    function void do_fold(ref entry_t e, input int group, input event_t ev, input int child,
+                          input logic [TICK_W-1:0] tick,
+                          input logic [NUM_TIMEOUTS-1:0][TICK_W-1:0] timeouts, input bit up_ok,
+                          inout expect_t x);
+      logic [DATA_W-1:0] operand;
+      operand = (ev.kind == EV_MSG) ? ev.msg.operand : ev.arrival.operand;
+      if (child >= 0 && child < 2) e.acc[FP_W*child+:FP_W] = operand[FP_W-1:0];
+      if (child >= 2) e.park[FP_W*(child-2)+:FP_W] = operand[FP_W-1:0];
+      e.counter = e.counter - 1;
+      x.fold = '0;
+      x.fold.group = GROUP_W'(group);
+      x.fold.epoch = e.epoch;
+      x.fold.sense = e.sense;
+      x.fold.member_mask = e.member_mask;
+      x.fold.count = child < 0;
+      x.fold.member = MEMBER_W'(ev.arrival.member);
+      x.fold.operand = operand[FP_W-1:0];
+      x.fold.root = e.root;
+      x.fold.send = e.root || up_ok;
+      x.fold.child_mask = e.child_mask;
+      x.fold.acc = e.acc;
+      x.fold.park = e.park;
+      x.has_fold = child < 0;
+      if (e.counter != 0) begin
+        if (!e.armed && e.timeout_sel != 0) begin
+          e.armed = 1;
+          e.deadline = tick + timeouts[e.timeout_sel-1];
+        end
+        return;
+      end
+      x.has_fold = 1;
+      x.fold.complete = 1;
+      e.armed = 0;
+      if (e.root) begin
+        e.sense = !e.sense;
+        reload(e, group);
+      end
+    endfunction
+
     // one source counted: local member or child
     function void do_count(ref entry_t e, input int group, input logic [DATA_W-1:0] operand,
                            input logic [TICK_W-1:0] tick,
@@ -194,13 +238,16 @@ package engine_tb_pkg;
           else if (faulted) begin
             x.dec.outcome = OUT_REF_ABORTED;
             do_abort(e, group, CAUSE_LINK, -1, up_ok, x);
+          end else if (fold_full && FP32_EN && e.op == OP_FADD) begin
+            x.dec.outcome = OUT_REF_FOLD;
           end else begin
             if (counted[group][ev.arrival.member])
               $fatal(1, "model: member %0d counted twice", ev.arrival.member);
             x.dec.counted = 1;
             x.dec.outcome = OUT_NONE;
             counted[group][ev.arrival.member] = 1;
-            do_count(e, group, ev.arrival.operand, tick, timeouts, up_ok, x);
+            if (FP32_EN && e.op == OP_FADD) do_fold(e, group, ev, -1, tick, timeouts, up_ok, x);
+            else do_count(e, group, ev.arrival.operand, tick, timeouts, up_ok, x);
           end
         end
 
@@ -233,7 +280,8 @@ package engine_tb_pkg;
             else if (m.sense != e.sense || e.child_arrived[port]) x.proto = 1;
             else begin
               e.child_arrived[port] = 1;
-              do_count(e, group, m.operand, tick, timeouts, up_ok, x);
+              if (FP32_EN && e.op == OP_FADD) do_fold(e, group, ev, port, tick, timeouts, up_ok, x);
+              else do_count(e, group, m.operand, tick, timeouts, up_ok, x);
             end
           end else if (m.ftype == FLIT_RELEASE) begin
             if (parent_member && e.state == GS_ACTIVE && e.counter == 0 && m.sense == e.sense)
@@ -293,6 +341,17 @@ package engine_tb_pkg;
             if (!(e.state inside {GS_ACTIVE, GS_QUIESCING})) begin
               ok = 1;
               e.state = GS_DISABLED;
+            end
+            // an open or empty episode is aborted, a complete subtree refuses until its release
+            CMD_QUIESCE:
+            if (e.state == GS_ACTIVE && (e.counter != 0 || sources(e) == 0)) begin
+              ok = 1;
+              do_abort(e, group, CAUSE_RECONFIG, -1, up_ok, x);
+              e.state = GS_QUIESCING;
+            end else if (e.state == GS_QUIESCING) begin
+              // the end of the drain, which only the reconfiguration unit sends
+              ok = 1;
+              e.state = GS_QUIESCED;
             end
             default: ok = 0;
           endcase

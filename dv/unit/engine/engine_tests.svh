@@ -8,6 +8,9 @@ task automatic clear_seen();
   seen_proto = 0;
   seen_timeout = 0;
   seen_mark = 0;
+  seen_fold.delete();
+  fold_outputs = 0;
+  fold_cancels = 0;
 endtask
 
 task automatic reset_dut();
@@ -35,6 +38,10 @@ task automatic reset_dut();
   exp_stale_at.delete();
   exp_proto_at.delete();
   exp_timeout_at.delete();
+  exp_fold.delete();
+  exp_fold_at.delete();
+  foreach (ctx[c]) ctx[c].valid = 0;
+  fold_delay = 6;
   dj_queue.delete();
   child_busy.delete();
   clear_seen();
@@ -87,11 +94,17 @@ task automatic wait_idle();
     @(negedge clk_i);
     if (sources_empty() && exp_dec.size() == 0 && exp_up.size() == 0 && exp_dj.size() == 0 &&
           exp_cmd.size() == 0 && exp_mark.size() == 0 && exp_stale_at.size() == 0 &&
-          exp_proto_at.size() == 0 && exp_timeout_at.size() == 0)
+          exp_proto_at.size() == 0 && exp_timeout_at.size() == 0 && exp_fold.size() == 0 &&
+          !fold_busy())
       quiet++;
     else quiet = 0;
   end
 endtask
+
+function automatic bit fold_busy();
+  foreach (ctx[c]) if (ctx[c].valid && ctx[c].complete) return 1;
+  return 0;
+endfunction
 
 task automatic send_cmd(int group, cmd_e cmd, gcfg_t cfg = '0);
   event_t e = '0;
@@ -112,6 +125,13 @@ function automatic gcfg_t make_cfg(logic [NUM_MEMBERS-1:0] members,
   cfg.op = op;
   cfg.tenant = tenant;
   cfg.timeout_sel = sel;
+  return cfg;
+endfunction
+
+function automatic gcfg_t epoch_cfg(int epoch, bit sense);
+  gcfg_t cfg = '0;
+  cfg.epoch = EPOCH_W'(epoch);
+  cfg.sense = sense;
   return cfg;
 endfunction
 
@@ -226,8 +246,6 @@ task automatic test_commands();
   expected_ok.push_back(0);
   send_cmd(group, CMD_DISABLE);
   expected_ok.push_back(0);
-  send_cmd(group, CMD_QUIESCE);
-  expected_ok.push_back(0);
   send_cmd(group, CMD_NOP);
   expected_ok.push_back(1);
   send_cmd(group, cmd_e'(4'hF));
@@ -249,7 +267,7 @@ task automatic test_commands();
   expected_ok.push_back(0);
   cfg.op = OP_FADD;
   send_cmd(group, CMD_WRITE, cfg);
-  expected_ok.push_back(0);
+  expected_ok.push_back(FP32_EN);
   cfg.op = op_e'(4'hE);
   send_cmd(group, CMD_WRITE, cfg);
   expected_ok.push_back(0);
@@ -723,6 +741,8 @@ task automatic test_random(int cycles);
       int g = group_ids[$urandom_range(group_ids.size()-1)];
       entry_t e = model.get(g);
       if (e.state == GS_ABORTED) send_cmd(g, CMD_REARM);
+      else if (e.state == GS_QUIESCING) send_cmd(g, CMD_QUIESCE);
+      else if (e.state == GS_QUIESCED) send_cmd(g, CMD_REENABLE);
       else send_cmd(g, CMD_READ);
     end
     if ($urandom_range(999) < 3) begin
@@ -751,6 +771,240 @@ task automatic test_random(int cycles);
               "random run missed a case");
 endtask
 
+// FADD: fold jobs for members and the completion, parked child partials, holds and cancels
+task automatic test_fadd();
+  longint next_grant;
+  entry_t e;
+  int completions;
+  test_name = "fadd";
+  reset_dut();
+  wait_init();
+  configure(30, 64'hF, 4'b0011, 1, OP_FADD);
+  configure(31, 64'h30, 4'b0000, 0, OP_FADD);
+  configure(32, 64'hC0, 4'b0001, 1, OP_FADD);
+  wait_idle();
+  clear_seen();
+
+  // root: four members and two children in scheduler order
+  for (int m = 0; m < 4; m++) arrive(30, m, {32'hDEAD_0000 + 32'(m), 32'h3F80_0000 + 32'(m)});
+  send_msg(0, FLIT_ARRIVE, 30, 0, 0, 64'h4000_0000);
+  send_msg(1, FLIT_ARRIVE, 30, 0, 0, 64'h4040_0000);
+  wait_idle();
+  completions = 0;
+  foreach (seen_fold[i]) completions += seen_fold[i].complete;
+  expect_true(completions == 1 && seen_fold.size() inside {4, 5}, "root fold jobs");
+  expect_true(seen_dj.size() == 0 && seen_up.size() == 0, "engine output for an FADD completion");
+  expect_true(fold_outputs == 1, "fold output of the root episode");
+
+  // the next episode waits while the sum is on the way out
+  clear_seen();
+  fold_delay = 40;
+  for (int m = 0; m < 3; m++) arrive(30, m, 64'(m));
+  send_msg(0, FLIT_ARRIVE, 30, 0, 1, 64'h4000_0000);
+  send_msg(1, FLIT_ARRIVE, 30, 0, 1, 64'h4040_0000);
+  arrive(30, 3, 64'h3);
+  while (seen_fold.size() == 0 || !seen_fold[$].complete) @(negedge clk_i);
+  arrive(30, 0, 64'h7);
+  next_grant = 0;
+  while (next_grant == 0) begin
+    @(negedge clk_i);
+    if (ev_valid && ev.kind == EV_ARRIVE && ev.group == 30) next_grant = cycle;
+  end
+  wait_idle();
+  expect_true(next_grant > fold_free_cycle[30], "arrival granted before the sum left");
+  expect_true(seen_dec.size() == 5 && seen_dec[4].counted && seen_dec[4].sense == 0,
+              "next episode arrival");
+  fold_delay = 6;
+
+  // non-root: the fold sends the ARRIVE, the parent's release comes back through the engine
+  clear_seen();
+  arrive(31, 4, 64'h3F80_0000);
+  arrive(31, 5, 64'h3F80_0000);
+  wait_idle();
+  expect_true(
+      seen_fold.size() == 2 && seen_fold[1].complete && seen_fold[1].send && !seen_fold[1].root,
+      "non-root completion");
+  expect_true(fold_outputs == 1 && seen_up.size() == 0, "non-root ARRIVE from the fold");
+  e = model.get(31);
+  send_msg(PORT_PARENT, FLIT_RELEASE, 31, e.epoch, e.sense, 64'h4000_0000);
+  wait_idle();
+  expect_true(
+      seen_dj.size() == 1 && seen_dj[0].kind == DJ_RELEASE && seen_dj[0].result == 64'h4000_0000,
+      "release from the parent");
+
+  // an abort cancels the open fold work of its group
+  clear_seen();
+  arrive(32, 6, 64'h3F80_0000);
+  wait_idle();
+  send_msg(0, FLIT_ABORT, 32, 0, 0);
+  wait_idle();
+  expect_true(fold_cancels == 1 && seen_mark == 1 && fold_outputs == 0, "cancel on abort");
+  finish_test();
+endtask
+
+// quiesce of an open episode, of a complete subtree and refusals, with another group running
+task automatic test_quiesce();
+  entry_t e;
+  int open_group = 40;
+  int wait_group = 41;
+  int busy_group = 42;
+  int empty_group = 43;
+  int idle_group = 44;
+  test_name = "quiesce";
+  reset_dut();
+  wait_init();
+  configure(open_group, 64'hF, 4'b0011, 1, OP_ADD, 4'd3, 2'd1);
+  configure(wait_group, 64'h3, 4'b0100, 0, OP_ADD);
+  configure(busy_group, 64'h300, 4'b0000, 1, OP_ADD);
+  send_cmd(empty_group, CMD_WRITE, make_cfg('0, '0, 0, OP_OR, 4'd3, 2'd0));
+  send_cmd(empty_group, CMD_SET_EPOCH, epoch_cfg(5, 1));
+  send_cmd(empty_group, CMD_ENABLE);
+  wait_idle();
+  clear_seen();
+
+  // open episode: aborted with cause RECONFIG while the other group releases
+  arrive(open_group, 0, 64'd5);
+  arrive(busy_group, 8, 64'd1);
+  arrive(open_group, 1, 64'd6);
+  arrive(busy_group, 9, 64'd2);
+  wait_idle();
+  send_cmd(open_group, CMD_QUIESCE);
+  arrive(busy_group, 8, 64'd3);
+  arrive(busy_group, 9, 64'd4);
+  wait_idle();
+  expect_true(seen_cmd.size() == 1 && seen_cmd[0].ok, "quiesce of an open episode refused");
+  e = seen_cmd[0].entry;
+  expect_true(
+      e.state == GS_QUIESCING && e.cause == CAUSE_RECONFIG && e.epoch == 1 && !e.sense &&
+                  e.counter == 6 && !e.armed,
+      "entry after the quiesce");
+  expect_true(seen_mark == 1, "queued arrivals not marked");
+  expect_true(seen_up.size() == 0, "a root sent its abort up");
+  begin
+    int aborts = 0;
+    int releases = 0;
+    foreach (seen_dj[i]) begin
+      if (seen_dj[i].group == GROUP_W'(open_group)) begin
+        aborts++;
+        expect_true(
+            seen_dj[i].kind == DJ_ABORT && seen_dj[i].outcome == OUT_ABORT_RECONFIG &&
+                        seen_dj[i].epoch == 0 && seen_dj[i].child_ports == 4'b0011 &&
+                        seen_dj[i].local_members,
+            "abort job of the quiesce");
+      end else if (seen_dj[i].kind == DJ_RELEASE) begin
+        releases++;
+      end
+    end
+    expect_true(aborts == 1 && releases == 2, "down jobs during the quiesce");
+  end
+
+  // a quiescing group refuses arrivals and every command but the end of its drain
+  clear_seen();
+  arrive(open_group, 2, 64'd7);
+  send_msg(0, FLIT_ARRIVE, open_group, 0, 0);
+  send_cmd(open_group, CMD_WRITE, make_cfg(64'hF0, 4'b0001, 1, OP_MAX_U, 4'd3, 2'd0));
+  send_cmd(open_group, CMD_SET_EPOCH, '0);
+  send_cmd(open_group, CMD_DISABLE);
+  send_cmd(open_group, CMD_REENABLE);
+  send_cmd(open_group, CMD_REARM);
+  wait_idle();
+  expect_true(seen_dec.size() == 1 && seen_dec[0].outcome == OUT_REF_QUIESCED,
+              "arrival to a quiescing group");
+  expect_true(seen_stale == 1, "old-epoch arrive from a child not dropped");
+  foreach (seen_cmd[i]) expect_true(!seen_cmd[i].ok, "command accepted while quiescing");
+
+  // the drain ends, the group is rewritten and runs episodes with the new map
+  clear_seen();
+  send_cmd(open_group, CMD_QUIESCE);
+  send_cmd(open_group, CMD_QUIESCE);
+  send_cmd(open_group, CMD_WRITE, make_cfg(64'hF0, 4'b0001, 1, OP_MAX_U, 4'd3, 2'd0));
+  send_cmd(open_group, CMD_SET_EPOCH, epoch_cfg(4, 0));
+  send_cmd(open_group, CMD_REENABLE);
+  send_cmd(open_group, CMD_READ);
+  wait_idle();
+  expect_true(seen_cmd.size() == 6, "command count");
+  expect_true(seen_cmd[0].ok && seen_cmd[0].entry.state == GS_QUIESCED, "drain end");
+  expect_true(!seen_cmd[1].ok, "quiesce of a quiesced group accepted");
+  expect_true(seen_cmd[2].ok && seen_cmd[3].ok && seen_cmd[4].ok, "rewrite refused");
+  e = seen_cmd[5].entry;
+  expect_true(
+      e.state == GS_ACTIVE && e.member_mask == 64'hF0 && e.child_mask == 4'b0001 &&
+                  e.epoch == 4 && e.counter == 5,
+      "entry after the re-enable");
+  expect_true(seen_dj.size() == 0 && seen_up.size() == 0 && seen_mark == 0,
+              "output from the end of the drain");
+  clear_seen();
+  arrive(open_group, 1, 64'd9);
+  for (int m = 4; m < 8; m++) arrive(open_group, m, 64'(m * 3));
+  send_msg(0, FLIT_ARRIVE, open_group, 4, 0, 64'd20);
+  wait_idle();
+  expect_true(seen_dec.size() == 5 && seen_dec[0].outcome == OUT_REF_MEMBER,
+              "old member counted in the new map");
+  expect_true(
+      seen_dj.size() == 1 && seen_dj[0].kind == DJ_RELEASE && seen_dj[0].result == 64'd21 &&
+                  seen_dj[0].epoch == 4 && seen_dj[0].child_ports == 4'b0001,
+      "release with the new map");
+
+  // complete subtree waiting for its release: refused and unchanged, then quiesced after it
+  clear_seen();
+  arrive(wait_group, 0, 64'd1);
+  arrive(wait_group, 1, 64'd2);
+  send_msg(2, FLIT_ARRIVE, wait_group, 0, 0, 64'd3);
+  wait_idle();
+  expect_true(seen_up.size() == 1 && seen_up[0].ftype == FLIT_ARRIVE, "subtree arrive");
+  send_cmd(wait_group, CMD_QUIESCE);
+  send_cmd(wait_group, CMD_READ);
+  wait_idle();
+  expect_true(
+      !seen_cmd[0].ok && seen_cmd[1].entry.state == GS_ACTIVE &&
+                  seen_cmd[1].entry.counter == 0 && seen_cmd[1].entry.epoch == 0,
+      "quiesce of a complete subtree not refused");
+  expect_true(seen_dj.size() == 0 && seen_mark == 0 && seen_up.size() == 1,
+              "refused quiesce had output");
+  send_msg(PORT_PARENT, FLIT_RELEASE, wait_group, 0, 0, 64'd30);
+  wait_idle();
+  expect_true(seen_dj.size() == 1 && seen_dj[0].kind == DJ_RELEASE && seen_dj[0].result == 64'd30,
+              "release after the refused quiesce");
+
+  // the next episode has not started, so the retry aborts it and the abort goes up and down
+  clear_seen();
+  send_cmd(wait_group, CMD_QUIESCE);
+  wait_idle();
+  expect_true(
+      seen_cmd.size() == 1 && seen_cmd[0].ok &&
+                  seen_cmd[0].entry.state == GS_QUIESCING && seen_cmd[0].entry.epoch == 1,
+      "retried quiesce");
+  expect_true(
+      seen_up.size() == 1 && seen_up[0].ftype == FLIT_ABORT && seen_up[0].epoch == 0 &&
+                  seen_up[0].sense == 1,
+      "abort to the parent");
+  expect_true(
+      seen_dj.size() == 1 && seen_dj[0].kind == DJ_ABORT &&
+                  seen_dj[0].child_ports == 4'b0100 && seen_dj[0].outcome == OUT_ABORT_RECONFIG,
+      "abort to the child");
+
+  // refusals in the other states, and an empty group that can never complete
+  send_msg(0, FLIT_ABORT, open_group, 4, 0);
+  wait_idle();
+  clear_seen();
+  send_cmd(open_group, CMD_QUIESCE);
+  send_cmd(idle_group, CMD_QUIESCE);
+  send_cmd(empty_group, CMD_QUIESCE);
+  send_cmd(empty_group, CMD_READ);
+  wait_idle();
+  expect_true(seen_cmd.size() == 4, "command count");
+  expect_true(!seen_cmd[0].ok && !seen_cmd[1].ok, "quiesce of an aborted or disabled group");
+  expect_true(
+      seen_cmd[2].ok && seen_cmd[3].entry.state == GS_QUIESCING &&
+                  seen_cmd[3].entry.epoch == 6 && !seen_cmd[3].entry.sense,
+      "quiesce of an empty group");
+  expect_true(
+      seen_dj.size() == 1 && seen_dj[0].child_ports == '0 && seen_up.size() == 1 &&
+                  seen_up[0].ftype == FLIT_ABORT && seen_up[0].epoch == 5,
+      "abort of the empty group");
+  finish_test();
+endtask
+
 initial begin
   int seed;
   string which;
@@ -772,6 +1026,9 @@ initial begin
   if (which inside {"all", "sweep_fault"}) test_sweep_fault();
   if (which inside {"all", "starvation"}) test_starvation();
   if (which inside {"all", "throughput"}) test_throughput();
+  if (which inside {"all", "fadd"} && FP32_EN) test_fadd();
+  if (which inside {"all", "fold_contexts"} && FP32_EN) test_fold_contexts();
+  if (which inside {"all", "quiesce"}) test_quiesce();
   if (which inside {"all", "random"}) test_random(40000);
   $display("PASS tb_engine %s", which);
   $finish;

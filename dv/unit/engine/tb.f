@@ -9,3 +9,6 @@ rtl/ddb_group_engine.sv
 rtl/ddb_event_sched.sv
 dv/unit/engine/engine_tb_pkg.sv
 dv/unit/engine/tb_engine.sv
+dv/formal/ddb_formal_engine_shadow.sv
+dv/formal/ddb_engine_sva.sv
+dv/formal/ddb_engine_bind.sv

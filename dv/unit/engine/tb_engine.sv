@@ -12,6 +12,7 @@ module tb_engine;
   typedef struct {
     event_t ev;
     bit     up;
+    bit     fold_full;
     longint s0;
   } pending_t;
 
@@ -35,82 +36,105 @@ module tb_engine;
   );
 
   // sources
-  logic                                         arr_valid;
-  event_t                                       arr_event;
-  logic                                         arr_pop;
-  logic          [   NUM_PORTS-1:0]             rx_valid;
-  msg_t          [   NUM_PORTS-1:0]             rx_msg;
-  logic          [   NUM_PORTS-1:0]             rx_pop;
-  logic                                         check_valid;
-  logic          [     GROUP_W-1:0]             check_group;
-  logic                                         check_pop;
-  logic                                         sweep_valid;
-  logic          [     GROUP_W-1:0]             sweep_group;
-  logic                                         sweep_pop;
-  logic                                         cmd_valid;
-  event_t                                       cmd_event;
-  logic                                         cmd_pop;
-  logic          [      SLOT_W-1:0]             up_free;
-  logic          [   DJ_FREE_W-1:0]             dj_free;
-  logic                                         route;
-  logic          [   NUM_PORTS-1:0]             link_active;
-  logic          [   NUM_PORTS-1:0]             port_fault;
-  logic          [      TICK_W-1:0]             tick;
-  logic          [NUM_TIMEOUTS-1:0][TICK_W-1:0] timeouts;
+  logic                                          arr_valid;
+  event_t                                        arr_event;
+  logic                                          arr_pop;
+  logic          [   NUM_PORTS-1:0]              rx_valid;
+  msg_t          [   NUM_PORTS-1:0]              rx_msg;
+  logic          [   NUM_PORTS-1:0]              rx_pop;
+  logic                                          check_valid;
+  logic          [     GROUP_W-1:0]              check_group;
+  logic                                          check_pop;
+  logic                                          sweep_valid;
+  logic          [     GROUP_W-1:0]              sweep_group;
+  logic                                          sweep_pop;
+  logic                                          cmd_valid;
+  event_t                                        cmd_event;
+  logic                                          cmd_pop;
+  logic          [      SLOT_W-1:0]              up_free;
+  logic          [   DJ_FREE_W-1:0]              dj_free;
+  logic                                          route;
+  logic          [   NUM_PORTS-1:0]              link_active;
+  logic          [   NUM_PORTS-1:0]              port_fault;
+  logic          [      TICK_W-1:0]              tick;
+  logic          [NUM_TIMEOUTS-1:0][ TICK_W-1:0] timeouts;
 
   // scheduler to engine
-  logic                                         ev_valid;
-  event_t                                       ev;
-  logic                                         ev_up;
-  logic                                         ev_dj;
-  logic                                         retire_up;
-  logic                                         retire_dj;
+  logic                                          ev_valid;
+  event_t                                        ev;
+  logic                                          ev_up;
+  logic                                          ev_dj;
+  logic                                          ev_fold_full;
+  logic                                          retire_up;
+  logic                                          retire_dj;
+
+  // fold sequencer, emulated by the bench
+  logic                                          fold_job_valid;
+  fold_job_t                                     fold_job;
+  logic          [ FOLD_FREE_W-1:0]              fold_free;
+  logic          [    FOLD_CTX-1:0]              fold_ctx_valid;
+  logic          [    FOLD_CTX-1:0]              fold_ctx_complete;
+  logic          [    FOLD_CTX-1:0][GROUP_W-1:0] fold_ctx_group;
+  logic                                          fold_retire_up;
+  logic                                          fold_retire_dj;
 
   // engine results
-  logic                                         init_done;
-  logic                                         arr_dec_valid;
-  arr_decision_t                                arr_dec;
-  logic                                         mark_valid;
-  logic          [     GROUP_W-1:0]             mark_group;
-  logic                                         up_valid;
-  msg_t                                         up_msg;
-  logic                                         dj_valid;
-  down_job_t                                    dj;
-  logic                                         cmd_resp_valid;
-  cmd_resp_t                                    cmd_resp;
-  logic                                         stale;
-  logic                                         proto_err;
-  logic                                         timeout_abort;
+  logic                                          init_done;
+  logic                                          arr_dec_valid;
+  arr_decision_t                                 arr_dec;
+  logic                                          mark_valid;
+  logic          [     GROUP_W-1:0]              mark_group;
+  logic                                          up_valid;
+  msg_t                                          up_msg;
+  logic                                          dj_valid;
+  down_job_t                                     dj;
+  logic                                          cmd_resp_valid;
+  cmd_resp_t                                     cmd_resp;
+  logic                                          stale;
+  logic                                          proto_err;
+  logic                                          timeout_abort;
 
   ddb_event_sched u_sched (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .init_done_i  (init_done),
-      .arr_valid_i  (arr_valid),
-      .arr_event_i  (arr_event),
-      .arr_pop_o    (arr_pop),
-      .rx_valid_i   (rx_valid),
-      .rx_msg_i     (rx_msg),
-      .rx_pop_o     (rx_pop),
-      .check_valid_i(check_valid),
-      .check_group_i(check_group),
-      .check_pop_o  (check_pop),
-      .sweep_valid_i(sweep_valid),
-      .sweep_group_i(sweep_group),
-      .sweep_pop_o  (sweep_pop),
-      .cmd_valid_i  (cmd_valid),
-      .cmd_event_i  (cmd_event),
-      .cmd_pop_o    (cmd_pop),
-      .up_free_i    (up_free),
-      .dj_free_i    (dj_free),
-      .route_i      (route),
-      .link_active_i(link_active),
-      .retire_up_i  (retire_up),
-      .retire_dj_i  (retire_dj),
-      .ev_valid_o   (ev_valid),
-      .ev_o         (ev),
-      .ev_up_o      (ev_up),
-      .ev_dj_o      (ev_dj)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .init_done_i        (init_done),
+      .arr_valid_i        (arr_valid),
+      .arr_event_i        (arr_event),
+      .arr_pop_o          (arr_pop),
+      .rx_valid_i         (rx_valid),
+      .rx_msg_i           (rx_msg),
+      .rx_pop_o           (rx_pop),
+      .check_valid_i      (check_valid),
+      .check_group_i      (check_group),
+      .check_pop_o        (check_pop),
+      .sweep_valid_i      (sweep_valid),
+      .sweep_group_i      (sweep_group),
+      .sweep_pop_o        (sweep_pop),
+      .cmd_valid_i        (cmd_valid),
+      .cmd_event_i        (cmd_event),
+      .cmd_pop_o          (cmd_pop),
+      .cmd_resp_valid_i   (cmd_resp_valid),
+      .cmd_resp_i         (cmd_resp),
+      .up_free_i          (up_free),
+      .dj_free_i          (dj_free),
+      .route_i            (route),
+      .link_active_i      (link_active),
+      .retire_up_i        (retire_up),
+      .retire_dj_i        (retire_dj),
+      .fold_free_i        (fold_free),
+      .fold_ctx_valid_i   (fold_ctx_valid),
+      .fold_ctx_complete_i(fold_ctx_complete),
+      .fold_ctx_group_i   (fold_ctx_group),
+      .fold_job_valid_i   (fold_job_valid),
+      .fold_job_complete_i(fold_job.complete),
+      .fold_job_group_i   (fold_job.group),
+      .fold_retire_up_i   (fold_retire_up),
+      .fold_retire_dj_i   (fold_retire_dj),
+      .ev_valid_o         (ev_valid),
+      .ev_o               (ev),
+      .ev_up_o            (ev_up),
+      .ev_dj_o            (ev_dj),
+      .ev_fold_full_o     (ev_fold_full)
   );
 
   ddb_group_engine u_engine (
@@ -120,6 +144,7 @@ module tb_engine;
       .ev_i            (ev),
       .ev_up_i         (ev_up),
       .ev_dj_i         (ev_dj),
+      .ev_fold_full_i  (ev_fold_full),
       .retire_up_o     (retire_up),
       .retire_dj_o     (retire_dj),
       .tick_i          (tick),
@@ -136,6 +161,8 @@ module tb_engine;
       .up_msg_o        (up_msg),
       .dj_valid_o      (dj_valid),
       .dj_o            (dj),
+      .fold_valid_o    (fold_job_valid),
+      .fold_o          (fold_job),
       .cmd_resp_valid_o(cmd_resp_valid),
       .cmd_resp_o      (cmd_resp),
       .stale_o         (stale),
@@ -148,32 +175,51 @@ module tb_engine;
   longint                      cycle;
   string                       test_name;
 
-  event_t                      arr_q            [             $];
-  msg_t                        rx_q             [     NUM_PORTS] [           $];
-  logic          [GROUP_W-1:0] sweep_q          [             $];
-  event_t                      cmd_q            [             $];
+  event_t                      arr_q            [        $];
+  msg_t                        rx_q             [NUM_PORTS] [$];
+  logic          [GROUP_W-1:0] sweep_q          [        $];
+  event_t                      cmd_q            [        $];
   int                          check_budget;
   longint                      last_check_cycle;
   longint                      max_check_gap;
   int                          check_next;
-  event_t                      grant_q          [             $];
-  bit                          grant_parent_q   [             $];
-  pending_t                    pend_q           [             $];
-  delayed_msg_t                delayed_q        [             $];
+  event_t                      grant_q          [        $];
+  bit                          grant_parent_q   [        $];
+  pending_t                    pend_q           [        $];
+  delayed_msg_t                delayed_q        [        $];
 
-  arr_decision_t               exp_dec          [             $];
-  longint                      exp_dec_at       [             $];
-  logic          [GROUP_W-1:0] exp_mark         [             $];
-  longint                      exp_mark_at      [             $];
-  msg_t                        exp_up           [             $];
-  longint                      exp_up_at        [             $];
-  down_job_t                   exp_dj           [             $];
-  longint                      exp_dj_at        [             $];
-  cmd_resp_t                   exp_cmd          [             $];
-  longint                      exp_cmd_at       [             $];
-  longint                      exp_stale_at     [             $];
-  longint                      exp_proto_at     [             $];
-  longint                      exp_timeout_at   [             $];
+  arr_decision_t               exp_dec          [        $];
+  longint                      exp_dec_at       [        $];
+  logic          [GROUP_W-1:0] exp_mark         [        $];
+  longint                      exp_mark_at      [        $];
+  msg_t                        exp_up           [        $];
+  longint                      exp_up_at        [        $];
+  down_job_t                   exp_dj           [        $];
+  longint                      exp_dj_at        [        $];
+  cmd_resp_t                   exp_cmd          [        $];
+  longint                      exp_cmd_at       [        $];
+  longint                      exp_stale_at     [        $];
+  longint                      exp_proto_at     [        $];
+  longint                      exp_timeout_at   [        $];
+  fold_job_t                   exp_fold         [        $];
+  longint                      exp_fold_at      [        $];
+  fold_job_t                   seen_fold        [        $];
+
+  // fold contexts as the sequencer keeps them, each finishing a set time after its completion
+  typedef struct {
+    bit                 valid;
+    bit                 complete;
+    logic [GROUP_W-1:0] group;
+    bit                 root;
+    bit                 send;
+    int                 left;
+  } fold_ctx_t;
+
+  fold_ctx_t                   ctx              [      FOLD_CTX];
+  int                          fold_delay = 6;
+  int                          fold_outputs;
+  int                          fold_cancels;
+  longint                      fold_free_cycle  [    NUM_GROUPS];
 
   arr_decision_t               seen_dec         [             $];
   down_job_t                   seen_dj          [             $];
@@ -343,6 +389,18 @@ module tb_engine;
       $fatal(1, "%s: missing command response", test_name);
     end
 
+    if (fold_job_valid) begin
+      if (exp_fold.size() == 0 || exp_fold_at[0] != cycle)
+        $fatal(1, "%s: unexpected fold job %p at cycle %0d", test_name, fold_job, cycle);
+      if (fold_job !== exp_fold[0])
+        $fatal(1, "%s: fold job %p, expected %p", test_name, fold_job, exp_fold[0]);
+      void'(exp_fold.pop_front());
+      void'(exp_fold_at.pop_front());
+      seen_fold.push_back(fold_job);
+    end else if (exp_fold.size() != 0 && exp_fold_at[0] <= cycle) begin
+      $fatal(1, "%s: missing fold job %p", test_name, exp_fold[0]);
+    end
+
     check_pulse("stale drop", stale, exp_stale_at, seen_stale);
     check_pulse("protocol error", proto_err, exp_proto_at, seen_proto);
     check_pulse("timeout abort", timeout_abort, exp_timeout_at, seen_timeout);
@@ -352,10 +410,12 @@ module tb_engine;
   task automatic run_model();
     while (pend_q.size() != 0 && pend_q[0].s0 + 2 == cycle) begin
       pending_t p = pend_q.pop_front();
-      expect_t x = model.step(
+      expect_t x;
+      longint at = cycle + 1;
+      model.fold_full = p.fold_full;
+      x = model.step(
           p.ev, tick, timeouts, route, port_fault, p.up && link_active[route_port()]
       );
-      longint at = cycle + 1;
       if (x.has_dec) begin
         exp_dec.push_back(x.dec);
         exp_dec_at.push_back(at);
@@ -375,6 +435,10 @@ module tb_engine;
       if (x.has_cmd) begin
         exp_cmd.push_back(x.cmd);
         exp_cmd_at.push_back(at);
+      end
+      if (x.has_fold) begin
+        exp_fold.push_back(x.fold);
+        exp_fold_at.push_back(at);
       end
       if (x.stale) exp_stale_at.push_back(at);
       if (x.proto) exp_proto_at.push_back(at);
@@ -403,6 +467,8 @@ module tb_engine;
     if (mark_valid) begin
       foreach (arr_q[i]) if (arr_q[i].group == mark_group) arr_q[i].arrival.marked = 1;
     end
+
+    fold_emulate();
 
     if (up_valid) begin
       if (!link_active[route_port()] || up_count == 0)
@@ -447,6 +513,85 @@ module tb_engine;
         i--;
       end
     end
+  endtask
+
+  // the fold sequencer: contexts, completion order, cancel, and the output with its retire
+  task automatic fold_emulate();
+    bit up_out;
+    bit dj_out;
+    int free;
+    up_out = 0;
+    dj_out = 0;
+    foreach (ctx[c]) begin
+      if (ctx[c].valid && mark_valid && ctx[c].group == mark_group) begin
+        if (ctx[c].complete) begin
+          up_out = up_out || (!ctx[c].root && ctx[c].send);
+          dj_out = dj_out || ctx[c].root;
+        end
+        ctx[c].valid = 0;
+        fold_cancels++;
+        fold_free_cycle[ctx[c].group] = cycle;
+      end
+    end
+    if (fold_job_valid) begin
+      int hit = -1;
+      foreach (ctx[c]) if (ctx[c].valid && ctx[c].group == fold_job.group) hit = c;
+      if (hit >= 0 && ctx[hit].complete)
+        $fatal(
+            1,
+            "%s: fold job for group %0d while its sum is on the way out",
+            test_name,
+            fold_job.group
+        );
+      if (hit < 0) begin
+        foreach (ctx[c]) if (!ctx[c].valid && hit < 0) hit = c;
+        if (hit < 0) $fatal(1, "%s: fold job without a free context", test_name);
+        ctx[hit] = '{valid: 1, complete: 0, group: fold_job.group, root: 0, send: 0, left: 0};
+      end
+      if (fold_job.complete) begin
+        ctx[hit].complete = 1;
+        ctx[hit].root = fold_job.root;
+        ctx[hit].send = fold_job.send;
+        ctx[hit].left = fold_delay;
+      end
+    end else if (!up_valid && !dj_valid && !up_out && !dj_out) begin
+      // one output per cycle, and only when the engine leaves the outputs free
+      foreach (ctx[c]) begin
+        if (ctx[c].valid && ctx[c].complete && ctx[c].left == 0 && !up_out && !dj_out) begin
+          if (!ctx[c].root && ctx[c].send) begin
+            if (!link_active[route_port()] || up_count == 0)
+              $fatal(1, "%s: fold output without room in the link", test_name);
+            up_count--;
+            up_out = 1;
+          end
+          if (ctx[c].root) begin
+            down_job_t job = '0;
+            if (dj_queue.size() >= DJ_DEPTH) $fatal(1, "%s: fold down job overflow", test_name);
+            job.kind = DJ_RELEASE;
+            job.group = ctx[c].group;
+            job.outcome = OUT_RELEASED;
+            job.local_members = 1;
+            dj_queue.push_back(job);
+            dj_out = 1;
+          end
+          ctx[c].valid = 0;
+          fold_outputs++;
+          fold_free_cycle[ctx[c].group] = cycle;
+        end
+      end
+    end
+    foreach (ctx[c]) if (ctx[c].valid && ctx[c].complete && ctx[c].left > 0) ctx[c].left--;
+
+    free = 0;
+    foreach (ctx[c]) if (!ctx[c].valid) free++;
+    fold_free <= FOLD_FREE_W'(free);
+    for (int c = 0; c < FOLD_CTX; c++) begin
+      fold_ctx_valid[c] <= ctx[c].valid;
+      fold_ctx_complete[c] <= ctx[c].valid && ctx[c].complete;
+      fold_ctx_group[c] <= ctx[c].group;
+    end
+    fold_retire_up <= up_out;
+    fold_retire_dj <= dj_out;
   endtask
 
   // the sources as queues, popped on the scheduler's grant
@@ -502,8 +647,17 @@ module tb_engine;
       if (ev_up !== (!parent && link_active[route_port()]))
         $fatal(1, "%s: up reservation %0d for a parent event %0d", test_name, ev_up, parent);
       if (!ev_dj) $fatal(1, "%s: event without a down-job reservation", test_name);
+      foreach (ctx[c])
+      if (ctx[c].valid && ctx[c].complete && ctx[c].group == grant_q[0].group)
+        $fatal(
+            1,
+            "%s: event on group %0d granted while its sum is on the way out",
+            test_name,
+            grant_q[0].group
+        );
       p.ev = grant_q.pop_front();
       p.up = ev_up;
+      p.fold_full = ev_fold_full;
       p.s0 = cycle;
       pend_q.push_back(p);
       grants++;
@@ -532,6 +686,14 @@ module tb_engine;
       sources();
       run_model();
       emulate();
+    end
+    if (!rst_ni) begin
+      fold_free <= FOLD_FREE_W'(FOLD_CTX);
+      fold_ctx_valid <= '0;
+      fold_ctx_complete <= '0;
+      fold_ctx_group <= '0;
+      fold_retire_up <= 1'b0;
+      fold_retire_dj <= 1'b0;
     end
     if (flush_request) begin
       arr_q.delete();
@@ -563,6 +725,7 @@ module tb_engine;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "%s: watchdog expired at cycle %0d", test_name, cycle);
   end
 
+  `include "engine_fold_tests.svh"
   `include "engine_tests.svh"
 
 endmodule

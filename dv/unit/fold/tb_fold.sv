@@ -170,6 +170,7 @@ module tb_fold;
       .job_operand_i    (job_operand),
       .job_complete_i   (job_complete),
       .job_root_i       (job_root),
+      .job_send_i       (1'b1),
       .job_child_mask_i (job_child_mask),
       .job_acc_i        (job_acc),
       .job_park_i       (job_park),
@@ -318,10 +319,21 @@ module tb_fold;
   end
 
   // engine side
+  // fields qualified by a valid are driven with noise while it is low
   task automatic idle_inputs();
+    logic [GROUP_W-1:0] noise_group;
+    noise_group = GROUP_W'($urandom);
+    // the group of a context in use, so a leak of the noise into it would show
+    if (active.size() > 0 && $urandom_range(0, 1) == 1) begin
+      noise_group = active[$urandom_range(0, active.size() - 1)].group;
+    end
     job_valid <= 1'b0;
-    job_count <= 1'b0;
-    job_complete <= 1'b0;
+    job_count <= 1'($urandom);
+    job_complete <= 1'($urandom);
+    job_root <= 1'($urandom);
+    job_member <= MEMBER_W'($urandom);
+    job_operand <= FP_W'($urandom);
+    job_group <= noise_group;
     cancel_valid <= 1'b0;
   endtask
 

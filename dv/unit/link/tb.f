@@ -7,3 +7,5 @@ rtl/ddb_link.sv
 rtl/ddb_link_pair.sv
 dv/unit/link/tb_link_phy.sv
 dv/unit/link/tb_link.sv
+dv/formal/ddb_link_sva.sv
+dv/unit/link/tb_link_binds.sv

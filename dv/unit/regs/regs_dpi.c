@@ -64,6 +64,8 @@ static const struct ddb_regs_entry ddb_regs_table[] = {
     ENTRY(DDB_STATUS_ROUTE_MASK),
     ENTRY(DDB_STATUS_SWEEP_SHIFT),
     ENTRY(DDB_STATUS_SWEEP_MASK),
+    ENTRY(DDB_STATUS_DRAIN_SHIFT),
+    ENTRY(DDB_STATUS_DRAIN_MASK),
     ENTRY(DDB_ROUTE_SHIFT),
     ENTRY(DDB_ROUTE_MASK),
     ENTRY(DDB_ROUTE_PRIMARY),
@@ -215,6 +217,7 @@ static const struct ddb_regs_entry ddb_regs_table[] = {
     ENTRY(DDB_OUT_REF_ABORTED),
     ENTRY(DDB_OUT_REF_QUIESCED),
     ENTRY(DDB_OUT_REF_MARKED),
+    ENTRY(DDB_OUT_REF_FOLD),
     /* function-like macros at sample arguments */
     ENTRY(DDB_REG_TIMEOUT(1)),
     ENTRY(DDB_REG_TIMEOUT(2)),

@@ -140,6 +140,7 @@ module tb_regs;
     expect_field("DDB_STATUS_INIT_DONE", 0, 1);
     expect_field("DDB_STATUS_ROUTE", 1, 1);
     expect_field("DDB_STATUS_SWEEP", 2, 1);
+    expect_field("DDB_STATUS_DRAIN", 3, 1);
     expect_field("DDB_ROUTE", 0, 1);
     expect_value("DDB_ROUTE_PRIMARY", 0);
     expect_value("DDB_ROUTE_BACKUP", 1);

@@ -1,0 +1,394 @@
+=====================
+Formal verification
+=====================
+
+Four properties of the hub are proved with SymbiYosys on the formal build
+(``DDB_SIZE_FORMAL``: 4 groups, 4 members). Each harness instantiates the RTL
+units unchanged, drives their inputs freely within the assumptions listed
+below and states the property as immediate assertions, because Yosys reads
+SystemVerilog through ``read_slang`` and proves only immediate assertions or a
+clocked ``assert property`` of one expression. Every property is also written
+as concurrent SVA in a checker module that Verilator binds into the unit and
+top-level testbenches.
+
+Every run is started from the repository root, one per ``.sby`` file::
+
+   sby -f -d build/formal/<name> dv/formal/<name>.sby
+
+The ``[files]`` sections name their sources relative to the repository root.
+RTL is read with ``SYNTHESIS`` defined, so the units' own concurrent
+assertions are left out of the proofs (they run in simulation).
+
+Results
+=======
+
+Depths are counted in clock cycles from the start state of the search, which
+is described with each harness. A bounded result means that no input sequence
+of that length violates the property. Run times were measured on one core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 14 18 10
+
+   * - Run
+     - Assertions
+     - Engine
+     - Result
+     - Time
+   * - link_crc
+     - p_crc_detects_beat_error
+     - smtbmc bitwuzla
+     - proved (k-induction)
+     - 116 s
+   * - link_order
+     - p_link_in_order, p_link_reverse_quiet
+     - abc bmc3
+     - bounded, depth 18 from ACTIVE
+     - 173 s
+   * - link_order_any
+     - p_link_in_order, p_link_reverse_quiet
+     - abc bmc3
+     - bounded, depth 16 from ACTIVE
+     - 195 s
+   * - engine_once
+     - p_member_once, p_member_in_mask, p_member_episode, p_child_once,
+       p_child_in_mask, p_child_episode, p_job_frees_episode
+     - abc bmc3
+     - bounded, depth 28 after boot
+     - 333 s
+   * - engine_release
+     - p_decision_at_write, p_release_complete, p_up_complete,
+       p_root_release_bound, p_up_bound
+     - abc bmc3
+     - bounded, depth 21 after boot
+     - 217 s
+   * - engine_stale
+     - p_stale_no_write, p_stale_no_output, p_stale_reported
+     - abc bmc3
+     - bounded, depth 40 after boot
+     - 19 s
+
+abc pdr was tried on the release properties of the engine harness for 14
+minutes and on the link harness for one minute, and converged on neither, so
+those properties are bounded.
+
+Link delivery
+=============
+
+Property
+--------
+
+Messages accepted by one end of a link are popped at the other end in the
+order in which they were accepted, with none lost, duplicated or changed,
+while the channel between the ends stalls, drops whole flits and corrupts
+at most one beat of any flit. Messages discarded because a link left ACTIVE
+are outside the property, since the link reports them by going down.
+
+Harness
+-------
+
+``ddb_formal_link`` joins two ``ddb_link`` instances with a channel in each
+direction. The sending end numbers its messages with an 8-bit tag that
+restarts at 0 whenever the end is not ACTIVE, and every field of the message
+(type, group, sense, epoch, operator and both operand words) is a function of
+the tag. The receiving end expects tag 0 in each of its own ACTIVE periods
+and the next tag on every pop, and it compares the whole message. The
+reverse direction carries only NULL and NAK flits, which return the
+acknowledgments and credits, so nothing may ever be popped at the sending end
+(p_link_reverse_quiet).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Freedom
+   * - ``send_valid_i``
+     - a message is offered in any cycle
+   * - ``rx_pop_i``
+     - each end pops in any cycle
+   * - ``phy_ready_i``
+     - each direction stalls in any cycle, which delays flits arbitrarily
+   * - ``drop_i``
+     - each direction drops any whole flit
+   * - ``flip_i``
+     - each direction XORs a value into at most one beat of any flit
+
+Both ends use one configuration: enabled, replay timer 16 cycles, retry limit
+1, keep-alive 128 cycles and idle limit 1,024 cycles. The PHY stays up and
+software never retrains, so a link goes down only by its own rules (retry
+limit, idle limit or a TRAIN from the far end).
+
+Bring-up takes 51 cycles before both ends are ACTIVE, which is beyond the
+depth that the solver reaches. The proof script therefore simulates reset and
+bring-up on a clean channel with no traffic (``sim -n 52 -w``) and starts the
+search from that state, with every input free. Bring-up under corruption is
+left to the link unit testbench.
+
+A corrupted flit must be rejected whatever the corruption, which is a
+question about the CRC alone. ``ddb_formal_crc`` proves it for
+``ddb_crc32``: for any 12-byte body and any nonzero error confined to one of
+the three body beats, the CRC differs from that of the clean body. An error
+in the CRC beat itself is detected by the compare directly. Once this holds,
+the receiver handles every corrupted flit in the same way (it is dropped, the
+CRC error count rises and a NAK is owed), so ``link_order`` corrupts a beat by
+inverting it (``DDB_FORMAL_INVERT_BEAT``), which keeps the search free of CRC
+arithmetic and reaches further. ``link_order_any`` runs the same harness with
+any 32-bit error value to a smaller depth.
+
+Engine properties
+=================
+
+Harness
+-------
+
+``ddb_formal_engine`` instantiates ``ddb_event_sched`` and
+``ddb_group_engine`` (with ``ddb_engine_update``, ``ddb_port_map``,
+``ddb_combine_alu`` and ``ddb_sram_sp``). The arrival queue, the receive
+buffers of child port 0 and of the parent port, the timeout scanner, the
+link-fault sweep and the command queue are free inputs at the scheduler, as
+are the free-slot counts of the parent link and the fan-out queue, and the
+link state of ports 0 and 4. The assumptions are these.
+
+* Arrivals are of kind EV_ARRIVE and name a member below NUM_MEMBERS, and
+  commands are of kind EV_CMD.
+* A member that has an arrival pending presents no new arrival. The harness
+  keeps the arrival port's member registers: an arrival is pending from its
+  grant until it is refused, or until the down job that releases or aborts
+  its recorded group, epoch and sense. The fan-out is taken to apply a job in
+  the cycle it leaves the engine.
+* Configuration writes use child port 0 at most and never select OP_FADD,
+  only ports 0 and 4 receive flits, the parent route is the primary port,
+  and the other ports are neither active nor faulted. The fold sequencer's
+  inputs to the scheduler stay idle with every context free.
+* The tick starts at any value and moves forward by at most one per cycle,
+  and the three timeout values are constant.
+
+The ``marked`` flag of an arrival, its tenant, the operands, the message
+fields and the command fields are otherwise free.
+
+``ddb_formal_engine_shadow`` follows the engine from its outputs alone. It
+delays each event by the three cycles from the engine input to the write
+stage, where every output of the event appears, and keeps per group the
+member and child masks and the root flag of the last accepted CMD_WRITE, the
+epoch and sense (set by CMD_SET_EPOCH, the sense flipped by a release, the
+epoch advanced and the sense cleared by an abort), and the members and
+children counted in the open episode. A member is counted when its decision
+says so. A child ARRIVE is counted when it leaves no stale or protocol-error
+pulse, no abort mark and no abort job. Both sets are cleared by the group's
+release job or abort mark.
+
+The engine takes about 33 cycles from reset to finish its table sweep and
+execute a CMD_WRITE and a CMD_ENABLE on each group. The proof script
+simulates this boot (``sim -n 33 -w``) and starts the search with every group
+ACTIVE in the configuration below. Commands stay free from then on, so any
+group can be reconfigured after an abort.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 15 10 15
+
+   * - Group
+     - member_mask
+     - child_mask
+     - root
+     - timeout_sel
+   * - 0
+     - 0011
+     - 0001
+     - 1
+     - 1
+   * - 1
+     - 1100
+     - 0001
+     - 0
+     - 0
+   * - 2
+     - 0001
+     - 0000
+     - 1
+     - 0
+   * - 3
+     - 1110
+     - 0000
+     - 0
+     - 2
+
+Counted once per episode
+------------------------
+
+A counted arrival comes from a member of the group's mask that has not been
+counted in the open episode, and its decision carries the group's current
+epoch and sense. A counted child ARRIVE comes from a port of child_mask that
+has not been counted and carries the current epoch and sense. Every release
+or abort job for local members carries the group's current epoch (and, for a
+release, its sense), so it frees exactly the members counted in the episode.
+
+Release after every arrival, within a bound
+-------------------------------------------
+
+A release job, and an ARRIVE sent up, appear only when every member of
+member_mask and every port of child_mask has been counted in the episode,
+counting the event that produces them. Every arrival decision appears at the
+write stage of its event, four cycles after the scheduler grants it. When
+the counted source completes the subtree, the root's release job, or at a
+non-root hub the ARRIVE to the parent (when the event holds its up
+reservation and the parent link was ACTIVE as the event was read), appears in
+that same cycle. The bound is therefore 4 cycles from the grant of the last
+counted arrival to the down job. FADD groups are left out of the bound in the
+concurrent checker, because their fold sequencer sends the release or the
+ARRIVE once the sum is done.
+
+No stale-epoch flit changes state
+---------------------------------
+
+A received ARRIVE, RELEASE or ABORT whose group is below NUM_GROUPS and whose
+epoch differs from the group's epoch does not write the group table (the
+write-stage register ``s3_write_q`` of ``ddb_group_engine``) and produces no
+decision, mark, up job, down job or command response. It raises the stale
+pulse when its port class is legal (no ARRIVE from the parent, no RELEASE
+from a child) and the protocol-error pulse otherwise.
+
+Negative checks
+===============
+
+Each property was run against a copy of the RTL with one line changed or
+added, in a build folder outside the repository. Every run below failed, at
+the cycle given, counted like the depths above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 30 22 14
+
+   * - Run
+     - File
+     - Change
+     - Failed assertion
+     - Cycle
+   * - link_order
+     - ddb_link_rx.sv
+     - CRC compare removed from ``good``
+     - p_link_in_order
+     - 7
+   * - link_order
+     - ddb_link_rx.sv
+     - ``in_order`` tied to 1
+     - p_link_in_order
+     - 11
+   * - engine_once
+     - ddb_engine_update.sv
+     - duplicate child check removed
+     - p_child_once
+     - 7
+   * - engine_once
+     - ddb_group_engine.sv
+     - member mask ignored in ``s1_member_in``
+     - p_member_in_mask
+     - 5
+   * - engine_once
+     - ddb_engine_update.sv
+     - an ARRIVE from a child outside the map also frees the local members
+     - p_member_once
+     - 13
+   * - engine_release
+     - ddb_group_engine.sv
+     - reload count one short
+     - p_root_release_bound
+     - 5
+   * - engine_release
+     - ddb_engine_update.sv
+     - every counted source completes the episode
+     - p_release_complete
+     - 5
+   * - engine_stale
+     - ddb_engine_update.sv
+     - a stale flit also writes the table
+     - p_stale_no_write
+     - 5
+   * - engine_stale
+     - ddb_engine_update.sv
+     - ``current_epoch`` tied to 1
+     - p_stale_no_output, p_stale_reported
+     - 5
+
+Concurrent checkers
+===================
+
+``ddb_link_sva`` checks one direction of a link with a scoreboard of the
+messages that the sending end accepted while ACTIVE. It retires the messages
+lost by design when the receiving end leaves ACTIVE, together with those the
+sender accepts before it notices. In the link unit testbench the two
+directions of the first link are bound with:
+
+.. code-block:: systemverilog
+
+   bind tb_link ddb_link_sva u_link_sva_ab (
+     .clk_i     (clk),
+     .tx_rst_ni (rst_n[0]),
+     .rx_rst_ni (rst_n[1]),
+     .tx_valid_i(tx_valid[0]),
+     .tx_ready_i(tx_ready[0]),
+     .tx_msg_i  (tx_msg[0]),
+     .tx_state_i(status[0].state),
+     .rx_valid_i(rx_valid[1]),
+     .rx_pop_i  (rx_pop[1]),
+     .rx_msg_i  (rx_msg[1]),
+     .rx_state_i(status[1].state)
+   );
+
+and the same with ends 0 and 1 exchanged. A top-level testbench binds it in
+the same way to the ports of two hubs that face each other.
+
+``ddb_engine_sva`` reuses ``ddb_formal_engine_shadow`` and states the engine
+properties with implications and sequences. It binds into every
+``ddb_group_engine``:
+
+.. code-block:: systemverilog
+
+   bind ddb_group_engine ddb_engine_sva u_engine_sva (
+     .clk_i           (clk_i),
+     .rst_ni          (rst_ni),
+     .ev_valid_i      (ev_valid_i),
+     .ev_i            (ev_i),
+     .ev_up_i         (ev_up_i),
+     .route_i         (route_i),
+     .link_active_i   (link_active_i),
+     .write_i         (s3_write_q),
+     .arr_dec_valid_i (arr_dec_valid_o),
+     .arr_dec_i       (arr_dec_o),
+     .mark_valid_i    (mark_valid_o),
+     .up_valid_i      (up_valid_o),
+     .up_msg_i        (up_msg_o),
+     .dj_valid_i      (dj_valid_o),
+     .dj_i            (dj_o),
+     .cmd_resp_valid_i(cmd_resp_valid_o),
+     .cmd_resp_i      (cmd_resp_o),
+     .stale_i         (stale_o),
+     .proto_err_i     (proto_err_o)
+   );
+
+The member part of the counted-once check (``p_member_once``) relies on the
+arrival port keeping one arrival pending per member. A unit testbench that
+drives the engine without that rule binds the checker with
+``#(.CHECK_MEMBERS(1'b0))``.
+
+With both checkers bound, ten link unit tests (link_random, link_dup_ack,
+link_first_flit_corrupt, link_both_saturated, link_one_way_down,
+link_retrain, link_pair_failover, link_streaming, bringup_corrupt_train and
+link_latency) and all eleven engine unit tests pass on seed 1. Against the
+RTL copies of the negative checks, the engine checker stops the engine tests
+at p_child_once, p_release_complete and p_stale_reported, and the link
+checker stops link_random at p_link_in_order when the CRC compare is
+removed.
+
+Limits
+======
+
+The proofs are bounded, so they say nothing about traces longer than their
+depth, and they prove no progress. Link bring-up under corruption, link
+retrain, loss of PHY link-up, the backup parent port and child ports 1 to 3
+are left to simulation, as are the arrival port, the release fan-out and the
+timeout scanner, which the engine harness replaces with free inputs and the
+member model above. FADD episodes, which complete through the fold
+sequencer, are not covered, because the engine harness has no fold
+sequencer.

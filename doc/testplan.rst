@@ -1,0 +1,471 @@
+===================
+Top-level test plan
+===================
+
+The top-level testbench drives one or more ``ddb_hub`` instances through their
+AXI4, AXI4-Lite and PHY ports and checks everything that software and the
+cores can see against a transaction-level reference model. The model and the
+tests are written from the interface specification alone. Expected values
+come from the model, never from the design.
+
+Testbench
+=========
+
+Benches
+-------
+
+Each bench is one top module under ``dv/tb`` with its own file list, and a
+test is chosen at run time with ``+TEST=<name>`` and ``+SEED=<n>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Bench
+     - File list
+     - Topology
+   * - tb_hub1
+     - dv/tb/hub1.f
+     - One hub. Its PHY ports have link-up low, or are looped back when a
+       test asks for it.
+   * - tb_hub5
+     - dv/tb/hub5.f
+     - Root hub 0 with children 1, 2 and 3 on its ports 0 to 2, and hub 4
+       below hub 1 on port 0, so the chain 0-1-4 passes a mid hub. Port 5 of
+       hub 4 (backup parent) is wired to port 3 of the root for failover
+       tests. It is held down while the route is primary.
+   * - tb_hub21
+     - dv/tb/hub21.f
+     - Root hub 0, mid hubs 1 to 4 on its ports 0 to 3, and leaves 5 to 20,
+       four below each mid hub on ports 0 to 3.
+
+Every link between two hubs passes through a PHY model (``ddb_phy_model``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - PHY model control
+     - Effect
+   * - DELAY (parameter)
+     - Fixed delay of every beat in each direction, 8 cycles in every bench
+   * - link_en
+     - Link-up of both ends. Clearing it drops the link at both ends at once,
+       and beats in flight are lost.
+   * - skew_a, skew_b
+     - Cycles from link_en to link-up at each end
+   * - corrupt_ab, corrupt_ba
+     - One flit in N corrupted in that direction (0 never, 1 every beat).
+       A beat is hit with probability 1 / (4 N) and one random bit of it is
+       flipped.
+   * - toggle_ready
+     - PHY-ready low in about one cycle in four instead of held high
+
+Components
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Class or module
+     - Role
+   * - ddb_model
+     - Reference model of barrier and reduction semantics over a tree of
+       hubs: group configuration and commands per hub, episodes, every
+       integer operator and FMAX, the outcome of every arrival, result and
+       status per member, wakes, aborts with their causes, epochs and sense.
+       It is zero-delay: an ARRIVE, RELEASE or ABORT crosses the tree in the
+       call that causes it.
+   * - ddb_axi_master
+     - AXI4 master of one hub. Members submit arrivals and reads, and the
+       five channels run independently with random valid delays and
+       BREADY and RREADY low spells. B responses are matched in the order of
+       the last W beats and R beats by ID.
+   * - ddb_lite_master
+     - AXI4-Lite master for the registers and group commands, with random
+       valid and ready delays
+   * - ddb_env
+     - Scoreboard, wake monitor, cycle watchdog and the member and
+       configuration steps that the tests use
+   * - ddb_tb_hub
+     - One hub with its two bus interfaces
+   * - ddb_tb_tree
+     - The hubs and PHY models of one tree, wired from link tables
+
+Checking rules
+--------------
+
+* An arrival is applied to the model when its last W beat is accepted. The
+  model decides it there (busy, counted or refused with its reason) and the
+  expected B response is queued. Every B response is compared in order,
+  BID included.
+* A decode error is recognized from the request alone and must get SLVERR
+  with no change to any member.
+* Because the model runs ahead of the hub, a status read that returns
+  pending 1 is accepted while the model has the member pending or settled it
+  within a lag window (64 cycles at one hub, 400 in the 5-hub tree and 600
+  in the 21-hub tree). A read that returns pending 0 must match the model in
+  every field. A result read inside the window may return the parked operand
+  or the result, and after it only the result.
+* Every rising wake line must match a release or abort of a waiting member
+  in the model. Every falling wake line must follow an accepted arrival of
+  that member or a read that the member has in flight. A status read that
+  returned pending 1 must not have cleared the wake line. When traffic has
+  stopped, every wake line must equal the model.
+* CMD_READ fills the read-back registers, which are compared field by field.
+  The deadline is never compared. After an abort the count, child_arrived
+  and acc are not compared until the next reload, because the specification
+  leaves them open.
+* A timeout or link-fault abort cannot be timed by the model. The test
+  tolerates wake lines rising on the affected group, waits past the bound,
+  then applies the abort to the model and checks every member.
+* The watchdog fails a test that runs past its cycle limit, and every wait
+  for a response, wake line or link state has its own limit.
+
+A test fails with ``$fatal`` after five errors or at its end. It passes when
+it exits 0 and prints ``PASS <test>`` as the last line of its output, which
+the bench prints from a final block.
+
+Running
+=======
+
+The 21-hub bench takes about ten minutes to build, so its tests run in the
+``full`` set only.
+
+``dv/tests.txt`` lists one run per line as ``<bench> <test> <seed> <set>``.
+The bench may carry a build, as in ``hub1@pnr``. Runs in set ``ci`` run in
+``make test``, set ``full`` in ``make test-full``, and set ``known`` runs a
+listed known issue without failing CI. A bench is built from the repository
+root with ``-f rtl/ddb_hub.f -f dv/tb/<bench>.f`` and ``+incdir+dv/tb``.
+
+Tests
+=====
+
+One hub
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 60 18
+
+   * - Test
+     - Covers
+     - Status
+   * - reset_and_init
+     - Reset values of every register and link register, REG_BUILD,
+       init_done. An AXI4-Lite read, an AXI4 arrival and a status read
+       presented from the first cycle after reset are held and served, and a
+       group command written during the init sweep executes after it. Ready
+       and valid outputs, wake_o and irq_o stay low in reset and for two
+       cycles after it (interface assertions).
+     - passing
+   * - cfg_program_readback
+     - WRITE and SET_EPOCH of random configurations with read-back, refusal
+       of FADD and of codes 11 to 15, ENABLE with the reloaded episode, and
+       every command in the DISABLED, ACTIVE and ABORTED states, including a
+       command code above 8
+     - passing
+   * - arrive_all_ops
+     - Every integer operator and FMAX with random operands (FP32 specials,
+       NaN, zeros, subnormals, random upper halves), several episodes,
+       members arriving in random order with random arrive or
+       arrive-and-wait, backpressure on every channel
+     - passing
+   * - arrive_back_to_back
+     - Back-to-back arrivals on one group with no gaps and BREADY high, each
+       counted, then two groups interleaved
+     - passing
+   * - arrive_next_episode
+     - Every member arrives for episode *n* + 1 0 to 3 cycles after its wake
+       for episode *n*, on groups of one to four members
+     - passing
+   * - arrive_refusals
+     - Every refusal reason and the order in which they are checked (tenant,
+       member, DISABLED, ABORTED), and re-arming an aborted group
+     - passing
+   * - axi_errors
+     - Every decode error of the specification (address outside the
+       windows, non-zero AWADDR[2:0], AWLEN above 0, partial WSTRB, AWSIZE,
+       WRAP and reserved bursts, read bursts with RLAST, ARSIZE, other read
+       addresses, member and group past the build size in the pnr build),
+       with no change to a pending member or to a raised wake line, then
+       decode errors mixed with arrivals under backpressure
+     - passing
+   * - busy_refusal
+     - A counted member arriving again on its own group, on another group,
+       with another tenant and with the other window; two arrivals of one
+       member back to back; random early arrivals during traffic. Status,
+       result and wake are unchanged.
+     - passing
+   * - result_read_race
+     - Status and result reads at 24 offsets around a release, each either
+       before or after the outcome and never going back
+     - passing
+   * - wake_read_race
+     - One status read at 30 offsets around a release: after a read that
+       showed pending 1 the wake line must rise and stay high, after one
+       that showed pending 0 it must be low
+     - passing
+   * - reg_limits
+     - PRESCALE and TIMEOUT limits, plain fields, REG_ROUTE with the route
+       in REG_STATUS, IRQ_EN and FAULT, counters cleared by any write,
+       refused writes (read-only, unmapped, unaligned, partial WSTRB),
+       refused reads, REG_GCMD read-back, link enable and retrain bits with
+       link-up low, and irq_o following FAULT and IRQ_EN around a timeout
+     - passing
+   * - timeout_abort
+     - A group timing out with counted waiting and non-waiting members:
+       outcome, wake, REG_FAULT bit 8, irq_o, REG_TIMEOUT_COUNT, the epoch
+       and sense after the abort, then REARM and episodes at the new epoch
+     - passing
+   * - timeout_race
+     - The completing arrival of a two-member group swept over 600 cycles
+       after the first arrival armed a one-tick deadline, across the expiry
+       check. Each episode either completes, with the group still ACTIVE, or
+       is aborted with the late arrival refused (OUT_REF_ABORTED or
+       OUT_REF_MARKED), never both. Both outcomes must occur.
+     - passing
+   * - abort_queued_arrivals
+     - A burst of arrivals spread over a whole table scan races a timeout
+       and a REARM written at a random time. In acceptance order the
+       outcomes must be: counted before the abort, refused in the pipeline
+       (at most two), marked while queued, refused, counted after the
+       re-arm. The episode is then completed and every member is counted at
+       most once.
+     - passing
+   * - fadd_order
+     - FP32 sums of one hub in the fixed order, against the episodes that
+       dv/scripts/gen_fadd_episodes.py writes with softfloatpy into
+       dv/tests/cases/fadd_episodes.txt (episodes without children), with
+       the directed sums +inf + -inf and +0 + -0 and a busy arrival with
+       another operand from a pending member in every episode
+     - failing, listed as a known issue (FADD is refused)
+   * - throughput
+     - One hub as root of 8 disjoint groups of 8 members, the 64 members
+       arriving at random and again on their wake line. Accepted arrivals
+       per cycle over the middle 80 % of the run must be at least 0.45.
+     - passing (0.485)
+   * - hub_reset_mid_traffic
+     - rst_ni asserted at a random point of a cycle during random traffic,
+       three times, with the masters and the model reset too. A register
+       read, an arrival and a status read of a formerly pending member from
+       the first cycle after reset, then traffic to the end.
+     - passing
+
+Five hubs
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 60 18
+
+   * - Test
+     - Covers
+     - Status
+   * - tree_all_ops
+     - One group per operator over a random subtree, members at every hub of
+       it, random arrivals and backpressure
+     - passing
+   * - link_corrupt
+     - Every link corrupted at one flit in 100, then one in 1000, in both
+       directions. Every episode completes exactly once with the right
+       result, REG_PROTO_COUNT and REG_STALE_COUNT stay 0, and the CRC error
+       and replay counters are reported.
+     - passing
+   * - link_one_way_down
+     - The root-to-hub-1 direction corrupted on every beat while the root
+       releases. Both ends must leave ACTIVE and abort with cause LINK, hub 4
+       with REMOTE, every member sees exactly one outcome, REG_FAULT records
+       the port, and after healing, SET_EPOCH and REARM the group completes.
+     - passing
+   * - link_loss_idle_groups
+     - Link 0 dropped while a group using it is idle and another group runs
+       on other links. Both ends abort the idle group, the other group is
+       untouched, and after SET_EPOCH and REARM the idle group completes.
+     - passing
+   * - rearm_leaves_first
+     - A timeout at the root aborts the whole tree. Each leaf is re-armed
+       before the root and its members complete, which aborts the tree
+       again. Re-armed from the root down, the group then completes.
+     - passing
+   * - link_retrain_mid_traffic
+     - A software retrain of link 1 while a group on other links runs. The
+       group on link 1 is aborted at both ends, an arrival in the first
+       cycles after the link is ACTIVE again is refused, and after
+       realignment it completes.
+     - passing
+
+21 hubs
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 60 18
+
+   * - Test
+     - Covers
+     - Status
+   * - latency
+     - NONE and ADD over the whole tree with members at the leaves only.
+       Every episode must take at most 120 cycles from the last accepted
+       leaf arrival to the last wake line: random arrivals, a burst of the
+       sixteen members of one leaf arriving last, and one member per leaf
+       with every leaf completing in the same cycle. Mean and worst are
+       printed.
+     - passing (random arrivals: mean 83.6, worst 88 cycles; leaf burst:
+       worst 76; simultaneous leaves: worst 95)
+   * - latency_corrupt
+     - The same 200 episodes without corruption and with one flit in 1000
+       corrupted on every link. The mean latency may rise by at most 15 %,
+       and every episode must complete exactly once.
+     - passing at 40 episodes (mean 83.9 without and 83.8 with corruption,
+       two flits hit); 200 episodes not yet run
+
+Corner cases of the requirements
+================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 30 25
+
+   * - Case
+     - Test
+     - Status
+   * - A local arrival for episode *n* + 1 landing the cycle after the
+       release of *n* writes the table
+     - arrive_next_episode. A member of episode *n* can arrive again only
+       after its own release, so the test sweeps the delay after the wake
+       from 0 to 3 cycles instead of hitting the exact cycle.
+     - passing
+   * - A lost acknowledgment that makes the receiver see a duplicate
+       sequence number
+     - link_corrupt (corrupted NULLs and flits that carry the ack force
+       replays of flits already received)
+     - passing, not counted
+   * - A timeout on the cycle the completing arrival lands
+     - timeout_race. The expiry cycle cannot be seen from the ports, so the
+       arrival is swept in steps of five cycles across it.
+     - passing
+   * - A reconfiguration requested while a release is still travelling
+       down
+     - reconfig_release_in_flight
+     - not built yet (QUIESCE is refused)
+   * - FP32 members summing +inf with -inf, or +0 with -0
+     - fadd_order (the first episodes of the generated file)
+     - failing, listed as a known issue (FADD is refused)
+
+Design-review findings
+======================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 30 30
+
+   * - Finding
+     - Test
+     - Bench
+     - Status
+   * - DR-01
+     - link_one_way_down
+     - tb_hub5
+     - passing
+   * - DR-02
+     - link_loss_idle_groups, hub_reset_realign
+     - tb_hub5
+     - passing, hub_reset_realign not built yet
+   * - DR-03
+     - rearm_leaves_first
+     - tb_hub5
+     - passing
+   * - DR-04
+     - link_fault_during_release
+     - tb_hub21
+     - not built yet
+   * - DR-05
+     - abort_queued_arrivals
+     - tb_hub1
+     - passing
+   * - DR-06
+     - fadd_abort_during_fold
+     - tb_hub5
+     - not built yet (FADD)
+   * - DR-07
+     - bringup_corrupt_train
+     - tb_hub5
+     - not built yet
+   * - DR-08
+     - latency (FADD episodes)
+     - tb_hub21
+     - not built yet (FADD)
+   * - DR-09
+     - latency (leaf burst)
+     - tb_hub21
+     - passing
+   * - DR-10
+     - link_both_saturated
+     - tb_hub5
+     - not built yet
+   * - DR-11
+     - fadd_order (busy arrival in every episode), busy_refusal
+     - tb_hub1
+     - busy_refusal passing; fadd_order failing until FADD is built
+   * - DR-12
+     - reconfig_link_fault
+     - tb_hub5
+     - not built yet (reconfiguration)
+   * - DR-13
+     - timeout_saturated, reg_limits
+     - tb_hub1
+     - reg_limits passing, timeout_saturated not built yet
+   * - DR-14
+     - make synth
+     - none
+     - outside this plan
+   * - DR-15
+     - throughput
+     - tb_hub1
+     - passing
+   * - DR-16
+     - link_first_flit_corrupt
+     - tb_hub5
+     - not built yet
+   * - DR-17
+     - link_streaming
+     - tb_hub5
+     - not built yet
+   * - DR-18
+     - link_loss_realign
+     - tb_hub5
+     - covered in part by link_one_way_down and link_loss_idle_groups, which
+       realign with SET_EPOCH; not built as its own test
+   * - DR-19
+     - abort_delayed_rearm
+     - tb_hub5
+     - not built yet
+   * - DR-20
+     - release_child_down
+     - tb_hub5
+     - not built yet
+   * - DR-21
+     - latency_fadd_simultaneous
+     - tb_hub21
+     - not built yet (FADD); latency passes the simultaneous case for ADD
+   * - DR-22
+     - wake_read_race
+     - tb_hub1
+     - passing
+   * - DR-23
+     - arrive_unmapped_child
+     - tb_hub5
+     - not built yet
+
+Known issues
+============
+
+* fadd_order fails because CMD_WRITE refuses OP_FADD, which is not built.
+  The FP32 special sums and DR-11 on an FADD group wait for it. The tree
+  order with child partials (the episodes with a child mask) is not used by
+  any test yet.
+* Reconfiguration is not built, so the quiesce cases have no test.
+* Failover is not built. The backup link of tb_hub5 is wired but unused.

@@ -1,0 +1,21 @@
+bind ddb_group_engine ddb_engine_sva u_engine_sva (
+  .clk_i           (clk_i),
+  .rst_ni          (rst_ni),
+  .ev_valid_i      (ev_valid_i),
+  .ev_i            (ev_i),
+  .ev_up_i         (ev_up_i),
+  .route_i         (route_i),
+  .link_active_i   (link_active_i),
+  .write_i         (s3_write_q),
+  .arr_dec_valid_i (arr_dec_valid_o),
+  .arr_dec_i       (arr_dec_o),
+  .mark_valid_i    (mark_valid_o),
+  .up_valid_i      (up_valid_o),
+  .up_msg_i        (up_msg_o),
+  .dj_valid_i      (dj_valid_o),
+  .dj_i            (dj_o),
+  .cmd_resp_valid_i(cmd_resp_valid_o),
+  .cmd_resp_i      (cmd_resp_o),
+  .stale_i         (stale_o),
+  .proto_err_i     (proto_err_o)
+);

@@ -1,0 +1,116 @@
+// wait of the arrival at the head of the queue, by operator of its group
+longint head_wait;
+longint max_other_wait;
+int     other_grants_no_room;
+
+always @(posedge clk_i) begin
+  if (!rst_ni || !arr_valid || arr_pop) begin
+    head_wait <= 0;
+  end else begin
+    head_wait <= head_wait + 1;
+    if (model.get(int'(arr_event.group)).op != OP_FADD && head_wait + 1 > max_other_wait)
+      max_other_wait <= head_wait + 1;
+  end
+  if (rst_ni && arr_pop && fold_free == '0 && model.get(int'(arr_event.group)).op != OP_FADD)
+    other_grants_no_room <= other_grants_no_room + 1;
+end
+
+function automatic int count_outcome(outcome_e outcome, int first, int last);
+  int n = 0;
+  foreach (seen_dec[i])
+  if (seen_dec[i].outcome == outcome && int'(seen_dec[i].group) >= first &&
+      int'(seen_dec[i].group) <= last)
+    n++;
+  return n;
+endfunction
+
+// more FADD groups than fold contexts, mixed with integer groups
+task automatic test_fold_contexts();
+  localparam int FaddFirst = 50;
+  localparam int FaddGroups = 6;
+  localparam int IntFirst = 60;
+  localparam int IntGroups = 2;
+  localparam int ChildGroup = 57;
+  int refused;
+  int completed;
+  int retries[$];
+  test_name = "fold_contexts";
+  reset_dut();
+  wait_init();
+  for (int g = 0; g < FaddGroups; g++)
+    configure(FaddFirst + g, 64'h3 << (2 * g), 4'b0000, 1, OP_FADD);
+  for (int g = 0; g < IntGroups; g++)
+    configure(IntFirst + g, 64'h3 << (2 * (FaddGroups + g)), 4'b0000, 1, OP_ADD);
+  configure(ChildGroup, '0, 4'b0001, 1, OP_FADD);
+  wait_idle();
+  clear_seen();
+  max_other_wait = 0;
+  other_grants_no_room = 0;
+
+  // three open episodes and a completed sum fill every context
+  fold_delay = 300;
+  for (int g = 0; g < FOLD_CTX - 1; g++) arrive(FaddFirst + g, 2 * g, 64'h3F80_0000);
+  send_msg(0, FLIT_ARRIVE, ChildGroup, 0, 0, 64'h4000_0000);
+  repeat (40) @(negedge clk_i);
+  expect_true(fold_free == '0, "contexts not all taken");
+
+  // openers past the limit are refused, integer arrivals and the open episodes go on
+  for (int g = FOLD_CTX - 1; g < FaddGroups; g++) begin
+    arrive(FaddFirst + g, 2 * g, 64'h4040_0000);
+    arrive(IntFirst + (g % IntGroups), 2 * (FaddGroups + (g % IntGroups)) + (g / IntGroups) % 2,
+           64'(g));
+  end
+  for (int g = 0; g < FOLD_CTX - 1; g++) arrive(FaddFirst + g, 2 * g + 1, 64'h3F80_0000);
+  for (int m = 2 * FaddGroups; m < 2 * (FaddGroups + IntGroups); m++) begin
+    if (!member_pending[m]) arrive(IntFirst + (m / 2 - FaddGroups), m, 64'(m));
+  end
+  wait_idle();
+  refused = count_outcome(OUT_REF_FOLD, FaddFirst, FaddFirst + FaddGroups - 1);
+  expect_true(refused == FaddGroups - (FOLD_CTX - 1), "openers past the limit not refused");
+  expect_true(count_outcome(OUT_REF_FOLD, IntFirst, IntFirst + IntGroups - 1) == 0,
+              "integer arrival refused for lack of a context");
+  expect_true(other_grants_no_room > 0, "no integer arrival granted while every context was taken");
+  completed = fold_outputs;
+  expect_true(completed == FOLD_CTX, "open episodes did not complete");
+  fold_delay = 6;
+
+  // random interleaving, every refused opener tries again later
+  clear_seen();
+  max_other_wait = 0;
+  for (int round = 0; round < 40; round++) begin
+    int order[$];
+    for (int m = 0; m < 2 * (FaddGroups + IntGroups); m++) order.push_back(m);
+    order.shuffle();
+    foreach (order[i]) begin
+      int m = order[i];
+      int g = (m < 2 * FaddGroups) ? FaddFirst + m / 2 : IntFirst + (m / 2 - FaddGroups);
+      if (!member_pending[m]) arrive(g, m, {$urandom, 32'h3F80_0000 + ($urandom & 32'hFFFF)});
+      if ($urandom_range(3) == 0) @(negedge clk_i);
+    end
+    repeat ($urandom_range(120, 20)) @(negedge clk_i);
+  end
+  // finish every open episode
+  for (int pass = 0; pass < 8; pass++) begin
+    wait_idle();
+    for (int m = 0; m < 2 * (FaddGroups + IntGroups); m++) begin
+      int g = (m < 2 * FaddGroups) ? FaddFirst + m / 2 : IntFirst + (m / 2 - FaddGroups);
+      entry_t e = model.get(g);
+      if (!member_pending[m] && e.counter != $countones(e.member_mask)) arrive(g, m, 64'h3F80_0000);
+    end
+  end
+  wait_idle();
+  for (int i = 0; i < FaddGroups + IntGroups; i++) begin
+    int g = (i < FaddGroups) ? FaddFirst + i : IntFirst + i - FaddGroups;
+    entry_t e = model.get(g);
+    expect_true(e.state == GS_ACTIVE && e.counter == $countones(e.member_mask), $sformatf(
+                "group %0d left open", g));
+  end
+  $display("  %0d decisions, %0d refused for a fold context, %0d sums, longest integer wait %0d",
+           seen_dec.size(), count_outcome(OUT_REF_FOLD, 0, NUM_GROUPS - 1), fold_outputs,
+           max_other_wait);
+  expect_true(count_outcome(OUT_REF_FOLD, IntFirst, IntFirst + IntGroups - 1) == 0,
+              "integer arrival refused for lack of a context");
+  // a waiting arrival is granted within the scheduler's 63-grant bound
+  expect_true(max_other_wait <= 2 * 63 + 2, "integer arrival held at the head of the queue");
+  finish_test();
+endtask

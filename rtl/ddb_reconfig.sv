@@ -1,0 +1,286 @@
+`include "ddb_assert.svh"
+
+module ddb_reconfig
+  import ddb_pkg::*;
+(
+    input logic clk_i,
+    // disable iff in the assertion macros reads the reset as a plain signal
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // group commands from the registers
+    input  logic      csr_cmd_valid_i,
+    input  event_t    csr_cmd_event_i,
+    output logic      csr_cmd_pop_o,
+    output logic      csr_resp_valid_o,
+    output cmd_resp_t csr_resp_o,
+
+    // group commands to the scheduler, answers from the engine
+    output logic      cmd_valid_o,
+    output event_t    cmd_event_o,
+    input  logic      cmd_pop_i,
+    input  logic      cmd_resp_valid_i,
+    input  cmd_resp_t cmd_resp_i,
+
+    // where the group's output can still be
+    input logic                              route_i,
+    input logic                              dj_valid_i,
+    input logic [DJ_FREE_W-1:0]              dj_free_i,
+    input logic [ FOLD_CTX-1:0]              fold_ctx_valid_i,
+    input logic [ FOLD_CTX-1:0][GROUP_W-1:0] fold_ctx_group_i,
+    input logic [NUM_PORTS-1:0]              tx_valid_i,
+    input logic [NUM_PORTS-1:0]              tx_ready_i,
+    input logic [NUM_PORTS-1:0][ SLOT_W-1:0] tx_free_i,
+    input logic [NUM_PORTS-1:0]              link_active_i,
+    input logic [NUM_PORTS-1:0]              link_down_i,
+
+    output logic busy_o
+);
+
+  typedef enum logic [1:0] {
+    PATH_IDLE   = 2'd0,
+    PATH_ENGINE = 2'd1,
+    PATH_DRAIN  = 2'd2,
+    PATH_REFUSE = 2'd3
+  } path_e;
+
+  typedef enum logic [2:0] {
+    DRAIN_IDLE  = 3'd0,
+    DRAIN_FOLD  = 3'd1,
+    DRAIN_JOBS  = 3'd2,
+    DRAIN_LINKS = 3'd3,
+    DRAIN_ISSUE = 3'd4,
+    DRAIN_WAIT  = 3'd5
+  } drain_e;
+
+  // command path
+  path_e                              path_q;
+  path_e                              path_d;
+  logic                               issued_quiesce_q;
+  logic   [  GROUP_W-1:0]             issued_group_q;
+  logic                               present_drain;
+  logic                               present_csr;
+  logic                               refuse;
+  logic                               start;
+  logic                               finish;
+  event_t                             drain_event;
+
+  // drain
+  drain_e                             drain_q;
+  drain_e                             drain_d;
+  logic   [  GROUP_W-1:0]             group_q;
+  logic   [   PORT_W-1:0]             parent_port;
+  logic   [NUM_PORTS-1:0]             map_q;
+  logic   [NUM_PORTS-1:0]             map_d;
+  logic   [NUM_PORTS-1:0]             lost_q;
+  logic   [NUM_PORTS-1:0]             ports_left_q;
+  logic   [NUM_PORTS-1:0]             ports_left_d;
+  logic   [ FOLD_CTX-1:0]             fold_left_q;
+  logic   [ FOLD_CTX-1:0]             fold_left_d;
+  logic   [ FOLD_CTX-1:0]             fold_group_match;
+  logic   [ FOLD_CTX-1:0]             fold_start_match;
+  logic   [DJ_FREE_W-1:0]             jobs_used;
+  logic   [DJ_FREE_W-1:0]             jobs_after_q;
+  logic   [DJ_FREE_W-1:0]             jobs_after_d;
+  logic                               jobs_done;
+  logic   [NUM_PORTS-1:0][SLOT_W-1:0] flits_used;
+  logic   [NUM_PORTS-1:0][SLOT_W-1:0] flits_after_q;
+  logic   [NUM_PORTS-1:0][SLOT_W-1:0] flits_after_d;
+  logic   [NUM_PORTS-1:0]             port_done;
+
+  // command path: one command at the engine at a time, from software or from the drain
+  assign present_drain = (path_q == PATH_IDLE) && (drain_q == DRAIN_ISSUE);
+  assign refuse = (path_q == PATH_IDLE) && !present_drain && csr_cmd_valid_i &&
+      (csr_cmd_event_i.cmd == CMD_QUIESCE) && busy_o;
+  assign present_csr = (path_q == PATH_IDLE) && !present_drain && csr_cmd_valid_i && !refuse;
+
+  always_comb begin
+    drain_event = '0;
+    drain_event.kind = EV_CMD;
+    drain_event.group = group_q;
+    drain_event.cmd = CMD_QUIESCE;
+  end
+
+  assign cmd_valid_o = present_drain || present_csr;
+  assign cmd_event_o = present_drain ? drain_event : csr_cmd_event_i;
+  assign csr_cmd_pop_o = refuse || (present_csr && cmd_pop_i);
+
+  assign csr_resp_valid_o = ((path_q == PATH_ENGINE) && cmd_resp_valid_i) ||
+      (path_q == PATH_REFUSE);
+  always_comb begin
+    csr_resp_o = cmd_resp_i;
+    if (path_q == PATH_REFUSE) begin
+      csr_resp_o = '0;
+    end
+  end
+
+  always_comb begin
+    path_d = path_q;
+    unique case (path_q)
+      PATH_IDLE: begin
+        if (present_drain && cmd_pop_i) begin
+          path_d = PATH_DRAIN;
+        end else if (present_csr && cmd_pop_i) begin
+          path_d = PATH_ENGINE;
+        end else if (refuse) begin
+          path_d = PATH_REFUSE;
+        end
+      end
+      PATH_ENGINE, PATH_DRAIN: begin
+        if (cmd_resp_valid_i) begin
+          path_d = PATH_IDLE;
+        end
+      end
+      default: path_d = PATH_IDLE;
+    endcase
+  end
+
+  assign start  = (path_q == PATH_ENGINE) && cmd_resp_valid_i && cmd_resp_i.ok && issued_quiesce_q;
+  assign finish = (path_q == PATH_DRAIN) && cmd_resp_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      path_q <= PATH_IDLE;
+      issued_quiesce_q <= 1'b0;
+      issued_group_q <= '0;
+    end else begin
+      path_q <= path_d;
+      if (present_csr && cmd_pop_i) begin
+        issued_quiesce_q <= csr_cmd_event_i.cmd == CMD_QUIESCE;
+        issued_group_q   <= csr_cmd_event_i.group;
+      end
+    end
+  end
+
+  // ports of the group's map, taken from the entry as the quiesce wrote it
+  assign parent_port = (BACKUP_EN && route_i) ? PORT_W'(PORT_BACKUP) : PORT_W'(PORT_PARENT);
+
+  always_comb begin
+    map_d = '0;
+    map_d[NUM_CHILDREN-1:0] = cmd_resp_i.entry.child_mask;
+    if (!cmd_resp_i.entry.root) begin
+      map_d[parent_port] = 1'b1;
+    end
+  end
+
+  // fold contexts of the group
+  always_comb begin
+    for (int c = 0; c < FOLD_CTX; c++) begin
+      fold_group_match[c] = fold_ctx_valid_i[c] && (fold_ctx_group_i[c] == group_q);
+      fold_start_match[c] = fold_ctx_valid_i[c] && (fold_ctx_group_i[c] == issued_group_q);
+    end
+  end
+
+  // Jobs and flits leave in order, so the ones present at the snapshot are gone once the queue
+  // holds no more than what was added after it. Neither the fan-out nor the links report pops.
+  assign jobs_used = DJ_FREE_W'(DJ_DEPTH) - dj_free_i;
+  assign jobs_done = jobs_used <= jobs_after_q;
+  assign jobs_after_d = (jobs_after_q == DJ_FREE_W'(DJ_DEPTH)) ? jobs_after_q :
+      jobs_after_q + DJ_FREE_W'(dj_valid_i);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      flits_used[p] = SLOT_W'(REPLAY_DEPTH) - tx_free_i[p];
+      port_done[p] = lost_q[p] || !link_active_i[p] || link_down_i[p] ||
+          (flits_used[p] <= flits_after_q[p]);
+      flits_after_d[p] = flits_after_q[p];
+      if ((flits_after_q[p] != SLOT_W'(REPLAY_DEPTH)) && tx_valid_i[p] && tx_ready_i[p]) begin
+        flits_after_d[p] = flits_after_q[p] + SLOT_W'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    drain_d = drain_q;
+    fold_left_d = fold_left_q & fold_group_match;
+    ports_left_d = ports_left_q;
+    unique case (drain_q)
+      DRAIN_IDLE: begin
+        if (start) begin
+          drain_d = DRAIN_FOLD;
+          fold_left_d = fold_start_match;
+        end
+      end
+      DRAIN_FOLD: begin
+        if (fold_left_d == '0) begin
+          drain_d = DRAIN_JOBS;
+        end
+      end
+      DRAIN_JOBS: begin
+        if (jobs_done) begin
+          drain_d = DRAIN_LINKS;
+          ports_left_d = map_q & ~lost_q;
+        end
+      end
+      DRAIN_LINKS: begin
+        ports_left_d = ports_left_q & ~port_done;
+        if (ports_left_d == '0) begin
+          drain_d = DRAIN_ISSUE;
+        end
+      end
+      DRAIN_ISSUE: begin
+        if (present_drain && cmd_pop_i) begin
+          drain_d = DRAIN_WAIT;
+        end
+      end
+      DRAIN_WAIT: begin
+        if (finish) begin
+          drain_d = DRAIN_IDLE;
+        end
+      end
+      default: drain_d = DRAIN_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q <= DRAIN_IDLE;
+      group_q <= '0;
+      map_q <= '0;
+      lost_q <= '0;
+      ports_left_q <= '0;
+      fold_left_q <= '0;
+      jobs_after_q <= '0;
+      flits_after_q <= '0;
+    end else begin
+      drain_q <= drain_d;
+      fold_left_q <= fold_left_d;
+      ports_left_q <= ports_left_d;
+      if (start) begin
+        group_q <= issued_group_q;
+        map_q   <= map_d;
+      end
+
+      // a port that goes down or retrains has dropped its flits, so it counts as drained
+      if (start) begin
+        lost_q <= '0;
+      end else if (busy_o) begin
+        lost_q <= lost_q | ~link_active_i | link_down_i;
+      end
+
+      // flits and jobs added after each snapshot
+      jobs_after_q  <= (drain_q == DRAIN_JOBS) ? jobs_after_d : '0;
+      flits_after_q <= (drain_q == DRAIN_LINKS) ? flits_after_d : '0;
+    end
+  end
+
+  assign busy_o = drain_q != DRAIN_IDLE;
+
+  // checks
+  `DDB_ASSERT(a_pop_valid, cmd_pop_i |-> cmd_valid_o)
+  `DDB_ASSERT(a_cmd_kind, cmd_valid_o |-> (cmd_event_o.kind == EV_CMD))
+  `DDB_ASSERT(a_resp_expected, cmd_resp_valid_i |-> (path_q inside {PATH_ENGINE, PATH_DRAIN}))
+  `DDB_ASSERT(a_refuse_quiesce, refuse |-> (csr_cmd_event_i.cmd == CMD_QUIESCE))
+  `DDB_ASSERT(a_one_drain, start |-> (drain_q == DRAIN_IDLE))
+  `DDB_ASSERT(a_start_quiescing, start |-> (cmd_resp_i.entry.state == GS_QUIESCING))
+  `DDB_ASSERT(a_finish_quiesced,
+              finish |-> (cmd_resp_i.ok && (cmd_resp_i.entry.state == GS_QUIESCED)))
+  `DDB_ASSERT(a_finish_waited, finish |-> (drain_q == DRAIN_WAIT))
+  `DDB_ASSERT(a_drain_issue_held, (drain_q == DRAIN_ISSUE) |-> (path_q != PATH_DRAIN))
+  `DDB_ASSERT_KNOWN(a_known_outputs, {cmd_valid_o, csr_cmd_pop_o, csr_resp_valid_o, busy_o})
+  `DDB_COVER(c_refused, refuse)
+  `DDB_COVER(c_port_lost, (drain_q == DRAIN_LINKS) && |(ports_left_q & lost_q))
+  `DDB_COVER(c_wait_acks, (drain_q == DRAIN_LINKS) && |(ports_left_q & ~port_done))
+
+endmodule

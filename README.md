@@ -31,9 +31,13 @@ Downdraft-BRN is a barrier and reduction network hub for a multi-chiplet acceler
 - AXI4 arrival slave with the member index and tenant in AWUSER and ARUSER: arrive, arrive-and-wait, result and status reads, 16 writes outstanding, B responses in order with the refusal reason recorded in the member's status, one arrival pending per member, 64 wake lines.
 - AXI4-Lite configuration slave: group commands executed through the engine (write, read back, enable, disable, re-arm, re-enable, set epoch and sense), timeout and link registers with their legal limits, fault status and interrupt.
 - Group engine: read-modify-write pipeline taking one event every two cycles, with forwarding so back-to-back events on one group are each counted. Completion, upward arrival, release, abort with epochs and causes, stale-flit discard, timeout checks by table scan and the link-fault sweep.
-- Combine ALU: ADD, MIN and MAX signed and unsigned, AND, OR, XOR and FP32 max. A pipelined FP32 adder and the fixed-order fold sequencer are built and tested as units but not yet wired into the hub (see known issues).
+- Combine ALU: ADD, MIN and MAX signed and unsigned, AND, OR, XOR and FP32 max, combined as each operand arrives.
+- FP32 sum in a fixed order: a pipelined FP32 adder (round to nearest even, subnormals, canonical NaN) and a fold sequencer that folds a balanced pairwise tree over the member slots as operands arrive, then a fixed tree over the local sum and the child partials, so results are reproducible.
 - Link layer on every port: bring-up with two-flag TRAIN flits, CRC-32 as zlib computes it, go-back-N replay from an 8-entry buffer, 8 receive credits, NULL and NAK flits, link-down at both ends. The parent and backup ports share one replay store and one receive store.
-- Build options: `DDB_NO_FP32` leaves out FP32 max (and FADD), `DDB_NO_BACKUP` leaves out the backup parent port, and `DDB_SIZE_PNR` selects 64 groups and 16 members.
+- Timeouts by table scan on free engine slots, abort broadcast with epochs, and a link-fault sweep that aborts every group using a lost port at both ends.
+- Failover: on loss of the primary parent, once the sweep has aborted the groups that used it, the route moves to the backup parent if that link is up.
+- Reconfiguration: a quiesce aborts an open episode of one group, drains its queued jobs and unacknowledged flits, and lets software rewrite and re-enable it while the other groups keep running.
+- Build options: `DDB_NO_FP32` leaves out FP32 max and sum, `DDB_NO_BACKUP` leaves out the backup parent port and failover, and `DDB_SIZE_PNR` selects 64 groups and 16 members.
 
 ## Layout
 
@@ -54,15 +58,17 @@ The test command, which CI runs, is
 make lint elab test
 ```
 
-`make lint` runs Verilator `-Wall` and slang on every shipped build: the default, without FP32 (`DDB_NO_FP32`), without the backup parent (`DDB_NO_BACKUP`), with both left out, and the layout size of 64 groups and 16 members (`DDB_SIZE_PNR`). `make elab` reads every build with Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net. `make test` builds and runs the unit testbenches and the top-level runs marked `ci` in dv/tests.txt, with assertions on and Verilator's random initial state. `make test-full` runs every listed run. `make model` runs the protocol models (needs rumur). `make synth` synthesizes the full default build with the OpenROAD flow for ASAP7 and reports cells and slow-corner slack.
+`make lint` runs Verilator `-Wall` and slang on every shipped build: the default, without FP32 (`DDB_NO_FP32`), without the backup parent (`DDB_NO_BACKUP`), with both left out, and the layout size of 64 groups and 16 members (`DDB_SIZE_PNR`). `make elab` reads every build with Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net. `make test` builds and runs the unit testbenches and the top-level runs marked `ci` in dv/tests.txt, with assertions on and Verilator's random initial state. `make test-full` runs every listed run. `make model` runs the protocol models (needs rumur). `make formal` runs the SymbiYosys proofs of doc/formal.rst, about 19 minutes. `make mutants` applies each deliberate test bug of dv/mutants/mutants.tsv to a copy of the tree and runs the test named for it. `make synth` synthesizes the full default build with the OpenROAD flow for ASAP7 and reports cells and slow-corner slack.
 
 ## Measured results
 
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
-| Standard cells of the default build, SRAM excluded | 98,300 | at most 60,000 | `make synth` |
-| Worst setup slack at the slow corner, after synthesis, without wires | +1,242 ps | at least 0 ps at 3,000 ps | `make synth` |
+| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 88 cycles over random episodes, 76 for a burst of all members of a leaf, 95 when every leaf completes in the same cycle | at most 120 | `make latency` |
+| Mean latency rise with one flit in 1,000 corrupted, 200 episodes each way, every episode completed once | 1.3 % (mean 85.4 against 84.3 cycles, 22 of about 40,900 flits corrupted) | at most 15 % | `make corruption` |
+| Standard cells of the default build, SRAM excluded | 112,981 | at most 60,000 | `make synth` |
+| Worst setup slack at the slow corner, after synthesis, without wires | +611 ps | at least 0 ps at 3,000 ps | `make synth` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 
 The synthesis slack leaves out the paths from the reset synchronizer, because that net is unbuffered before placement. No layout has been run.
@@ -71,8 +77,11 @@ The synthesis slack leaves out the paths from the reset synchronizer, because th
 
 Each line is a missed target, a feature not yet built or a failing test, with its reason.
 
-- Area: the default build synthesizes to 98,300 standard cells against a target of 60,000 (`make synth`). The links (about 9,700 cells each, 13,500 for the parent pair) and the member registers of the arrival port (about 25,000) are over their shares, because every stored bit needs a flop and a select cell in this library and the read multiplexers and fan-out buffering come on top.
-- FADD: the FP32 adder and the fold sequencer are built and pass their own tests, but they are not wired into the hub, so a group configured with FADD is refused.
-- Failover to the backup parent is not built. The route is set by software in REG_ROUTE, and fault bits 10 and 11 read 0.
-- Reconfiguration is not built. QUIESCE is refused, so a group cannot be rewritten while its tree keeps running.
-- No layout has been run (`make pnr` does not exist yet), and there are no formal proofs, coverage or mutant runs in CI yet.
+- Area: the default build synthesizes to 112,981 standard cells against a target of 60,000 (`make synth`). Two rounds of rework brought the member registers from 43,000 to 25,000 cells and each link from 9,500 to 7,500. The fold sequencer with its four contexts is 22,000 cells. Every stored bit needs a flop and a select cell in this library, and the read multiplexers and fan-out buffering come on top, so the target needs fewer stored bits (fewer fold contexts, narrower link stores) rather than cheaper logic.
+- FADD latency: the fold sequencer takes 14 cycles after the last member at a 64-member hub and 7 after the last child (`make unit`, fold testbench), against the plan's six and three adder latencies (12 and 6 cycles). The 120-cycle tree bound has not been measured with FADD, and the latency test runs NONE and ADD only.
+- At most three FADD episodes can be open at one hub. A local arrival that would open a fourth is refused with OUT_REF_FOLD, and software must retry it.
+- A quiesce of a non-root group whose subtree is complete is refused, and software must retry it after the release. Only one group drains at a time, and the drain waits for every job and flit queued when it starts, those of other groups included.
+- The link replay model (`make model`, model link) fails: a flit left over from an abandoned bring-up can bring the peer up and be accepted with a stale sequence number and credit. The TRAIN flit needs a training-run field to close it. The tree and engine models pass.
+- In the parent pair, a sequenced flit that arrives on the unrouted port across a route change can be delivered with body words it never received. The unrouted port is not held down, so this can happen at a failover or a software route change.
+- The formal proofs are bounded, at depths of 16 to 40 cycles, except the CRC lemma, and they cover neither bring-up under corruption nor FADD episodes. `make formal` runs all six in about 19 minutes and is not run in CI. The same properties run as bound SVA in the engine and link testbenches.
+- No layout has been run (`make pnr` does not exist yet), and there is no coverage target yet.
