@@ -240,7 +240,7 @@ One hub
        dv/tests/cases/fadd_episodes.txt (episodes without children), with
        the directed sums +inf + -inf and +0 + -0 and a busy arrival with
        another operand from a pending member in every episode
-     - failing, listed as a known issue (FADD is refused)
+     - passing
    * - throughput
      - One hub as root of 8 disjoint groups of 8 members, the 64 members
        arriving at random and again on their wake line. Accepted arrivals
@@ -350,10 +350,12 @@ Corner cases of the requirements
    * - A reconfiguration requested while a release is still travelling
        down
      - reconfig_release_in_flight
-     - not built yet (QUIESCE is refused)
+     - not built yet (reconfiguration is built and tested by
+       reconfig_incomplete, reconfig_tree and reconfig_link_loss, but this
+       case has no top-level test)
    * - FP32 members summing +inf with -inf, or +0 with -0
      - fadd_order (the first episodes of the generated file)
-     - failing, listed as a known issue (FADD is refused)
+     - passing
 
 Design-review findings
 ======================
@@ -409,11 +411,11 @@ Design-review findings
    * - DR-11
      - fadd_order (busy arrival in every episode), busy_refusal
      - tb_hub1
-     - busy_refusal passing; fadd_order failing until FADD is built
+     - passing
    * - DR-12
-     - reconfig_link_fault
+     - reconfig_link_loss
      - tb_hub5
-     - not built yet (reconfiguration)
+     - passing
    * - DR-13
      - timeout_saturated, reg_limits
      - tb_hub1
@@ -463,9 +465,11 @@ Design-review findings
 Known issues
 ============
 
-* fadd_order fails because CMD_WRITE refuses OP_FADD, which is not built.
-  The FP32 special sums and DR-11 on an FADD group wait for it. The tree
-  order with child partials (the episodes with a child mask) is not used by
-  any test yet.
-* Reconfiguration is not built, so the quiesce cases have no test.
-* Failover is not built. The backup link of tb_hub5 is wired but unused.
+* The tree order of FADD with child partials (the episodes with a child
+  mask) is not used by any top-level test yet. It is checked in the fold
+  unit testbench only.
+* Failover is built and has its own unit testbench, but the backup link of
+  tb_hub5 is not used by any top-level test yet.
+* The reconfiguration tests reconfig_incomplete, reconfig_tree and
+  reconfig_link_loss pass, but a quiesce while a release travels down has no
+  top-level test.

@@ -55,7 +55,7 @@ PY
       echo "use sat"
       echo "depth 5"
     } >"$copy/equivalence.eqy"
-    if (cd "$copy" && eqy -f equivalence.eqy >eqy.log 2>&1) && grep -q "DONE (PASS" "$copy/eqy.log"; then
+    if (cd "$copy" && eqy -f -j "${JOBS:-$(nproc)}" equivalence.eqy >eqy.log 2>&1) && grep -q "DONE (PASS" "$copy/eqy.log"; then
       equivalent=$((equivalent + 1))
       echo "$id proved equivalent by eqy ($file:$line)"
     else
@@ -83,4 +83,5 @@ PY
 done <dv/mutants/mutants.tsv
 
 echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $broken not built or timed out, $waived waived"
-[[ $survived -eq 0 && $broken -eq 0 ]]
+[[ $waived -le 2 ]] || echo "more than two mutants waived"
+[[ $survived -eq 0 && $broken -eq 0 && $waived -le 2 ]]

@@ -55,7 +55,7 @@ Downdraft-BRN is a barrier and reduction network hub for a multi-chiplet acceler
 The test command, which CI runs, is
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on every shipped build: the default, without FP32 (`DDB_NO_FP32`), without the backup parent (`DDB_NO_BACKUP`), with both left out, and the layout size of 64 groups and 16 members (`DDB_SIZE_PNR`). `make elab` reads every build with Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net. `make test` builds and runs the unit testbenches and the top-level runs marked `ci` in dv/tests.txt, with assertions on and Verilator's random initial state. `make test-full` runs every listed run. `make model` runs the protocol models (needs rumur). `make formal` runs the SymbiYosys proofs of doc/formal.rst, about 19 minutes. `make mutants` applies each deliberate test bug of dv/mutants/mutants.tsv to a copy of the tree and runs the test named for it. `make synth` synthesizes the full default build with the OpenROAD flow for ASAP7 and reports cells and slow-corner slack.
@@ -67,17 +67,19 @@ make lint elab test
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
 | Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 88 cycles over random episodes, 76 for a burst of all members of a leaf, 95 when every leaf completes in the same cycle | at most 120 | `make latency` |
 | Mean latency rise with one flit in 1,000 corrupted, 200 episodes each way, every episode completed once | 1.3 % (mean 85.4 against 84.3 cycles, 22 of about 40,900 flits corrupted) | at most 15 % | `make corruption` |
-| Standard cells of the default build, SRAM excluded | 112,981 | at most 60,000 | `make synth` |
-| Worst setup slack at the slow corner, after synthesis, without wires | +611 ps | at least 0 ps at 3,000 ps | `make synth` |
+| Standard cells of the default build, SRAM excluded | 117,680 | at most 60,000 | `make synth` |
+| Worst setup slack at the slow corner, after synthesis, without wires | +584 ps | at least 0 ps at 3,000 ps | `make synth` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 
 The synthesis slack leaves out the paths from the reset synchronizer, because that net is unbuffered before placement. No layout has been run.
+
+`make mutants` tries the 30 deliberate test bugs of dv/mutants/mutants.tsv, drawn across the units with half in control logic. 24 are caught by the test named for them, 4 are proved equivalent to the design by eqy, and 2 are waived with their reasons in the table.
 
 ## Known issues
 
 Each line is a missed target, a feature not yet built or a failing test, with its reason.
 
-- Area: the default build synthesizes to 112,981 standard cells against a target of 60,000 (`make synth`). Two rounds of rework brought the member registers from 43,000 to 25,000 cells and each link from 9,500 to 7,500. The fold sequencer with its four contexts is 22,000 cells. Every stored bit needs a flop and a select cell in this library, and the read multiplexers and fan-out buffering come on top, so the target needs fewer stored bits (fewer fold contexts, narrower link stores) rather than cheaper logic.
+- Area: the default build synthesizes to 117,680 standard cells against a target of 60,000 (`make synth`). Two rounds of rework brought the member registers from 43,000 to 25,000 cells and each link from 9,500 to 7,500. The fold sequencer with its four contexts is 22,000 cells. Every stored bit needs a flop and a select cell in this library, and the read multiplexers and fan-out buffering come on top, so the target needs fewer stored bits (fewer fold contexts, narrower link stores) rather than cheaper logic.
 - FADD latency: the fold sequencer takes 14 cycles after the last member at a 64-member hub and 7 after the last child (`make unit`, fold testbench), against the plan's six and three adder latencies (12 and 6 cycles). The 120-cycle tree bound has not been measured with FADD, and the latency test runs NONE and ADD only.
 - At most three FADD episodes can be open at one hub. A local arrival that would open a fourth is refused with OUT_REF_FOLD, and software must retry it.
 - A quiesce of a non-root group whose subtree is complete is refused, and software must retry it after the release. Only one group drains at a time, and the drain waits for every job and flit queued when it starts, those of other groups included.
