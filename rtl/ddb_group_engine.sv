@@ -401,8 +401,8 @@ module ddb_group_engine
   // pipeline checks
   `DDB_ASSERT(a_one_event_per_two_cycles, ev_valid_i |=> !ev_valid_i)
   `DDB_ASSERT(a_event_after_init, ev_valid_i |-> init_done_o)
-  `DDB_ASSERT(a_event_held, ev_valid_i |=> ($stable(ev_i) && $stable(ev_up_i) && $stable(ev_dj_i) &&
-                                             $stable(ev_fold_full_i)))
+  `DDB_ASSERT(a_event_held, ev_valid_i |=> ($stable(ev_i) && $stable(ev_up_i) && $stable(ev_dj_i)
+                            && $stable(ev_fold_full_i)))
   `DDB_ASSERT(a_read_not_on_write, ev_valid_i |-> !(s3_write_q || init_busy_q))
   `DDB_ASSERT(a_dj_reserved, dj_valid_o |-> s3_resv_dj_q)
   `DDB_ASSERT(a_up_reserved, up_valid_o |-> s3_resv_up_q)

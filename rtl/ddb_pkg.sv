@@ -185,10 +185,10 @@ package ddb_pkg;
       OP_MIN_S: op_identity = {1'b0, {(DATA_W - 1) {1'b1}}};
       OP_MIN_U: op_identity = '1;
       OP_MAX_S: op_identity = {1'b1, {(DATA_W - 1) {1'b0}}};
-      OP_AND: op_identity = '1;
-      OP_FADD: op_identity = {{(DATA_W - FP_W) {1'b0}}, FP_NEG_ZERO};
-      OP_FMAX: op_identity = {{(DATA_W - FP_W) {1'b0}}, FP_NEG_INF};
-      default: op_identity = '0;
+      OP_AND:   op_identity = '1;
+      OP_FADD:  op_identity = {{(DATA_W - FP_W) {1'b0}}, FP_NEG_ZERO};
+      OP_FMAX:  op_identity = {{(DATA_W - FP_W) {1'b0}}, FP_NEG_INF};
+      default:  op_identity = '0;
     endcase
   endfunction
 
@@ -310,12 +310,12 @@ package ddb_pkg;
   } link_state_e;
 
   typedef struct packed {
-    logic                     enable;
-    logic                     hold_down;
-    logic [LINK_TIMER_W-1:0]  replay_timer;
-    logic [7:0]               retry_limit;
-    logic [LINK_TIMER_W-1:0]  keepalive;
-    logic [LINK_TIMER_W-1:0]  idle_down;
+    logic                    enable;
+    logic                    hold_down;
+    logic [LINK_TIMER_W-1:0] replay_timer;
+    logic [7:0]              retry_limit;
+    logic [LINK_TIMER_W-1:0] keepalive;
+    logic [LINK_TIMER_W-1:0] idle_down;
   } link_cfg_t;
 
   typedef struct packed {
