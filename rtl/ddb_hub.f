@@ -1,6 +1,9 @@
 rtl/ddb_pkg.sv
 rtl/ddb_reset_sync.sv
 rtl/ddb_sram_sp.sv
+rtl/ddb_clock_gate.sv
+rtl/ddb_regfile.sv
+rtl/ddb_result_table.sv
 rtl/ddb_crc32.sv
 rtl/ddb_link_store.sv
 rtl/ddb_link_tx.sv

@@ -71,6 +71,10 @@ package ddb_pkg;
   localparam int unsigned DJ_DEPTH = 4;
   localparam int unsigned DJ_FREE_W = $clog2(DJ_DEPTH + 1);
 
+  // result and fold table: one result row, then one fold row, per member slot
+  localparam int unsigned TABLE_ROWS = 2 * NUM_MEMBERS;
+  localparam int unsigned TABLE_WAIT_MAX = 4;
+
   // fold sequencer contexts, one per FADD group with fold work
   localparam int unsigned FOLD_CTX = 4;
   localparam int unsigned FOLD_FREE_W = $clog2(FOLD_CTX + 1);

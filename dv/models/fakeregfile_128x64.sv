@@ -1,0 +1,32 @@
+module fakeregfile_128x64 (
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
+);
+
+  localparam int unsigned DEPTH = 128;
+
+  logic [63:0] mem[DEPTH];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
+    end
+  end
+
+  // a read of the row written on the same edge is undefined on the macro
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= (wen_in && (waddr_in == raddr_in)) ? 'x : mem[raddr_in];
+    end else begin
+      rdata_out <= 'x;
+    end
+  end
+
+endmodule
