@@ -2,7 +2,9 @@
 
 Lines are drawn with shuf from a fixed seed, half from control logic and half from datapath
 logic, and each line's fault is the first operator of a fixed list that applies to it. Rows
-already in the table are kept; a later draw only adds rows.
+already in the table are kept; a later draw only adds rows. With --relocate, a row whose line
+has moved is pointed at the one line that now holds its exact text, and a row whose text is
+gone from its file, or is there more than once, is dropped before the draw.
 """
 import argparse
 import os
@@ -103,10 +105,31 @@ def mutate(code):
     return None
 
 
+def relocated(rows):
+    kept = []
+    for row in rows:
+        path, number, old = row[1], int(row[2]), row[4]
+        if not os.path.exists(path):
+            print(f"{row[0]} dropped: {path} is gone")
+            continue
+        lines = [line.strip() for line in open(path)]
+        if number <= len(lines) and lines[number - 1] == old:
+            kept.append(row)
+            continue
+        places = [index + 1 for index, line in enumerate(lines) if line == old]
+        if len(places) == 1:
+            print(f"{row[0]} moved from line {number} to {places[0]}")
+            kept.append(row[:2] + [str(places[0])] + row[3:])
+        else:
+            print(f"{row[0]} dropped: its line is gone from {path}")
+    return kept
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", required=True)
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--relocate", action="store_true")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -114,6 +137,8 @@ def main():
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
             existing = [line.rstrip("\n").split("\t") for line in handle if not line.startswith("#")][1:]
+    if args.relocate:
+        existing = relocated(existing)
     taken = {(row[1], row[2]) for row in existing}
 
     pool = shuffled(candidates(args.files), args.seed)
@@ -123,7 +148,7 @@ def main():
         if (path, number) not in taken and len(picks[kind]) < args.count // 2:
             picks[kind].append((path, int(number)))
 
-    next_id = len(existing) + 1
+    next_id = max([int(row[0][1:]) for row in existing], default=0) + 1
     rows = []
     for kind in ("control", "data"):
         for path, number in picks[kind]:
