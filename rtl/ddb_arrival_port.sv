@@ -69,16 +69,19 @@ module ddb_arrival_port
     input logic          [GROUP_W-1:0] mark_group_i,
 
     // episode results from the fan-out
-    input logic            rel_valid_i,
-    input member_release_t rel_i,
+    input  logic            rel_valid_i,
+    output logic            rel_ready_o,
+    input  member_release_t rel_i,
 
-    // fold sequencer access to the result registers
-    input  logic                fold_read_valid_i,
-    input  logic [MEMBER_W-1:0] fold_read_member_i,
-    output logic [    FP_W-1:0] fold_read_result_o,
-    input  logic                fold_write_valid_i,
-    input  logic [MEMBER_W-1:0] fold_write_member_i,
-    input  logic [  DATA_W-1:0] fold_write_result_i
+    // result rows of the result and fold table
+    output logic                    res_rd_valid_o,
+    input  logic                    res_rd_ready_i,
+    output logic [RESULT_ROW_W-1:0] res_rd_row_o,
+    input  logic [      DATA_W-1:0] table_rd_data_i,
+    output logic                    res_wr_valid_o,
+    input  logic                    res_wr_ready_i,
+    output logic [RESULT_ROW_W-1:0] res_wr_row_o,
+    output logic [      DATA_W-1:0] res_wr_data_o
 );
 
   localparam int unsigned BEAT_SIZE = $clog2(AXI_STRB_W);
@@ -89,6 +92,8 @@ module ddb_arrival_port
   localparam int unsigned QUEUE_W = $clog2(ARR_WAITING_MAX + 1);
   localparam int unsigned READ_DEPTH = 2;
   localparam int unsigned READ_COUNT_W = $clog2(READ_DEPTH + 1);
+  localparam int unsigned REQ_DEPTH = 2;
+  localparam int unsigned REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
 
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
@@ -111,6 +116,28 @@ module ddb_arrival_port
     logic                  last;
   } read_beat_t;
 
+  typedef enum logic [1:0] {
+    READ_RESULT = 2'd0,
+    READ_STATUS = 2'd1,
+    READ_ERROR  = 2'd2
+  } read_kind_e;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]  id;
+    read_kind_e           kind;
+    logic [MEMBER_W-1:0]  member;
+    logic [AXI_LEN_W-1:0] len;
+  } read_req_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [AXI_ID_W-1:0] id;
+    read_kind_e          kind;
+    logic                row_valid;
+    member_status_t      status;
+    logic                last;
+  } read_sample_t;
+
   // ports stay closed until the first cycle after reset
   logic live_q;
 
@@ -124,16 +151,14 @@ module ddb_arrival_port
 
   // member state
   logic park_valid;
-  logic read_valid;
-  logic [MEMBER_W-1:0] read_member;
-  logic [MEMBER_W-1:0] ar_member;
-  logic [DATA_W-1:0] read_result;
-  member_status_t read_status;
+  logic sample_valid;
+  logic [MEMBER_W-1:0] sample_member;
+  member_state_t sample_state;
   logic [NUM_MEMBERS-1:0] member_pending;
   logic [NUM_MEMBERS-1:0] member_counted;
   logic [NUM_MEMBERS-1:0][GROUP_W-1:0] member_group;
 
-  write_slot_t [ARR_OUTSTANDING-1:0] slot_q;
+  write_slot_t [ARR_OUTSTANDING-1:0] slots;
   logic [ARR_OUTSTANDING-1:0] done_d;
   logic [ARR_OUTSTANDING-1:0] done_q;
   logic [ARR_OUTSTANDING-1:0] error_d;
@@ -199,7 +224,7 @@ module ddb_arrival_port
   logic w_busy;
   logic w_accept;
 
-  assign w_slot = slot_q[w_index];
+  assign w_slot = slots[w_index];
   assign s_axi_wready_o = live_q && (w_ptr_q != aw_ptr_q) && (32'(queue_count_q) < ARR_WAITING_MAX);
   assign w_fire = s_axi_wvalid_i && s_axi_wready_o;
   assign w_end = w_fire && s_axi_wlast_i;
@@ -223,10 +248,23 @@ module ddb_arrival_port
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (aw_fire) begin
-      slot_q[aw_index] <= aw_slot;
+  // write slots, one gated clock per slot
+  for (genvar i = 0; i < ARR_OUTSTANDING; i++) begin : g_slot
+    logic slot_clk;
+    write_slot_t slot_q;
+
+    ddb_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (aw_fire && (aw_index == ARR_TAG_W'(i))),
+        .test_en_i(1'b0),
+        .clk_o    (slot_clk)
+    );
+
+    always_ff @(posedge slot_clk) begin
+      slot_q <= aw_slot;
     end
+
+    assign slots[i] = slot_q;
   end
 
   // write response
@@ -261,7 +299,7 @@ module ddb_arrival_port
 
       if (b_load) begin
         b_ptr_q <= b_ptr_q + 1'b1;
-        b_id_q <= slot_q[b_index].id;
+        b_id_q <= slots[b_index].id;
         b_error_q <= error_q[b_index];
         b_valid_q <= 1'b1;
       end else if (s_axi_bready_i) begin
@@ -340,55 +378,145 @@ module ddb_arrival_port
   logic ar_result;
   logic ar_status;
   logic ar_ok;
-  logic [AXI_DATA_W-1:0] ar_data;
+  read_req_t ar_req;
 
   assign ar_user = axi_user_t'(s_axi_aruser_i);
   assign ar_result = s_axi_araddr_i == ADDR_RESULT;
   assign ar_status = s_axi_araddr_i == ADDR_STATUS;
   assign ar_ok = (ar_result || ar_status) && (s_axi_arlen_i == '0) &&
       (32'(s_axi_arsize_i) == BEAT_SIZE) && (32'(ar_user.member) < NUM_MEMBERS);
-  assign ar_member = MEMBER_W'(ar_user.member);
-  assign read_member = fold_read_valid_i ? fold_read_member_i : ar_member;
-  assign fold_read_result_o = read_result[FP_W-1:0];
-  assign ar_data = ar_result ? read_result : AXI_DATA_W'(read_status);
 
-  assign read_valid = ar_fire && ar_ok;
+  always_comb begin
+    ar_req = '0;
+    ar_req.id = s_axi_arid_i;
+    ar_req.member = MEMBER_W'(ar_user.member);
+    ar_req.len = s_axi_arlen_i;
+    if (!ar_ok) begin
+      ar_req.kind = READ_ERROR;
+    end else if (ar_result) begin
+      ar_req.kind = READ_RESULT;
+    end else begin
+      ar_req.kind = READ_STATUS;
+    end
+  end
 
-  // read beats
-  // The fold sequencer reads through the same multiplexer, so the read address waits in those
-  // cycles. A read is sampled when its address is taken, which keeps the order against releases.
+  // read requests
+  read_req_t [REQ_DEPTH-1:0] req_d;
+  read_req_t [REQ_DEPTH-1:0] req_q;
+  logic [REQ_COUNT_W-1:0] req_count_d;
+  logic [REQ_COUNT_W-1:0] req_count_q;
+  logic [REQ_COUNT_W-1:0] req_level;
+  logic [AXI_LEN_W-1:0] beat_q;
+  read_req_t head_req;
+  logic head_valid;
+  logic head_last;
+  logic take;
+  logic req_pop;
+
+  read_sample_t sample_d;
+  read_sample_t sample_q;
   read_beat_t [READ_DEPTH-1:0] read_d;
   read_beat_t [READ_DEPTH-1:0] read_q;
   logic [READ_COUNT_W-1:0] read_count_d;
   logic [READ_COUNT_W-1:0] read_count_q;
   logic [READ_COUNT_W-1:0] read_level;
-  logic burst_active_q;
-  logic [AXI_ID_W-1:0] burst_id_q;
-  logic [AXI_LEN_W-1:0] burst_left_q;
   logic read_room;
   logic read_push;
   logic read_pop;
   read_beat_t read_beat;
 
-  assign read_room = 32'(read_count_q) < READ_DEPTH;
-  assign s_axi_arready_o = live_q && !burst_active_q && read_room && !fold_read_valid_i;
+  assign s_axi_arready_o = live_q && (32'(req_count_q) < REQ_DEPTH);
   assign ar_fire = s_axi_arvalid_i && s_axi_arready_o;
-  assign read_pop = s_axi_rvalid_o && s_axi_rready_i;
+
+  assign head_req = req_q[0];
+  assign head_valid = req_count_q != '0;
+  assign head_last = (head_req.kind != READ_ERROR) || (beat_q == head_req.len);
+
+  // Room is counted from registers only, so no R handshake reaches the table arbitration.
+  assign read_room = (32'(read_count_q) + 32'(sample_q.valid)) < READ_DEPTH;
+
+  // a result read takes the member's row and status in the cycle the table grants it
+  assign res_rd_valid_o = head_valid && (head_req.kind == READ_RESULT) && read_room;
+  assign res_rd_row_o = sample_state.row;
+  assign take = head_valid && read_room && ((head_req.kind != READ_RESULT) || res_rd_ready_i);
+  assign req_pop = take && head_last;
+
+  assign sample_member = head_req.member;
+  assign sample_valid = take && (head_req.kind != READ_ERROR);
+
+  always_comb begin
+    req_d = req_q;
+    if (req_pop) begin
+      for (int unsigned i = 0; i + 1 < REQ_DEPTH; i++) begin
+        req_d[i] = req_q[i+1];
+      end
+    end
+
+    req_level = req_count_q - REQ_COUNT_W'(req_pop);
+    for (int unsigned i = 0; i < REQ_DEPTH; i++) begin
+      if (ar_fire && (req_level == REQ_COUNT_W'(i))) begin
+        req_d[i] = ar_req;
+      end
+    end
+
+    req_count_d = req_level + REQ_COUNT_W'(ar_fire);
+  end
+
+  // sampled state
+  always_comb begin
+    sample_d = '0;
+    sample_d.valid = take;
+    sample_d.id = head_req.id;
+    sample_d.kind = head_req.kind;
+    sample_d.last = head_last;
+    if (head_req.kind != READ_ERROR) begin
+      sample_d.row_valid = sample_state.flags.row_valid;
+      sample_d.status.tenant = sample_state.entry.tenant;
+      sample_d.status.wake = sample_state.flags.wake;
+      sample_d.status.waiting = sample_state.entry.waiting;
+      sample_d.status.counted = sample_state.flags.counted;
+      sample_d.status.pending = sample_state.flags.pending;
+      sample_d.status.outcome = sample_state.flags.outcome;
+      sample_d.status.sense = sample_state.episode.sense;
+      sample_d.status.epoch = sample_state.episode.epoch;
+      sample_d.status.group = FLIT_GROUP_W'(sample_state.entry.group);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_count_q <= '0;
+      beat_q <= '0;
+      sample_q <= '0;
+    end else begin
+      req_count_q <= req_count_d;
+      sample_q <= sample_d;
+      if (req_pop) begin
+        beat_q <= '0;
+      end else if (take) begin
+        beat_q <= beat_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    req_q <= req_d;
+  end
+
+  // read beats, with the table data of a result read granted in the previous cycle
+  assign read_push = sample_q.valid;
+  assign read_pop  = s_axi_rvalid_o && s_axi_rready_i;
 
   always_comb begin
     read_beat = '0;
-    if (burst_active_q) begin
-      read_push = read_room;
-      read_beat.id = burst_id_q;
-      read_beat.error = 1'b1;
-      read_beat.last = burst_left_q == AXI_LEN_W'(1);
-    end else begin
-      read_push = ar_fire;
-      read_beat.id = s_axi_arid_i;
-      read_beat.data = ar_ok ? ar_data : '0;
-      read_beat.error = !ar_ok;
-      read_beat.last = s_axi_arlen_i == '0;
-    end
+    read_beat.id = sample_q.id;
+    read_beat.error = sample_q.kind == READ_ERROR;
+    read_beat.last = sample_q.last;
+    unique case (sample_q.kind)
+      READ_RESULT: read_beat.data = sample_q.row_valid ? table_rd_data_i : '0;
+      READ_STATUS: read_beat.data = AXI_DATA_W'(sample_q.status);
+      default: read_beat.data = '0;
+    endcase
   end
 
   always_comb begin
@@ -412,21 +540,8 @@ module ddb_arrival_port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_count_q <= '0;
-      burst_active_q <= 1'b0;
-      burst_id_q <= '0;
-      burst_left_q <= '0;
     end else begin
       read_count_q <= read_count_d;
-      if (burst_active_q) begin
-        if (read_push) begin
-          burst_left_q   <= burst_left_q - 1'b1;
-          burst_active_q <= burst_left_q != AXI_LEN_W'(1);
-        end
-      end else if (ar_fire && (s_axi_arlen_i != '0)) begin
-        burst_active_q <= 1'b1;
-        burst_id_q <= s_axi_arid_i;
-        burst_left_q <= s_axi_arlen_i;
-      end
     end
   end
 
@@ -449,29 +564,29 @@ module ddb_arrival_port
   assign unused_w_id = ^w_slot.id;
 
   ddb_member_regs u_members (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .park_valid_i       (park_valid),
-      .park_member_i      (w_slot.member),
-      .park_group_i       (w_slot.group),
-      .park_tenant_i      (w_slot.tenant),
-      .park_waiting_i     (w_slot.waiting),
-      .park_operand_i     (s_axi_wdata_i),
-      .dec_valid_i        (dec_valid_i),
-      .dec_i              (dec_i),
-      .rel_valid_i        (rel_valid_i),
-      .rel_i              (rel_i),
-      .fold_write_valid_i (fold_write_valid_i),
-      .fold_write_member_i(fold_write_member_i),
-      .fold_write_result_i(fold_write_result_i),
-      .read_valid_i       (read_valid),
-      .read_member_i      (read_member),
-      .read_result_o      (read_result),
-      .read_status_o      (read_status),
-      .pending_o          (member_pending),
-      .counted_o          (member_counted),
-      .group_o            (member_group),
-      .wake_o             (wake_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .park_valid_i   (park_valid),
+      .park_member_i  (w_slot.member),
+      .park_group_i   (w_slot.group),
+      .park_tenant_i  (w_slot.tenant),
+      .park_waiting_i (w_slot.waiting),
+      .dec_valid_i    (dec_valid_i),
+      .dec_i          (dec_i),
+      .rel_valid_i    (rel_valid_i),
+      .rel_ready_o    (rel_ready_o),
+      .rel_i          (rel_i),
+      .res_wr_valid_o (res_wr_valid_o),
+      .res_wr_ready_i (res_wr_ready_i),
+      .res_wr_row_o   (res_wr_row_o),
+      .res_wr_data_o  (res_wr_data_o),
+      .sample_valid_i (sample_valid),
+      .sample_member_i(sample_member),
+      .sample_state_o (sample_state),
+      .pending_o      (member_pending),
+      .counted_o      (member_counted),
+      .group_o        (member_group),
+      .wake_o         (wake_o)
   );
 
   // axi handshakes
@@ -499,7 +614,7 @@ module ddb_arrival_port
   assign dec_offset = dec_i.tag - b_index;
   assign w_count = w_ptr_q - b_ptr_q;
   assign dec_slot_open = (PTR_W'(dec_offset) < w_count) && !done_q[dec_i.tag];
-  assign dec_slot_member = MEMBER_IDX_W'(slot_q[dec_i.tag].member) == dec_i.member;
+  assign dec_slot_member = MEMBER_IDX_W'(slots[dec_i.tag].member) == dec_i.member;
 
   `DDB_ASSERT(a_slots_bound, 32'(outstanding) <= ARR_OUTSTANDING)
   `DDB_ASSERT(a_w_behind_aw, w_count <= slots_used)
@@ -509,8 +624,12 @@ module ddb_arrival_port
   `DDB_ASSERT(a_queue_room, w_accept |-> 32'(queue_count_q) < ARR_WAITING_MAX)
   `DDB_ASSERT(a_queue_bound, 32'(queue_count_q) <= ARR_WAITING_MAX)
   `DDB_ASSERT(a_pop_valid, ev_pop_i |-> ev_valid_o)
+  // read path
   `DDB_ASSERT(a_read_bound, 32'(read_count_q) <= READ_DEPTH)
-  `DDB_ASSERT(a_fold_read_alone, fold_read_valid_i |-> !ar_fire)
+  `DDB_ASSERT(a_req_bound, 32'(req_count_q) <= REQ_DEPTH)
+  `DDB_ASSERT(a_push_room, read_push |-> (32'(read_count_q) < READ_DEPTH) || read_pop)
+  `DDB_ASSERT(a_res_read_held, res_rd_valid_o && !res_rd_ready_i |=> res_rd_valid_o)
+  `DDB_ASSERT(a_beat_bound, head_valid |-> beat_q <= head_req.len)
 
   for (genvar i = 0; i < ARR_WAITING_MAX; i++) begin : g_queue_check
     logic [MEMBER_W-1:0] member;

@@ -82,7 +82,18 @@ module ddb_hub
   logic mark_valid;
   logic [GROUP_W-1:0] mark_group;
   logic rel_valid;
+  logic rel_ready;
   member_release_t rel;
+
+  // result and fold table
+  logic res_rd_valid;
+  logic res_rd_ready;
+  logic [RESULT_ROW_W-1:0] res_rd_row;
+  logic res_wr_valid;
+  logic res_wr_ready;
+  logic [RESULT_ROW_W-1:0] res_wr_row;
+  logic [DATA_W-1:0] res_wr_data;
+  logic [DATA_W-1:0] table_rd_data;
 
   // group commands
   logic csr_cmd_valid;
@@ -138,12 +149,13 @@ module ddb_hub
   logic [FOLD_CTX-1:0] fold_ctx_valid;
   logic [FOLD_CTX-1:0] fold_ctx_complete;
   logic [FOLD_CTX-1:0][GROUP_W-1:0] fold_ctx_group;
-  logic fold_read_valid;
-  logic [MEMBER_W-1:0] fold_read_member;
-  logic [FP_W-1:0] fold_read_result;
-  logic fold_write_valid;
-  logic [MEMBER_W-1:0] fold_write_member;
-  logic [DATA_W-1:0] fold_write_result;
+  logic fold_rd_valid;
+  logic fold_rd_ready;
+  logic [MEMBER_W-1:0] fold_rd_member;
+  logic fold_wr_valid;
+  logic fold_wr_ready;
+  logic [MEMBER_W-1:0] fold_wr_member;
+  logic [DATA_W-1:0] fold_wr_data;
   logic fold_up_valid;
   msg_t fold_up_msg;
   logic fold_dj_valid;
@@ -221,55 +233,78 @@ module ddb_hub
   );
 
   ddb_arrival_port u_arrival (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_n),
-      .s_axi_awvalid_i    (s_axi_awvalid_i),
-      .s_axi_awready_o    (s_axi_awready_o),
-      .s_axi_awid_i       (s_axi_awid_i),
-      .s_axi_awaddr_i     (s_axi_awaddr_i),
-      .s_axi_awlen_i      (s_axi_awlen_i),
-      .s_axi_awsize_i     (s_axi_awsize_i),
-      .s_axi_awburst_i    (s_axi_awburst_i),
-      .s_axi_awuser_i     (s_axi_awuser_i),
-      .s_axi_wvalid_i     (s_axi_wvalid_i),
-      .s_axi_wready_o     (s_axi_wready_o),
-      .s_axi_wdata_i      (s_axi_wdata_i),
-      .s_axi_wstrb_i      (s_axi_wstrb_i),
-      .s_axi_wlast_i      (s_axi_wlast_i),
-      .s_axi_bvalid_o     (s_axi_bvalid_o),
-      .s_axi_bready_i     (s_axi_bready_i),
-      .s_axi_bid_o        (s_axi_bid_o),
-      .s_axi_bresp_o      (s_axi_bresp_o),
-      .s_axi_arvalid_i    (s_axi_arvalid_i),
-      .s_axi_arready_o    (s_axi_arready_o),
-      .s_axi_arid_i       (s_axi_arid_i),
-      .s_axi_araddr_i     (s_axi_araddr_i),
-      .s_axi_arlen_i      (s_axi_arlen_i),
-      .s_axi_arsize_i     (s_axi_arsize_i),
-      .s_axi_arburst_i    (s_axi_arburst_i),
-      .s_axi_aruser_i     (s_axi_aruser_i),
-      .s_axi_rvalid_o     (s_axi_rvalid_o),
-      .s_axi_rready_i     (s_axi_rready_i),
-      .s_axi_rid_o        (s_axi_rid_o),
-      .s_axi_rdata_o      (s_axi_rdata_o),
-      .s_axi_rresp_o      (s_axi_rresp_o),
-      .s_axi_rlast_o      (s_axi_rlast_o),
-      .wake_o             (wake_o),
-      .ev_valid_o         (arr_ev_valid),
-      .ev_o               (arr_ev),
-      .ev_pop_i           (arr_ev_pop),
-      .dec_valid_i        (arr_dec_valid),
-      .dec_i              (arr_dec),
-      .mark_valid_i       (mark_valid),
-      .mark_group_i       (mark_group),
-      .rel_valid_i        (rel_valid),
-      .rel_i              (rel),
-      .fold_read_valid_i  (fold_read_valid),
-      .fold_read_member_i (fold_read_member),
-      .fold_read_result_o (fold_read_result),
-      .fold_write_valid_i (fold_write_valid),
-      .fold_write_member_i(fold_write_member),
-      .fold_write_result_i(fold_write_result)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .s_axi_awvalid_i(s_axi_awvalid_i),
+      .s_axi_awready_o(s_axi_awready_o),
+      .s_axi_awid_i   (s_axi_awid_i),
+      .s_axi_awaddr_i (s_axi_awaddr_i),
+      .s_axi_awlen_i  (s_axi_awlen_i),
+      .s_axi_awsize_i (s_axi_awsize_i),
+      .s_axi_awburst_i(s_axi_awburst_i),
+      .s_axi_awuser_i (s_axi_awuser_i),
+      .s_axi_wvalid_i (s_axi_wvalid_i),
+      .s_axi_wready_o (s_axi_wready_o),
+      .s_axi_wdata_i  (s_axi_wdata_i),
+      .s_axi_wstrb_i  (s_axi_wstrb_i),
+      .s_axi_wlast_i  (s_axi_wlast_i),
+      .s_axi_bvalid_o (s_axi_bvalid_o),
+      .s_axi_bready_i (s_axi_bready_i),
+      .s_axi_bid_o    (s_axi_bid_o),
+      .s_axi_bresp_o  (s_axi_bresp_o),
+      .s_axi_arvalid_i(s_axi_arvalid_i),
+      .s_axi_arready_o(s_axi_arready_o),
+      .s_axi_arid_i   (s_axi_arid_i),
+      .s_axi_araddr_i (s_axi_araddr_i),
+      .s_axi_arlen_i  (s_axi_arlen_i),
+      .s_axi_arsize_i (s_axi_arsize_i),
+      .s_axi_arburst_i(s_axi_arburst_i),
+      .s_axi_aruser_i (s_axi_aruser_i),
+      .s_axi_rvalid_o (s_axi_rvalid_o),
+      .s_axi_rready_i (s_axi_rready_i),
+      .s_axi_rid_o    (s_axi_rid_o),
+      .s_axi_rdata_o  (s_axi_rdata_o),
+      .s_axi_rresp_o  (s_axi_rresp_o),
+      .s_axi_rlast_o  (s_axi_rlast_o),
+      .wake_o         (wake_o),
+      .ev_valid_o     (arr_ev_valid),
+      .ev_o           (arr_ev),
+      .ev_pop_i       (arr_ev_pop),
+      .dec_valid_i    (arr_dec_valid),
+      .dec_i          (arr_dec),
+      .mark_valid_i   (mark_valid),
+      .mark_group_i   (mark_group),
+      .rel_valid_i    (rel_valid),
+      .rel_ready_o    (rel_ready),
+      .rel_i          (rel),
+      .res_rd_valid_o (res_rd_valid),
+      .res_rd_ready_i (res_rd_ready),
+      .res_rd_row_o   (res_rd_row),
+      .table_rd_data_i(table_rd_data),
+      .res_wr_valid_o (res_wr_valid),
+      .res_wr_ready_i (res_wr_ready),
+      .res_wr_row_o   (res_wr_row),
+      .res_wr_data_o  (res_wr_data)
+  );
+
+  ddb_result_table u_result_table (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .fold_rd_valid_i (fold_rd_valid),
+      .fold_rd_ready_o (fold_rd_ready),
+      .fold_rd_member_i(fold_rd_member),
+      .fold_wr_valid_i (fold_wr_valid),
+      .fold_wr_ready_o (fold_wr_ready),
+      .fold_wr_member_i(fold_wr_member),
+      .fold_wr_data_i  (fold_wr_data),
+      .res_rd_valid_i  (res_rd_valid),
+      .res_rd_ready_o  (res_rd_ready),
+      .res_rd_row_i    (res_rd_row),
+      .res_wr_valid_i  (res_wr_valid),
+      .res_wr_ready_o  (res_wr_ready),
+      .res_wr_row_i    (res_wr_row),
+      .res_wr_data_i   (res_wr_data),
+      .rd_data_o       (table_rd_data)
   );
 
   ddb_timeout u_timeout (
@@ -421,12 +456,12 @@ module ddb_hub
         .job_park_i       (fold_job.park),
         .cancel_valid_i   (mark_valid),
         .cancel_group_i   (mark_group),
-        .rd_valid_o       (fold_read_valid),
-        .rd_member_o      (fold_read_member),
-        .rd_result_i      (fold_read_result),
-        .wr_valid_o       (fold_write_valid),
-        .wr_member_o      (fold_write_member),
-        .wr_result_o      (fold_write_result),
+        .rd_valid_o       (fold_rd_valid),
+        .rd_member_o      (fold_rd_member),
+        .rd_result_i      (table_rd_data[FP_W-1:0]),
+        .wr_valid_o       (fold_wr_valid),
+        .wr_member_o      (fold_wr_member),
+        .wr_result_o      (fold_wr_data),
         .ctx_free_o       (fold_free),
         .ctx_valid_o      (fold_ctx_valid),
         .ctx_complete_o   (fold_ctx_complete),
@@ -441,16 +476,16 @@ module ddb_hub
     );
   end else begin : g_no_fold
     logic unused_fold;
-    assign unused_fold = ^{fold_job_valid, fold_job, fold_read_result, fold_out_ready};
+    assign unused_fold = ^{fold_job_valid, fold_job, fold_out_ready};
     assign fold_free = FOLD_FREE_W'(FOLD_CTX);
     assign fold_ctx_valid = '0;
     assign fold_ctx_complete = '0;
     assign fold_ctx_group = '0;
-    assign fold_read_valid = 1'b0;
-    assign fold_read_member = '0;
-    assign fold_write_valid = 1'b0;
-    assign fold_write_member = '0;
-    assign fold_write_result = '0;
+    assign fold_rd_valid = 1'b0;
+    assign fold_rd_member = '0;
+    assign fold_wr_valid = 1'b0;
+    assign fold_wr_member = '0;
+    assign fold_wr_data = '0;
     assign fold_up_valid = 1'b0;
     assign fold_up_msg = '0;
     assign fold_dj_valid = 1'b0;
@@ -458,6 +493,10 @@ module ddb_hub
     assign fold_retire_up = 1'b0;
     assign fold_retire_dj = 1'b0;
   end
+
+  // this fold sequencer reads and writes without waiting on the table's ready
+  logic unused_fold_ready;
+  assign unused_fold_ready = ^{fold_rd_ready, fold_wr_ready};
 
   assign up_valid = engine_up_valid || fold_up_valid;
   assign up_msg = fold_up_valid ? fold_up_msg : engine_up_msg;
@@ -472,7 +511,7 @@ module ddb_hub
       .dj_free_o       (dj_free),
       .rel_valid_o     (rel_valid),
       .rel_o           (rel),
-      .rel_ready_i     (!fold_write_valid),
+      .rel_ready_i     (rel_ready),
       .child_tx_valid_o(child_tx_valid),
       .child_tx_msg_o  (child_tx_msg),
       .child_tx_ready_i(tx_ready[NUM_CHILDREN-1:0])

@@ -15,26 +15,26 @@ module ddb_member_regs
     input logic [ GROUP_W-1:0] park_group_i,
     input logic [TENANT_W-1:0] park_tenant_i,
     input logic                park_waiting_i,
-    input logic [  DATA_W-1:0] park_operand_i,
 
     // engine decision
     input logic          dec_valid_i,
     input arr_decision_t dec_i,
 
     // episode release or abort
-    input logic            rel_valid_i,
-    input member_release_t rel_i,
+    input  logic            rel_valid_i,
+    output logic            rel_ready_o,
+    input  member_release_t rel_i,
 
-    // fold sequencer node value
-    input logic                fold_write_valid_i,
-    input logic [MEMBER_W-1:0] fold_write_member_i,
-    input logic [  DATA_W-1:0] fold_write_result_i,
+    // release write into a free result row
+    output logic                    res_wr_valid_o,
+    input  logic                    res_wr_ready_i,
+    output logic [RESULT_ROW_W-1:0] res_wr_row_o,
+    output logic [      DATA_W-1:0] res_wr_data_o,
 
-    // register read
-    input  logic                          read_valid_i,
-    input  logic           [MEMBER_W-1:0] read_member_i,
-    output logic           [  DATA_W-1:0] read_result_o,
-    output member_status_t                read_status_o,
+    // state of the member at the head of the read queue
+    input  logic                         sample_valid_i,
+    input  logic          [MEMBER_W-1:0] sample_member_i,
+    output member_state_t                sample_state_o,
 
     output logic [NUM_MEMBERS-1:0]              pending_o,
     output logic [NUM_MEMBERS-1:0]              counted_o,
@@ -42,207 +42,235 @@ module ddb_member_regs
     output logic [NUM_MEMBERS-1:0]              wake_o
 );
 
-  typedef struct packed {
-    logic                pending;
-    logic                counted;
-    logic                waiting;
-    logic                wake;
-    logic [TENANT_W-1:0] tenant;
-    outcome_e            outcome;
-    logic [GROUP_W-1:0]  group;
-    logic [EPOCH_W-1:0]  epoch;
-    logic                sense;
-  } member_t;
+  member_state_t [NUM_MEMBERS-1:0] state;
 
-  member_t [NUM_MEMBERS-1:0] member_d;
-  member_t [NUM_MEMBERS-1:0] member_q;
-
-  logic [NUM_MEMBERS-1:0] park_hit;
-  logic [NUM_MEMBERS-1:0] dec_hit;
-  logic [NUM_MEMBERS-1:0] rel_hit;
-  logic [NUM_MEMBERS-1:0] read_hit;
-  logic rel_released;
   logic [MEMBER_W-1:0] dec_member;
+  logic dec_count;
+  logic rel_released;
+  logic [NUM_MEMBERS-1:0] rel_hit;
+  logic rel_apply;
+  logic alloc;
 
   assign dec_member = dec_i.member[MEMBER_W-1:0];
+  assign dec_count = dec_valid_i && dec_i.counted;
+  assign rel_released = rel_i.outcome == OUT_RELEASED;
 
   // the response slot of a decision is the port's business
   logic unused_dec_tag;
   assign unused_dec_tag = ^dec_i.tag;
-  assign rel_released   = rel_i.outcome == OUT_RELEASED;
 
-  // per-member match
+  // members of the released or aborted episode
   always_comb begin
     for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      park_hit[m] = park_valid_i && (park_member_i == MEMBER_W'(m));
-      dec_hit[m] = dec_valid_i && (dec_member == MEMBER_W'(m));
-      rel_hit[m] = rel_valid_i && member_q[m].counted && (member_q[m].group == rel_i.group) &&
-          (member_q[m].epoch == rel_i.epoch) &&
-          (!rel_i.match_sense || (member_q[m].sense == rel_i.sense));
-      read_hit[m] = read_member_i == MEMBER_W'(m);
+      rel_hit[m] = rel_valid_i && state[m].flags.counted &&
+          (state[m].entry.group == rel_i.group) && (state[m].episode.epoch == rel_i.epoch) &&
+          (!rel_i.match_sense || (state[m].episode.sense == rel_i.sense));
     end
   end
 
-  // next member state
-  // park needs an idle member while decisions and releases need a pending one, so at most
-  // one of them hits a member in any cycle. A raised wake line implies an idle member, so a
-  // read clears it only when the value it returns shows the outcome. A counted decision
-  // leaves the group alone because it always names the group of the parked arrival.
+  // row allocation
+  logic [ NUM_MEMBERS-1:0] free_d;
+  logic [ NUM_MEMBERS-1:0] free_q;
+  logic [RESULT_ROW_W-1:0] free_row;
+
   always_comb begin
-    member_d = member_q;
+    free_row = '0;
+    for (int m = NUM_MEMBERS - 1; m >= 0; m--) begin
+      if (free_q[m]) begin
+        free_row = RESULT_ROW_W'(m);
+      end
+    end
+  end
+
+  // an abort writes no row, so it never waits for the table
+  assign res_wr_valid_o = rel_valid_i && rel_released && (rel_hit != '0);
+  assign res_wr_row_o = free_row;
+  assign res_wr_data_o = rel_i.result;
+  assign rel_ready_o = !res_wr_valid_o || res_wr_ready_i;
+  assign rel_apply = rel_valid_i && rel_ready_o;
+  assign alloc = res_wr_valid_o && res_wr_ready_i;
+
+  // row drop
+  // The engine counts at most one arrival per cycle, so one comparison of every member's row
+  // against the dropped row decides whether the row goes back to the free mask.
+  logic drop;
+  logic [RESULT_ROW_W-1:0] drop_row;
+  logic [NUM_MEMBERS-1:0] drop_shared;
+  logic drop_free;
+
+  assign drop = dec_count && state[dec_member].flags.row_valid;
+  assign drop_row = state[dec_member].row;
+
+  always_comb begin
     for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      if (read_valid_i && read_hit[m]) begin
-        member_d[m].wake = 1'b0;
+      drop_shared[m] = state[m].flags.row_valid && (state[m].row == drop_row) &&
+          (dec_member != MEMBER_W'(m));
+    end
+  end
+
+  assign drop_free = drop && (drop_shared == '0);
+
+  always_comb begin
+    free_d = free_q;
+    if (alloc) begin
+      free_d[free_row] = 1'b0;
+    end
+    if (drop_free) begin
+      free_d[drop_row] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+    end else begin
+      free_q <= free_d;
+    end
+  end
+
+  // per-member state
+  // A park needs an idle member while decisions and releases need a pending one, so at most one
+  // of them hits a member in any cycle. A raised wake line implies an idle member, so a read
+  // clears it only when the state it samples shows the outcome.
+  for (genvar m = 0; m < NUM_MEMBERS; m++) begin : g_member
+    logic park_hit;
+    logic dec_hit;
+    logic rel_take;
+    logic read_clear;
+    member_flags_t flags_d;
+    member_flags_t flags_q;
+    member_entry_t entry_q;
+    member_episode_t episode_q;
+    logic [RESULT_ROW_W-1:0] row_q;
+    logic flags_clk;
+    logic entry_clk;
+    logic episode_clk;
+    logic row_clk;
+
+    assign park_hit = park_valid_i && (park_member_i == MEMBER_W'(m));
+    assign dec_hit = dec_valid_i && (dec_member == MEMBER_W'(m));
+    assign rel_take = rel_apply && rel_hit[m];
+    assign read_clear = sample_valid_i && (sample_member_i == MEMBER_W'(m)) &&
+        !state[m].flags.pending;
+
+    // flags
+    always_comb begin
+      flags_d = flags_q;
+      if (read_clear) begin
+        flags_d.wake = 1'b0;
       end
 
-      if (park_hit[m]) begin
-        member_d[m].pending = 1'b1;
-        member_d[m].counted = 1'b0;
-        member_d[m].waiting = park_waiting_i;
-        member_d[m].wake = 1'b0;
-        member_d[m].tenant = park_tenant_i;
-        member_d[m].outcome = OUT_NONE;
-        member_d[m].group = park_group_i;
+      if (park_hit) begin
+        flags_d.pending = 1'b1;
+        flags_d.counted = 1'b0;
+        flags_d.wake = 1'b0;
+        flags_d.outcome = OUT_NONE;
       end
 
-      if (dec_hit[m]) begin
+      if (dec_hit) begin
         if (dec_i.counted) begin
-          member_d[m].counted = 1'b1;
-          member_d[m].epoch   = dec_i.epoch;
-          member_d[m].sense   = dec_i.sense;
+          flags_d.counted   = 1'b1;
+          flags_d.row_valid = 1'b0;
         end else begin
-          member_d[m].pending = 1'b0;
-          member_d[m].outcome = dec_i.outcome;
+          flags_d.pending = 1'b0;
+          flags_d.outcome = dec_i.outcome;
         end
       end
 
-      if (rel_hit[m]) begin
-        member_d[m].pending = 1'b0;
-        member_d[m].counted = 1'b0;
-        member_d[m].outcome = rel_i.outcome;
-        member_d[m].wake = member_q[m].waiting;
+      if (rel_take) begin
+        flags_d.pending = 1'b0;
+        flags_d.counted = 1'b0;
+        flags_d.outcome = rel_i.outcome;
+        flags_d.wake = entry_q.waiting;
+        flags_d.row_valid = rel_released;
+      end
+    end
+
+    ddb_clock_gate u_flags_gate (
+        .clk_i    (clk_i),
+        .en_i     (park_hit || dec_hit || rel_take || read_clear),
+        .test_en_i(1'b0),
+        .clk_o    (flags_clk)
+    );
+
+    always_ff @(posedge flags_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        flags_q <= '0;
+      end else begin
+        flags_q <= flags_d;
+      end
+    end
+
+    // arrival fields
+    ddb_clock_gate u_entry_gate (
+        .clk_i    (clk_i),
+        .en_i     (park_hit),
+        .test_en_i(1'b0),
+        .clk_o    (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_q <= '0;
+      end else begin
+        entry_q <= '{waiting: park_waiting_i, tenant: park_tenant_i, group: park_group_i};
+      end
+    end
+
+    // episode of the counted arrival
+    ddb_clock_gate u_episode_gate (
+        .clk_i    (clk_i),
+        .en_i     (dec_hit && dec_i.counted),
+        .test_en_i(1'b0),
+        .clk_o    (episode_clk)
+    );
+
+    always_ff @(posedge episode_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        episode_q <= '0;
+      end else begin
+        episode_q <= '{epoch: dec_i.epoch, sense: dec_i.sense};
+      end
+    end
+
+    // result row
+    ddb_clock_gate u_row_gate (
+        .clk_i    (clk_i),
+        .en_i     (rel_take && rel_released),
+        .test_en_i(1'b0),
+        .clk_o    (row_clk)
+    );
+
+    always_ff @(posedge row_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        row_q <= '0;
+      end else begin
+        row_q <= free_row;
+      end
+    end
+
+    assign state[m] = '{flags: flags_q, entry: entry_q, episode: episode_q, row: row_q};
+
+    `DDB_ASSERT(a_counted_no_row, flags_q.counted |-> !flags_q.row_valid)
+    `DDB_ASSERT(a_held_not_free, flags_q.row_valid |-> !free_q[row_q])
+  end
+
+  // read view and member vectors
+  always_comb begin
+    sample_state_o = '0;
+    for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
+      if (sample_member_i == MEMBER_W'(m)) begin
+        sample_state_o = state[m];
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      member_q <= '0;
-    end else begin
-      member_q <= member_d;
-    end
-  end
-
-  // result write stage
-  // Writes land in the result registers one cycle after the park or release that makes them,
-  // and reads take the staged value meanwhile. Parks and releases can meet in one cycle, so
-  // writes of one member and episode results have a bus each and every result bit picks one
-  // of them or itself. A park cannot wait without showing on the W channel and the fold's
-  // adder cannot stall, so fold node values share the release bus and the fan-out yields it.
-  logic [NUM_MEMBERS-1:0] single_sel_d;
-  logic [NUM_MEMBERS-1:0] single_sel_q;
-  logic [NUM_MEMBERS-1:0] release_sel_d;
-  logic [NUM_MEMBERS-1:0] release_sel_q;
-  logic [NUM_MEMBERS-1:0] hold_sel_d;
-  logic [NUM_MEMBERS-1:0] hold_sel_q;
-  logic [DATA_W-1:0] single_data_q;
-  logic [DATA_W-1:0] release_data_q;
-
-  logic [NUM_MEMBERS-1:0] fold_hit;
-  logic rel_write;
-
   always_comb begin
     for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      fold_hit[m] = fold_write_valid_i && (fold_write_member_i == MEMBER_W'(m));
-    end
-  end
-
-  assign rel_write = rel_valid_i && rel_released;
-  assign single_sel_d = park_hit;
-  assign release_sel_d = fold_write_valid_i ? fold_hit : (rel_write ? rel_hit : '0);
-  assign hold_sel_d    = ~(single_sel_d | release_sel_d);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      single_sel_q  <= '0;
-      release_sel_q <= '0;
-      hold_sel_q    <= '1;
-    end else begin
-      single_sel_q  <= single_sel_d;
-      release_sel_q <= release_sel_d;
-      hold_sel_q    <= hold_sel_d;
-    end
-  end
-
-  // loaded every cycle, the selects mark the cycle that counts
-  always_ff @(posedge clk_i) begin
-    single_data_q  <= park_operand_i;
-    release_data_q <= fold_write_valid_i ? fold_write_result_i : rel_i.result;
-  end
-
-  // result registers hold data only, so they are left without reset to save area
-  logic [NUM_MEMBERS-1:0][DATA_W-1:0] result_d;
-  logic [NUM_MEMBERS-1:0][DATA_W-1:0] result_q;
-
-  always_comb begin
-    for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      result_d[m] = ({DATA_W{single_sel_q[m]}} & single_data_q) |
-          ({DATA_W{release_sel_q[m]}} & release_data_q) | ({DATA_W{hold_sel_q[m]}} & result_q[m]);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    result_q <= result_d;
-  end
-
-  // read port
-  logic [DATA_W-1:0] read_stored;
-  logic read_single;
-  logic read_release;
-  member_t read_entry;
-
-  always_comb begin
-    read_stored  = '0;
-    read_entry   = '0;
-    read_single  = 1'b0;
-    read_release = 1'b0;
-    for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      read_stored  = read_stored | ({DATA_W{read_hit[m]}} & result_q[m]);
-      read_entry   = read_entry | ({$bits(member_t) {read_hit[m]}} & member_q[m]);
-      read_single  = read_single | (read_hit[m] && single_sel_q[m]);
-      read_release = read_release | (read_hit[m] && release_sel_q[m]);
-    end
-  end
-
-  always_comb begin
-    if (read_single) begin
-      read_result_o = single_data_q;
-    end else if (read_release) begin
-      read_result_o = release_data_q;
-    end else begin
-      read_result_o = read_stored;
-    end
-  end
-
-  always_comb begin
-    read_status_o = '0;
-    read_status_o.tenant = read_entry.tenant;
-    read_status_o.wake = read_entry.wake;
-    read_status_o.waiting = read_entry.waiting;
-    read_status_o.counted = read_entry.counted;
-    read_status_o.pending = read_entry.pending;
-    read_status_o.outcome = read_entry.outcome;
-    read_status_o.sense = read_entry.sense;
-    read_status_o.epoch = read_entry.epoch;
-    read_status_o.group = FLIT_GROUP_W'(read_entry.group);
-  end
-
-  always_comb begin
-    for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      pending_o[m] = member_q[m].pending;
-      counted_o[m] = member_q[m].counted;
-      group_o[m] = member_q[m].group;
-      wake_o[m] = member_q[m].wake;
+      pending_o[m] = state[m].flags.pending;
+      counted_o[m] = state[m].flags.counted;
+      group_o[m] = state[m].entry.group;
+      wake_o[m] = state[m].flags.wake;
     end
   end
 
@@ -255,13 +283,27 @@ module ddb_member_regs
   `DDB_ASSERT(a_dec_group, dec_valid_i && dec_i.counted |-> group_o[dec_member] == dec_i.group)
   `DDB_ASSERT(a_dec_park, dec_valid_i |-> !(park_valid_i && (park_member_i == dec_member)))
   `DDB_ASSERT(a_rel_outcome, rel_valid_i |-> rel_i.outcome != OUT_NONE)
-  `DDB_ASSERT(a_rel_dec, (rel_hit & dec_hit) == '0)
+  `DDB_ASSERT(a_rel_dec, !(dec_valid_i && rel_hit[dec_member]))
+  `DDB_ASSERT(a_rel_stable, rel_valid_i && !rel_ready_o |=> rel_valid_i && $stable(rel_i))
+  `DDB_ASSERT(a_free_row_exists, res_wr_valid_o |-> free_q != '0)
+  `DDB_ASSERT(a_drop_not_free, drop |-> !free_q[drop_row])
   `DDB_ASSERT_KNOWN(a_known_wake, wake_o)
+  `DDB_ASSERT_KNOWN(a_known_write, {res_wr_valid_o, rel_ready_o})
 
-  // result write stage
-  `DDB_ASSERT(a_write_one_hot, (single_sel_q & release_sel_q) == '0)
-  `DDB_ASSERT(a_fold_bus, fold_write_valid_i |-> !rel_write)
-  `DDB_ASSERT(a_fold_counted, fold_write_valid_i |-> counted_o[fold_write_member_i])
-  `DDB_ASSERT_KNOWN(a_known_write, {single_sel_q, release_sel_q, hold_sel_q})
+`ifndef SYNTHESIS
+  // every row is either free or held by at least one member, never both
+  logic [NUM_MEMBERS-1:0] held_rows;
+
+  always_comb begin
+    held_rows = '0;
+    for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
+      if (state[m].flags.row_valid) begin
+        held_rows[state[m].row] = 1'b1;
+      end
+    end
+  end
+
+  `DDB_ASSERT(a_rows_accounted, (held_rows ^ free_q) == '1)
+`endif
 
 endmodule

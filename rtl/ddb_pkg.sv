@@ -460,4 +460,35 @@ package ddb_pkg;
     logic [DATA_W-1:0]  result;
   } member_release_t;
 
+  // per-member state of the arrival port, stored as separately gated fields
+  localparam int unsigned RESULT_ROW_W = MEMBER_W;
+
+  typedef struct packed {
+    logic     pending;
+    logic     counted;
+    logic     wake;
+    logic     row_valid;
+    outcome_e outcome;
+  } member_flags_t;
+
+  // written when an arrival is accepted; the tenant is kept for the status word
+  typedef struct packed {
+    logic                waiting;
+    logic [TENANT_W-1:0] tenant;
+    logic [GROUP_W-1:0]  group;
+  } member_entry_t;
+
+  // written when the engine counts the arrival
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic               sense;
+  } member_episode_t;
+
+  typedef struct packed {
+    member_flags_t           flags;
+    member_entry_t           entry;
+    member_episode_t         episode;
+    logic [RESULT_ROW_W-1:0] row;
+  } member_state_t;
+
 endpackage

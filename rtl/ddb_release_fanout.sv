@@ -14,7 +14,7 @@ module ddb_release_fanout
     input  down_job_t                 dj_i,
     output logic      [DJ_FREE_W-1:0] dj_free_o,
 
-    // member register write, which waits while the fold sequencer has the result bus
+    // member release, which waits while the result row cannot be written
     output logic            rel_valid_o,
     output member_release_t rel_o,
     input  logic            rel_ready_i,
@@ -27,7 +27,7 @@ module ddb_release_fanout
 
   localparam int unsigned JOB_PTR_W = (DJ_DEPTH > 1) ? $clog2(DJ_DEPTH) : 1;
 
-  down_job_t [DJ_DEPTH-1:0] job_q;
+  down_job_t [DJ_DEPTH-1:0] jobs;
   logic [JOB_PTR_W-1:0] head_q;
   logic [JOB_PTR_W-1:0] tail_q;
   logic [DJ_FREE_W-1:0] count_q;
@@ -40,23 +40,35 @@ module ddb_release_fanout
   logic pop;
   msg_t head_msg;
 
-  assign head = job_q[head_q];
+  assign head = jobs[head_q];
   assign head_valid = count_q != '0;
 
   // a link that is not in child_ports never holds a job back
   assign children_ready = &(child_tx_ready_i | ~head.child_ports);
-  assign members_ready = !head.local_members || written_q || rel_ready_i;
+  assign members_ready = !head.local_members || written_q || (rel_valid_o && rel_ready_i);
   assign pop = head_valid && children_ready && members_ready;
 
   function automatic logic [JOB_PTR_W-1:0] next_ptr(logic [JOB_PTR_W-1:0] ptr);
     next_ptr = (32'(ptr) == DJ_DEPTH - 1) ? '0 : ptr + 1'b1;
   endfunction
 
-  // job queue
-  always_ff @(posedge clk_i) begin
-    if (dj_valid_i) begin
-      job_q[tail_q] <= dj_i;
+  // job queue, one gated clock per entry
+  for (genvar i = 0; i < DJ_DEPTH; i++) begin : g_job
+    logic job_clk;
+    down_job_t job_q;
+
+    ddb_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (dj_valid_i && (tail_q == JOB_PTR_W'(i))),
+        .test_en_i(1'b0),
+        .clk_o    (job_clk)
+    );
+
+    always_ff @(posedge job_clk) begin
+      job_q <= dj_i;
     end
+
+    assign jobs[i] = job_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -77,7 +89,7 @@ module ddb_release_fanout
       count_q   <= count_q + DJ_FREE_W'(dj_valid_i) - DJ_FREE_W'(pop);
 
       // the member write is issued once, and children may hold the job after it
-      written_q <= (written_q || rel_valid_o) && !pop;
+      written_q <= (written_q || (rel_valid_o && rel_ready_i)) && !pop;
     end
   end
 
@@ -94,7 +106,7 @@ module ddb_release_fanout
     rel_o.result = head.result;
   end
 
-  assign rel_valid_o = head_valid && head.local_members && !written_q && rel_ready_i;
+  assign rel_valid_o = head_valid && head.local_members && !written_q;
 
   // child flits
   always_comb begin
@@ -129,6 +141,7 @@ module ddb_release_fanout
   `DDB_ASSERT(a_release_outcome, head_release |-> head.outcome == OUT_RELEASED)
   `DDB_ASSERT(a_abort_outcome, head_abort |-> head_outcome_abort)
   `DDB_ASSERT(a_written_head, written_q |-> head_valid)
+  `DDB_ASSERT(a_rel_held, rel_valid_o && !rel_ready_i |=> rel_valid_o && $stable(rel_o))
   `DDB_ASSERT_KNOWN(a_known_valid, {rel_valid_o, child_tx_valid_o})
   `DDB_ASSERT_KNOWN(a_known_free, dj_free_o)
 
