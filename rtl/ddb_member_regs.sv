@@ -128,6 +128,12 @@ module ddb_member_regs
     end
   end
 
+  // The gates open during reset so that the gated flops see a clock edge while it is asserted.
+  // Simulation applies an asynchronous reset only on its falling edge, which never happens when
+  // reset starts low, and the gated clock would otherwise stay quiet.
+  logic reset_open;
+  assign reset_open = !rst_ni;
+
   // per-member state
   // A park needs an idle member while decisions and releases need a pending one, so at most one
   // of them hits a member in any cycle. A raised wake line implies an idle member, so a read
@@ -188,7 +194,7 @@ module ddb_member_regs
 
     ddb_clock_gate u_flags_gate (
         .clk_i    (clk_i),
-        .en_i     (park_hit || dec_hit || rel_take || read_clear),
+        .en_i     (park_hit || dec_hit || rel_take || read_clear || reset_open),
         .test_en_i(1'b0),
         .clk_o    (flags_clk)
     );
@@ -204,7 +210,7 @@ module ddb_member_regs
     // arrival fields
     ddb_clock_gate u_entry_gate (
         .clk_i    (clk_i),
-        .en_i     (park_hit),
+        .en_i     (park_hit || reset_open),
         .test_en_i(1'b0),
         .clk_o    (entry_clk)
     );
@@ -220,7 +226,7 @@ module ddb_member_regs
     // episode of the counted arrival
     ddb_clock_gate u_episode_gate (
         .clk_i    (clk_i),
-        .en_i     (dec_hit && dec_i.counted),
+        .en_i     ((dec_hit && dec_i.counted) || reset_open),
         .test_en_i(1'b0),
         .clk_o    (episode_clk)
     );
@@ -236,7 +242,7 @@ module ddb_member_regs
     // result row
     ddb_clock_gate u_row_gate (
         .clk_i    (clk_i),
-        .en_i     (rel_take && rel_released),
+        .en_i     ((rel_take && rel_released) || reset_open),
         .test_en_i(1'b0),
         .clk_o    (row_clk)
     );

@@ -7,6 +7,11 @@ module tb_arrival;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [1:0] BURST_WRAP = 2'b10;
 
+  // cycles from AR acceptance to R valid for a read with none ahead of it: the request cycle,
+  // TABLE_WAIT_MAX refusals, the grant, the table data and the read buffer
+  localparam int unsigned READ_LATENCY_MIN = 3;
+  localparam int unsigned READ_LATENCY_MAX = READ_LATENCY_MIN + TABLE_WAIT_MAX;
+
   logic                               clk;
   logic                               rst_n;
   int unsigned                        cycle;
@@ -54,6 +59,7 @@ module tb_arrival;
   logic                               mark_valid;
   logic            [     GROUP_W-1:0] mark_group;
   logic                               rel_valid;
+  logic                               rel_ready;
   member_release_t                    rel;
   logic                               dj_valid;
   down_job_t                          dj;
@@ -62,73 +68,112 @@ module tb_arrival;
   msg_t            [NUM_CHILDREN-1:0] child_msg;
   logic            [NUM_CHILDREN-1:0] child_ready;
 
-  // fold reads take the read multiplexer at random, so read addresses must wait for them
-  logic                               fold_read_valid;
-  logic            [    MEMBER_W-1:0] fold_read_member;
-  logic            [        FP_W-1:0] fold_read_result;
+  // result and fold table
+  logic                               res_rd_valid;
+  logic                               res_rd_ready;
+  logic            [RESULT_ROW_W-1:0] res_rd_row;
+  logic                               res_wr_valid;
+  logic                               res_wr_ready;
+  logic            [RESULT_ROW_W-1:0] res_wr_row;
+  logic            [      DATA_W-1:0] res_wr_data;
+  logic            [      DATA_W-1:0] table_rd_data;
+
+  // fold traffic takes the table ports at random, ahead of result accesses
+  logic                               fold_rd_valid;
+  logic                               fold_rd_ready;
+  logic            [    MEMBER_W-1:0] fold_rd_member;
+  logic                               fold_wr_valid;
+  logic                               fold_wr_ready;
+  logic            [    MEMBER_W-1:0] fold_wr_member;
+  logic            [      DATA_W-1:0] fold_wr_data;
+  int unsigned                        fold_rd_pct;
+  int unsigned                        fold_wr_pct;
   int unsigned                        fold_reads;
-  int unsigned                        fold_read_stalls;
+  int unsigned                        result_read_refusals;
+  int unsigned                        release_write_refusals;
 
   ddb_arrival_port u_port (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .s_axi_awvalid_i    (awvalid),
-      .s_axi_awready_o    (awready),
-      .s_axi_awid_i       (awid),
-      .s_axi_awaddr_i     (awaddr),
-      .s_axi_awlen_i      (awlen),
-      .s_axi_awsize_i     (awsize),
-      .s_axi_awburst_i    (awburst),
-      .s_axi_awuser_i     (awuser),
-      .s_axi_wvalid_i     (wvalid),
-      .s_axi_wready_o     (wready),
-      .s_axi_wdata_i      (wdata),
-      .s_axi_wstrb_i      (wstrb),
-      .s_axi_wlast_i      (wlast),
-      .s_axi_bvalid_o     (bvalid),
-      .s_axi_bready_i     (bready),
-      .s_axi_bid_o        (bid),
-      .s_axi_bresp_o      (bresp),
-      .s_axi_arvalid_i    (arvalid),
-      .s_axi_arready_o    (arready),
-      .s_axi_arid_i       (arid),
-      .s_axi_araddr_i     (araddr),
-      .s_axi_arlen_i      (arlen),
-      .s_axi_arsize_i     (arsize),
-      .s_axi_arburst_i    (arburst),
-      .s_axi_aruser_i     (aruser),
-      .s_axi_rvalid_o     (rvalid),
-      .s_axi_rready_i     (rready),
-      .s_axi_rid_o        (rid),
-      .s_axi_rdata_o      (rdata),
-      .s_axi_rresp_o      (rresp),
-      .s_axi_rlast_o      (rlast),
-      .wake_o             (wake),
-      .ev_valid_o         (ev_valid),
-      .ev_o               (ev),
-      .ev_pop_i           (ev_pop),
-      .dec_valid_i        (dec_valid),
-      .dec_i              (dec),
-      .mark_valid_i       (mark_valid),
-      .mark_group_i       (mark_group),
-      .rel_valid_i        (rel_valid),
-      .rel_i              (rel),
-      .fold_read_valid_i  (fold_read_valid),
-      .fold_read_member_i (fold_read_member),
-      .fold_read_result_o (fold_read_result),
-      .fold_write_valid_i (1'b0),
-      .fold_write_member_i('0),
-      .fold_write_result_i('0)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .s_axi_awvalid_i(awvalid),
+      .s_axi_awready_o(awready),
+      .s_axi_awid_i   (awid),
+      .s_axi_awaddr_i (awaddr),
+      .s_axi_awlen_i  (awlen),
+      .s_axi_awsize_i (awsize),
+      .s_axi_awburst_i(awburst),
+      .s_axi_awuser_i (awuser),
+      .s_axi_wvalid_i (wvalid),
+      .s_axi_wready_o (wready),
+      .s_axi_wdata_i  (wdata),
+      .s_axi_wstrb_i  (wstrb),
+      .s_axi_wlast_i  (wlast),
+      .s_axi_bvalid_o (bvalid),
+      .s_axi_bready_i (bready),
+      .s_axi_bid_o    (bid),
+      .s_axi_bresp_o  (bresp),
+      .s_axi_arvalid_i(arvalid),
+      .s_axi_arready_o(arready),
+      .s_axi_arid_i   (arid),
+      .s_axi_araddr_i (araddr),
+      .s_axi_arlen_i  (arlen),
+      .s_axi_arsize_i (arsize),
+      .s_axi_arburst_i(arburst),
+      .s_axi_aruser_i (aruser),
+      .s_axi_rvalid_o (rvalid),
+      .s_axi_rready_i (rready),
+      .s_axi_rid_o    (rid),
+      .s_axi_rdata_o  (rdata),
+      .s_axi_rresp_o  (rresp),
+      .s_axi_rlast_o  (rlast),
+      .wake_o         (wake),
+      .ev_valid_o     (ev_valid),
+      .ev_o           (ev),
+      .ev_pop_i       (ev_pop),
+      .dec_valid_i    (dec_valid),
+      .dec_i          (dec),
+      .mark_valid_i   (mark_valid),
+      .mark_group_i   (mark_group),
+      .rel_valid_i    (rel_valid),
+      .rel_ready_o    (rel_ready),
+      .rel_i          (rel),
+      .res_rd_valid_o (res_rd_valid),
+      .res_rd_ready_i (res_rd_ready),
+      .res_rd_row_o   (res_rd_row),
+      .table_rd_data_i(table_rd_data),
+      .res_wr_valid_o (res_wr_valid),
+      .res_wr_ready_i (res_wr_ready),
+      .res_wr_row_o   (res_wr_row),
+      .res_wr_data_o  (res_wr_data)
   );
 
+  ddb_result_table u_table (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .fold_rd_valid_i (fold_rd_valid),
+      .fold_rd_ready_o (fold_rd_ready),
+      .fold_rd_member_i(fold_rd_member),
+      .fold_wr_valid_i (fold_wr_valid),
+      .fold_wr_ready_o (fold_wr_ready),
+      .fold_wr_member_i(fold_wr_member),
+      .fold_wr_data_i  (fold_wr_data),
+      .res_rd_valid_i  (res_rd_valid),
+      .res_rd_ready_o  (res_rd_ready),
+      .res_rd_row_i    (res_rd_row),
+      .res_wr_valid_i  (res_wr_valid),
+      .res_wr_ready_o  (res_wr_ready),
+      .res_wr_row_i    (res_wr_row),
+      .res_wr_data_i   (res_wr_data),
+      .rd_data_o       (table_rd_data)
+  );
+
+  // fold requests from flops on the clock, so gated rows see them change on the edge
   always @(posedge clk) begin
-    fold_read_valid  <= rst_n && ($urandom_range(99) < 20);
-    fold_read_member <= MEMBER_W'($urandom);
-    if (rst_n && fold_read_valid) begin
-      fold_reads++;
-      if (arvalid) fold_read_stalls++;
-      if (arready) $fatal(1, "read address taken while the fold reads");
-    end
+    fold_rd_valid  <= rst_n && ($urandom_range(99) < fold_rd_pct);
+    fold_rd_member <= MEMBER_W'($urandom);
+    fold_wr_valid  <= rst_n && ($urandom_range(99) < fold_wr_pct);
+    fold_wr_member <= MEMBER_W'($urandom);
+    fold_wr_data   <= {$urandom, $urandom};
   end
 
   ddb_release_fanout u_fanout (
@@ -139,7 +184,7 @@ module tb_arrival;
       .dj_free_o       (dj_free),
       .rel_valid_o     (rel_valid),
       .rel_o           (rel),
-      .rel_ready_i     (1'b1),
+      .rel_ready_i     (rel_ready),
       .child_tx_valid_o(child_valid),
       .child_tx_msg_o  (child_msg),
       .child_tx_ready_i(child_ready)
@@ -209,10 +254,21 @@ module tb_arrival;
     logic [GROUP_W-1:0]  group;
     logic [EPOCH_W-1:0]  epoch;
     logic                sense;
+    bit                  row_valid;
+    int                  row;
     logic [DATA_W-1:0]   result;
-    bit                  result_known;
   } member_model_t;
   member_model_t member[NUM_MEMBERS];
+
+  // model: result rows, counted independently of the port's free mask
+  logic [NUM_MEMBERS-1:0] free_model;
+  int held_rows;
+
+  // model: fold rows and the fold read granted in the previous cycle
+  logic [DATA_W-1:0] fold_rows[NUM_MEMBERS];
+  logic [NUM_MEMBERS-1:0] fold_known;
+  bit fold_expect;
+  logic [DATA_W-1:0] fold_expect_data;
 
   // model: write responses in write order
   typedef struct {
@@ -237,7 +293,7 @@ module tb_arrival;
   ev_model_t ev_model[$];
   int tag_to_b[ARR_OUTSTANDING];
 
-  // model: open writes and expected read beats
+  // model: open writes, reads waiting to be sampled and expected read beats
   typedef struct {
     addr_req_t   req;
     int unsigned beats;
@@ -245,11 +301,20 @@ module tb_arrival;
   aw_model_t aw_model[$];
 
   typedef struct {
+    addr_req_t   req;
+    bit          ok;
+    int unsigned beats;
+    int unsigned ar_cycle;
+  } ar_model_t;
+  ar_model_t ar_model[$];
+
+  typedef struct {
     logic [AXI_ID_W-1:0]   id;
     logic [AXI_DATA_W-1:0] data;
-    bit                    data_known;
     logic [1:0]            resp;
     bit                    last;
+    int unsigned           ar_cycle;
+    bit                    seen;
   } r_model_t;
   r_model_t r_model[$];
 
@@ -270,6 +335,14 @@ module tb_arrival;
   int unsigned child_flits[NUM_CHILDREN];
   int unsigned child_cycle[NUM_CHILDREN];
   int unsigned rel_cycle;
+  int unsigned rel_valid_cycle;
+  int unsigned rel_wait_max;
+  int unsigned dec_cycle[NUM_MEMBERS];
+  int unsigned sample_cycle[NUM_MEMBERS];
+  int unsigned read_latency;
+  int unsigned read_latency_max;
+  int unsigned read_wait;
+  bit rel_valid_prev;
   int unsigned writes_open;
   int unsigned ar_cycle;
   int unsigned dj_cycle;
@@ -287,6 +360,12 @@ module tb_arrival;
     for (int m = 0; m < NUM_MEMBERS; m++) begin
       member[m] = '{default: '0, outcome: OUT_NONE};
     end
+    free_model  = '1;
+    held_rows   = 0;
+    fold_known  = '0;
+    fold_expect = 1'b0;
+    ar_model.delete();
+    read_wait = 0;
     b_model.delete();
     b_head = 0;
     b_tail = 0;
@@ -350,18 +429,47 @@ module tb_arrival;
         (strb == '1);
   endfunction
 
+  // rows held by members of the model
+  function automatic bit row_held(int row);
+    for (int m = 0; m < NUM_MEMBERS; m++) begin
+      if (member[m].row_valid && member[m].row == row) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int distinct_rows();
+    logic [NUM_MEMBERS-1:0] rows;
+    rows = '0;
+    for (int m = 0; m < NUM_MEMBERS; m++) begin
+      if (member[m].row_valid) rows[member[m].row] = 1'b1;
+    end
+    return $countones(rows);
+  endfunction
+
+  function automatic bit rel_matches(int m, member_release_t r);
+    return member[m].counted && member[m].group == r.group && member[m].epoch == r.epoch &&
+        (!r.match_sense || member[m].sense == r.sense);
+  endfunction
+
   // monitor: compare, then advance the model by the clock edge that ends this cycle
   task automatic monitor();
     bit w_end;
     bit head_valid;
     bit children_ready;
+    bit members_ok;
     down_job_t head;
     logic [NUM_CHILDREN-1:0] exp_child;
     bit exp_rel;
-    bit rel_now;
+    bit exp_write;
+    bit rel_fire;
+    bit write_fire;
+    logic [NUM_MEMBERS-1:0] rel_hits;
+    logic [NUM_MEMBERS-1:0] free_before;
     member_release_t rel_model;
     bit read_clear;
     int read_member;
+    bit take;
+    bit res_grant;
 
     hs_aw = awvalid && awready;
     hs_w  = wvalid && wready;
@@ -392,17 +500,46 @@ module tb_arrival;
       if (wake[m] !== member[m].wake) fail($sformatf("wake %0d is %b", m, wake[m]));
     end
 
-    // fan-out
+    // result rows: the port's free mask against the model's own count
+    free_before = free_model;
+    if (u_port.u_members.free_q !== free_model)
+      fail($sformatf("free mask %h, model %h", u_port.u_members.free_q, free_model));
+    if (held_rows != NUM_MEMBERS - $countones(free_model) || held_rows != distinct_rows())
+      fail($sformatf(
+           "held rows %0d, free %0d, distinct %0d",
+           held_rows,
+           $countones(
+               free_model
+           ),
+           distinct_rows()
+           ));
+
+    // fold rows through the shared read port
+    if (fold_expect && table_rd_data !== fold_expect_data)
+      fail($sformatf("fold read %h, expected %h", table_rd_data, fold_expect_data));
+    fold_expect = 1'b0;
+    if (fold_rd_valid && fold_rd_ready) begin
+      fold_reads++;
+      if (fold_wr_valid && fold_wr_ready && fold_wr_member == fold_rd_member) begin
+        fold_expect = 1'b1;
+        fold_expect_data = fold_wr_data;
+      end else if (fold_known[fold_rd_member]) begin
+        fold_expect = 1'b1;
+        fold_expect_data = fold_rows[fold_rd_member];
+      end
+    end
+    if (fold_wr_valid && fold_wr_ready) begin
+      fold_rows[fold_wr_member]  = fold_wr_data;
+      fold_known[fold_wr_member] = 1'b1;
+    end
+
+    // fan-out and the release write
     head_valid = job_model.size() > 0;
     head = head_valid ? job_model[0] : '0;
     children_ready = &(child_ready | ~head.child_ports);
     exp_rel = head_valid && head.local_members && !job_written;
-    exp_child = (head_valid && children_ready) ? head.child_ports : '0;
-    if (rel_valid !== exp_rel) fail($sformatf("rel_valid %b expected %b", rel_valid, exp_rel));
-    if (child_valid !== exp_child)
-      fail($sformatf("child_valid %b expected %b", child_valid, exp_child));
-    if (dj_free !== DJ_FREE_W'(DJ_DEPTH - job_model.size())) fail("dj_free mismatch");
     rel_model = '0;
+    rel_hits = '0;
     if (exp_rel) begin
       rel_model.group = head.group;
       rel_model.epoch = head.epoch;
@@ -410,9 +547,33 @@ module tb_arrival;
       rel_model.match_sense = head.kind == DJ_RELEASE;
       rel_model.outcome = head.outcome;
       rel_model.result = head.result;
-      if (rel !== rel_model) fail("member write mismatch");
-      rel_cycle = cycle;
+      for (int m = 0; m < NUM_MEMBERS; m++) rel_hits[m] = rel_matches(m, rel_model);
     end
+    exp_write = exp_rel && rel_model.outcome == OUT_RELEASED && rel_hits != '0;
+    if (rel_valid !== exp_rel) fail($sformatf("rel_valid %b expected %b", rel_valid, exp_rel));
+    if (exp_rel && rel !== rel_model) fail("member release mismatch");
+    if (res_wr_valid !== exp_write)
+      fail($sformatf("release write %b expected %b", res_wr_valid, exp_write));
+    if (rel_ready !== (!exp_write || res_wr_ready)) fail("rel_ready mismatch");
+    if (exp_rel && !rel_valid_prev) rel_valid_cycle = cycle;
+    rel_valid_prev = exp_rel;
+    rel_fire = exp_rel && rel_ready;
+    write_fire = exp_write && res_wr_ready;
+    if (exp_write && !res_wr_ready) release_write_refusals++;
+    if (rel_fire) begin
+      rel_cycle = cycle;
+      if (cycle - rel_valid_cycle > rel_wait_max) rel_wait_max = cycle - rel_valid_cycle;
+    end
+    if (write_fire) begin
+      if (res_wr_data !== head.result) fail("release write data");
+      if (int'(res_wr_row) >= NUM_MEMBERS || !free_before[res_wr_row])
+        fail($sformatf("release write to row %0d, which is not free", res_wr_row));
+    end
+    members_ok = !head.local_members || job_written || rel_fire;
+    exp_child  = (head_valid && children_ready && members_ok) ? head.child_ports : '0;
+    if (child_valid !== exp_child)
+      fail($sformatf("child_valid %b expected %b", child_valid, exp_child));
+    if (dj_free !== DJ_FREE_W'(DJ_DEPTH - job_model.size())) fail("dj_free mismatch");
     for (int p = 0; p < NUM_CHILDREN; p++) begin
       if (exp_child[p]) begin
         if (child_msg[p].ftype != (head.kind == DJ_RELEASE ? FLIT_RELEASE : FLIT_ABORT) ||
@@ -424,13 +585,19 @@ module tb_arrival;
         child_cycle[p] = cycle;
       end
     end
-    rel_now = exp_rel;
 
     // read data
-    if (rvalid && rready) begin
+    if (rvalid) begin
       if (r_model.size() == 0) fail("unexpected R beat");
+      if (!r_model[0].seen) begin
+        r_model[0].seen = 1'b1;
+        read_latency = cycle - r_model[0].ar_cycle;
+        if (read_latency > read_latency_max) read_latency_max = read_latency;
+      end
+    end
+    if (rvalid && rready) begin
       if (rid != r_model[0].id || rresp != r_model[0].resp || rlast != r_model[0].last ||
-          (r_model[0].data_known && rdata != r_model[0].data))
+          rdata != r_model[0].data)
         fail($sformatf(
              "R mismatch id %0d resp %0d last %b data %h, expected id %0d resp %0d %h",
              rid,
@@ -463,36 +630,60 @@ module tb_arrival;
       b_head++;
     end
 
-    // read address, sampled before any update of this cycle
-    read_clear  = 1'b0;
+    // a result read waits only for the fold, and for at most TABLE_WAIT_MAX cycles
+    res_grant = res_rd_valid && res_rd_ready;
+    if (res_rd_valid && !res_rd_ready) begin
+      result_read_refusals++;
+      read_wait++;
+      if (read_wait > TABLE_WAIT_MAX) fail("result read refused past the table's bound");
+    end else begin
+      read_wait = 0;
+    end
+
+    // read sampling, before any update of this cycle
+    read_clear = 1'b0;
     read_member = 0;
+    take = u_port.take;
+    if (take) begin
+      axi_user_t u;
+      r_model_t  beat;
+      if (ar_model.size() == 0) fail("read sampled with no read outstanding");
+      u = axi_user_t'(ar_model[0].req.user);
+      beat.id = ar_model[0].req.id;
+      beat.ar_cycle = ar_model[0].ar_cycle;
+      beat.seen = 1'b0;
+      if (ar_model[0].ok) begin
+        if (res_grant !== (ar_model[0].req.addr == ADDR_RESULT))
+          fail("result read sampled outside its table grant");
+        beat.resp = AXI_OKAY;
+        beat.last = 1'b1;
+        if (ar_model[0].req.addr == ADDR_RESULT) beat.data = member[u.member].result;
+        else beat.data = AXI_DATA_W'(status_of(u.member));
+        r_model.push_back(beat);
+        read_clear = !member[u.member].pending;
+        read_member = int'(u.member);
+        sample_cycle[u.member] = cycle;
+        void'(ar_model.pop_front());
+      end else begin
+        if (res_grant) fail("refused read took the table port");
+        beat.resp = AXI_SLVERR;
+        beat.data = '0;
+        beat.last = ar_model[0].beats == int'(ar_model[0].req.len);
+        r_model.push_back(beat);
+        ar_model[0].beats++;
+        if (beat.last) void'(ar_model.pop_front());
+      end
+    end else if (res_grant) begin
+      fail("table grant without a sampled read");
+    end
     if (hs_ar) begin
       axi_user_t u;
       bit ok;
-      r_model_t beat;
       ar_cycle = cycle;
       u = axi_user_t'(aruser);
       ok = (araddr == ADDR_RESULT || araddr == ADDR_STATUS) && arlen == 0 && arsize == 3 &&
           int'(u.member) < NUM_MEMBERS;
-      if (ok) begin
-        beat.id = arid;
-        beat.resp = AXI_OKAY;
-        beat.last = 1'b1;
-        beat.data_known = 1'b1;
-        if (araddr == ADDR_RESULT) begin
-          beat.data = member[u.member].result;
-          beat.data_known = member[u.member].result_known;
-        end else begin
-          beat.data = AXI_DATA_W'(status_of(u.member));
-        end
-        r_model.push_back(beat);
-        read_clear  = !member[u.member].pending;
-        read_member = int'(u.member);
-      end else begin
-        for (int i = 0; i <= arlen; i++) begin
-          r_model.push_back('{arid, '0, 1'b1, AXI_SLVERR, i == int'(arlen)});
-        end
-      end
+      ar_model.push_back('{'{arid, araddr, arlen, arsize, arburst, aruser}, ok, 0, cycle});
     end
 
     // write address and data
@@ -528,8 +719,6 @@ module tb_arrival;
         member[u.member].tenant = u.tenant;
         member[u.member].outcome = OUT_NONE;
         member[u.member].group = GROUP_W'(group);
-        member[u.member].result = wdata;
-        member[u.member].result_known = 1'b1;
         ev_model.push_back('{GROUP_W'(group), u.member, u.tenant, waiting,
                            mark_valid && (mark_group == GROUP_W'(group)), wdata, b_tail});
         b_model[b_tail] = '{a.id, 1'b0, AXI_OKAY};
@@ -542,7 +731,7 @@ module tb_arrival;
 
     if (read_clear) member[read_member].wake = 1'b0;
 
-    // engine decision
+    // engine decision; a counted arrival drops the member's row
     if (dec_valid) begin
       int m;
       int seq;
@@ -550,12 +739,21 @@ module tb_arrival;
       seq = tag_to_b[dec.tag];
       if (!member[m].pending || member[m].counted) fail("decision for a member not queued");
       b_model[seq].decided = 1'b1;
+      dec_cycle[m] = cycle;
       if (dec.counted) begin
         member[m].counted = 1'b1;
         member[m].group   = dec.group;
         member[m].epoch   = dec.epoch;
         member[m].sense   = dec.sense;
+        member[m].result  = '0;
         b_model[seq].resp = AXI_OKAY;
+        if (member[m].row_valid) begin
+          member[m].row_valid = 1'b0;
+          if (!row_held(member[m].row)) begin
+            free_model[member[m].row] = 1'b1;
+            held_rows--;
+          end
+        end
       end else begin
         member[m].pending = 1'b0;
         member[m].outcome = dec.outcome;
@@ -563,22 +761,25 @@ module tb_arrival;
       end
     end
 
-    // member write of the head job, from the model of the fan-out
-    if (rel_now) begin
+    // release or abort of the head job
+    if (rel_fire) begin
       for (int m = 0; m < NUM_MEMBERS; m++) begin
-        if (member[m].counted && member[m].group == rel_model.group &&
-            member[m].epoch == rel_model.epoch &&
-            (!rel_model.match_sense || member[m].sense == rel_model.sense) &&
-            !(dec_valid && int'(dec.member) == m)) begin
+        if (rel_hits[m]) begin
+          if (dec_valid && int'(dec.member) == m) fail("decision for a counted member");
           member[m].pending = 1'b0;
           member[m].counted = 1'b0;
           member[m].outcome = rel_model.outcome;
           member[m].wake = member[m].waiting;
           if (rel_model.outcome == OUT_RELEASED) begin
             member[m].result = rel_model.result;
-            member[m].result_known = 1'b1;
+            member[m].row_valid = 1'b1;
+            member[m].row = int'(res_wr_row);
           end
         end
+      end
+      if (write_fire) begin
+        free_model[res_wr_row] = 1'b0;
+        held_rows++;
       end
     end
 
@@ -590,10 +791,10 @@ module tb_arrival;
 
     // fan-out queue
     if (head_valid) begin
-      if (children_ready) begin
+      if (children_ready && members_ok) begin
         void'(job_model.pop_front());
         job_written = 1'b0;
-      end else begin
+      end else if (rel_fire) begin
         job_written = 1'b1;
       end
     end
@@ -777,10 +978,11 @@ module tb_arrival;
 
   function automatic bit idle();
     return aw_queue.size() == 0 && w_queue.size() == 0 && ar_queue.size() == 0 && !awvalid &&
-        !wvalid && !arvalid && r_model.size() == 0 &&
+        !wvalid && !arvalid && ar_model.size() == 0 && r_model.size() == 0 &&
         engine_queue.size() == 0 && (ev_model.size() == 0 || !engine_on) &&
         (b_head == b_tail || !engine_on) &&
-        job_queue.size() == 0 && job_model.size() == 0 && mark_queue.size() == 0 &&
+        job_queue.size() == 0 && !dj_valid && !dec_valid && job_model.size() == 0 &&
+        mark_queue.size() == 0 &&
         aw_model.size() == 0;
   endfunction
 
@@ -822,6 +1024,8 @@ module tb_arrival;
     dec_delay_min = 3;
     dec_delay_max = 3;
     child_ready = '1;
+    fold_rd_pct = 20;
+    fold_wr_pct = 20;
   endtask
 
   task automatic release_members(int group, int epoch, bit sense, logic [DATA_W-1:0] result);
@@ -998,8 +1202,14 @@ module tb_arrival;
     push_job(DJ_ABORT, 10, 2, 0, OUT_ABORT_TIMEOUT, 1'b1, '0, 64'hDEAD);
     wait_idle("abort");
     read_members(5, 5);
-    if (member[mi(5)].outcome != OUT_ABORT_TIMEOUT || member[mi(5)].result != 64'h105)
-      fail("abort kept the parked operand");
+    if (member[mi(
+            5
+        )].outcome != OUT_ABORT_TIMEOUT || member[mi(
+            5
+        )].result != '0 || member[mi(
+            5
+        )].row_valid)
+      fail("abort left a result row");
 
     // a delayed abort of epoch 2 must not touch a member counted at epoch 3
     group_epoch[12] = 3'd3;
@@ -1045,16 +1255,18 @@ module tb_arrival;
     wait_idle("clearing read");
     if (wake[mi(8)]) fail("wake: not cleared by the result read");
 
-    // a read and a release in the same cycle: the read returns the value before the release
+    // a read sampled in the cycle of the release returns the state before it
+    fold_rd_pct = 0;
+    fold_wr_pct = 0;
     arrive(8, 20, 64'h89, 1'b1);
     wait_idle("second arrival");
     first = r_log.size();
     push_job(DJ_RELEASE, 20, 0, 0, OUT_RELEASED, 1'b1, '0, 64'h8989);
-    step(1);
     read(2, ADDR_RESULT, mi(8));
     wait_idle("same-cycle read");
-    if (ar_cycle != rel_cycle || r_log[first].data != 64'h89) fail("wake: same-cycle read");
+    if (sample_cycle[mi(8)] != rel_cycle || r_log[first].data != '0) fail("wake: same-cycle read");
     if (!wake[mi(8)]) fail("wake: cleared by a read sampled before the release");
+    defaults();
 
     // the next accepted arrival clears it
     arrive(8, 20, 64'h8A, 1'b1);
@@ -1121,6 +1333,8 @@ module tb_arrival;
     int unsigned w_to_ev;
     int unsigned dj_to_rel;
     int unsigned rel_to_wake;
+    fold_rd_pct = 0;
+    fold_wr_pct = 0;
     engine_on = 1'b0;
     group_epoch[60] = 3'd0;
     group_sense[60] = 1'b0;
@@ -1139,6 +1353,7 @@ module tb_arrival;
         w_to_ev, dj_to_rel, rel_to_wake);
     if (w_to_ev != 1 || dj_to_rel != 1 || rel_to_wake != 1) fail("latency");
     read_members(7, 7);
+    defaults();
   endtask
 
   // a park and a release meet in one cycle, with reads of both members in every cycle around it
@@ -1170,6 +1385,191 @@ module tb_arrival;
     end
     if (met == 0) fail("park and release never met in one cycle");
     $display("test park_release done (%0d meetings)", met);
+  endtask
+
+  // single-member groups at the top of the group range, one per member
+  function automatic int own_group(int m);
+    return NUM_GROUPS - 1 - m;
+  endfunction
+
+  function automatic int row_holder(int row);
+    for (int m = 0; m < NUM_MEMBERS; m++) begin
+      if (member[m].row_valid && member[m].row == row) return m;
+    end
+    return -1;
+  endfunction
+
+  task automatic release_own(int m, logic [DATA_W-1:0] result);
+    push_job(DJ_RELEASE, own_group(m), 0, 0, OUT_RELEASED, 1'b1, '0, result);
+    wait_idle("own release");
+  endtask
+
+  // every row in use, then every member counted and released again
+  task automatic test_all_rows();
+    for (int m = 0; m < NUM_MEMBERS; m++) begin
+      if (member[m].pending) fail("all rows: member busy");
+      group_epoch[own_group(m)]  = '0;
+      group_sense[own_group(m)]  = 1'b0;
+      group_refuse[own_group(m)] = OUT_NONE;
+    end
+    for (int m = 0; m < NUM_MEMBERS; m++) begin
+      arrive(m, own_group(m), 64'(m), m[0]);
+      wait_idle("all rows: first arrival");
+      release_own(m, 64'hA000 + 64'(m));
+    end
+    if (free_model != '0) fail("all rows: a row is still free");
+
+    for (int m = 0; m < NUM_MEMBERS; m++) begin
+      arrive(m, own_group(m), 64'(m), m[1]);
+      wait_idle("all rows: second arrival");
+      if ($countones(free_model) != 1) fail("all rows: the counted member kept its row");
+      release_own(m, 64'hB000 + 64'(m));
+      if (free_model != '0) fail("all rows: release left a row free");
+    end
+    read_members(0, NUM_MEMBERS - 1);
+    $display("test all_rows done");
+  endtask
+
+  // result reads sampled in the cycle of a release, a counted arrival and a refused arrival
+  task automatic test_read_events();
+    int a;
+    int met_release;
+    int met_count;
+    int met_refuse;
+    a = mi(3);
+    met_release = 0;
+    met_count = 0;
+    met_refuse = 0;
+    fold_rd_pct = 0;
+    fold_wr_pct = 0;
+    group_refuse[6] = OUT_REF_DISABLED;
+    for (int offset = -3; offset <= 3; offset++) begin
+      arrive(a, 5, 64'h500 + 64'(offset), 1'b1);
+      wait_idle("read events: arrival");
+      if (offset < 0) begin
+        read(1, ADDR_RESULT, a);
+        step(-offset);
+        push_job(DJ_RELEASE, 5, 0, 0, OUT_RELEASED, 1'b1, '0, 64'h5000 + 64'(offset));
+      end else begin
+        push_job(DJ_RELEASE, 5, 0, 0, OUT_RELEASED, 1'b1, '0, 64'h5000 + 64'(offset));
+        step(offset);
+        read(1, ADDR_RESULT, a);
+      end
+      wait_idle("read events: release");
+      if (sample_cycle[a] == rel_cycle) met_release++;
+    end
+
+    for (int delay = 0; delay <= 10; delay++) begin
+      arrive(a, 5, 64'h600 + 64'(delay));
+      step(delay);
+      read(2, ADDR_RESULT, a);
+      wait_idle("read events: count");
+      if (sample_cycle[a] == dec_cycle[a]) met_count++;
+      push_job(DJ_RELEASE, 5, 0, 0, OUT_RELEASED, 1'b1, '0, 64'h6000 + 64'(delay));
+      wait_idle("read events: count release");
+
+      arrive(a, 6, 64'h700 + 64'(delay));
+      step(delay);
+      read(3, ADDR_RESULT, a);
+      wait_idle("read events: refusal");
+      if (sample_cycle[a] == dec_cycle[a]) met_refuse++;
+      if (member[a].result != 64'h6000 + 64'(delay))
+        fail("read events: refusal dropped the result");
+    end
+    group_refuse[6] = OUT_NONE;
+    defaults();
+    if (met_release == 0 || met_count == 0 || met_refuse == 0)
+      fail(
+          $sformatf(
+          "read events: met release %0d, count %0d, refusal %0d", met_release, met_count, met_refuse
+          ));
+    $display("test read_events done (met release %0d, count %0d, refusal %0d)", met_release,
+             met_count, met_refuse);
+  endtask
+
+  // A member's result read waits behind fold reads while the same member arrives and another
+  // member's release takes the row it dropped.
+  task automatic test_read_race();
+    int reused;
+    int runs;
+    reused = 0;
+    runs   = 0;
+    for (int early = -2; early <= 6; early++) begin
+      for (int late = -3; late <= 5; late++) begin
+        int x;
+        int y;
+        x = row_holder(0);
+        if (x < 0) fail("read race: row 0 is not held");
+        y = mi(x + 1);
+        if (member[x].pending || member[y].pending) fail("read race: members busy");
+
+        arrive(y, own_group(y), 64'h900);
+        wait_idle("read race: other member counted");
+        fold_rd_pct = 100;
+        for (int t = 0; t <= 12; t++) begin
+          if (t == 6 - early) arrive(x, own_group(x), 64'h901);
+          if (t == 6) read(4, ADDR_RESULT, x);
+          if (t == 6 + late) begin
+            push_job(DJ_RELEASE, own_group(y), 0, 0, OUT_RELEASED, 1'b1, '0, 64'hC000 + 64'(runs));
+          end
+          step();
+        end
+        wait_idle("read race");
+        fold_rd_pct = 20;
+        runs++;
+
+        // the read was accepted before the drop and sampled after the row went to the other member
+        if (member[y].row == 0 && dec_cycle[x] < rel_cycle && rel_cycle <= sample_cycle[x] &&
+            ar_cycle < dec_cycle[x])
+          reused++;
+        release_own(x, 64'hD000 + 64'(runs));
+        read(5, ADDR_RESULT, x);
+        read(6, ADDR_RESULT, y);
+        wait_idle("read race: results");
+      end
+    end
+    defaults();
+    if (reused == 0) fail("read race: no read waited while its row was reused");
+    $display("test read_race done (%0d runs, %0d with the row reused under a waiting read)", runs,
+             reused);
+  endtask
+
+  // result reads and release writes behind a table kept busy by the fold
+  task automatic test_read_wait();
+    int unsigned seen_max;
+    fold_rd_pct = 100;
+    fold_wr_pct = 100;
+    seen_max = 0;
+    for (int m = 0; m < NUM_MEMBERS; m++) begin
+      read(7, ADDR_RESULT, m);
+      wait_idle("read wait");
+      if (read_latency != READ_LATENCY_MAX)
+        fail($sformatf(
+             "read wait: %0d cycles behind fold reads, expected %0d", read_latency, READ_LATENCY_MAX
+             ));
+    end
+    arrive(9, own_group(mi(9)), 64'h99);
+    wait_idle("read wait: arrival");
+    release_own(mi(9), 64'h9999);
+    if (rel_cycle - rel_valid_cycle != TABLE_WAIT_MAX) fail("read wait: release write wait");
+
+    fold_rd_pct = 0;
+    for (int m = 0; m < NUM_MEMBERS; m++) begin
+      read(8, ADDR_RESULT, m);
+      wait_idle("read wait, idle table");
+      if (read_latency != READ_LATENCY_MIN) fail("read wait: idle table");
+    end
+
+    fold_rd_pct = 60;
+    for (int i = 0; i < 4 * NUM_MEMBERS; i++) begin
+      read(9, ADDR_RESULT, $urandom_range(NUM_MEMBERS - 1));
+      wait_idle("read wait, random fold");
+      if (read_latency < READ_LATENCY_MIN || read_latency > READ_LATENCY_MAX)
+        fail($sformatf("read wait: %0d cycles", read_latency));
+      if (read_latency > seen_max) seen_max = read_latency;
+    end
+    defaults();
+    $display("test read_wait done (behind random fold reads at most %0d cycles)", seen_max);
   endtask
 
   task automatic test_reset();
@@ -1236,7 +1636,10 @@ module tb_arrival;
     aruser = '0;
     mark_group = '0;
     ev_valid_prev = 1'b0;
+    rel_valid_prev = 1'b0;
     wake_prev = '0;
+    read_latency_max = 0;
+    rel_wait_max = 0;
     defaults();
     model_reset();
     rst_n = 1'b0;
@@ -1255,10 +1658,17 @@ module tb_arrival;
     test_fanout();
     test_latency();
     test_park_release();
+    test_all_rows();
+    test_read_events();
+    test_read_race();
+    test_read_wait();
     test_reset();
-    $display("fold reads %0d, of them %0d with a read address waiting", fold_reads,
-             fold_read_stalls);
-    if (fold_read_stalls == 0) $fatal(1, "no read address ever waited for a fold read");
+    $display("fold reads %0d, result reads refused %0d times, release writes %0d times",
+             fold_reads, result_read_refusals, release_write_refusals);
+    $display("longest read from AR to R valid %0d cycles, longest release wait %0d cycles",
+             read_latency_max, rel_wait_max);
+    if (result_read_refusals == 0) fail("no result read ever waited for a fold read");
+    if (release_write_refusals == 0) fail("no release write ever waited for a fold write");
     $display("PASS tb_arrival");
     $finish;
   end
