@@ -35,7 +35,7 @@ define at compile time.
    * - NUM_MEMBERS
      - 64
      - 16
-     - Local member cores, each with its own result register and wake line
+     - Local member cores, each with its own status, result and wake line
    * - FP32_EN
      - 1
      - 1
@@ -406,9 +406,8 @@ synchronizer. It resets all of the hub.
 
 Everything held by the hub is lost: group configuration and episode state,
 member status and pending arrivals, register values (back to their reset
-values), link state with all queued flits, and counters. Result registers
-are not reset and read as undefined until the member's first accepted
-arrival. Transactions that are outstanding when ``rst_ni`` falls get no
+values), link state with all queued flits, and counters. No member holds a
+result after reset, so a result read returns 0. Transactions that are outstanding when ``rst_ni`` falls get no
 response, so the AXI masters must be reset with the hub. Every link comes
 up disabled, and software must program the groups, align their epochs with
 the rest of each tree (SET_EPOCH) and enable the links again. The
@@ -465,7 +464,7 @@ Address map
      - Arrive at group *g* and wait for the wake line
    * - 0x1000
      - read
-     - Result register of the member
+     - Result of the member
    * - 0x1008
      - read
      - Status word of the member (member_status_t)
@@ -508,7 +507,6 @@ When the last W beat of an arrival is accepted and the member has no arrival
 pending, the arrival is accepted and the member registers change as follows.
 
 * pending is set, counted is cleared and the outcome becomes OUT_NONE.
-* The result register takes the operand. It is parked there for the engine.
 * waiting is set for the arrive-and-wait window and cleared otherwise.
 * The group and the tenant of the arrival are recorded.
 * The member's wake line is cleared.
@@ -549,10 +547,11 @@ arrival that is not refused is counted in the group's open episode.
    * - None of these
      - counted
      - counted set with the episode's epoch and sense, pending stays set,
-       B OKAY
+       the result is dropped, B OKAY
 
-A refused arrival leaves its operand in the result register. The status
-word keeps the epoch and sense of the member's last counted arrival.
+A refused arrival leaves the result as it was, so the last released result
+stays readable. The status word keeps the epoch and sense of the member's
+last counted arrival.
 
 Two further cases are answered without the engine, and neither changes any
 state of the member (result, status, waiting or wake).
@@ -577,10 +576,28 @@ Reads
 -----
 
 A read with ARLEN 0, ARSIZE 3, address 0x1000 or 0x1008 and a member below
-NUM_MEMBERS returns the member's result register or status word with OKAY.
-It needs no engine access and checks no tenant. ARBURST is not checked. The
-value returned is the one held in the cycle in which the read address is
-accepted, which is the cycle in which the read is sampled.
+NUM_MEMBERS returns the member's result or status word with OKAY. It needs
+no engine access and checks no tenant. ARBURST is not checked.
+
+Reads are sampled one at a time in address order, and the value returned is
+the one held in the cycle in which the read is sampled. A status read is
+sampled as soon as it is the oldest read and the port has room for its beat.
+A result read is sampled in the cycle in which the result and fold table
+grants it the read port, so the row and the status it uses are those of that
+cycle (see `Result`_). With RREADY held high and no earlier read outstanding,
+RVALID follows AR acceptance as below. Every earlier read that is still
+outstanding adds at most 5 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Read
+     - AR acceptance to RVALID
+   * - Status read, or result read with the table's read port free
+     - 3 cycles
+   * - Result read while fold reads hold the table's read port
+     - At most 7 cycles (3 plus TABLE_WAIT_MAX = 4 refusals)
 
 .. list-table::
    :header-rows: 1
@@ -651,7 +668,7 @@ field is 0 after reset.
      - No outcome yet
    * - OUT_RELEASED
      - 1
-     - The episode was released and the result register holds the result
+     - The episode was released and a result read returns its result
    * - OUT_ABORT_TIMEOUT
      - 2
      - Aborted by a timeout
@@ -687,33 +704,59 @@ field is 0 after reset.
      - 14
      - Refused, the hub already has three FADD episodes open
 
-Result register
----------------
+Result
+------
 
-The read at 0x1000 returns the member's 64-bit result register. It takes the
-operand when an arrival is accepted and the episode result when the episode
-is released. An abort or a refusal leaves it holding the operand. A busy
-refusal or a decode error does not change it. For FP32 operators the result
-is in bits [31:0] and bits [63:32] are 0.
+Results are stored once per release, in the result rows of the result and
+fold table (one row per member slot). A release with local members writes
+the episode result into one free row, and every released member records
+that row. A member holds at most one row and drops it when the engine counts
+its next arrival. The read at 0x1000 returns the data of the member's row,
+or 0 while the member holds none.
 
-FADD is an exception, because the hub folds the local sum in the result
-registers of the counted members. While an FADD member is pending, and after
-an abort, its result register holds an intermediate value of the local tree,
-which need not be its own operand. After a release it holds the group's sum.
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Member
+     - Result read
+   * - After reset, before its first release
+     - 0
+   * - Released, until the engine counts its next arrival
+     - The episode result
+   * - Arrival accepted and not yet decided
+     - The result before the arrival
+   * - Counted, until the episode is released
+     - 0
+   * - Aborted
+     - 0
+   * - Arrival refused by the engine, as busy or on a decode error
+     - Unchanged, so the last released result stays readable
+
+For FP32 operators the result is in bits [31:0] and bits [63:32] are 0.
+
+The table has one read port, shared by result reads and the fold sequencer,
+and one write port, shared by release writes and the fold sequencer. The
+fold goes first, but the table refuses a result read or a release write for
+at most TABLE_WAIT_MAX (4) cycles in a row and grants it in the next cycle.
+The release of the members waits with its write, so fold writes delay a
+release and its wake lines by at most 4 cycles. An abort writes no row and
+never waits.
 
 Release and abort of members
 ----------------------------
 
 The release of an episode (group *g*, epoch *e*, sense *s*) applies in one
 cycle to every member that is counted with exactly that group, epoch and
-sense. Each one gets the result in its result register, outcome
-OUT_RELEASED, pending and counted cleared, and its wake line set if waiting
-is set.
+sense. The result is written into one free row, and each member records
+that row, with outcome OUT_RELEASED, pending and counted cleared, and its
+wake line set if waiting is set.
 
 An abort of group *g* at epoch *e* applies to every member counted with
 group *g* and epoch *e*, whatever its sense. Each one gets the outcome
 OUT_ABORT\_ of the cause, pending and counted cleared, and its wake line set
-if waiting is set. Its result register is unchanged. When the engine writes
+if waiting is set. No row is written, so a result read of the member still
+returns 0. When the engine writes
 the abort it also marks every arrival to *g* that is accepted but not yet
 granted, including one accepted in that same cycle. The engine refuses a
 marked arrival with OUT_REF_MARKED in whatever state the group is by then.
@@ -1867,6 +1910,13 @@ register or port.
    * - Result or status read sampled in the cycle in which the member's
        arrival is accepted
      - The read returns the value before the arrival.
+   * - Result read sampled in the cycle in which the engine counts or
+       refuses the member's arrival
+     - The read returns the result before the decision.
+   * - Result read waiting for the table's read port while the member's
+       arrival is counted and another release takes the row it dropped
+     - The read is sampled when it is granted and returns 0. A row freed and
+       reused while a read waits is never returned.
    * - Abort of a group and arrivals to it
      - Counted members get the abort outcome. Arrivals accepted but not yet
        granted, including one accepted in the cycle the abort is written, are

@@ -32,7 +32,7 @@ Units
    * - Arrival port
      - ddb_arrival_port, ddb_member_regs
      - AXI4 decode, outstanding writes, the queue of arrivals waiting for a
-       grant, member status, result registers and wake lines
+       grant, member state, result rows and wake lines
    * - Group engine
      - ddb_group_engine, ddb_engine_update, ddb_port_map
      - Read-modify-write pipeline on the group table with forwarding,
@@ -251,8 +251,9 @@ Release fan-out
 ===============
 
 The fan-out keeps DJ_DEPTH (4) jobs in order. A job's member write
-(member_release_t) is issued once, in the first cycle the job is at the head
-of the queue. Its child flits go out on every port of the job in the same
+(member_release_t) is offered from the first cycle the job is at the head of
+the queue and is taken once, when the arrival port can write the result row.
+Its child flits go out on every port of the job in the same
 cycle, once all of those links have a free replay entry. A link that is not
 ACTIVE accepts and drops its flit, so a down port never holds a job. The member
 write matches the epoch, and for a release also the sense, of the counted
@@ -263,37 +264,70 @@ Arrival port
 ============
 
 The arrival port keeps 16 write slots in acceptance order for the B channel
-and a queue of at most two arrivals waiting for an engine grant. An abort mark
-sets the marked bit of every queued arrival to the group, the one entering
-the queue in that cycle included. The member registers hold the status and
-result of each member. The result registers are 4,096 flops at full size and
-have no reset.
+and a queue of at most two arrivals waiting for an engine grant. The operand
+of an accepted arrival waits only in that queue. An abort mark sets the
+marked bit of every queued arrival to the group, the one entering the queue
+in that cycle included.
 
-Result writes go through one write stage, and every write lands in the
-result register one cycle after the park or release that makes it. There are
-two write buses, because a park and a release can meet in one cycle.
+Member state
+------------
+
+ddb_member_regs holds the fields below for each member. Each group of fields
+is written through its own clock gate, so no field has a hold multiplexer
+except the flags, which several events share. Every field is reset, and the
+gates are open during reset so that the gated flops see a clock edge while
+reset is asserted. The tenant is kept only because the status word shows it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 40 15 45
 
-   * - Bus
-     - Writes
-   * - Single-member bus
-     - The parked operand of an accepted arrival
-   * - Episode bus
-     - Episode results from the fan-out, to every matching member at once,
-       and fold node values, one member at a time
+   * - Fields
+     - Bits
+     - Written when
+   * - pending, counted, wake, row valid, outcome
+     - 8
+     - An arrival is accepted or decided, a release or abort applies, or a
+       read clears the wake line
+   * - waiting, tenant, group
+     - 13
+     - An arrival is accepted
+   * - epoch, sense
+     - 4
+     - The engine counts the arrival
+   * - row
+     - 6
+     - A release applies
 
-Each result bit selects one of the two buses or keeps its value. A read in
-the cycle after a write takes the staged value, so the stage is not visible
-at the AXI port. A park cannot wait, because the W beat is already accepted,
-and the fold adder cannot stall. Fold writes therefore take the episode bus
-and the fan-out waits a cycle while the fold writes.
+That is 31 bits and four clock gates per member in the default build. The 16
+write slots and the DJ_DEPTH entries of the fan-out's job queue also have one
+clock gate each.
 
-Fold reads use the result-read multiplexer. In a cycle in which the fold
-reads, the AXI read address is not accepted, so an AXI read is still sampled
-in the cycle in which its address is accepted.
+Result rows
+-----------
+
+A free mask of NUM_MEMBERS bits, all set at reset, tracks the result rows of
+the table. A release with local members takes the lowest free row, writes
+the result through the table's release write port and records the row in
+every released member in the same cycle. When the engine counts the arrival
+of a member that holds a row, that row is compared with the row of every
+other member, and it returns to the free mask if no other member holds it.
+The engine counts at most one arrival per cycle, so one comparator bank
+serves every member. A counted member holds no row, so when k members
+release together at most NUM_MEMBERS - k rows are held and a free row always
+exists. Assertions check this and that every row is either free or held,
+never both.
+
+Reads
+-----
+
+Read addresses enter a two-entry request queue. The oldest request is
+sampled when the sample stage and the two-entry R buffer have room, and a
+result read only in the cycle in which the table grants it the read port.
+The sample stage holds the member's status and row-valid bit for the cycle
+in which the table returns the row, and the beat then enters the R buffer.
+Room is counted from registers only, so RREADY never reaches the table's
+arbitration.
 
 Fold sequencer
 ==============
