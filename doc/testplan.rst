@@ -106,8 +106,9 @@ Checking rules
   pending 1 is accepted while the model has the member pending or settled it
   within a lag window (64 cycles at one hub, 400 in the 5-hub tree and 600
   in the 21-hub tree). A read that returns pending 0 must match the model in
-  every field. A result read inside the window may return the parked operand
-  or the result, and after it only the result.
+  every field. A result read inside the window may return the result before
+  the model's last change of the member (the count of an arrival or the
+  release) or the result after it, and after the window only the latter.
 * Every rising wake line must match a release or abort of a waiting member
   in the model. Every falling wake line must follow an accepted arrival of
   that member or a read that the member has in flight. A status read that
@@ -461,6 +462,10 @@ Design-review findings
      - arrive_unmapped_child
      - tb_hub5
      - not built yet
+   * - DR-27
+     - read_race and read_events of unit/arrival
+     - tb_arrival
+     - passing
 
 Known issues
 ============
