@@ -1548,6 +1548,15 @@ module tb_arrival;
              "read wait: %0d cycles behind fold reads, expected %0d", read_latency, READ_LATENCY_MAX
              ));
     end
+    // a read behind another one waits for it and its own refusals
+    for (int m = 0; m < NUM_MEMBERS; m++) begin
+      read(7, ADDR_RESULT, m);
+      read(8, ADDR_RESULT, mi(m + 1));
+      wait_idle("read wait, two reads");
+      if (read_latency > READ_LATENCY_MAX + TABLE_WAIT_MAX + 1)
+        fail($sformatf("read wait: second read took %0d cycles", read_latency));
+    end
+
     arrive(9, own_group(mi(9)), 64'h99);
     wait_idle("read wait: arrival");
     release_own(mi(9), 64'h9999);
