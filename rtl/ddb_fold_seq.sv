@@ -3,8 +3,7 @@
 module ddb_fold_seq
   import ddb_pkg::*;
 #(
-    parameter int unsigned NUM_CTX = 4,
-    parameter int unsigned LEAF_DEPTH = 4
+    localparam int unsigned DONE_W = (FOLD_DONE > 1) ? $clog2(FOLD_DONE) : 1
 ) (
     input logic clk_i,
     // the assertion macros sample the reset synchronously in disable iff
@@ -13,38 +12,36 @@ module ddb_fold_seq
     /* verilator lint_on SYNCASYNCNET */
 
     // fold jobs from the engine
-    input logic                    job_valid_i,
-    input logic [     GROUP_W-1:0] job_group_i,
-    input logic [     EPOCH_W-1:0] job_epoch_i,
-    input logic                    job_sense_i,
-    input logic [ NUM_MEMBERS-1:0] job_member_mask_i,
-    input logic                    job_count_i,
-    input logic [    MEMBER_W-1:0] job_member_i,
-    input logic [        FP_W-1:0] job_operand_i,
-    input logic                    job_complete_i,
-    input logic                    job_root_i,
-    input logic                    job_send_i,
-    input logic [NUM_CHILDREN-1:0] job_child_mask_i,
-    input logic [      DATA_W-1:0] job_acc_i,
-    input logic [      DATA_W-1:0] job_park_i,
+    input logic      job_valid_i,
+    input fold_job_t job_i,
 
-    // abort of a group
-    input logic               cancel_valid_i,
-    input logic [GROUP_W-1:0] cancel_group_i,
+    // abort of a group, and members released or aborted
+    input logic                   cancel_valid_i,
+    input logic [    GROUP_W-1:0] cancel_group_i,
+    input logic                   clear_valid_i,
+    input logic [NUM_MEMBERS-1:0] clear_members_i,
 
-    // member result registers
-    output logic                rd_valid_o,
-    output logic [MEMBER_W-1:0] rd_member_o,
-    input  logic [    FP_W-1:0] rd_result_i,
-    output logic                wr_valid_o,
-    output logic [MEMBER_W-1:0] wr_member_o,
-    output logic [  DATA_W-1:0] wr_result_o,
+    // fold rows of the result and fold table
+    output logic                fold_rd_valid_o,
+    input  logic                fold_rd_ready_i,
+    output logic [MEMBER_W-1:0] fold_rd_member_o,
+    output logic                fold_wr_valid_o,
+    input  logic                fold_wr_ready_i,
+    output logic [MEMBER_W-1:0] fold_wr_member_o,
+    output logic [  DATA_W-1:0] fold_wr_data_o,
+    input  logic [  DATA_W-1:0] rd_data_i,
 
-    // contexts, for the scheduler
-    output logic [$clog2(NUM_CTX+1)-1:0]              ctx_free_o,
-    output logic [          NUM_CTX-1:0]              ctx_valid_o,
-    output logic [          NUM_CTX-1:0]              ctx_complete_o,
-    output logic [          NUM_CTX-1:0][GROUP_W-1:0] ctx_group_o,
+    // scheduler view
+    output logic [FOLD_ITEM_FREE_W-1:0]              item_free_o,
+    output logic [FOLD_DONE_FREE_W-1:0]              done_free_o,
+    output logic [       FOLD_DONE-1:0]              done_busy_o,
+    output logic [       FOLD_DONE-1:0][GROUP_W-1:0] done_group_o,
+
+    // work held for a group, for the release fan-out and the quiesce drain
+    input  logic [GROUP_W-1:0] abort_group_i,
+    output logic               abort_busy_o,
+    input  logic [GROUP_W-1:0] drain_group_i,
+    output logic               drain_busy_o,
 
     // finished episodes
     input  logic      out_ready_i,
@@ -56,765 +53,736 @@ module ddb_fold_seq
     output logic      retire_dj_o
 );
 
-  localparam int unsigned FP_EXP_W = 8;
-  localparam int unsigned FP_FRAC_W = 23;
-  localparam int unsigned LEVELS = $clog2(NUM_MEMBERS);
-  localparam int unsigned LEVEL_W = $clog2(LEVELS + 1);
-  localparam int unsigned TOGGLE_W = NUM_MEMBERS - 1;
-  localparam int unsigned CTX_W = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
-  localparam int unsigned CTX_COUNT_W = $clog2(NUM_CTX + 1);
-  localparam int unsigned LEAF_W = (LEAF_DEPTH > 1) ? $clog2(LEAF_DEPTH) : 1;
-  localparam int unsigned LEAF_COUNT_W = $clog2(LEAF_DEPTH + 1);
-  localparam int unsigned TOP_SLOTS = NUM_CHILDREN + 1;
-  localparam int unsigned TOP_SLOT_W = $clog2(TOP_SLOTS);
-
-  // top tree slots: the local sum, then the child partials in port order
-  localparam logic [TOP_SLOT_W-1:0] TOP_LOCAL = '0;
+  localparam int unsigned LEVELS = FOLD_LEVELS;
+  localparam int unsigned LEVEL_W = FOLD_LEVEL_W;
+  localparam logic [LEVEL_W-1:0] LEVEL_DONE = LEVEL_W'(LEVELS);
+  localparam int unsigned WRITES = 2;
+  localparam int unsigned WRITE_W = 1;
+  localparam int unsigned WRITE_COUNT_W = 2;
+  // candidates for the decision: the node leaving the adder next, the queue, the new job
+  localparam int unsigned CAND_CHAIN = 0;
+  localparam int unsigned CAND_JOB = FOLD_ITEMS + 1;
+  localparam int unsigned CANDS = FOLD_ITEMS + 2;
+  localparam int unsigned CAND_W = $clog2(CANDS);
 
   typedef enum logic [1:0] {
-    KIND_WRITE = 2'd0,
-    KIND_CHAIN = 2'd1,
-    KIND_LOCAL = 2'd2,
-    KIND_TOP   = 2'd3
-  } kind_e;
-
-  typedef enum logic [1:0] {
-    TOP_A = 2'd0,
-    TOP_B = 2'd1,
-    TOP_D = 2'd2,
-    TOP_F = 2'd3
-  } top_e;
+    STEP_NONE    = 2'd0,
+    STEP_CHECK   = 2'd1,
+    STEP_FETCH   = 2'd2,
+    STEP_DELIVER = 2'd3
+  } step_e;
 
   typedef struct packed {
-    kind_e               kind;
-    logic [CTX_W-1:0]    ctx;
-    logic [MEMBER_W-1:0] home;
-    top_e                top;
-  } tag_t;
-
-  localparam int unsigned TAG_W = $bits(tag_t);
-
-  typedef struct packed {
-    logic                found;
+    step_e               kind;
+    fold_item_t          item;
+    logic                pending;
     logic [LEVEL_W-1:0]  level;
-    logic                own_left;
-    logic [MEMBER_W-1:0] sibling_home;
-    logic [MEMBER_W-1:0] toggle;
-  } search_t;
+    logic [MEMBER_W-1:0] row;
+    logic [DONE_W-1:0]   index;
+  } step_t;
 
   typedef struct packed {
-    logic                valid;
-    logic [CTX_W-1:0]    ctx;
-    logic [MEMBER_W-1:0] member;
-    logic                chain;
-    logic                own_left;
-    logic [LEVEL_W-1:0]  level;
-    logic [MEMBER_W-1:0] slot;
+    logic [MEMBER_W-1:0] row;
+    fold_tag_t           tag;
     logic [FP_W-1:0]     value;
-  } pair_t;
+  } write_t;
 
   typedef struct packed {
-    logic [CTX_W-1:0]    ctx;
-    logic [MEMBER_W-1:0] member;
-    logic [FP_W-1:0]     value;
-  } leaf_t;
+    logic               member;
+    logic               top;
+    fold_item_t         item;
+    logic [DONE_W-1:0]  index;
+    logic [2:0]         slot;
+    logic [GROUP_W-1:0] group;
+  } flight_t;
 
-  typedef struct packed {
-    logic             live;
-    logic [CTX_W-1:0] ctx;
-  } shadow_t;
-
-  // lowest member of mask inside the node of the given level that holds slot
-  function automatic logic [MEMBER_W-1:0] lowest_member(
-      logic [NUM_MEMBERS-1:0] mask, logic [LEVEL_W-1:0] level, logic [MEMBER_W-1:0] slot);
-    lowest_member = '0;
-    for (int i = NUM_MEMBERS - 1; i >= 0; i--) begin
-      if (mask[i] && (((MEMBER_W'(i) ^ slot) >> level) == '0)) begin
-        lowest_member = MEMBER_W'(i);
+  // first level at or above the node's own whose sibling subtree holds a member
+  function automatic logic [LEVEL_W-1:0] target(logic [LEVELS-1:0] present,
+                                                 logic [LEVEL_W-1:0] level);
+    target = LEVEL_DONE;
+    for (int j = LEVELS - 1; j >= 0; j--) begin
+      if (present[j] && (LEVEL_W'(j) >= level)) begin
+        target = LEVEL_W'(j);
       end
     end
   endfunction
 
-  // first ancestor above a node whose other child holds a member; the levels in between pass
-  function automatic search_t search(logic [NUM_MEMBERS-1:0] mask, logic [LEVEL_W-1:0] level,
-                                     logic [MEMBER_W-1:0] slot);
-    logic [LEVELS-1:0][NUM_MEMBERS-1:0] present;
-    logic [LEVEL_W-1:0] stop;
-    logic [MEMBER_W-1:0] sibling;
-    logic [MEMBER_W-1:0] heap;
-
-    present[0] = mask;
-    for (int unsigned l = 1; l < LEVELS; l++) begin
-      present[l] = '0;
-      for (int unsigned i = 0; i < (NUM_MEMBERS >> l); i++) begin
-        present[l][i] = present[l-1][2*i] | present[l-1][2*i+1];
+  // lowest member of the sibling subtree at a level
+  function automatic logic [MEMBER_W-1:0] sibling(logic [MEMBER_W-1:0] member,
+                                                   logic [FOLD_REPS_W-1:0] reps,
+                                                   logic [LEVEL_W-1:0] level);
+    sibling = member;
+    for (int j = 0; j < LEVELS; j++) begin
+      if (LEVEL_W'(j) == level) begin
+        sibling[j] = !member[j];
+        for (int b = 0; b < j; b++) begin
+          sibling[b] = reps[j*(j-1)/2+b];
+        end
       end
     end
-
-    search = '0;
-    stop   = '0;
-    for (int l = LEVELS - 1; l >= 0; l--) begin
-      if ((LEVEL_W'(l) >= level) && present[l][(slot>>l)^MEMBER_W'(1)]) begin
-        search.found = 1'b1;
-        stop = LEVEL_W'(l);
-      end
-    end
-
-    sibling = slot ^ (MEMBER_W'(1) << stop);
-    heap = (MEMBER_W'(1) << (LEVEL_W'(LEVELS - 1) - stop)) + (slot >> (stop + 1'b1));
-    search.level = stop + 1'b1;
-    search.own_left = ((slot >> stop) & MEMBER_W'(1)) == '0;
-    search.sibling_home = lowest_member(mask, stop, sibling);
-    search.toggle = heap - 1'b1;
   endfunction
 
-  // contexts
-  logic    [NUM_CTX-1:0]                             ctx_valid_q;
-  logic    [NUM_CTX-1:0][     GROUP_W-1:0]           ctx_group_q;
-  logic    [NUM_CTX-1:0][ NUM_MEMBERS-1:0]           ctx_mask_q;
-  logic    [NUM_CTX-1:0][    TOGGLE_W-1:0]           toggle_q;
-  logic    [NUM_CTX-1:0][    TOGGLE_W-1:0]           toggle_d;
-  logic    [NUM_CTX-1:0]                             local_done_q;
-  logic    [NUM_CTX-1:0]                             complete_q;
-  logic    [NUM_CTX-1:0]                             root_q;
-  logic    [NUM_CTX-1:0]                             send_q;
-  logic    [NUM_CTX-1:0][     EPOCH_W-1:0]           epoch_q;
-  logic    [NUM_CTX-1:0]                             sense_q;
-  logic    [NUM_CTX-1:0][NUM_CHILDREN-1:0]           child_q;
-  logic    [NUM_CTX-1:0][   TOP_SLOTS-1:0][FP_W-1:0] slot_q;
-  logic    [NUM_CTX-1:0][   TOP_SLOTS-1:0][FP_W-1:0] slot_d;
-  logic    [NUM_CTX-1:0][             3:0]           issued_q;
-  logic    [NUM_CTX-1:0][             3:0]           done_q;
-  logic    [NUM_CTX-1:0][     NUM_CTX-1:0]           older_q;
+  // sibling path of a counted member, from the group's member mask
+  logic [LEVELS:0][NUM_MEMBERS-1:0]               tree_any;
+  logic [LEVELS:0][NUM_MEMBERS-1:0][MEMBER_W-1:0] tree_low;
+  fold_item_t                                     job_item;
+  logic [MEMBER_W-1:0]                            job_home;
+
+  always_comb begin
+    tree_any = '0;
+    tree_low = '0;
+    for (int i = 0; i < NUM_MEMBERS; i++) begin
+      tree_any[0][i] = job_i.member_mask[i];
+      tree_low[0][i] = MEMBER_W'(i);
+    end
+    for (int j = 1; j <= LEVELS; j++) begin
+      for (int i = 0; i < (NUM_MEMBERS >> j); i++) begin
+        tree_any[j][i] = tree_any[j-1][2*i] || tree_any[j-1][2*i+1];
+        tree_low[j][i] = tree_any[j-1][2*i] ? tree_low[j-1][2*i] : tree_low[j-1][2*i+1];
+      end
+    end
+
+    job_item = '0;
+    job_item.tag = {job_i.group, job_i.epoch, job_i.sense};
+    job_item.member = job_i.member;
+    job_item.level = '0;
+    job_item.home = job_i.member;
+    job_item.value = job_i.operand;
+    for (int j = 0; j < LEVELS; j++) begin
+      logic [MEMBER_W-1:0] block;
+      logic [MEMBER_W-1:0] low;
+      block = (job_i.member >> j) ^ MEMBER_W'(1);
+      low = tree_low[j][block];
+      job_item.present[j] = tree_any[j][block];
+      for (int b = 0; b < j; b++) begin
+        job_item.reps[j*(j-1)/2+b] = low[b];
+      end
+    end
+    job_home = tree_low[LEVELS][0];
+  end
+
+  // state
+  logic       [NUM_MEMBERS-1:0]                row_valid;
+  logic       [NUM_MEMBERS-1:0][  LEVEL_W-1:0] row_level;
+  logic       [ FOLD_ITEMS-1:0]                pool_valid_q;
+  fold_item_t [ FOLD_ITEMS-1:0]                pool_q;
+  step_t                                       step_q;
+  step_t                                       step_d;
+  flight_t                                     flight1_q;
+  flight_t                                     flight1_d;
+  flight_t                                     flight2_q;
+  logic       [     WRITES-1:0]                write_valid_q;
+  logic       [     WRITES-1:0]                write_pending_q;
+  logic       [     WRITES-1:0]                write_early_q;
+  write_t     [     WRITES-1:0]                write_q;
+  logic       [    WRITE_W-1:0]                write_head_q;
+  logic       [WRITE_COUNT_W-1:0]              write_count_q;
+  logic                                        write_pop;
+
+  // completions and the top tree
+  fold_tag_t                                   lookup_tag;
+  logic                                        lookup_hit;
+  logic       [     DONE_W-1:0]                lookup_index;
+  logic       [     DONE_W-1:0]                alloc_index;
+  logic                                        local_valid;
+  logic       [     DONE_W-1:0]                local_index;
+  logic       [       FP_W-1:0]                local_value;
+  logic       [  FOLD_DONE-1:0]                done_wait;
+  logic       [  FOLD_DONE-1:0][ MEMBER_W-1:0] done_home;
+  logic                                        fetch_valid;
+  logic       [     DONE_W-1:0]                fetch_index;
+  logic                                        top_valid;
+  logic       [       FP_W-1:0]                top_a;
+  logic       [       FP_W-1:0]                top_b;
+  logic                                        top_take;
+  logic       [     DONE_W-1:0]                top_index;
+  logic       [            2:0]                top_slot;
+  logic                                        top_sum_valid;
 
   // adder
-  logic                                              add_valid;
-  logic    [   FP_W-1:0]                             add_a;
-  logic    [   FP_W-1:0]                             add_b;
-  tag_t                                              add_tag;
-  logic                                              sum_valid;
-  logic    [   FP_W-1:0]                             sum;
-  tag_t                                              sum_tag;
-  shadow_t [        1:0]                             shadow_q;
-  shadow_t [        1:0]                             shadow_d;
-  logic                                              sum_live;
+  logic                                        add_valid;
+  logic       [       FP_W-1:0]                add_a;
+  logic       [       FP_W-1:0]                add_b;
+  logic                                        sum_valid;
+  logic       [       FP_W-1:0]                sum;
+  logic                                        sum_tag;
 
   ddb_fp32_add #(
-      .TAG_W(TAG_W)
+      .TAG_W(1)
   ) u_add (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (add_valid),
       .a_i        (add_a),
       .b_i        (add_b),
-      .tag_i      (add_tag),
+      .tag_i      (1'b0),
       .out_valid_o(sum_valid),
       .sum_o      (sum),
       .tag_o      (sum_tag)
   );
 
-  // context of a job and of a cancel
-  logic [NUM_CTX-1:0] job_hit;
-  logic [NUM_CTX-1:0] cancel_hit;
-  logic [NUM_CTX-1:0] alloc_now;
-  logic [NUM_CTX-1:0] complete_now;
-  logic [NUM_CTX-1:0] free_now;
-  logic [  CTX_W-1:0] job_ctx;
-  logic [  CTX_W-1:0] free_ctx;
-  logic               free_any;
-
-  always_comb begin
-    free_ctx = '0;
-    free_any = 1'b0;
-    for (int c = NUM_CTX - 1; c >= 0; c--) begin
-      job_hit[c] = ctx_valid_q[c] && (ctx_group_q[c] == job_group_i);
-      cancel_hit[c] = cancel_valid_i && ctx_valid_q[c] && (ctx_group_q[c] == cancel_group_i);
-      if (!ctx_valid_q[c]) begin
-        free_ctx = CTX_W'(c);
-        free_any = 1'b1;
-      end
-    end
-
-    job_ctx = free_ctx;
-    for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      if (job_hit[c]) begin
-        job_ctx = CTX_W'(c);
-      end
-    end
-
-    for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      alloc_now[c] = job_valid_i && !(|job_hit) && (free_ctx == CTX_W'(c));
-      complete_now[c] = job_valid_i && job_complete_i && (job_ctx == CTX_W'(c));
-    end
-  end
-
-  function automatic logic cancelled(logic [NUM_CTX-1:0] hit, logic [CTX_W-1:0] ctx);
-    cancelled = hit[ctx];
+  function automatic logic cancelled(logic [GROUP_W-1:0] group);
+    cancelled = cancel_valid_i && (group == cancel_group_i);
   endfunction
 
-  // result of the adder
-  assign sum_live = shadow_q[1].live && !cancelled(cancel_hit, shadow_q[1].ctx);
-
-  logic local_out;
-  logic top_out;
-
-  assign local_out = sum_live && (sum_tag.kind == KIND_LOCAL);
-  assign top_out = sum_live && (sum_tag.kind == KIND_TOP);
-
-  assign wr_valid_o = sum_live && (sum_tag.kind == KIND_WRITE);
-  assign wr_member_o = sum_tag.home;
-  assign wr_result_o = {{(DATA_W - FP_W) {1'b0}}, sum};
-
-  // leaf queue
-  leaf_t   [  LEAF_DEPTH-1:0] leaf_q;
-  logic    [  LEAF_DEPTH-1:0] leaf_dead_q;
-  logic    [      LEAF_W-1:0] leaf_head_q;
-  logic    [      LEAF_W-1:0] leaf_tail_q;
-  logic    [LEAF_COUNT_W-1:0] leaf_count_q;
-  logic                       leaf_push;
-  logic                       leaf_pop;
-  leaf_t                      leaf_in;
-
-  // leaf decision, from the queue head or straight from the job
-  logic                       leaf_valid;
-  logic                       leaf_dead;
-  logic    [       CTX_W-1:0] leaf_ctx;
-  logic    [    MEMBER_W-1:0] leaf_member;
-  logic    [        FP_W-1:0] leaf_value;
-  logic    [ NUM_MEMBERS-1:0] leaf_mask;
-  search_t                    leaf_search;
-  logic                       leaf_toggle;
-  logic                       leaf_first;
-  logic                       leaf_second;
-  logic                       leaf_root;
-  logic                       leaf_commit;
-  logic                       leaf_from_job;
-
-  assign leaf_in.ctx = job_ctx;
-  assign leaf_in.member = job_member_i;
-  assign leaf_in.value = job_operand_i;
+  // check stage: the row read in the previous cycle, or a write still queued
+  fold_row_t           row_data;
+  logic                step_live;
+  logic      [FP_W-1:0] own_value;
+  logic                tag_ok;
+  logic                check_add;
+  logic                check_claim;
+  logic                fetch_done;
+  logic      [MEMBER_W-1:0] merged_home;
 
   always_comb begin
-    leaf_from_job = leaf_count_q == '0;
-    if (leaf_from_job) begin
-      leaf_valid = job_valid_i && job_count_i;
-      leaf_dead = 1'b0;
-      leaf_ctx = job_ctx;
-      leaf_member = job_member_i;
-      leaf_value = job_operand_i;
-      leaf_mask = job_member_mask_i;
+    row_data = rd_data_i;
+    for (int i = 0; i < WRITES; i++) begin
+      logic [WRITE_W-1:0] index;
+      index = write_head_q + WRITE_W'(i);
+      if ((WRITE_COUNT_W'(i) < write_count_q) && write_valid_q[index] &&
+          (write_q[index].row == step_q.row)) begin
+        row_data.tag   = write_q[index].tag;
+        row_data.value = write_pending_q[index] ? sum : write_q[index].value;
+      end
+    end
+  end
+
+  assign step_live = (step_q.kind != STEP_NONE) && !cancelled(step_q.item.tag.group);
+  assign own_value = step_q.pending ? sum : step_q.item.value;
+  assign tag_ok = row_data.tag == step_q.item.tag;
+  assign check_add = step_live && (step_q.kind == STEP_CHECK) && tag_ok;
+  assign check_claim = step_live && (step_q.kind == STEP_CHECK) && !tag_ok;
+  assign fetch_done = step_live && (step_q.kind == STEP_FETCH);
+  assign merged_home = step_q.item.member[step_q.level] ? step_q.row : step_q.item.home;
+
+  // the merged node claims its row at once when its own sibling is not finished yet
+  fold_item_t          merged;
+  logic [LEVEL_W-1:0]  merged_level;
+  logic [MEMBER_W-1:0] merged_row;
+  logic                chain_claim;
+  logic                stage_claim;
+  logic [MEMBER_W-1:0] stage_row;
+  logic [LEVEL_W-1:0]  stage_level;
+
+  always_comb begin
+    merged = step_q.item;
+    merged.level = step_q.level + 1'b1;
+    merged.home = merged_home;
+  end
+
+  assign merged_level = target(merged.present, merged.level);
+  assign merged_row = sibling(merged.member, merged.reps, merged_level);
+  assign chain_claim = check_add && (merged_level != LEVEL_DONE) &&
+      !(row_valid[merged_row] && (row_level[merged_row] == merged_level));
+  assign stage_claim = check_claim || chain_claim;
+  assign stage_row = check_claim ? step_q.item.home : merged_home;
+  assign stage_level = check_claim ? step_q.level : merged_level;
+
+  assign local_valid = fetch_done || (step_live && (step_q.kind == STEP_DELIVER));
+  assign local_index = step_q.index;
+  assign local_value = fetch_done ? row_data.value : own_value;
+
+  // A top add that finds the adder taken stops new row checks for a cycle, so it waits at most
+  // one cycle behind member adds.
+  logic inhibit;
+
+  assign top_take = top_valid && !check_add;
+  assign inhibit  = top_valid && check_add;
+
+  always_comb begin
+    add_valid = check_add || top_take;
+    if (check_add) begin
+      add_a = step_q.item.member[step_q.level] ? row_data.value : own_value;
+      add_b = step_q.item.member[step_q.level] ? own_value : row_data.value;
     end else begin
-      leaf_valid = 1'b1;
-      leaf_dead = leaf_dead_q[leaf_head_q] || cancelled(cancel_hit, leaf_q[leaf_head_q].ctx);
-      leaf_ctx = leaf_q[leaf_head_q].ctx;
-      leaf_member = leaf_q[leaf_head_q].member;
-      leaf_value = leaf_q[leaf_head_q].value;
-      leaf_mask = ctx_mask_q[leaf_q[leaf_head_q].ctx];
+      add_a = top_a;
+      add_b = top_b;
     end
   end
 
-  assign leaf_search = search(leaf_mask, '0, leaf_member);
-  assign leaf_toggle = toggle_q[leaf_ctx][leaf_search.toggle];
-  assign leaf_first  = leaf_search.found && !leaf_toggle;
-  assign leaf_second = leaf_search.found && leaf_toggle;
-  assign leaf_root   = !leaf_search.found;
+  // decision stage candidates
+  logic       [CANDS-1:0]              cand_valid;
+  fold_item_t [CANDS-1:0]              cand_item;
+  logic       [CANDS-1:0][LEVEL_W-1:0] cand_level;
+  logic                                cand_any;
+  logic       [CAND_W-1:0]             cand_pick;
 
-  // member add at issue
-  pair_t                     pair_q;
-  logic    [       FP_W-1:0] hold_q;
-  logic                      pair_live;
-  logic    [NUM_MEMBERS-1:0] pair_mask;
-  search_t                   pair_search;
-  logic                      pair_toggle;
-  logic                      pair_chain;
-  logic    [   MEMBER_W-1:0] pair_home;
-  logic    [       FP_W-1:0] pair_own;
-
-  assign pair_live = pair_q.valid && !cancelled(cancel_hit, pair_q.ctx);
-  assign pair_mask = ctx_mask_q[pair_q.ctx];
-  assign pair_search = search(pair_mask, pair_q.level, pair_q.slot);
-  assign pair_home = lowest_member(pair_mask, pair_q.level, pair_q.slot);
-
-  // a first leaf claims its node ahead of the add in the same cycle
-  assign pair_toggle = toggle_q[pair_q.ctx][pair_search.toggle] ^
-      (leaf_valid && !leaf_dead && leaf_first && (leaf_ctx == pair_q.ctx) &&
-       (leaf_search.toggle == pair_search.toggle));
-  assign pair_chain = pair_live && pair_search.found && pair_toggle;
-  assign pair_own = pair_q.chain ? sum : pair_q.value;
-
-  // the read address is spent by the time the add issues
-  logic unused_pair_member;
-  assign unused_pair_member = ^pair_q.member;
-
-  // a second leaf needs the read port next cycle and the adder the cycle after
-  assign leaf_commit = leaf_valid && !leaf_dead && (!leaf_second || !pair_chain);
-  assign leaf_pop = !leaf_from_job && (leaf_dead || leaf_commit);
-  assign leaf_push = job_valid_i && job_count_i && !(leaf_from_job && leaf_commit);
-
-  // toggles
   always_comb begin
-    toggle_d = toggle_q;
-    if (leaf_commit && !leaf_root) begin
-      toggle_d[leaf_ctx][leaf_search.toggle] = !leaf_toggle;
+    cand_valid[CAND_CHAIN] = flight1_q.member && !cancelled(flight1_q.group);
+    cand_item[CAND_CHAIN]  = flight1_q.item;
+    for (int i = 0; i < FOLD_ITEMS; i++) begin
+      cand_valid[1+i] = pool_valid_q[i] && !cancelled(pool_q[i].tag.group);
+      cand_item[1+i]  = pool_q[i];
     end
-    if (pair_live && pair_search.found) begin
-      toggle_d[pair_q.ctx][pair_search.toggle] = !pair_toggle;
+    cand_valid[CAND_JOB] = job_valid_i && job_i.count;
+    cand_item[CAND_JOB]  = job_item;
+    for (int c = 0; c < CANDS; c++) begin
+      cand_level[c] = target(cand_item[c].present, cand_item[c].level);
     end
-    for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      if (free_now[c]) begin
-        toggle_d[c] = '0;
+  end
+
+  // nearest the root first, then the adder's node, the queue and the new job in that order
+  always_comb begin
+    cand_any  = 1'b0;
+    cand_pick = '0;
+    for (int c = CANDS - 1; c >= 0; c--) begin
+      if (cand_valid[c] && (!cand_any || (cand_level[c] >= cand_level[cand_pick]))) begin
+        cand_any  = 1'b1;
+        cand_pick = CAND_W'(c);
       end
     end
   end
 
-  // read stage
-  pair_t pair_read_q;
-  pair_t pair_read_d;
+  // local sums that a finished node left in its row before the completion came
+  logic [FOLD_DONE-1:0] fetch_ready;
+  logic [DONE_W-1:0]    fetch_pick;
+  logic                 fetch_any;
+
+  logic alloc_fetch;
+
+  // the local sum of a completion can be read in the cycle the completion comes
+  assign alloc_fetch = job_valid_i && job_i.complete && (|job_i.member_mask) &&
+      row_valid[job_home] && (row_level[job_home] == LEVEL_DONE);
 
   always_comb begin
-    pair_read_d = '0;
-    if (pair_chain) begin
-      pair_read_d.valid = 1'b1;
-      pair_read_d.ctx = pair_q.ctx;
-      pair_read_d.member = pair_search.sibling_home;
-      pair_read_d.chain = 1'b1;
-      pair_read_d.own_left = pair_search.own_left;
-      pair_read_d.level = pair_search.level;
-      pair_read_d.slot = pair_q.slot;
-    end else if (leaf_commit && leaf_second) begin
-      pair_read_d.valid = 1'b1;
-      pair_read_d.ctx = leaf_ctx;
-      pair_read_d.member = leaf_search.sibling_home;
-      pair_read_d.own_left = leaf_search.own_left;
-      pair_read_d.level = leaf_search.level;
-      pair_read_d.slot = leaf_member;
-      pair_read_d.value = leaf_value;
+    fetch_any  = alloc_fetch;
+    fetch_pick = alloc_index;
+    for (int e = FOLD_DONE - 1; e >= 0; e--) begin
+      fetch_ready[e] = done_wait[e] && !cancelled(done_group_o[e]) &&
+          row_valid[done_home[e]] && (row_level[done_home[e]] == LEVEL_DONE);
+      if (fetch_ready[e] && !alloc_fetch) begin
+        fetch_any  = 1'b1;
+        fetch_pick = DONE_W'(e);
+      end
     end
   end
 
-  assign rd_valid_o  = pair_read_q.valid;
-  assign rd_member_o = pair_read_q.member;
+  // decision
+  fold_item_t          pick;
+  logic                pick_known;
+  logic [LEVEL_W-1:0]  pick_level;
+  logic [MEMBER_W-1:0] pick_row;
+  logic                pick_done;
+  logic                row_seen;
+  logic [LEVEL_W-1:0]  row_seen_level;
+  logic                pick_match;
+  logic                pick_deliver;
+  logic                write_room;
+  logic                decide_check;
+  logic                decide_claim;
+  logic                decide_deliver;
+  logic                decide_go;
+  logic                read_grant;
 
-  // a node written this cycle is forwarded to the read
-  logic [FP_W-1:0] hold_d;
+  assign pick = cand_item[cand_pick];
+  assign pick_known = cand_pick != CAND_W'(CAND_CHAIN);
+  assign pick_level = cand_level[cand_pick];
+  assign pick_row = sibling(pick.member, pick.reps, pick_level);
+  assign pick_done = pick_level == LEVEL_DONE;
 
-  assign hold_d = (wr_valid_o && (wr_member_o == pair_read_q.member)) ? sum : rd_result_i;
+  // a claim in the check stage is seen here in the same cycle
+  always_comb begin
+    row_seen = row_valid[pick_row];
+    row_seen_level = row_level[pick_row];
+    if (stage_claim && (stage_row == pick_row)) begin
+      row_seen = 1'b1;
+      row_seen_level = stage_level;
+    end
+  end
 
-  // top tree per context: A = L + C0, B = C1 + C2, D = A + B, F = D + C3
-  logic [NUM_CTX-1:0]                                   completed;
-  logic [NUM_CTX-1:0][NUM_CHILDREN-1:0]                 children;
-  logic [NUM_CTX-1:0]                                   local_present;
-  logic [NUM_CTX-1:0][             3:0]                 top_need;
-  logic [NUM_CTX-1:0][             3:0]                 top_ready;
-  logic [NUM_CTX-1:0][             3:0]                 top_now;
-  logic [NUM_CTX-1:0][             3:0][TOP_SLOT_W-1:0] top_dest;
-  logic [NUM_CTX-1:0]                                   final_ready;
-  logic [NUM_CTX-1:0][        FP_W-1:0]                 final_value;
-  logic [NUM_CTX-1:0][        FP_W-1:0]                 top_a;
-  logic [NUM_CTX-1:0][        FP_W-1:0]                 top_b;
-  top_e [NUM_CTX-1:0]                                   top_op;
+  // the partial of a node claimed in the check stage this cycle is not out of the adder in time
+  logic pick_blocked;
+
+  assign pick_blocked = chain_claim && (merged_home == pick_row);
+
+  assign pick_match = !pick_done && row_seen && (row_seen_level == pick_level);
+  assign lookup_tag = pick.tag;
+  assign pick_deliver = pick_done && lookup_hit;
+
+  // room for this decision's write and for a claim in the check stage next cycle
+  assign write_room = 32'(write_count_q) - 32'(write_pop) + 32'(stage_claim) + 1 <= WRITES;
+
+  assign decide_check = cand_any && !fetch_any && !pick_blocked && pick_match && write_room &&
+      !inhibit;
+  assign decide_deliver = cand_any && !fetch_any && !pick_blocked && pick_deliver;
+  assign decide_claim = cand_any && !fetch_any && !pick_blocked && !pick_match && !pick_deliver &&
+      write_room;
+
+  assign fold_rd_valid_o = fetch_any || decide_check;
+  assign fold_rd_member_o = alloc_fetch ? job_home : fetch_any ? done_home[fetch_pick] : pick_row;
+  assign read_grant = fold_rd_valid_o && fold_rd_ready_i;
+  assign fetch_valid = fetch_any && fold_rd_ready_i;
+  assign fetch_index = fetch_pick;
+  assign decide_go = decide_deliver || decide_claim || (decide_check && fold_rd_ready_i);
 
   always_comb begin
-    for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      logic [NUM_CHILDREN-1:0][FP_W-1:0] partial;
-      logic [FP_W-1:0] value_l;
-      logic [FP_W-1:0] value_a;
-      logic [FP_W-1:0] value_b;
-      logic [FP_W-1:0] value_d;
-      logic local_avail;
-      logic present_a;
-      logic present_b;
-      logic present_d;
-      logic done_a;
-      logic done_b;
-      logic done_d;
-      logic done_f;
-      logic [TOP_SLOT_W-1:0] where_a;
-      logic [TOP_SLOT_W-1:0] where_b;
-      logic [TOP_SLOT_W-1:0] where_d;
+    step_d = '0;
+    step_d.item = pick;
+    step_d.pending = !pick_known;
+    step_d.level = pick_level;
+    step_d.row = pick_row;
+    step_d.index = lookup_index;
+    if (fetch_valid) begin
+      step_d.kind = STEP_FETCH;
+      step_d.item.tag.group = alloc_fetch ? job_i.group : done_group_o[fetch_pick];
+      step_d.row = alloc_fetch ? job_home : done_home[fetch_pick];
+      step_d.index = fetch_pick;
+      step_d.pending = 1'b0;
+    end else if (decide_check && read_grant) begin
+      step_d.kind = STEP_CHECK;
+    end else if (decide_deliver) begin
+      step_d.kind = STEP_DELIVER;
+    end
+  end
 
-      completed[c] = complete_q[c] || complete_now[c];
-      children[c] = complete_q[c] ? child_q[c] : job_child_mask_i;
-      local_present[c] = alloc_now[c] ? (|job_member_mask_i) : (|ctx_mask_q[c]);
-      for (int unsigned i = 0; i < NUM_CHILDREN; i++) begin
-        partial[i] = complete_q[c] ? slot_q[c][i+1] : (i < 2 ? job_acc_i[FP_W*(i%2)+:FP_W] :
-            job_park_i[FP_W*(i%2)+:FP_W]);
+  // adder flight
+  always_comb begin
+    flight1_d = '0;
+    flight1_d.group = step_q.item.tag.group;
+    if (check_add && !chain_claim) begin
+      flight1_d.member = 1'b1;
+      flight1_d.item = step_q.item;
+      flight1_d.item.level = step_q.level + 1'b1;
+      flight1_d.item.home = merged_home;
+    end else if (top_take) begin
+      flight1_d.top = 1'b1;
+      flight1_d.index = top_index;
+      flight1_d.slot = top_slot;
+      flight1_d.group = done_group_o[top_index];
+    end
+  end
+
+  // a node from the adder that the decision did not take goes to the queue
+  logic flight2_spill;
+
+  assign flight2_spill = flight2_q.member && !cancelled(flight2_q.group);
+  assign top_sum_valid = flight2_q.top && !cancelled(flight2_q.group);
+
+  // queue
+  logic            job_spill;
+  logic [1:0]      push_count;
+  fold_item_t [1:0] push_item;
+  logic [FOLD_ITEMS-1:0] pool_pop;
+
+  assign job_spill = cand_valid[CAND_JOB] && !(decide_go && (cand_pick == CAND_W'(CAND_JOB)));
+
+  always_comb begin
+    push_count = '0;
+    push_item  = '0;
+    if (flight2_spill) begin
+      push_item[0] = flight2_q.item;
+      push_item[0].value = sum;
+      push_count = 2'd1;
+    end
+    if (job_spill) begin
+      push_item[push_count[0]] = job_item;
+      push_count = push_count + 2'd1;
+    end
+    for (int i = 0; i < FOLD_ITEMS; i++) begin
+      pool_pop[i] = (decide_go && (cand_pick == CAND_W'(1 + i))) ||
+          (pool_valid_q[i] && cancelled(pool_q[i].tag.group));
+    end
+  end
+
+  // free slots for the two pushes
+  logic [1:0][FOLD_ITEMS-1:0] push_slot;
+
+  always_comb begin
+    logic [FOLD_ITEMS-1:0] taken;
+    taken = pool_valid_q;
+    push_slot = '0;
+    for (int p = 0; p < 2; p++) begin
+      for (int i = FOLD_ITEMS - 1; i >= 0; i--) begin
+        if (!taken[i]) begin
+          push_slot[p] = '0;
+          push_slot[p][i] = 1'b1;
+        end
       end
-
-      for (int unsigned t = 0; t < 4; t++) begin
-        top_now[c][t] = top_out && (sum_tag.ctx == CTX_W'(c)) && (sum_tag.top == top_e'(t));
-      end
-
-      // presence and result slots
-      present_a = local_present[c] || children[c][0];
-      present_b = children[c][1] || children[c][2];
-      present_d = present_a || present_b;
-      top_need[c][TOP_A] = local_present[c] && children[c][0];
-      top_need[c][TOP_B] = children[c][1] && children[c][2];
-      top_need[c][TOP_D] = present_a && present_b;
-      top_need[c][TOP_F] = present_d && children[c][3];
-      where_a = local_present[c] ? TOP_LOCAL : TOP_SLOT_W'(1);
-      where_b = children[c][1] ? TOP_SLOT_W'(2) : TOP_SLOT_W'(3);
-      where_d = present_a ? where_a : where_b;
-      top_dest[c][TOP_A] = TOP_LOCAL;
-      top_dest[c][TOP_B] = TOP_SLOT_W'(2);
-      top_dest[c][TOP_D] = where_a;
-      top_dest[c][TOP_F] = where_d;
-
-      // values, with the adder result taken as it leaves
-      local_avail = local_done_q[c] || (local_out && (sum_tag.ctx == CTX_W'(c)));
-      value_l = (local_out && (sum_tag.ctx == CTX_W'(c))) ? sum : slot_q[c][TOP_LOCAL];
-
-      done_a = top_need[c][TOP_A] ? (done_q[c][TOP_A] || top_now[c][TOP_A]) :
-          (!local_present[c] || local_avail);
-      value_a = top_need[c][TOP_A] ? (top_now[c][TOP_A] ? sum : slot_q[c][TOP_LOCAL]) :
-          (local_present[c] ? value_l : partial[0]);
-
-      done_b = !top_need[c][TOP_B] || done_q[c][TOP_B] || top_now[c][TOP_B];
-      value_b = top_need[c][TOP_B] ? (top_now[c][TOP_B] ? sum : slot_q[c][2]) :
-          (children[c][1] ? partial[1] : partial[2]);
-
-      done_d = top_need[c][TOP_D] ? (done_q[c][TOP_D] || top_now[c][TOP_D]) :
-          (present_a ? done_a : done_b);
-      value_d = top_need[c][TOP_D] ? (top_now[c][TOP_D] ? sum : slot_q[c][where_a]) :
-          (present_a ? value_a : value_b);
-
-      done_f = top_need[c][TOP_F] ? (done_q[c][TOP_F] || top_now[c][TOP_F]) : done_d;
-      if (top_need[c][TOP_F]) begin
-        final_value[c] = top_now[c][TOP_F] ? sum : slot_q[c][where_d];
-      end else if (present_d) begin
-        final_value[c] = value_d;
-      end else if (children[c][3]) begin
-        final_value[c] = partial[3];
+      if (32'(push_count) > p) begin
+        taken = taken | push_slot[p];
       end else begin
-        final_value[c] = FP_NEG_ZERO;
-      end
-      final_ready[c] = complete_q[c] && done_f;
-
-      top_ready[c][TOP_A] = completed[c] && top_need[c][TOP_A] && local_avail &&
-          !issued_q[c][TOP_A];
-      top_ready[c][TOP_B] = completed[c] && top_need[c][TOP_B] && !issued_q[c][TOP_B];
-      top_ready[c][TOP_D] = completed[c] && top_need[c][TOP_D] && done_a && done_b &&
-          !issued_q[c][TOP_D];
-      top_ready[c][TOP_F] = completed[c] && top_need[c][TOP_F] && done_d && !issued_q[c][TOP_F];
-
-      // operands of the first ready step
-      top_op[c] = TOP_F;
-      top_a[c] = value_d;
-      top_b[c] = partial[3];
-      if (top_ready[c][TOP_A]) begin
-        top_op[c] = TOP_A;
-        top_a[c]  = value_l;
-        top_b[c]  = partial[0];
-      end else if (top_ready[c][TOP_B]) begin
-        top_op[c] = TOP_B;
-        top_a[c]  = partial[1];
-        top_b[c]  = partial[2];
-      end else if (top_ready[c][TOP_D]) begin
-        top_op[c] = TOP_D;
-        top_a[c]  = value_a;
-        top_b[c]  = value_b;
+        push_slot[p] = '0;
       end
     end
   end
 
-  // adder issue: a member add has a fixed slot, the top tree takes the others
-  logic             top_issue;
-  logic [CTX_W-1:0] top_ctx;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_valid_q <= '0;
+    end else begin
+      pool_valid_q <= (pool_valid_q & ~pool_pop) | push_slot[0] | push_slot[1];
+    end
+  end
 
-  always_comb begin
-    top_issue = 1'b0;
-    top_ctx   = '0;
-    for (int c = NUM_CTX - 1; c >= 0; c--) begin
-      if (|top_ready[c]) begin
-        top_issue = !pair_live;
-        top_ctx   = CTX_W'(c);
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < FOLD_ITEMS; i++) begin
+      if (push_slot[0][i]) begin
+        pool_q[i] <= push_item[0];
+      end else if (push_slot[1][i]) begin
+        pool_q[i] <= push_item[1];
       end
     end
   end
 
+  // row writes, with the check stage's claim ahead of the decision's
+  write_t [1:0] write_in;
+  logic   [1:0] write_in_pending;
+  logic   [1:0] write_push;
+  write_t       write_head;
+
   always_comb begin
-    add_valid = pair_live || top_issue;
-    add_tag   = '0;
-    if (pair_live) begin
-      add_a = pair_q.own_left ? pair_own : hold_q;
-      add_b = pair_q.own_left ? hold_q : pair_own;
-      add_tag.ctx = pair_q.ctx;
-      add_tag.home = pair_home;
-      if (!pair_search.found) begin
-        add_tag.kind = KIND_LOCAL;
-      end else if (pair_chain) begin
-        add_tag.kind = KIND_CHAIN;
+    write_in = '0;
+    write_push = '0;
+    write_push[0] = stage_claim;
+    write_in[0].row = stage_row;
+    write_in[0].tag = step_q.item.tag;
+    write_in[0].value = own_value;
+    write_push[1] = decide_claim;
+    write_in_pending = {!pick_known, chain_claim};
+    write_in[1].row = pick.home;
+    write_in[1].tag = pick.tag;
+    write_in[1].value = pick.value;
+  end
+
+  assign write_head = write_q[write_head_q];
+  assign fold_wr_valid_o = (write_count_q != '0) && write_valid_q[write_head_q] &&
+      !write_pending_q[write_head_q];
+  assign fold_wr_member_o = write_head.row;
+  assign fold_wr_data_o = {{(DATA_W - FP_W - $bits(fold_tag_t)) {1'b0}}, write_head.tag,
+                           write_head.value};
+
+  // A write of an aborted group is dropped at once, because its row may be taken by another
+  // episode as soon as the abort reaches the members.
+  assign write_pop = (write_count_q != '0) &&
+      (!write_valid_q[write_head_q] || (fold_wr_valid_o && fold_wr_ready_i));
+
+  logic [WRITE_W-1:0] write_tail;
+  logic [WRITE_W-1:0] write_tail_second;
+
+  assign write_tail = write_head_q + WRITE_W'(write_count_q);
+  assign write_tail_second = write_tail + WRITE_W'(write_push[0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_head_q  <= '0;
+      write_count_q <= '0;
+    end else begin
+      write_head_q  <= write_head_q + WRITE_W'(write_pop);
+      write_count_q <= write_count_q + WRITE_COUNT_W'(write_push[0]) +
+          WRITE_COUNT_W'(write_push[1]) - WRITE_COUNT_W'(write_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q   <= '0;
+      write_pending_q <= '0;
+      write_early_q   <= '0;
+    end else begin
+      // a claim from the check stage gets its sum two cycles later, one from the decision one
+      write_early_q <= '0;
+      for (int i = 0; i < WRITES; i++) begin
+        if (write_pending_q[i] && !write_early_q[i] && sum_valid) begin
+          write_pending_q[i] <= 1'b0;
+        end
+        if (cancelled(write_q[i].tag.group)) begin
+          write_valid_q[i] <= 1'b0;
+        end
+        if (write_pop && (write_head_q == WRITE_W'(i))) begin
+          write_valid_q[i]   <= 1'b0;
+          write_pending_q[i] <= 1'b0;
+        end
+        if (write_push[0] && (write_tail == WRITE_W'(i))) begin
+          write_valid_q[i]   <= 1'b1;
+          write_pending_q[i] <= write_in_pending[0];
+          write_early_q[i]   <= write_in_pending[0];
+        end
+        if (write_push[1] && (write_tail_second == WRITE_W'(i))) begin
+          write_valid_q[i]   <= 1'b1;
+          write_pending_q[i] <= write_in_pending[1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < WRITES; i++) begin
+      if (write_pending_q[i] && !write_early_q[i] && sum_valid) begin
+        write_q[i].value <= sum;
+      end
+      if (write_push[0] && (write_tail == WRITE_W'(i))) begin
+        write_q[i].row   <= write_in[0].row;
+        write_q[i].tag   <= write_in[0].tag;
+        write_q[i].value <= write_in[0].value;
+      end
+      if (write_push[1] && (write_tail_second == WRITE_W'(i))) begin
+        write_q[i].row   <= write_in[1].row;
+        write_q[i].tag   <= write_in[1].tag;
+        write_q[i].value <= write_in[1].value;
+      end
+    end
+  end
+
+  // valid bit and node level per row
+  logic [NUM_MEMBERS-1:0] row_set;
+  logic [NUM_MEMBERS-1:0] row_clear;
+  logic [NUM_MEMBERS-1:0][LEVEL_W-1:0] row_set_level;
+
+  always_comb begin
+    for (int r = 0; r < NUM_MEMBERS; r++) begin
+      row_set[r] = 1'b0;
+      row_set_level[r] = pick_level;
+      if (decide_claim && (pick.home == MEMBER_W'(r))) begin
+        row_set[r] = 1'b1;
+      end
+      if (stage_claim && (stage_row == MEMBER_W'(r))) begin
+        row_set[r] = 1'b1;
+        row_set_level[r] = stage_level;
+      end
+      // a new arrival of the member means any partial still in its row is from an old episode
+      row_clear[r] = (clear_valid_i && clear_members_i[r]) ||
+          (cand_valid[CAND_JOB] && (job_i.member == MEMBER_W'(r))) ||
+          ((check_add || fetch_done) && (step_q.row == MEMBER_W'(r)));
+    end
+  end
+
+  for (genvar r = 0; r < NUM_MEMBERS; r++) begin : g_row
+    logic row_clk;
+
+    ddb_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (row_set[r] || row_clear[r]),
+        .test_en_i(1'b0),
+        .clk_o    (row_clk)
+    );
+
+    logic               valid_q;
+    logic [LEVEL_W-1:0] level_q;
+
+    always_ff @(posedge row_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q <= 1'b0;
       end else begin
-        add_tag.kind = KIND_WRITE;
+        valid_q <= row_set[r];
       end
+    end
+
+    always_ff @(posedge row_clk) begin
+      level_q <= row_set_level[r];
+    end
+
+    assign row_valid[r] = valid_q;
+    assign row_level[r] = level_q;
+  end
+
+  // pipeline
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+      flight1_q <= '0;
+      flight2_q <= '0;
     end else begin
-      add_a = top_a[top_ctx];
-      add_b = top_b[top_ctx];
-      add_tag.kind = KIND_TOP;
-      add_tag.ctx = top_ctx;
-      add_tag.top = top_op[top_ctx];
+      step_q <= step_d;
+      flight1_q <= flight1_d;
+      flight2_q <= flight1_q;
+      flight2_q.member <= flight1_q.member && !cancelled(flight1_q.group) &&
+          !(decide_go && (cand_pick == CAND_W'(CAND_CHAIN)));
+      flight2_q.top <= flight1_q.top && !cancelled(flight1_q.group);
     end
   end
 
+  ddb_fold_top u_top (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_valid_i (job_valid_i && job_i.complete),
+      .alloc_job_i   (job_i),
+      .alloc_home_i  (job_home),
+      .alloc_index_o (alloc_index),
+      .lookup_tag_i  (lookup_tag),
+      .lookup_hit_o  (lookup_hit),
+      .lookup_index_o(lookup_index),
+      .local_valid_i (local_valid),
+      .local_index_i (local_index),
+      .local_value_i (local_value),
+      .wait_o        (done_wait),
+      .home_o        (done_home),
+      .fetch_valid_i (fetch_valid),
+      .fetch_index_i (fetch_index),
+      .add_valid_o   (top_valid),
+      .add_a_o       (top_a),
+      .add_b_o       (top_b),
+      .add_take_i    (top_take),
+      .add_index_o   (top_index),
+      .add_slot_o    (top_slot),
+      .sum_valid_i   (top_sum_valid),
+      .sum_index_i   (flight2_q.index),
+      .sum_slot_i    (flight2_q.slot),
+      .sum_i         (sum),
+      .cancel_valid_i(cancel_valid_i),
+      .cancel_group_i(cancel_group_i),
+      .free_o        (done_free_o),
+      .busy_o        (done_busy_o),
+      .group_o       (done_group_o),
+      .out_ready_i   (out_ready_i),
+      .up_valid_o    (up_valid_o),
+      .up_msg_o      (up_msg_o),
+      .dj_valid_o    (dj_valid_o),
+      .dj_o          (dj_o),
+      .retire_up_o   (retire_up_o),
+      .retire_dj_o   (retire_dj_o)
+  );
+
+  // items held, for the scheduler's reservation
+  logic [FOLD_ITEM_FREE_W-1:0] held;
+
   always_comb begin
-    shadow_d[0].live = add_valid && !cancelled(cancel_hit, add_tag.ctx);
-    shadow_d[0].ctx  = add_tag.ctx;
-    shadow_d[1].live = shadow_q[0].live && !cancelled(cancel_hit, shadow_q[0].ctx);
-    shadow_d[1].ctx  = shadow_q[0].ctx;
+    held = FOLD_ITEM_FREE_W'(step_q.kind == STEP_CHECK) + FOLD_ITEM_FREE_W'(flight1_q.member) +
+        FOLD_ITEM_FREE_W'(flight2_q.member);
+    for (int i = 0; i < FOLD_ITEMS; i++) begin
+      held = held + FOLD_ITEM_FREE_W'(pool_valid_q[i]);
+    end
   end
 
-  // a lone NaN passes up the tree without an add, so it is made canonical here
-  function automatic logic [FP_W-1:0] canonical(logic [FP_W-1:0] value);
-    logic nan;
-    nan = (&value[FP_W-2-:FP_EXP_W]) && (|value[FP_FRAC_W-1:0]);
-    canonical = nan ? FP_QNAN : value;
+  assign item_free_o = FOLD_ITEM_FREE_W'(FOLD_ITEMS) - held;
+
+  // work of a group anywhere in the sequencer
+  function automatic logic holds(logic [GROUP_W-1:0] group);
+    holds = (job_valid_i && (job_i.group == group)) ||
+        ((step_q.kind != STEP_NONE) && (step_q.item.tag.group == group)) ||
+        ((flight1_q.member || flight1_q.top) && (flight1_q.group == group)) ||
+        ((flight2_q.member || flight2_q.top) && (flight2_q.group == group));
+    for (int i = 0; i < FOLD_ITEMS; i++) begin
+      holds = holds || (pool_valid_q[i] && (pool_q[i].tag.group == group));
+    end
+    for (int i = 0; i < WRITES; i++) begin
+      holds = holds || (write_valid_q[i] && (write_q[i].tag.group == group));
+    end
+    for (int e = 0; e < FOLD_DONE; e++) begin
+      holds = holds || (done_busy_o[e] && (done_group_o[e] == group));
+    end
   endfunction
 
-  logic [   FP_W-1:0] out_sum;
-
-  // output in completion order
-  logic [NUM_CTX-1:0] oldest;
-  logic               out_any;
-  logic [  CTX_W-1:0] out_ctx;
-  logic               out_valid;
-  logic               out_fire;
-
-  always_comb begin
-    out_any = 1'b0;
-    out_ctx = '0;
-    for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      oldest[c] = complete_q[c] && !(|(older_q[c] & complete_q));
-      if (oldest[c]) begin
-        out_any = 1'b1;
-        out_ctx = CTX_W'(c);
-      end
-    end
-  end
-
-  assign out_sum = canonical(final_value[out_ctx]);
-  // an ARRIVE whose parent link was down at completion is dropped, as the engine drops its own
-  logic out_drop;
-
-  assign out_drop   = !root_q[out_ctx] && !send_q[out_ctx];
-  assign out_valid  = out_any && final_ready[out_ctx] && !cancel_hit[out_ctx];
-  assign out_fire   = out_valid && (out_ready_i || out_drop);
-  assign up_valid_o = out_valid && !root_q[out_ctx] && !out_drop;
-  assign dj_valid_o = out_valid && root_q[out_ctx];
-
-  always_comb begin
-    up_msg_o = '0;
-    up_msg_o.ftype = FLIT_ARRIVE;
-    up_msg_o.group = FLIT_GROUP_W'(ctx_group_q[out_ctx]);
-    up_msg_o.sense = sense_q[out_ctx];
-    up_msg_o.epoch = epoch_q[out_ctx];
-    up_msg_o.op = OP_FADD;
-    up_msg_o.operand = {{(DATA_W - FP_W) {1'b0}}, out_sum};
-
-    dj_o = '0;
-    dj_o.kind = DJ_RELEASE;
-    dj_o.group = ctx_group_q[out_ctx];
-    dj_o.epoch = epoch_q[out_ctx];
-    dj_o.sense = sense_q[out_ctx];
-    dj_o.outcome = OUT_RELEASED;
-    dj_o.local_members = 1'b1;
-    dj_o.child_ports = child_q[out_ctx];
-    dj_o.op = OP_FADD;
-    dj_o.result = {{(DATA_W - FP_W) {1'b0}}, out_sum};
-  end
-
-  // a completed context that leaves hands its output reservation back
-  always_comb begin
-    retire_up_o = 1'b0;
-    retire_dj_o = 1'b0;
-    for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      free_now[c] = cancel_hit[c] || (out_fire && (out_ctx == CTX_W'(c)));
-      if (complete_q[c] && free_now[c]) begin
-        retire_up_o = retire_up_o || (!root_q[c] && send_q[c]);
-        retire_dj_o = retire_dj_o || root_q[c];
-      end
-    end
-  end
-
-  // slot writes
-  always_comb begin
-    slot_d = slot_q;
-    for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      if (complete_now[c]) begin
-        slot_d[c][1] = job_acc_i[FP_W-1:0];
-        slot_d[c][2] = job_acc_i[DATA_W-1-:FP_W];
-        slot_d[c][3] = job_park_i[FP_W-1:0];
-        slot_d[c][4] = job_park_i[DATA_W-1-:FP_W];
-      end
-    end
-    if (leaf_commit && leaf_root) begin
-      slot_d[leaf_ctx][TOP_LOCAL] = leaf_value;
-    end
-    if (local_out) begin
-      slot_d[sum_tag.ctx][TOP_LOCAL] = sum;
-    end
-    if (top_out) begin
-      slot_d[sum_tag.ctx][top_dest[sum_tag.ctx][sum_tag.top]] = sum;
-    end
-  end
-
-  // context state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctx_valid_q <= '0;
-      ctx_group_q <= '0;
-      ctx_mask_q <= '0;
-      toggle_q <= '0;
-      local_done_q <= '0;
-      complete_q <= '0;
-      root_q <= '0;
-      send_q <= '0;
-      epoch_q <= '0;
-      sense_q <= '0;
-      child_q <= '0;
-      issued_q <= '0;
-      done_q <= '0;
-      older_q <= '0;
-    end else begin
-      toggle_q <= toggle_d;
-      for (int unsigned c = 0; c < NUM_CTX; c++) begin
-        if (alloc_now[c]) begin
-          ctx_valid_q[c] <= 1'b1;
-          ctx_group_q[c] <= job_group_i;
-          ctx_mask_q[c]  <= job_member_mask_i;
-        end
-
-        if (complete_now[c]) begin
-          complete_q[c] <= 1'b1;
-          root_q[c] <= job_root_i;
-          send_q[c] <= job_send_i;
-          epoch_q[c] <= job_epoch_i;
-          sense_q[c] <= job_sense_i;
-          child_q[c] <= job_child_mask_i;
-          older_q[c] <= complete_q & ~free_now;
-        end
-
-        if (top_issue && (top_ctx == CTX_W'(c))) begin
-          issued_q[c][top_op[c]] <= 1'b1;
-        end
-        if (top_out && (sum_tag.ctx == CTX_W'(c))) begin
-          done_q[c][sum_tag.top] <= 1'b1;
-        end
-        if ((local_out && (sum_tag.ctx == CTX_W'(c))) ||
-            (leaf_commit && leaf_root && (leaf_ctx == CTX_W'(c)))) begin
-          local_done_q[c] <= 1'b1;
-        end
-
-        for (int unsigned k = 0; k < NUM_CTX; k++) begin
-          if (free_now[k]) begin
-            older_q[c][k] <= 1'b0;
-          end
-        end
-
-        if (free_now[c]) begin
-          ctx_valid_q[c] <= 1'b0;
-          complete_q[c] <= 1'b0;
-          local_done_q[c] <= 1'b0;
-          issued_q[c] <= '0;
-          done_q[c] <= '0;
-          older_q[c] <= '0;
-        end
-      end
-    end
-  end
-
-  // slots hold data only
-  always_ff @(posedge clk_i) begin
-    slot_q <= slot_d;
-  end
-
-  // leaf queue
-  function automatic logic [LEAF_W-1:0] leaf_next(logic [LEAF_W-1:0] index);
-    leaf_next = (32'(index) == LEAF_DEPTH - 1) ? '0 : index + 1'b1;
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      leaf_head_q  <= '0;
-      leaf_tail_q  <= '0;
-      leaf_count_q <= '0;
-      leaf_dead_q  <= '0;
-    end else begin
-      if (leaf_pop) begin
-        leaf_head_q <= leaf_next(leaf_head_q);
-      end
-      if (leaf_push) begin
-        leaf_tail_q <= leaf_next(leaf_tail_q);
-      end
-      leaf_count_q <= leaf_count_q + LEAF_COUNT_W'(leaf_push) - LEAF_COUNT_W'(leaf_pop);
-      for (int unsigned i = 0; i < LEAF_DEPTH; i++) begin
-        if (cancel_hit[leaf_q[i].ctx]) begin
-          leaf_dead_q[i] <= 1'b1;
-        end
-      end
-      if (leaf_push) begin
-        leaf_dead_q[leaf_tail_q] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (leaf_push) begin
-      leaf_q[leaf_tail_q] <= leaf_in;
-    end
-  end
-
-  // member add pipeline
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pair_read_q <= '0;
-      pair_q <= '0;
-      shadow_q <= '0;
-    end else begin
-      pair_read_q <= pair_read_d;
-      pair_q <= pair_read_q;
-      pair_q.valid <= pair_read_q.valid && !cancelled(cancel_hit, pair_read_q.ctx);
-      shadow_q <= shadow_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pair_read_q.valid) begin
-      hold_q <= hold_d;
-    end
-  end
-
-  // scheduler view
-  always_comb begin
-    ctx_free_o = '0;
-    for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      ctx_free_o = ctx_free_o + CTX_COUNT_W'(!ctx_valid_q[c]);
-    end
-  end
-
-  assign ctx_valid_o = ctx_valid_q;
-  assign ctx_complete_o = complete_q;
-  assign ctx_group_o = ctx_group_q;
+  assign abort_busy_o = holds(abort_group_i);
+  assign drain_busy_o = holds(drain_group_i);
 
   // checks
-  `DDB_ASSERT(a_job_context, job_valid_i |-> (|job_hit) || free_any)
-  `DDB_ASSERT(a_job_one_context, $onehot0(job_hit))
-  `DDB_ASSERT(a_job_member, job_valid_i && job_count_i |-> job_member_mask_i[job_member_i])
-  `DDB_ASSERT(a_job_mask, job_valid_i && (|job_hit) |-> ctx_mask_q[job_ctx] == job_member_mask_i)
+  logic unused_seq;
+  assign unused_seq = ^{sum_tag, row_data.unused};
+
+  `DDB_ASSERT(a_job_member, job_valid_i && job_i.count |-> job_i.member_mask[job_i.member])
   `DDB_ASSERT(a_job_cancel, !(job_valid_i && cancel_valid_i))
-  `DDB_ASSERT(a_job_complete_once, job_valid_i && job_complete_i |-> !complete_q[job_ctx])
-  `DDB_ASSERT(a_leaf_room, leaf_push |-> (32'(leaf_count_q) < LEAF_DEPTH) || leaf_pop)
-  `DDB_ASSERT(a_read_one, !(pair_chain && leaf_commit && leaf_second))
-  `DDB_ASSERT(
-      a_chain_source,
-      pair_live && pair_q.chain |-> sum_live && (sum_tag.kind == KIND_CHAIN) && (sum_tag.ctx == pair_q.ctx))
-  `DDB_ASSERT(a_shadow_adder, shadow_q[1].live |-> sum_valid)
-  `DDB_ASSERT(a_write_live, wr_valid_o |-> ctx_valid_q[sum_tag.ctx])
-  `DDB_ASSERT(a_write_member, wr_valid_o |-> ctx_mask_q[sum_tag.ctx][wr_member_o])
-  `DDB_ASSERT(a_read_member, rd_valid_o |-> ctx_mask_q[pair_read_q.ctx][rd_member_o])
-  `DDB_ASSERT(a_out_one, !(up_valid_o && dj_valid_o))
-  `DDB_ASSERT(a_up_hold, up_valid_o && !out_ready_i |=> up_valid_o || cancel_hit[$past(out_ctx)])
-  `DDB_ASSERT(a_dj_hold, dj_valid_o && !out_ready_i |=> dj_valid_o || cancel_hit[$past(out_ctx)])
-  `DDB_ASSERT_KNOWN(a_known_valid, {up_valid_o, dj_valid_o, wr_valid_o, rd_valid_o})
+  `DDB_ASSERT(a_job_room, job_valid_i && job_i.count |-> held < FOLD_ITEM_FREE_W'(FOLD_ITEMS))
+  `DDB_ASSERT(a_pool_room, 32'(push_count) <= FOLD_ITEMS - $countones(pool_valid_q))
+  `DDB_ASSERT(a_write_room, 32'(write_count_q) <= WRITES)
+  `DDB_ASSERT(a_pending_fill, (|(write_pending_q & ~write_early_q)) |-> sum_valid)
+  `DDB_ASSERT(a_one_pending_fill, $countones(write_pending_q & ~write_early_q) <= 1)
+  `DDB_ASSERT(a_step_pending_sum, (step_q.kind != STEP_NONE) && step_q.pending |-> sum_valid)
+  `DDB_ASSERT(a_spill_sum, flight2_q.member || flight2_q.top |-> sum_valid)
+  `DDB_ASSERT(a_one_set_per_row, !(decide_claim && stage_claim && (pick.home == stage_row)))
+  `DDB_ASSERT(a_fetch_tag, fetch_done |-> row_data.tag.group == step_q.item.tag.group)
+  `DDB_ASSERT(a_claim_free_row,
+              decide_claim |-> !row_valid[pick.home] || (row_level[pick.home] != pick_level))
+  `DDB_ASSERT_KNOWN(a_known_ports, {fold_rd_valid_o, fold_wr_valid_o, up_valid_o, dj_valid_o})
 
 endmodule

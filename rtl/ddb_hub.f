@@ -16,6 +16,7 @@ rtl/ddb_port_map.sv
 rtl/ddb_engine_update.sv
 rtl/ddb_group_engine.sv
 rtl/ddb_event_sched.sv
+rtl/ddb_fold_top.sv
 rtl/ddb_fold_seq.sv
 rtl/ddb_release_fanout.sv
 rtl/ddb_member_regs.sv

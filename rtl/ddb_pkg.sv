@@ -75,9 +75,15 @@ package ddb_pkg;
   localparam int unsigned TABLE_ROWS = 2 * NUM_MEMBERS;
   localparam int unsigned TABLE_WAIT_MAX = 4;
 
-  // fold sequencer contexts, one per FADD group with fold work
-  localparam int unsigned FOLD_CTX = 4;
-  localparam int unsigned FOLD_FREE_W = $clog2(FOLD_CTX + 1);
+  // fold sequencer: work items in flight and finished episodes on their top tree
+  localparam int unsigned FOLD_ITEMS = 4;
+  localparam int unsigned FOLD_ITEM_FREE_W = $clog2(FOLD_ITEMS + 1);
+  localparam int unsigned FOLD_DONE = 2;
+  localparam int unsigned FOLD_DONE_FREE_W = $clog2(FOLD_DONE + 1);
+  localparam int unsigned FOLD_LEVELS = (NUM_MEMBERS > 1) ? $clog2(NUM_MEMBERS) : 1;
+  localparam int unsigned FOLD_LEVEL_W = $clog2(FOLD_LEVELS + 1);
+  // low bits of the sibling representative at every level, j bits at level j
+  localparam int unsigned FOLD_REPS_W = (FOLD_LEVELS > 1) ? FOLD_LEVELS * (FOLD_LEVELS - 1) / 2 : 1;
 
   // timeout scan
   localparam int unsigned SCAN_FORCE_CYCLES = 64;
@@ -343,8 +349,7 @@ package ddb_pkg;
     OUT_REF_DISABLED   = 4'd10,
     OUT_REF_ABORTED    = 4'd11,
     OUT_REF_QUIESCED   = 4'd12,
-    OUT_REF_MARKED     = 4'd13,
-    OUT_REF_FOLD       = 4'd14
+    OUT_REF_MARKED     = 4'd13
   } outcome_e;
 
   function automatic outcome_e abort_outcome(cause_e cause);
@@ -449,6 +454,31 @@ package ddb_pkg;
     logic [DATA_W-1:0]       acc;
     logic [DATA_W-1:0]       park;
   } fold_job_t;
+
+  // episode of a fold row or work item
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    logic [EPOCH_W-1:0] epoch;
+    logic               sense;
+  } fold_tag_t;
+
+  // a complete tree node on its way to the root, with the member's sibling path
+  typedef struct packed {
+    fold_tag_t                tag;
+    logic [MEMBER_W-1:0]      member;
+    logic [FOLD_LEVEL_W-1:0]  level;
+    logic [MEMBER_W-1:0]      home;
+    logic [FOLD_LEVELS-1:0]   present;
+    logic [FOLD_REPS_W-1:0]   reps;
+    logic [FP_W-1:0]          value;
+  } fold_item_t;
+
+  // fold row of the result and fold table
+  typedef struct packed {
+    logic [DATA_W-FP_W-$bits(fold_tag_t)-1:0] unused;
+    fold_tag_t                                tag;
+    logic [FP_W-1:0]                          value;
+  } fold_row_t;
 
   // one-cycle write of the results of an episode into the member registers
   typedef struct packed {

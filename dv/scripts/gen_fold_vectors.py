@@ -94,6 +94,12 @@ def random_mask(rng, shape):
         return 1 << rng.randrange(NUM_MEMBERS)
     if shape == "empty":
         return 0
+    if shape == "quad":
+        return 0xF << (4 * rng.randrange(NUM_MEMBERS // 4))
+    if shape == "block8":
+        return 0xFF if rng.random() < 0.5 else 0xFF << (8 * rng.randrange(NUM_MEMBERS // 8))
+    if shape == "small":
+        return sum(1 << m for m in rng.sample(range(NUM_MEMBERS), rng.randint(1, 4)))
     if shape == "range":
         low = rng.randrange(NUM_MEMBERS)
         high = rng.randrange(low, NUM_MEMBERS)
@@ -123,6 +129,10 @@ def episode(rng, kind):
         children = (1 << NUM_CHILDREN) - 1
     if kind == "single":
         shape = "single"
+    if kind in ("small", "quad", "block8"):
+        shape = kind
+    if kind in ("quad", "block8"):
+        children = 0
     mask = random_mask(rng, shape)
 
     operands = [rng.getrandbits(32) for _ in range(NUM_MEMBERS)]
@@ -167,7 +177,8 @@ def episode(rng, kind):
 
 
 KINDS = ["random", "subnormal", "zeros", "neg_zeros", "nan", "inf", "cancel", "large",
-         "single", "full_no_children", "full_all_children", "children_only"]
+         "single", "full_no_children", "full_all_children", "children_only", "small", "quad",
+         "block8"]
 
 
 def main():

@@ -1,20 +1,12 @@
 module tb_fold;
   import ddb_pkg::*;
 
-  localparam int unsigned NUM_CTX = 4;
-  localparam longint unsigned WATCHDOG_CYCLES = 400_000;
+  localparam longint unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned MAX_ERRORS_SHOWN = 10;
-  localparam int unsigned WINDOW = 8;
-  localparam int unsigned ABORT_PERCENT = 15;
-  localparam int unsigned READY_PERCENT = 75;
-  localparam int unsigned LATENCY_ROUNDS = 8;
-  localparam int unsigned MEMBER_LEVELS = $clog2(NUM_MEMBERS);
-  localparam int unsigned ADDER_LATENCY = 2;
-
-  // latency of this design after the last input: the first member add waits one cycle for
-  // its decision and one for the read, and the two first adds of the top tree share the adder
-  localparam int unsigned MEMBER_LAST_BOUND = 2 + MEMBER_LEVELS * ADDER_LATENCY;
-  localparam int unsigned CHILD_LAST_BOUND = 1 + 3 * ADDER_LATENCY;
+  localparam int unsigned IDLE_WAIT = 60;
+  // latency targets after the engine's decision on the last input
+  localparam int unsigned MEMBER_LAST_BOUND = 18;
+  localparam int unsigned CHILD_LAST_BOUND = 6;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -84,7 +76,7 @@ module tb_fold;
     end
   endtask
 
-  // episodes as the engine sees them
+  // an input of an episode: a member slot, or a child port when negative (-1 - port)
   class episode_c;
     int id;
     int case_index;
@@ -93,142 +85,184 @@ module tb_fold;
     logic sense;
     int inputs[$];
     int next;
-    int abort_after;
-    bit started;
+    int cancel_at;
+    int hold_at;
+    bit done;
+    bit cancelled;
     bit completed;
-    bit finished;
-    bit aborted;
-    bit cancel_sent;
-    longint unsigned complete_cycle;
+    longint unsigned last_cycle;
+    bit last_child;
     int latency;
   endclass
 
-  episode_c                                       active                 [          $];
-  int                                             episode_count = 0;
-  int                                             finished_count = 0;
-  int                                             aborted_count = 0;
-  int                                             max_latency_member = 0;
-  int                                             max_latency_child = 0;
-  int                                             most_contexts = 0;
-  int                                             late_aborts = 0;
-  int                                             queued_leaves = 0;
-
-  // member result registers, and which episode has each member counted
-  logic      [      NUM_MEMBERS-1:0][ DATA_W-1:0] result_reg;
-  int                                             owner                  [NUM_MEMBERS];
-  logic      [      NUM_MEMBERS-1:0]              in_use;
-  logic                                           park_valid;
-  logic      [         MEMBER_W-1:0]              park_member;
-  logic      [           DATA_W-1:0]              park_value;
+  episode_c open_episodes[$];
+  episode_c all_episodes[$];
+  int episode_count = 0;
+  int released = 0;
+  int aborted = 0;
+  int retires_expected = 0;
+  int retires_seen = 0;
+  int worst_member_last = 0;
+  int worst_child_last = 0;
+  int unsigned table_pressure = 0;
+  int unsigned ready_percent = 100;
+  int unsigned job_gap = 2;
+  logic [EPOCH_W-1:0] group_epoch[NUM_GROUPS];
+  logic group_sense[NUM_GROUPS];
+  logic [NUM_MEMBERS-1:0] members_taken = '0;
 
   // dut
-  logic                                           job_valid;
-  logic      [          GROUP_W-1:0]              job_group;
-  logic      [          EPOCH_W-1:0]              job_epoch;
-  logic                                           job_sense;
-  logic      [      NUM_MEMBERS-1:0]              job_member_mask;
-  logic                                           job_count;
-  logic      [         MEMBER_W-1:0]              job_member;
-  logic      [             FP_W-1:0]              job_operand;
-  logic                                           job_complete;
-  logic                                           job_root;
-  logic      [     NUM_CHILDREN-1:0]              job_child_mask;
-  logic      [           DATA_W-1:0]              job_acc;
-  logic      [           DATA_W-1:0]              job_park;
-  logic                                           cancel_valid;
-  logic      [          GROUP_W-1:0]              cancel_group;
-  logic                                           rd_valid;
-  logic      [         MEMBER_W-1:0]              rd_member;
-  logic      [             FP_W-1:0]              rd_result;
-  logic                                           wr_valid;
-  logic      [         MEMBER_W-1:0]              wr_member;
-  logic      [           DATA_W-1:0]              wr_result;
-  logic      [$clog2(NUM_CTX+1)-1:0]              ctx_free;
-  logic      [          NUM_CTX-1:0]              ctx_valid;
-  logic      [          NUM_CTX-1:0]              ctx_complete;
-  logic      [          NUM_CTX-1:0][GROUP_W-1:0] ctx_group;
-  logic                                           out_ready;
-  logic                                           up_valid;
-  msg_t                                           up_msg;
-  logic                                           dj_valid;
-  down_job_t                                      dj;
-  logic                                           retire_up;
-  logic                                           retire_dj;
+  logic                                        job_valid;
+  fold_job_t                                   job;
+  logic                                        cancel_valid;
+  logic      [         GROUP_W-1:0]            cancel_group;
+  logic                                        clear_valid;
+  logic      [     NUM_MEMBERS-1:0]            clear_members;
+  logic                                        fold_rd_valid;
+  logic                                        fold_rd_ready;
+  logic      [        MEMBER_W-1:0]            fold_rd_member;
+  logic                                        fold_wr_valid;
+  logic                                        fold_wr_ready;
+  logic      [        MEMBER_W-1:0]            fold_wr_member;
+  logic      [          DATA_W-1:0]            fold_wr_data;
+  logic      [          DATA_W-1:0]            rd_data;
+  logic      [FOLD_ITEM_FREE_W-1:0]            item_free;
+  logic      [FOLD_DONE_FREE_W-1:0]            done_free;
+  logic      [       FOLD_DONE-1:0]            done_busy;
+  logic      [       FOLD_DONE-1:0][GROUP_W-1:0] done_group;
+  logic      [         GROUP_W-1:0]            abort_group;
+  logic                                        abort_busy;
+  logic      [         GROUP_W-1:0]            drain_group;
+  logic                                        drain_busy;
+  logic                                        out_ready;
+  logic                                        up_valid;
+  msg_t                                        up_msg;
+  logic                                        dj_valid;
+  down_job_t                                   dj;
+  logic                                        retire_up;
+  logic                                        retire_dj;
+  logic                                        res_rd_valid;
+  logic                                        res_rd_ready;
+  logic                                        res_wr_valid;
+  logic                                        res_wr_ready;
 
-  ddb_fold_seq #(
-      .NUM_CTX(NUM_CTX)
-  ) u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .job_valid_i      (job_valid),
-      .job_group_i      (job_group),
-      .job_epoch_i      (job_epoch),
-      .job_sense_i      (job_sense),
-      .job_member_mask_i(job_member_mask),
-      .job_count_i      (job_count),
-      .job_member_i     (job_member),
-      .job_operand_i    (job_operand),
-      .job_complete_i   (job_complete),
-      .job_root_i       (job_root),
-      .job_send_i       (1'b1),
-      .job_child_mask_i (job_child_mask),
-      .job_acc_i        (job_acc),
-      .job_park_i       (job_park),
-      .cancel_valid_i   (cancel_valid),
-      .cancel_group_i   (cancel_group),
-      .rd_valid_o       (rd_valid),
-      .rd_member_o      (rd_member),
-      .rd_result_i      (rd_result),
-      .wr_valid_o       (wr_valid),
-      .wr_member_o      (wr_member),
-      .wr_result_o      (wr_result),
-      .ctx_free_o       (ctx_free),
-      .ctx_valid_o      (ctx_valid),
-      .ctx_complete_o   (ctx_complete),
-      .ctx_group_o      (ctx_group),
-      .out_ready_i      (out_ready),
-      .up_valid_o       (up_valid),
-      .up_msg_o         (up_msg),
-      .dj_valid_o       (dj_valid),
-      .dj_o             (dj),
-      .retire_up_o      (retire_up),
-      .retire_dj_o      (retire_dj)
+  ddb_fold_seq u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .job_valid_i     (job_valid),
+      .job_i           (job),
+      .cancel_valid_i  (cancel_valid),
+      .cancel_group_i  (cancel_group),
+      .clear_valid_i   (clear_valid),
+      .clear_members_i (clear_members),
+      .fold_rd_valid_o (fold_rd_valid),
+      .fold_rd_ready_i (fold_rd_ready),
+      .fold_rd_member_o(fold_rd_member),
+      .fold_wr_valid_o (fold_wr_valid),
+      .fold_wr_ready_i (fold_wr_ready),
+      .fold_wr_member_o(fold_wr_member),
+      .fold_wr_data_o  (fold_wr_data),
+      .rd_data_i       (rd_data),
+      .item_free_o     (item_free),
+      .done_free_o     (done_free),
+      .done_busy_o     (done_busy),
+      .done_group_o    (done_group),
+      .abort_group_i   (abort_group),
+      .abort_busy_o    (abort_busy),
+      .drain_group_i   (drain_group),
+      .drain_busy_o    (drain_busy),
+      .out_ready_i     (out_ready),
+      .up_valid_o      (up_valid),
+      .up_msg_o        (up_msg),
+      .dj_valid_o      (dj_valid),
+      .dj_o            (dj),
+      .retire_up_o     (retire_up),
+      .retire_dj_o     (retire_dj)
   );
 
-  assign rd_result = result_reg[rd_member][FP_W-1:0];
+  // the real table, with result traffic that takes the ports away from the fold
+  ddb_result_table u_table (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .fold_rd_valid_i (fold_rd_valid),
+      .fold_rd_ready_o (fold_rd_ready),
+      .fold_rd_member_i(fold_rd_member),
+      .fold_wr_valid_i (fold_wr_valid),
+      .fold_wr_ready_o (fold_wr_ready),
+      .fold_wr_member_i(fold_wr_member),
+      .fold_wr_data_i  (fold_wr_data),
+      .res_rd_valid_i  (res_rd_valid),
+      .res_rd_ready_o  (res_rd_ready),
+      .res_rd_row_i    (MEMBER_W'($urandom)),
+      .res_wr_valid_i  (res_wr_valid),
+      .res_wr_ready_o  (res_wr_ready),
+      .res_wr_row_i    (MEMBER_W'($urandom)),
+      .res_wr_data_i   ({$urandom, $urandom}),
+      .rd_data_o       (rd_data)
+  );
+
+  bit trace = 0;
+  always @(posedge clk) begin
+    if (trace) begin
+      $display("%0d job=%b c=%b m=%0d cpl=%b | cand=%b pick=%0d lvl=%0d row=%0d chk=%b clm=%b dlv=%b go=%b fetch=%b | step=%0d add=%b(chk %b top %b) inh=%b topv=%b | wr=%b rd=%b/%b | out=%b",
+        cycle, job_valid, job.count, job.member, job.complete, u_dut.cand_valid, u_dut.cand_pick, u_dut.pick_level, u_dut.pick_row,
+        u_dut.decide_check, u_dut.decide_claim, u_dut.decide_deliver, u_dut.decide_go, u_dut.fetch_any,
+        u_dut.step_q.kind, u_dut.add_valid, u_dut.check_add, u_dut.top_take, u_dut.inhibit, u_dut.top_valid,
+        fold_wr_valid, fold_rd_valid, fold_rd_ready, up_valid|dj_valid);
+    end
+  end
+
+  // port refusals, counted to show that the pressure was real
+  int rd_refused = 0;
+  int wr_refused = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && fold_rd_valid && !fold_rd_ready) rd_refused++;
+    if (rst_n && fold_wr_valid && !fold_wr_ready) wr_refused++;
+  end
+
+  always @(negedge clk) begin
+    res_rd_valid <= $urandom_range(0, 99) < table_pressure;
+    res_wr_valid <= $urandom_range(0, 99) < table_pressure;
+    out_ready <= $urandom_range(0, 99) < ready_percent;
+  end
 
   function automatic episode_c find(logic [GROUP_W-1:0] group);
-    foreach (active[i]) begin
-      if (active[i].group == group && !active[i].finished && !active[i].aborted) begin
-        return active[i];
-      end
+    foreach (open_episodes[i]) begin
+      if (open_episodes[i].group == group) return open_episodes[i];
     end
     return null;
   endfunction
 
-  // the episode whose abort is on the cancel port
-  episode_c closing;
+  function automatic logic [NUM_MEMBERS-1:0] counted(episode_c e);
+    logic [NUM_MEMBERS-1:0] members;
+    members = '0;
+    for (int i = 0; i < e.next; i++) begin
+      if (e.inputs[i] >= 0) members[e.inputs[i]] = 1'b1;
+    end
+    return members;
+  endfunction
 
-  // member register model, port checks and outputs, in one process so that their order is fixed
+  // members leave an episode one cycle after its release or once its abort may apply
+  logic [NUM_MEMBERS-1:0] clear_next = '0;
+
+  task automatic close(episode_c e);
+    foreach (open_episodes[i]) begin
+      if (open_episodes[i] == e) begin
+        open_episodes.delete(i);
+        break;
+      end
+    end
+    members_taken &= ~cases[e.case_index].mask;
+    clear_next |= counted(e);
+    e.done = 1'b1;
+  endtask
+
+  // outputs
   always @(posedge clk) begin
-    if (rst_n && rd_valid && (owner[rd_member] < 0)) begin
-      fail($sformatf("read of member %0d, which no episode has counted", rd_member));
+    if (rst_n && (retire_up || retire_dj)) begin
+      retires_seen += int'(retire_up) + int'(retire_dj);
     end
-    if (rst_n && wr_valid) begin
-      if (owner[wr_member] < 0) begin
-        fail($sformatf("write to member %0d, which no open episode has counted", wr_member));
-      end else if (cancel_valid && closing != null && owner[wr_member] == closing.id) begin
-        fail($sformatf("write to member %0d in the cycle of its abort", wr_member));
-      end
-      if (wr_result[DATA_W-1:FP_W] != '0) begin
-        fail("fold write with upper operand bits set");
-      end
-      result_reg[wr_member] <= wr_result;
-    end
-    if (park_valid) begin
-      result_reg[park_member] <= park_value;
-    end
-
     if (rst_n && (up_valid || dj_valid) && out_ready) begin
       logic [GROUP_W-1:0] group;
       logic [FP_W-1:0] value;
@@ -240,384 +274,532 @@ module tb_fold;
         fail($sformatf("output for group %0d, which has no open episode", group));
       end else if (!e.completed) begin
         fail($sformatf("output for group %0d before its completion", group));
-      end else if (cancel_valid && cancel_group == group) begin
-        fail($sformatf("output for group %0d in the cycle of its abort", group));
+      end else if (e.cancelled) begin
+        fail($sformatf("output for cancelled group %0d", group));
       end else begin
         case_t vector;
         vector = cases[e.case_index];
         if (value !== vector.expected) begin
-          fail($sformatf(
-               "case %0d group %0d: sum %08h, expected %08h",
-               e.case_index,
-               group,
-               value,
-               vector.expected
-               ));
+          fail($sformatf("case %0d group %0d: sum %08h, expected %08h", e.case_index, group,
+                         value, vector.expected));
         end
         if (up_valid) begin
           if (vector.root || up_msg.ftype != FLIT_ARRIVE || up_msg.op != OP_FADD ||
               up_msg.epoch != e.epoch || up_msg.sense != e.sense ||
-              up_msg.operand[DATA_W-1:FP_W] != '0) begin
+              up_msg.operand[DATA_W-1:FP_W] != '0 || !retire_up) begin
             fail($sformatf("case %0d: bad up message", e.case_index));
           end
         end else begin
           if (!vector.root || dj.kind != DJ_RELEASE || dj.outcome != OUT_RELEASED ||
               dj.op != OP_FADD || dj.epoch != e.epoch || dj.sense != e.sense ||
               dj.child_ports != vector.children || !dj.local_members ||
-              dj.result[DATA_W-1:FP_W] != '0) begin
+              dj.result[DATA_W-1:FP_W] != '0 || !retire_dj) begin
             fail($sformatf("case %0d: bad down job", e.case_index));
           end
         end
-        if (!cancel_valid && (retire_up != up_valid || retire_dj != dj_valid)) begin
-          fail("retire does not follow the output");
+        e.latency = int'(cycle - e.last_cycle);
+        if (e.last_child) begin
+          worst_child_last = e.latency > worst_child_last ? e.latency : worst_child_last;
+        end else begin
+          worst_member_last = e.latency > worst_member_last ? e.latency : worst_member_last;
         end
-        e.latency  = int'(cycle - e.complete_cycle);
-        e.finished = 1'b1;
-        finished_count++;
-        for (int m = 0; m < NUM_MEMBERS; m++) begin
-          if (owner[m] == e.id) owner[m] = -1;
-        end
+        group_sense[group] = !group_sense[group];
+        released++;
+        close(e);
       end
-    end
-
-    // an abort releases the counted members and drops the episode
-    if (rst_n && cancel_valid && closing != null) begin
-      if (!closing.finished) begin
-        closing.aborted = 1'b1;
-        aborted_count++;
-        if (closing.completed) late_aborts++;
-        if (closing.completed && !(up_valid || dj_valid) &&
-            (retire_up == closing_root() || retire_dj != closing_root())) begin
-          fail("abort of a completed episode does not retire its output");
-        end
-      end
-      for (int m = 0; m < NUM_MEMBERS; m++) begin
-        if (owner[m] == closing.id) owner[m] = -1;
-      end
-      closing = null;
     end
   end
 
-  function automatic bit closing_root();
-    return cases[closing.case_index].root;
-  endfunction
-
-  // free contexts seen by the scheduler
-  always @(negedge clk) begin
-    if (rst_n && !job_valid && !cancel_valid) begin
-      int busy;
-      busy = 0;
-      foreach (active[i]) begin
-        if (active[i].started && !active[i].finished && !active[i].aborted) busy++;
-      end
-      most_contexts = busy > most_contexts ? busy : most_contexts;
-      if (u_dut.leaf_count_q != '0) queued_leaves++;
-      if (int'(ctx_free) != NUM_CTX - busy) begin
-        fail($sformatf("%0d contexts free, expected %0d", ctx_free, NUM_CTX - busy));
+  // rows are written only with the tag of an open episode that counted the row's member
+  always @(posedge clk) begin
+    if (rst_n && fold_wr_valid && fold_wr_ready) begin
+      fold_row_t row;
+      episode_c e;
+      row = fold_wr_data;
+      e = find(row.tag.group);
+      if (e == null || (e.cancelled && !(cancel_valid && cancel_group == e.group))) begin
+        fail($sformatf("row %0d written for group %0d, which has no open episode", fold_wr_member,
+                       row.tag.group));
+      end else if (!counted(e)[fold_wr_member] || row.tag.epoch != e.epoch ||
+                   row.tag.sense != e.sense) begin
+        fail($sformatf("row %0d written with a wrong tag", fold_wr_member));
       end
     end
   end
 
   // engine side
   // fields qualified by a valid are driven with noise while it is low
-  task automatic idle_inputs();
-    logic [GROUP_W-1:0] noise_group;
-    noise_group = GROUP_W'($urandom);
-    // the group of a context in use, so a leak of the noise into it would show
-    if (active.size() > 0 && $urandom_range(0, 1) == 1) begin
-      noise_group = active[$urandom_range(0, active.size() - 1)].group;
+  function automatic fold_job_t noise_job();
+    logic [$bits(fold_job_t)-1:0] bits;
+    for (int i = 0; i < $bits(fold_job_t); i += 32) begin
+      bits = (bits << 32) | $bits(fold_job_t)'($urandom);
     end
-    job_valid <= 1'b0;
-    job_count <= 1'($urandom);
-    job_complete <= 1'($urandom);
-    job_root <= 1'($urandom);
-    job_member <= MEMBER_W'($urandom);
-    job_operand <= FP_W'($urandom);
-    job_group <= noise_group;
-    cancel_valid <= 1'b0;
-  endtask
-
-  function automatic bit group_free(logic [GROUP_W-1:0] group);
-    foreach (active[i]) begin
-      if (active[i].group == group) return 1'b0;
-    end
-    return 1'b1;
+    return fold_job_t'(bits);
   endfunction
 
-  function automatic episode_c make_episode(int case_index, int last_kind);
+  task automatic idle_inputs();
+    job_valid <= 1'b0;
+    job <= noise_job();
+    cancel_valid <= 1'b0;
+    cancel_group <= GROUP_W'($urandom);
+    clear_valid <= 1'b0;
+    clear_members <= NUM_MEMBERS'({$urandom, $urandom});
+  endtask
+
+  function automatic episode_c open_episode(int case_index, logic [GROUP_W-1:0] group,
+                                            int order[$]);
     episode_c e;
     case_t vector;
-    int members[$];
-    int children[$];
     vector = cases[case_index];
     e = new();
     e.id = episode_count++;
     e.case_index = case_index;
-    do begin
-      e.group = GROUP_W'($urandom_range(NUM_GROUPS - 1));
-    end while (!group_free(
-        e.group
-    ));
-    e.epoch = EPOCH_W'($urandom);
-    e.sense = 1'($urandom);
-    for (int m = 0; m < NUM_MEMBERS; m++) begin
-      if (vector.mask[m]) members.push_back(m);
-    end
-    for (int i = 0; i < NUM_CHILDREN; i++) begin
-      if (vector.children[i]) children.push_back(NUM_MEMBERS + i);
-    end
-    members.shuffle();
-    children.shuffle();
-    // last_kind: 0 random, 1 a member last, 2 a child last
-    if (last_kind == 2 && children.size() > 0) begin
-      int last;
-      last = children.pop_back();
-      e.inputs = {members, children};
-      e.inputs.shuffle();
-      e.inputs.push_back(last);
-    end else if (last_kind == 1 && members.size() > 0) begin
-      int last;
-      last = members.pop_back();
-      e.inputs = {members, children};
-      e.inputs.shuffle();
-      e.inputs.push_back(last);
-    end else begin
-      e.inputs = {members, children};
-      e.inputs.shuffle();
-    end
+    e.group = group;
+    e.epoch = group_epoch[group];
+    e.sense = group_sense[group];
+    e.inputs = order;
     e.next = 0;
-    e.abort_after = -1;
+    e.cancel_at = -1;
+    e.hold_at = -1;
+    open_episodes.push_back(e);
+    all_episodes.push_back(e);
+    members_taken |= vector.mask;
     return e;
   endfunction
 
-  // one engine slot: the next input of an episode, or its abort
-  task automatic drive_input(episode_c e);
+  function automatic void random_order(int case_index, ref int order[$]);
+    case_t vector;
+    vector = cases[case_index];
+    order.delete();
+    for (int m = 0; m < NUM_MEMBERS; m++) begin
+      if (vector.mask[m]) order.push_back(m);
+    end
+    for (int i = 0; i < NUM_CHILDREN; i++) begin
+      if (vector.children[i]) order.push_back(-1 - i);
+    end
+    order.shuffle();
+  endfunction
+
+  // an episode whose inputs are all counted is done on the engine side
+  function automatic bit can_issue(episode_c e);
+    if (e.cancelled || e.next >= e.inputs.size()) return 1'b0;
+    if (e.hold_at >= 0 && e.next >= e.hold_at) return 1'b0;
+    if (e.inputs[e.next] >= 0 && item_free == '0) return 1'b0;
+    if (e.next == e.inputs.size() - 1 && done_free == '0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // one engine decision on the next input of an episode
+  task automatic issue(episode_c e);
     case_t vector;
     int source;
     bit last;
     vector = cases[e.case_index];
-    park_valid <= 1'b0;
-
-    if (e.abort_after >= 0 && e.next >= e.abort_after) begin
-      cancel_valid <= 1'b1;
-      cancel_group <= e.group;
-      closing = e;
-      e.cancel_sent = 1'b1;
-      e.abort_after = -1;
-      return;
-    end
-
     source = e.inputs[e.next];
-    last   = e.next == e.inputs.size() - 1;
+    last = e.next == e.inputs.size() - 1;
     e.next++;
-    if (source >= NUM_MEMBERS && !last) begin
+    if (source < 0 && !last) begin
       return;
     end
-
     job_valid <= 1'b1;
-    job_group <= e.group;
-    job_epoch <= e.epoch;
-    job_sense <= e.sense;
-    job_member_mask <= vector.mask;
-    job_count <= source < NUM_MEMBERS;
-    job_member <= MEMBER_W'(source % NUM_MEMBERS);
-    job_operand <= source < NUM_MEMBERS ? vector.operand[source] : FP_W'($urandom);
-    job_complete <= last;
-    job_root <= vector.root;
-    job_child_mask <= vector.children;
-    job_acc <= last ? {vector.partial[1], vector.partial[0]} : DATA_W'({$urandom, $urandom});
-    job_park <= last ? {vector.partial[3], vector.partial[2]} : DATA_W'({$urandom, $urandom});
-    e.started = 1'b1;
+    job.group <= e.group;
+    job.epoch <= e.epoch;
+    job.sense <= e.sense;
+    job.member_mask <= vector.mask;
+    job.count <= source >= 0;
+    job.member <= source >= 0 ? MEMBER_W'(source) : MEMBER_W'($urandom);
+    job.operand <= source >= 0 ? vector.operand[source] : FP_W'($urandom);
+    job.complete <= last;
+    job.root <= vector.root;
+    job.send <= 1'b1;
+    job.child_mask <= vector.children;
+    job.acc <= {vector.partial[1], vector.partial[0]};
+    job.park <= {vector.partial[3], vector.partial[2]};
     if (last) begin
       e.completed = 1'b1;
-      e.complete_cycle = cycle + 1;
+      e.last_cycle = cycle;
+      e.last_child = source < 0;
+      retires_expected++;
     end
   endtask
 
-  // park a member operand one cycle ahead of its job, as the arrival port would
-  task automatic park(episode_c e);
-    int source;
-    if (e.next >= e.inputs.size()) return;
-    if (e.abort_after >= 0 && e.next >= e.abort_after) return;
-    source = e.inputs[e.next];
-    if (source < NUM_MEMBERS) begin
-      park_valid  <= 1'b1;
-      park_member <= MEMBER_W'(source);
-      park_value  <= {32'($urandom), cases[e.case_index].operand[source]};
-      owner[source] = e.id;
-    end
+  // cancel of a group, then the members once the sequencer holds none of its work
+  episode_c closing;
+  int closing_wait;
+
+  task automatic cancel(episode_c e);
+    cancel_valid <= 1'b1;
+    cancel_group <= e.group;
+    e.cancelled = 1'b1;
+    if (e.completed) retires_expected--;
+    closing = e;
+    closing_wait = 0;
   endtask
 
-  function automatic bit fits(int case_index);
-    return (cases[case_index].mask & in_use) == '0;
-  endfunction
+  // one cycle of the engine model
+  int gap = 0;
 
-  function automatic int open_count();
-    int count;
-    count = 0;
-    foreach (active[i]) begin
-      if (!active[i].finished && !active[i].aborted) count++;
+  task automatic step();
+    @(negedge clk);
+    idle_inputs();
+    if (clear_next != '0) begin
+      clear_valid <= 1'b1;
+      clear_members <= clear_next;
+      clear_next = '0;
     end
-    return count;
-  endfunction
 
-  task automatic retire_done();
-    for (int i = active.size() - 1; i >= 0; i--) begin
-      if (active[i].finished || active[i].aborted) begin
-        if (active[i].abort_after < 0) begin
-          in_use &= ~cases[active[i].case_index].mask;
-          active.delete(i);
-        end
-      end
-    end
-  endtask
-
-  // random traffic: several episodes interleaved, random order, random aborts
-  task automatic run_random(int first_case, int case_limit, bit with_aborts);
-    int pending[$];
-    for (int k = first_case; k < case_limit; k++) pending.push_back(k);
-
-    while (pending.size() > 0 || active.size() > 0) begin
-      episode_c e;
-      episode_c ready[$];
-
-      // start episodes while contexts are left
-      for (int w = 0; w < pending.size() && w < WINDOW; w++) begin
-        if (open_count() < NUM_CTX && fits(pending[w])) begin
-          e = make_episode(pending[w], $urandom_range(2));
-          if (with_aborts && ($urandom_range(99) < ABORT_PERCENT)) begin
-            e.abort_after = $urandom_range(1, e.inputs.size());
-          end
-          in_use |= cases[pending[w]].mask;
-          active.push_back(e);
-          pending.delete(w);
-          w--;
-        end
-      end
-
-      // an episode that still has an input or an abort to send
-      foreach (active[i]) begin
-        if (!active[i].cancel_sent && (active[i].next < active[i].inputs.size() ||
-                                   active[i].abort_after >= 0)) begin
-          ready.push_back(active[i]);
-        end
-      end
-
-      if (ready.size() > 0) begin
-        e = ready[$urandom_range(ready.size()-1)];
-        park(e);
-        @(posedge clk);
-        out_ready <= ($urandom_range(99) < READY_PERCENT);
-        drive_input(e);
-        @(posedge clk);
-        out_ready <= ($urandom_range(99) < READY_PERCENT);
-        idle_inputs();
+    // an abort applies to the members only once the sequencer holds no work of the group
+    if (closing != null) begin
+      abort_group <= closing.group;
+      if (closing_wait > 0 && !abort_busy) begin
+        group_epoch[closing.group] = group_epoch[closing.group] + 1'b1;
+        group_sense[closing.group] = 1'b0;
+        aborted++;
+        close(closing);
+        closing = null;
       end else begin
-        @(posedge clk);
-        out_ready <= ($urandom_range(99) < READY_PERCENT);
+        closing_wait++;
+        if (closing_wait > 100) $fatal(1, "sequencer holds work of a cancelled group");
       end
-      retire_done();
+      return;
+    end
+
+    foreach (open_episodes[i]) begin
+      if (open_episodes[i].cancel_at >= 0 && open_episodes[i].next >= open_episodes[i].cancel_at &&
+          !open_episodes[i].cancelled) begin
+        cancel(open_episodes[i]);
+        return;
+      end
+    end
+
+    gap++;
+    if (gap >= job_gap) begin
+      episode_c ready[$];
+      foreach (open_episodes[i]) begin
+        if (can_issue(open_episodes[i])) ready.push_back(open_episodes[i]);
+      end
+      if (ready.size() > 0) begin
+        issue(ready[$urandom_range(0, ready.size() - 1)]);
+        gap = 0;
+      end
     end
   endtask
 
-  // one episode alone, to measure the cycles from its completion to its output
-  task automatic run_alone(int case_index, int last_kind, output int latency);
-    episode_c e;
-    e = make_episode(case_index, last_kind);
-    in_use |= cases[case_index].mask;
-    active.push_back(e);
-    out_ready <= 1'b1;
-    while (e.next < e.inputs.size()) begin
-      bit last;
-      last = e.next == e.inputs.size() - 1;
-      // the last input waits until everything before it has been folded
-      if (last) repeat (40) @(posedge clk);
-      park(e);
-      @(posedge clk);
-      drive_input(e);
-      @(posedge clk);
-      idle_inputs();
+  task automatic run_until_idle();
+    int quiet;
+    quiet = 0;
+    while (quiet < IDLE_WAIT) begin
+      bit busy;
+      step();
+      busy = open_episodes.size() > 0 || closing != null;
+      quiet = busy ? 0 : quiet + 1;
     end
-    while (!e.finished) @(posedge clk);
-    latency = e.latency;
-    retire_done();
   endtask
 
-  function automatic int pick_case(bit full, bit with_children);
-    foreach (cases[k]) begin
-      if ((cases[k].mask == '1) == full && (with_children ? cases[k].children == '1 :
-                                            cases[k].children == '0)) begin
-        return k;
-      end
-    end
-    $fatal(1, "no case with full=%0d children=%0d", full, with_children);
-    return 0;
+  // run until the held inputs are the only ones left and the sequencer has gone quiet
+  task automatic settle(episode_c e);
+    while (e.next < e.hold_at) step();
+    repeat (IDLE_WAIT) step();
+  endtask
+
+  function automatic logic [GROUP_W-1:0] free_group();
+    logic [GROUP_W-1:0] group;
+    do begin
+      group = GROUP_W'($urandom);
+    end while (find(group) != null);
+    return group;
   endfunction
+
+  function automatic int pick_case(int kind);
+    int found[$];
+    foreach (cases[i]) begin
+      case (kind)
+        0: if ($countones(cases[i].mask) inside {[2 : 4]}) found.push_back(i);
+        1: if (cases[i].mask == 64'hFF) found.push_back(i);
+        2: if (cases[i].mask == '1 && cases[i].children == '0) found.push_back(i);
+        3: if (cases[i].mask == '1 && cases[i].children == '1) found.push_back(i);
+        4: if (cases[i].mask == '0 && cases[i].children == '1) found.push_back(i);
+        5: if ($countones(cases[i].mask) == 4 && cases[i].mask[3:0] == 4'hF) found.push_back(i);
+        6: if ($countones(cases[i].mask) inside {[1 : 6]}) found.push_back(i);
+        default: found.push_back(i);
+      endcase
+    end
+    if (found.size() == 0) $fatal(1, "no vector of kind %0d", kind);
+    return found[$urandom_range(0, found.size() - 1)];
+  endfunction
+
+  // tests
+
+  // every order of the members of small masks, children interleaved at random
+  task automatic test_orders_small();
+    int done_cases;
+    done_cases = 0;
+    foreach (cases[i]) begin
+      int members[$];
+      int count;
+      if (!($countones(cases[i].mask) inside {[2 : 4]})) continue;
+      if (done_cases++ >= 24) break;
+      members.delete();
+      for (int m = 0; m < NUM_MEMBERS; m++) if (cases[i].mask[m]) members.push_back(m);
+      count = 1;
+      for (int k = 2; k <= members.size(); k++) count *= k;
+      for (int p = 0; p < count; p++) begin
+        int order[$];
+        int pool[$];
+        int code;
+        pool = members;
+        code = p;
+        order.delete();
+        for (int k = pool.size(); k > 0; k--) begin
+          order.push_back(pool[code % k]);
+          pool.delete(code % k);
+          code /= k;
+        end
+        for (int c = 0; c < NUM_CHILDREN; c++) begin
+          if (cases[i].children[c]) order.insert($urandom_range(0, order.size()), -1 - c);
+        end
+        job_gap = 1 + (p % 3);
+        void'(open_episode(i, free_group(), order));
+        run_until_idle();
+      end
+    end
+  endtask
+
+  // DR-24: members 0 to 7 in the two orders that read a partial of the wrong level
+  task automatic test_dr24();
+    int orders[2][8] = '{'{1, 0, 6, 7, 5, 4, 2, 3}, '{1, 0, 4, 5, 6, 7, 2, 3}};
+    for (int round = 0; round < 8; round++) begin
+      for (int o = 0; o < 2; o++) begin
+        int order[$];
+        order.delete();
+        foreach (orders[o][k]) order.push_back(orders[o][k]);
+        job_gap = 1 + (round % 3);
+        table_pressure = (round >= 4) ? 90 : 0;
+        void'(open_episode(pick_case(1), free_group(), order));
+        run_until_idle();
+      end
+    end
+    table_pressure = 0;
+  endtask
+
+  // random orders and masks at 64 members, one episode at a time
+  task automatic test_random();
+    foreach (cases[i]) begin
+      int order[$];
+      random_order(i, order);
+      job_gap = $urandom_range(1, 3);
+      table_pressure = $urandom_range(0, 1) ? 90 : 0;
+      ready_percent = $urandom_range(0, 1) ? 100 : 60;
+      void'(open_episode(i, free_group(), order));
+      run_until_idle();
+    end
+    table_pressure = 0;
+    ready_percent = 100;
+  endtask
+
+  // sibling nodes finishing in the same cycle and close together
+  task automatic test_siblings();
+    for (int gap_last = 0; gap_last < 6; gap_last++) begin
+      for (int shape = 0; shape < 2; shape++) begin
+        int order[$];
+        int members[$];
+        int index;
+        episode_c e;
+        index = pick_case(shape == 0 ? 5 : 1);
+        order.delete();
+        if (shape == 0) begin
+          order = '{0, 2, 1, 3};
+        end else begin
+          order = '{0, 1, 2, 4, 5, 6, 3, 7};
+        end
+        members.delete();
+        for (int m = 0; m < NUM_MEMBERS; m++) if (cases[index].mask[m]) members.push_back(m);
+        foreach (order[k]) order[k] = members[order[k]];
+        e = open_episode(index, free_group(), order);
+        e.hold_at = order.size() - 2;
+        job_gap = 1;
+        settle(e);
+        e.hold_at = -1;
+        job_gap = gap_last + 1;
+        run_until_idle();
+      end
+    end
+    job_gap = 2;
+  endtask
+
+  // the worst burst: the last eight arrivals each the last of its block of eight
+  task automatic test_burst();
+    for (int round = 0; round < 12; round++) begin
+      int order[$];
+      int last[$];
+      episode_c e;
+      int index;
+      index = pick_case(2);
+      order.delete();
+      last.delete();
+      for (int block = 0; block < NUM_MEMBERS / 8; block++) begin
+        int slots[$];
+        for (int k = 0; k < 8; k++) slots.push_back(8 * block + k);
+        slots.shuffle();
+        last.push_back(slots.pop_back());
+        foreach (slots[k]) order.push_back(slots[k]);
+      end
+      order.shuffle();
+      last.shuffle();
+      foreach (last[k]) order.push_back(last[k]);
+      table_pressure = (round % 2) ? 95 : 0;
+      e = open_episode(index, free_group(), order);
+      e.hold_at = order.size() - 8;
+      job_gap = 2;
+      settle(e);
+      trace = round == 0;
+      e.hold_at = -1;
+      run_until_idle();
+      trace = 0;
+      if (e.latency > MEMBER_LAST_BOUND) begin
+        fail($sformatf("burst finished %0d cycles after the last member, bound %0d", e.latency,
+                       MEMBER_LAST_BOUND));
+      end
+    end
+
+    // last input a child, with and without local members
+    for (int round = 0; round < 12; round++) begin
+      int order[$];
+      episode_c e;
+      int index;
+      index = pick_case((round % 2) ? 4 : 3);
+      random_order(index, order);
+      // a child last
+      foreach (order[k]) begin
+        if (order[k] < 0) begin
+          int child;
+          child = order[k];
+          order.delete(k);
+          order.push_back(child);
+          break;
+        end
+      end
+      table_pressure = (round % 4 >= 2) ? 95 : 0;
+      e = open_episode(index, free_group(), order);
+      e.hold_at = order.size() - 1;
+      settle(e);
+      trace = round < 2;
+      e.hold_at = -1;
+      run_until_idle();
+      if (e.latency > CHILD_LAST_BOUND) begin
+        fail($sformatf("%0d cycles after a last child with %0d leaves, bound %0d", e.latency,
+                       $countones(cases[index].children) + (cases[index].mask != '0),
+                       CHILD_LAST_BOUND));
+      end
+    end
+    table_pressure = 0;
+  endtask
+
+  // a group cancelled in mid-chain, and DR-26: its member arrives at once in another group
+  task automatic test_cancel();
+    for (int round = 0; round < 20; round++) begin
+      int order[$];
+      episode_c g;
+      episode_c h;
+      int index;
+      index = pick_case(2);
+      random_order(index, order);
+      table_pressure = (round % 2) ? 90 : 0;
+      job_gap = 1 + (round % 2);
+      g = open_episode(index, free_group(), order);
+      g.cancel_at = $urandom_range(8, order.size() - 1);
+      while (!g.done) step();
+
+      // the member that the cancelled chain was heading for comes first in the next group
+      index = pick_case(6);
+      random_order(index, order);
+      h = open_episode(index, free_group(), order);
+      run_until_idle();
+    end
+    table_pressure = 0;
+    job_gap = 2;
+  endtask
+
+  // many groups open at once on disjoint members, some cancelled
+  task automatic test_many();
+    int started;
+    started = 0;
+    table_pressure = 60;
+    ready_percent = 70;
+    while (started < 400) begin
+      for (int tries = 0; tries < 4; tries++) begin
+        int index;
+        index = pick_case(6);
+        if ((cases[index].mask & members_taken) == '0 && open_episodes.size() < 16) begin
+          int order[$];
+          episode_c e;
+          random_order(index, order);
+          e = open_episode(index, free_group(), order);
+          if ($urandom_range(0, 9) == 0) e.cancel_at = $urandom_range(0, order.size() - 1);
+          started++;
+        end
+      end
+      job_gap = $urandom_range(1, 2);
+      step();
+    end
+    run_until_idle();
+    table_pressure = 0;
+    ready_percent = 100;
+  endtask
+
+  string test_name;
+  int unsigned seed;
 
   initial begin
-    int latency;
-    int member_case;
-    int child_case;
-
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
     load("dv/tests/cases/fold_vectors.txt");
-    for (int m = 0; m < NUM_MEMBERS; m++) owner[m] = -1;
-    in_use = '0;
-    out_ready = 1'b0;
-    park_valid = 1'b0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      group_epoch[g] = EPOCH_W'($urandom);
+      group_sense[g] = 1'b0;
+    end
+    abort_group = '0;
+    drain_group = '0;
+    res_rd_valid = 1'b0;
+    res_wr_valid = 1'b0;
+    out_ready = 1'b1;
     idle_inputs();
-    job_group = '0;
-    job_epoch = '0;
-    job_sense = 1'b0;
-    job_member_mask = '0;
-    job_member = '0;
-    job_operand = '0;
-    job_root = 1'b0;
-    job_child_mask = '0;
-    job_acc = '0;
-    job_park = '0;
-    cancel_group = '0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
 
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (2) @(posedge clk);
+    if (test_name inside {"all", "orders_small"}) test_orders_small();
+    if (test_name inside {"all", "dr24"}) test_dr24();
+    if (test_name inside {"all", "siblings"}) test_siblings();
+    if (test_name inside {"all", "burst"}) test_burst();
+    if (test_name inside {"all", "random"}) test_random();
+    if (test_name inside {"all", "cancel"}) test_cancel();
+    if (test_name inside {"all", "many"}) test_many();
+    run_until_idle();
 
-    // every case once without aborts, then every case again with aborts
-    run_random(0, cases.size(), 1'b0);
-    if (aborted_count != 0) $fatal(1, "abort without a planned abort");
-    run_random(0, cases.size(), 1'b1);
-    $display("episodes %0d, finished %0d, aborted %0d", episode_count, finished_count,
-             aborted_count);
-    $display(
-        "contexts in use at once %0d, aborts after completion %0d, cycles with queued leaves %0d",
-        most_contexts, late_aborts, queued_leaves);
-    if (aborted_count == 0 || late_aborts == 0) $fatal(1, "aborts not covered");
-    if (most_contexts < NUM_CTX) $fatal(1, "never more than %0d episodes at once", most_contexts);
-    if (queued_leaves == 0) $fatal(1, "the leaf queue was never used");
+    // nothing is left behind
+    foreach (all_episodes[i]) begin
+      if (!all_episodes[i].done) fail($sformatf("episode %0d never finished", i));
+    end
+    if (item_free != FOLD_ITEM_FREE_W'(FOLD_ITEMS) || done_free != FOLD_DONE_FREE_W'(FOLD_DONE)) begin
+      fail("sequencer not empty at the end");
+    end
+    if (u_dut.row_valid != '0) fail($sformatf("rows left valid: %h", u_dut.row_valid));
+    if (retires_seen != retires_expected) begin
+      fail($sformatf("%0d retires, expected %0d", retires_seen, retires_expected));
+    end
+    if (released == 0) fail("no episode was released");
 
-    // latency after the last input
-    member_case = pick_case(1'b1, 1'b0);
-    child_case  = pick_case(1'b1, 1'b1);
-    for (int round = 0; round < LATENCY_ROUNDS; round++) begin
-      run_alone(member_case, 1, latency);
-      max_latency_member = latency > max_latency_member ? latency : max_latency_member;
-      run_alone(child_case, 2, latency);
-      max_latency_child = latency > max_latency_child ? latency : max_latency_child;
+    $display("%0d episodes: %0d released, %0d aborted", all_episodes.size(), released, aborted);
+    $display("worst latency %0d after a last member, %0d after a last child", worst_member_last,
+             worst_child_last);
+    $display("table refused %0d fold reads and %0d fold writes", rd_refused, wr_refused);
+    if (errors == 0) begin
+      $display("PASS tb_fold %s", test_name);
+    end else begin
+      $display("FAIL tb_fold %s: %0d errors", test_name, errors);
     end
-    $display(
-        "latency after the last input: %0d cycles with a member last (64 members, no children), %0d with a child last",
-        max_latency_member, max_latency_child);
-    if (max_latency_member > MEMBER_LAST_BOUND) begin
-      fail($sformatf("member-last latency %0d above %0d", max_latency_member, MEMBER_LAST_BOUND));
-    end
-    if (max_latency_child > CHILD_LAST_BOUND) begin
-      fail($sformatf("child-last latency %0d above %0d", max_latency_child, CHILD_LAST_BOUND));
-    end
-
-    repeat (20) @(posedge clk);
-    if (errors != 0) begin
-      $fatal(1, "%0d errors", errors);
-    end
-    $display("PASS tb_fold");
     $finish;
   end
 
