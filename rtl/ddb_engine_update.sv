@@ -8,7 +8,6 @@ module ddb_engine_update
     input  logic          [     COUNT_W-1:0]             reload_i,
     input  logic                                         member_in_i,
     input  logic                                         fault_i,
-    input  logic                                         fold_full_i,
     input  logic          [      PORT_W-1:0]             parent_port_i,
     input  logic          [      DATA_W-1:0]             combined_i,
     input  logic          [      TICK_W-1:0]             tick_i,
@@ -149,8 +148,6 @@ module ddb_engine_update
           dec_o.outcome = OUT_REF_ABORTED;
           abort = 1'b1;
           abort_cause = CAUSE_LINK;
-        end else if (fold_group && fold_full_i) begin
-          dec_o.outcome = OUT_REF_FOLD;
         end else begin
           dec_o.counted = 1'b1;
           count = 1'b1;

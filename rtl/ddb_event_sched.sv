@@ -44,22 +44,21 @@ module ddb_event_sched
     input logic                 retire_dj_i,
 
     // fold sequencer
-    input logic [FOLD_FREE_W-1:0]              fold_free_i,
-    input logic [   FOLD_CTX-1:0]              fold_ctx_valid_i,
-    input logic [   FOLD_CTX-1:0]              fold_ctx_complete_i,
-    input logic [   FOLD_CTX-1:0][GROUP_W-1:0] fold_ctx_group_i,
-    input logic                                fold_job_valid_i,
-    input logic                                fold_job_complete_i,
-    input logic [    GROUP_W-1:0]              fold_job_group_i,
-    input logic                                fold_retire_up_i,
-    input logic                                fold_retire_dj_i,
+    input logic [FOLD_ITEM_FREE_W-1:0]              fold_item_free_i,
+    input logic [FOLD_DONE_FREE_W-1:0]              fold_done_free_i,
+    input logic [       FOLD_DONE-1:0]              fold_done_busy_i,
+    input logic [       FOLD_DONE-1:0][GROUP_W-1:0] fold_done_group_i,
+    input logic                                     fold_job_valid_i,
+    input logic                                     fold_job_complete_i,
+    input logic [         GROUP_W-1:0]              fold_job_group_i,
+    input logic                                     fold_retire_up_i,
+    input logic                                     fold_retire_dj_i,
 
     // engine
     output logic   ev_valid_o,
     output event_t ev_o,
     output logic   ev_up_o,
-    output logic   ev_dj_o,
-    output logic   ev_fold_full_o
+    output logic   ev_dj_o
 );
 
   localparam int unsigned SRC_ARRIVE = 0;
@@ -77,8 +76,7 @@ module ddb_event_sched
   localparam int unsigned SRC_PARENT = NUM_SOURCES;
   localparam int unsigned SRC_CHECK = SRC_PARENT + NUM_PARENTS;
   localparam int unsigned NUM_GROUPED = SRC_CHECK + 1;
-  // one context stays out of reach of local arrivals, so a completion can always get one
-  localparam int unsigned FOLD_OPEN_MAX = FOLD_CTX - 1;
+  localparam int unsigned FOLD_RESV_W = $clog2(FOLD_LAG + 1);
 
   typedef struct packed {
     logic               valid;
@@ -105,8 +103,6 @@ module ddb_event_sched
   logic                                      ev_up_q;
   logic                                      ev_up_d;
   logic                                      ev_dj_q;
-  logic                                      ev_fold_full_q;
-  logic                                      ev_fold_full_d;
 
   logic                                      route_active;
   logic                                      up_room;
@@ -127,24 +123,23 @@ module ddb_event_sched
   // fold work
   logic       [NUM_GROUPED-1:0][GROUP_W-1:0] source_group;
   logic       [NUM_GROUPED-1:0]              source_held;
-  logic       [NUM_GROUPED-1:0]              source_ctx;
-  logic       [   FOLD_LAG-1:0]              fold_resv_q;
+  logic       [   FOLD_LAG-1:0]              item_resv_q;
+  logic       [   FOLD_LAG-1:0]              done_resv_q;
   logic       [            1:0]              granted_q;
-  logic       [FOLD_FREE_W-1:0]              fold_resv;
-  logic                                      fold_room;
-  logic                                      fold_need;
-  logic                                      open_need;
+  logic       [FOLD_RESV_W-1:0]              item_resv;
+  logic       [FOLD_RESV_W-1:0]              done_resv;
+  logic                                      item_room;
+  logic                                      done_room;
+  logic                                      item_need;
+  logic                                      done_need;
 
   // operator of every group
   logic       [ NUM_GROUPS-1:0]              fadd_q;
   cmd_track_t [   FOLD_LAG-1:0]              cmd_track_q;
   cmd_track_t                                cmd_track_d;
   logic       [NUM_GROUPED-1:0]              source_fadd;
-  logic       [NUM_SOURCES-1:0]              source_fold;
-  logic       [NUM_SOURCES-1:0]              source_open;
-  logic       [   FOLD_LAG-1:0]              open_resv_q;
-  logic       [FOLD_FREE_W-1:0]              open_count;
-  logic                                      open_full;
+  logic       [NUM_SOURCES-1:0]              source_item;
+  logic       [NUM_SOURCES-1:0]              source_done;
 
   logic                                      grant_check;
   logic                                      grant_parent;
@@ -208,76 +203,64 @@ module ddb_event_sched
     end
   end
 
-  // An event waits while its group has a finished sum on the way out, so that nothing overtakes
-  // the fold's output. The completion becomes visible in the contexts only a cycle after s3, and
-  // the event granted two cycles earlier is still unseen, so both are matched by group here.
-  // A check or sweep behind an event of its group also waits, because that event can be the
-  // only source of its episode and may complete it before the fold holds a context.
+  // An event waits while its group has a completion in the fold sequencer, so that nothing
+  // overtakes the fold's output. The completion becomes visible in the sequencer only a cycle
+  // after s3, so the completing job itself is matched too. An event that can abort or release
+  // also waits behind the event granted two cycles earlier on its group, which the engine may
+  // have found complete without the sequencer knowing yet. Work items never hold a group.
   always_comb begin
     source_held = '0;
-    source_ctx  = '0;
     for (int source = 0; source < NUM_GROUPED; source++) begin
       logic complete_hit;
       logic behind;
       complete_hit = fold_job_valid_i && fold_job_complete_i &&
           (fold_job_group_i == source_group[source]);
-      source_ctx[source] = fold_job_valid_i && (fold_job_group_i == source_group[source]);
-      for (int c = 0; c < FOLD_CTX; c++) begin
-        if (fold_ctx_valid_i[c] && (fold_ctx_group_i[c] == source_group[source])) begin
-          source_ctx[source] = 1'b1;
-          complete_hit = complete_hit || fold_ctx_complete_i[c];
+      for (int e = 0; e < FOLD_DONE; e++) begin
+        if (fold_done_busy_i[e] && (fold_done_group_i[e] == source_group[source])) begin
+          complete_hit = 1'b1;
         end
       end
-      // the context that an event two cycles ahead is opening is not visible yet either
       behind = granted_q[1] && (ev_q.group == source_group[source]) &&
-          (source_ctx[source] || fold_resv_q[1] || (source == SRC_SWEEP) ||
-           (source == SRC_CHECK));
-      source_held[source] = FP32_EN && (complete_hit || behind);
+          ((source == SRC_SWEEP) || (source == SRC_CMD) || (source >= SRC_PARENT));
+      source_held[source] = FP32_EN && source_fadd[source] && (complete_hit || behind);
     end
   end
 
-  // only counted sources open fold work, and one without a context reserves one until s3
+  // A counted FADD member needs a work item, and a counted FADD source may complete the episode
+  // and need a completion entry. Both are reserved from the grant until the job reaches the
+  // sequencer at s3.
+  // In the last stage the job is at the sequencer, and only a completing job keeps its entry.
   always_comb begin
-    fold_resv = '0;
-    for (int stage = 0; stage < FOLD_LAG; stage++) begin
-      fold_resv = fold_resv + FOLD_FREE_W'(fold_resv_q[stage]);
+    item_resv = '0;
+    done_resv = '0;
+    for (int stage = 0; stage < FOLD_LAG - 1; stage++) begin
+      item_resv = item_resv + FOLD_RESV_W'(item_resv_q[stage]);
+      done_resv = done_resv + FOLD_RESV_W'(done_resv_q[stage]);
     end
+    item_resv = item_resv + FOLD_RESV_W'(item_resv_q[FOLD_LAG-1] && fold_job_valid_i);
+    done_resv = done_resv + FOLD_RESV_W'(done_resv_q[FOLD_LAG-1] && fold_job_valid_i &&
+                                          fold_job_complete_i);
   end
 
-  assign fold_room = !FP32_EN || (fold_free_i > fold_resv);
+  assign item_room = !FP32_EN || (32'(fold_item_free_i) > 32'(item_resv));
+  assign done_room = !FP32_EN || (32'(fold_done_free_i) > 32'(done_resv));
 
-  // episodes holding a context without their sum, and local arrivals on the way to open one
   always_comb begin
-    open_count = '0;
-    for (int c = 0; c < FOLD_CTX; c++) begin
-      open_count = open_count + FOLD_FREE_W'(fold_ctx_valid_i[c] && !fold_ctx_complete_i[c]);
-    end
-    for (int stage = 0; stage < FOLD_LAG; stage++) begin
-      open_count = open_count + FOLD_FREE_W'(open_resv_q[stage]);
-    end
-  end
-
-  assign open_full = open_count >= FOLD_FREE_W'(FOLD_OPEN_MAX);
-
-  // Only an FADD arrival or child ARRIVE without a context needs one. A local arrival that would
-  // open an episode past the limit is granted anyway and refused by the engine, so it never
-  // holds up the arrival queue.
-  always_comb begin
-    source_fold = '0;
-    source_fold[SRC_ARRIVE] = source_fadd[SRC_ARRIVE] && !source_ctx[SRC_ARRIVE];
+    source_item = '0;
+    source_done = '0;
+    source_item[SRC_ARRIVE] = source_fadd[SRC_ARRIVE];
+    source_done[SRC_ARRIVE] = source_fadd[SRC_ARRIVE];
     for (int child = 0; child < NUM_CHILDREN; child++) begin
-      source_fold[SRC_CHILD+child] = source_fadd[SRC_CHILD+child] &&
-          !source_ctx[SRC_CHILD+child] && (rx_msg_i[child].ftype == FLIT_ARRIVE);
+      source_done[SRC_CHILD+child] = source_fadd[SRC_CHILD+child] &&
+          (rx_msg_i[child].ftype == FLIT_ARRIVE);
     end
-    source_open = '0;
-    source_open[SRC_ARRIVE] = source_fold[SRC_ARRIVE] && !open_full;
   end
 
   always_comb begin
     other_ready = '0;
     for (int source = 0; source < NUM_SOURCES; source++) begin
       other_ready[source] = full_room && other_request[source] && !source_held[source] &&
-          (fold_room || !source_fold[source] || ((source == SRC_ARRIVE) && open_full));
+          (item_room || !source_item[source]) && (done_room || !source_done[source]);
     end
   end
 
@@ -354,10 +337,8 @@ module ddb_event_sched
   end
 
   assign ev_up_d = !grant_parent && route_active;
-  assign ev_fold_full_d = grant_other && other_pick[SRC_ARRIVE] && source_fold[SRC_ARRIVE] &&
-      open_full;
-  assign fold_need = grant_other && (|(other_pick & source_fold)) && !ev_fold_full_d;
-  assign open_need = grant_other && (|(other_pick & source_open));
+  assign item_need = grant_other && (|(other_pick & source_item));
+  assign done_need = grant_other && (|(other_pick & source_done));
 
   // operator bit from the command responses, in grant order
   always_comb begin
@@ -429,15 +410,14 @@ module ddb_event_sched
       ev_q <= '0;
       ev_up_q <= 1'b0;
       ev_dj_q <= 1'b0;
-      fold_resv_q <= '0;
-      open_resv_q <= '0;
+      item_resv_q <= '0;
+      done_resv_q <= '0;
       granted_q <= '0;
-      ev_fold_full_q <= 1'b0;
       fadd_q <= '0;
       cmd_track_q <= '0;
     end else begin
-      fold_resv_q <= {fold_resv_q[FOLD_LAG-2:0], fold_need};
-      open_resv_q <= {open_resv_q[FOLD_LAG-2:0], open_need};
+      item_resv_q <= {item_resv_q[FOLD_LAG-2:0], item_need};
+      done_resv_q <= {done_resv_q[FOLD_LAG-2:0], done_need};
       cmd_track_q <= {cmd_track_q[FOLD_LAG-2:0], cmd_track_d};
       if (cmd_resp_valid_i) begin
         fadd_q[cmd_track_q[FOLD_LAG-1].group] <= FP32_EN && (cmd_resp_i.entry.op == OP_FADD);
@@ -455,7 +435,6 @@ module ddb_event_sched
         ev_q <= ev_d;
         ev_up_q <= ev_up_d;
         ev_dj_q <= 1'b1;
-        ev_fold_full_q <= ev_fold_full_d;
       end
     end
   end
@@ -465,7 +444,6 @@ module ddb_event_sched
   assign ev_o = ev_q;
   assign ev_up_o = ev_up_q;
   assign ev_dj_o = ev_dj_q;
-  assign ev_fold_full_o = ev_fold_full_q;
 
   logic unused_cmd_resp;
   assign unused_cmd_resp = ^cmd_resp_i;
@@ -483,12 +461,11 @@ module ddb_event_sched
   `DDB_ASSERT(a_cmd_kind, cmd_valid_i |-> (cmd_event_i.kind == EV_CMD))
   `DDB_ASSERT(a_up_resv_not_negative, 32'(retire_up_i) + 32'(fold_retire_up_i) <= 32'(up_resv_q))
   `DDB_ASSERT(a_dj_resv_not_negative, 32'(retire_dj_i) + 32'(fold_retire_dj_i) <= 32'(dj_resv_q))
-  `DDB_ASSERT(a_fold_resv_bounded, 32'(fold_resv) <= FOLD_LAG / 2)
+  `DDB_ASSERT(a_item_resv_bounded, 32'(item_resv) <= FOLD_LAG / 2)
+  `DDB_ASSERT(a_done_resv_bounded, 32'(done_resv) <= FOLD_LAG / 2)
   `DDB_ASSERT(a_cmd_resp_tracked, cmd_resp_valid_i |-> cmd_track_q[FOLD_LAG-1].valid)
   `DDB_ASSERT(a_cmd_tracked_resp, cmd_track_q[FOLD_LAG-1].valid |-> cmd_resp_valid_i)
-  `DDB_ASSERT(a_open_bounded, 32'(open_count) <= FOLD_OPEN_MAX)
-  `DDB_ASSERT(a_fold_only_fadd, fold_need |-> (|(other_pick & source_fadd[NUM_SOURCES-1:0])))
-  `DDB_ASSERT(a_full_only_fadd_arrival, ev_fold_full_d |-> arr_pop_o && source_fadd[SRC_ARRIVE])
+  `DDB_ASSERT(a_fold_only_fadd, done_need |-> (|(other_pick & source_fadd[NUM_SOURCES-1:0])))
   `DDB_ASSERT(a_fold_no_grant_held, grant_other |-> !(|(other_pick & source_held[NUM_SOURCES-1:0])))
   `DDB_ASSERT(a_up_resv_bounded, up_resv_q <= SLOT_W'(REPLAY_DEPTH))
   `DDB_ASSERT(a_dj_resv_bounded, dj_resv_q <= DJ_FREE_W'(DJ_DEPTH))
@@ -499,9 +476,9 @@ module ddb_event_sched
              slot && (burst_q == BURST_W'(PARENT_BURST)) && (|parent_ready) && grant_other)
   `DDB_COVER(c_forced_check, grant_check && (|other_ready))
   `DDB_COVER(c_fold_hold, slot && (|(other_request & source_held[NUM_SOURCES-1:0])))
-  `DDB_COVER(c_fold_room, slot && arr_valid_i && !fold_room)
-  `DDB_COVER(c_fold_full_grant, ev_fold_full_d)
+  `DDB_COVER(c_fold_item_room, slot && arr_valid_i && !item_room)
+  `DDB_COVER(c_fold_done_room, slot && arr_valid_i && !done_room)
   `DDB_COVER(c_integer_without_room,
-             grant_other && other_pick[SRC_ARRIVE] && !fold_room && !source_fadd[SRC_ARRIVE])
+             grant_other && other_pick[SRC_ARRIVE] && !item_room && !source_fadd[SRC_ARRIVE])
 
 endmodule

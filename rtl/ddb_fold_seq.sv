@@ -234,6 +234,7 @@ module ddb_fold_seq
   logic                check_claim;
   logic                fetch_done;
   logic      [MEMBER_W-1:0] merged_home;
+  logic                     own_right;
 
   always_comb begin
     row_data = rd_data_i;
@@ -254,10 +255,11 @@ module ddb_fold_seq
   assign check_add = step_live && (step_q.kind == STEP_CHECK) && tag_ok;
   assign check_claim = step_live && (step_q.kind == STEP_CHECK) && !tag_ok;
   assign fetch_done = step_live && (step_q.kind == STEP_FETCH);
-  assign merged_home = step_q.item.member[step_q.level] ? step_q.row : step_q.item.home;
+  // the node is the right half of its parent when the member's bit at that level is set
+  assign own_right = ((step_q.item.member >> step_q.level) & MEMBER_W'(1)) != '0;
+  assign merged_home = own_right ? step_q.row : step_q.item.home;
 
   // the merged node claims its row at once when its own sibling is not finished yet
-  fold_item_t          merged;
   logic [LEVEL_W-1:0]  merged_level;
   logic [MEMBER_W-1:0] merged_row;
   logic                chain_claim;
@@ -265,14 +267,8 @@ module ddb_fold_seq
   logic [MEMBER_W-1:0] stage_row;
   logic [LEVEL_W-1:0]  stage_level;
 
-  always_comb begin
-    merged = step_q.item;
-    merged.level = step_q.level + 1'b1;
-    merged.home = merged_home;
-  end
-
-  assign merged_level = target(merged.present, merged.level);
-  assign merged_row = sibling(merged.member, merged.reps, merged_level);
+  assign merged_level = target(step_q.item.present, step_q.level + 1'b1);
+  assign merged_row = sibling(step_q.item.member, step_q.item.reps, merged_level);
   assign chain_claim = check_add && (merged_level != LEVEL_DONE) &&
       !(row_valid[merged_row] && (row_level[merged_row] == merged_level));
   assign stage_claim = check_claim || chain_claim;
@@ -293,8 +289,8 @@ module ddb_fold_seq
   always_comb begin
     add_valid = check_add || top_take;
     if (check_add) begin
-      add_a = step_q.item.member[step_q.level] ? row_data.value : own_value;
-      add_b = step_q.item.member[step_q.level] ? own_value : row_data.value;
+      add_a = own_right ? row_data.value : own_value;
+      add_b = own_right ? own_value : row_data.value;
     end else begin
       add_a = top_a;
       add_b = top_b;
@@ -650,9 +646,11 @@ module ddb_fold_seq
   for (genvar r = 0; r < NUM_MEMBERS; r++) begin : g_row
     logic row_clk;
 
+    // The gate is open during reset, so that the reset reaches the valid bit in simulation,
+    // where the reset branch only runs on a clock edge if rst_ni was low from the start.
     ddb_clock_gate u_gate (
         .clk_i    (clk_i),
-        .en_i     (row_set[r] || row_clear[r]),
+        .en_i     (row_set[r] || row_clear[r] || !rst_ni),
         .test_en_i(1'b0),
         .clk_o    (row_clk)
     );
@@ -781,8 +779,8 @@ module ddb_fold_seq
   `DDB_ASSERT(a_spill_sum, flight2_q.member || flight2_q.top |-> sum_valid)
   `DDB_ASSERT(a_one_set_per_row, !(decide_claim && stage_claim && (pick.home == stage_row)))
   `DDB_ASSERT(a_fetch_tag, fetch_done |-> row_data.tag.group == step_q.item.tag.group)
-  `DDB_ASSERT(a_claim_free_row,
-              decide_claim |-> !row_valid[pick.home] || (row_level[pick.home] != pick_level))
+  `DDB_ASSERT(a_claim_free_row, decide_claim |-> !row_valid[pick.home] || row_clear[pick.home] ||
+              (row_level[pick.home] != pick_level))
   `DDB_ASSERT_KNOWN(a_known_ports, {fold_rd_valid_o, fold_wr_valid_o, up_valid_o, dj_valid_o})
 
 endmodule

@@ -14,7 +14,6 @@ module ddb_group_engine
     input  event_t ev_i,
     input  logic   ev_up_i,
     input  logic   ev_dj_i,
-    input  logic   ev_fold_full_i,
     output logic   retire_up_o,
     output logic   retire_dj_o,
 
@@ -82,7 +81,6 @@ module ddb_group_engine
   logic                               s2_parent_live_q;
   logic                               s2_up_q;
   logic                               s2_dj_q;
-  logic                               s2_fold_full_q;
   logic          [        DATA_W-1:0] s2_operand;
   logic          [        DATA_W-1:0] s2_combined;
 
@@ -225,7 +223,6 @@ module ddb_group_engine
       .reload_i       (s2_reload_q),
       .member_in_i    (s2_member_in_q),
       .fault_i        (s2_fault_q),
-      .fold_full_i    (s2_fold_full_q),
       .parent_port_i  (s2_parent_port_q),
       .combined_i     (s2_combined),
       .tick_i         (tick_i),
@@ -308,7 +305,6 @@ module ddb_group_engine
       s2_parent_live_q <= s1_parent_live;
       s2_up_q <= ev_up_i;
       s2_dj_q <= ev_dj_i;
-      s2_fold_full_q <= ev_fold_full_i;
     end
     if (s2_valid_q) begin
       s3_entry_q <= next_entry;
@@ -401,8 +397,7 @@ module ddb_group_engine
   // pipeline checks
   `DDB_ASSERT(a_one_event_per_two_cycles, ev_valid_i |=> !ev_valid_i)
   `DDB_ASSERT(a_event_after_init, ev_valid_i |-> init_done_o)
-  `DDB_ASSERT(a_event_held, ev_valid_i |=> ($stable(ev_i) && $stable(ev_up_i) && $stable(ev_dj_i)
-                            && $stable(ev_fold_full_i)))
+  `DDB_ASSERT(a_event_held, ev_valid_i |=> ($stable(ev_i) && $stable(ev_up_i) && $stable(ev_dj_i)))
   `DDB_ASSERT(a_read_not_on_write, ev_valid_i |-> !(s3_write_q || init_busy_q))
   `DDB_ASSERT(a_dj_reserved, dj_valid_o |-> s3_resv_dj_q)
   `DDB_ASSERT(a_up_reserved, up_valid_o |-> s3_resv_up_q)

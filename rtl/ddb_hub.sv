@@ -134,16 +134,25 @@ module ddb_hub
   // fold sequencer
   logic fold_job_valid;
   fold_job_t fold_job;
-  logic [FOLD_FREE_W-1:0] fold_free;
-  logic [FOLD_CTX-1:0] fold_ctx_valid;
-  logic [FOLD_CTX-1:0] fold_ctx_complete;
-  logic [FOLD_CTX-1:0][GROUP_W-1:0] fold_ctx_group;
-  logic fold_read_valid;
-  logic [MEMBER_W-1:0] fold_read_member;
-  logic [FP_W-1:0] fold_read_result;
-  logic fold_write_valid;
-  logic [MEMBER_W-1:0] fold_write_member;
-  logic [DATA_W-1:0] fold_write_result;
+  logic [FOLD_ITEM_FREE_W-1:0] fold_item_free;
+  logic [FOLD_DONE_FREE_W-1:0] fold_done_free;
+  logic [FOLD_DONE-1:0] fold_done_busy;
+  logic [FOLD_DONE-1:0][GROUP_W-1:0] fold_done_group;
+  logic [GROUP_W-1:0] fanout_fold_group;
+  logic fanout_fold_busy;
+  logic [GROUP_W-1:0] drain_fold_group;
+  logic drain_fold_busy;
+  logic fold_rd_valid;
+  logic fold_rd_ready;
+  logic [MEMBER_W-1:0] fold_rd_member;
+  logic fold_wr_valid;
+  logic fold_wr_ready;
+  logic [MEMBER_W-1:0] fold_wr_member;
+  logic [DATA_W-1:0] fold_wr_data;
+  logic [DATA_W-1:0] table_rd_data;
+  logic table_res_rd_ready;
+  logic table_res_wr_ready;
+  logic [FP_W-1:0] arrival_fold_result;
   logic fold_up_valid;
   msg_t fold_up_msg;
   logic fold_dj_valid;
@@ -264,13 +273,17 @@ module ddb_hub
       .mark_group_i       (mark_group),
       .rel_valid_i        (rel_valid),
       .rel_i              (rel),
-      .fold_read_valid_i  (fold_read_valid),
-      .fold_read_member_i (fold_read_member),
-      .fold_read_result_o (fold_read_result),
-      .fold_write_valid_i (fold_write_valid),
-      .fold_write_member_i(fold_write_member),
-      .fold_write_result_i(fold_write_result)
+      .fold_read_valid_i  (1'b0),
+      .fold_read_member_i ('0),
+      .fold_read_result_o (arrival_fold_result),
+      .fold_write_valid_i (1'b0),
+      .fold_write_member_i('0),
+      .fold_write_result_i('0)
   );
+
+  // the fold keeps its partials in the result and fold table, not in the member registers
+  logic unused_arrival_fold;
+  assign unused_arrival_fold = ^arrival_fold_result;
 
   ddb_timeout u_timeout (
       .clk_i        (clk_i),
@@ -316,7 +329,6 @@ module ddb_hub
   event_t ev;
   logic   ev_up;
   logic   ev_dj;
-  logic   ev_fold_full;
   logic   retire_up;
   logic   retire_dj;
 
@@ -347,10 +359,10 @@ module ddb_hub
       .link_active_i      (link_active),
       .retire_up_i        (retire_up),
       .retire_dj_i        (retire_dj),
-      .fold_free_i        (fold_free),
-      .fold_ctx_valid_i   (fold_ctx_valid),
-      .fold_ctx_complete_i(fold_ctx_complete),
-      .fold_ctx_group_i   (fold_ctx_group),
+      .fold_item_free_i   (fold_item_free),
+      .fold_done_free_i   (fold_done_free),
+      .fold_done_busy_i   (fold_done_busy),
+      .fold_done_group_i  (fold_done_group),
       .fold_job_valid_i   (fold_job_valid),
       .fold_job_complete_i(fold_job.complete),
       .fold_job_group_i   (fold_job.group),
@@ -359,8 +371,7 @@ module ddb_hub
       .ev_valid_o         (ev_valid),
       .ev_o               (ev),
       .ev_up_o            (ev_up),
-      .ev_dj_o            (ev_dj),
-      .ev_fold_full_o     (ev_fold_full)
+      .ev_dj_o            (ev_dj)
   );
 
   ddb_group_engine u_engine (
@@ -369,7 +380,6 @@ module ddb_hub
       .ev_valid_i      (ev_valid),
       .ev_i            (ev),
       .ev_up_i         (ev_up),
-      .ev_fold_full_i  (ev_fold_full),
       .ev_dj_i         (ev_dj),
       .retire_up_o     (retire_up),
       .retire_dj_o     (retire_dj),
@@ -400,57 +410,56 @@ module ddb_hub
   assign fold_out_ready = !engine_up_valid && !engine_dj_valid;
 
   if (FP32_EN) begin : g_fold
-    ddb_fold_seq #(
-        .NUM_CTX(FOLD_CTX)
-    ) u_fold (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_n),
-        .job_valid_i      (fold_job_valid),
-        .job_group_i      (fold_job.group),
-        .job_epoch_i      (fold_job.epoch),
-        .job_sense_i      (fold_job.sense),
-        .job_member_mask_i(fold_job.member_mask),
-        .job_count_i      (fold_job.count),
-        .job_member_i     (fold_job.member),
-        .job_operand_i    (fold_job.operand),
-        .job_complete_i   (fold_job.complete),
-        .job_root_i       (fold_job.root),
-        .job_send_i       (fold_job.send),
-        .job_child_mask_i (fold_job.child_mask),
-        .job_acc_i        (fold_job.acc),
-        .job_park_i       (fold_job.park),
-        .cancel_valid_i   (mark_valid),
-        .cancel_group_i   (mark_group),
-        .rd_valid_o       (fold_read_valid),
-        .rd_member_o      (fold_read_member),
-        .rd_result_i      (fold_read_result),
-        .wr_valid_o       (fold_write_valid),
-        .wr_member_o      (fold_write_member),
-        .wr_result_o      (fold_write_result),
-        .ctx_free_o       (fold_free),
-        .ctx_valid_o      (fold_ctx_valid),
-        .ctx_complete_o   (fold_ctx_complete),
-        .ctx_group_o      (fold_ctx_group),
-        .out_ready_i      (fold_out_ready),
-        .up_valid_o       (fold_up_valid),
-        .up_msg_o         (fold_up_msg),
-        .dj_valid_o       (fold_dj_valid),
-        .dj_o             (fold_dj),
-        .retire_up_o      (fold_retire_up),
-        .retire_dj_o      (fold_retire_dj)
+    // The member state does not report which members a release or an abort applies to, so a
+    // fold row is cleared only by its member's next counted arrival.
+    ddb_fold_seq u_fold (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .job_valid_i     (fold_job_valid),
+        .job_i           (fold_job),
+        .cancel_valid_i  (mark_valid),
+        .cancel_group_i  (mark_group),
+        .clear_valid_i   (1'b0),
+        .clear_members_i ('0),
+        .fold_rd_valid_o (fold_rd_valid),
+        .fold_rd_ready_i (fold_rd_ready),
+        .fold_rd_member_o(fold_rd_member),
+        .fold_wr_valid_o (fold_wr_valid),
+        .fold_wr_ready_i (fold_wr_ready),
+        .fold_wr_member_o(fold_wr_member),
+        .fold_wr_data_o  (fold_wr_data),
+        .rd_data_i       (table_rd_data),
+        .item_free_o     (fold_item_free),
+        .done_free_o     (fold_done_free),
+        .done_busy_o     (fold_done_busy),
+        .done_group_o    (fold_done_group),
+        .abort_group_i   (fanout_fold_group),
+        .abort_busy_o    (fanout_fold_busy),
+        .drain_group_i   (drain_fold_group),
+        .drain_busy_o    (drain_fold_busy),
+        .out_ready_i     (fold_out_ready),
+        .up_valid_o      (fold_up_valid),
+        .up_msg_o        (fold_up_msg),
+        .dj_valid_o      (fold_dj_valid),
+        .dj_o            (fold_dj),
+        .retire_up_o     (fold_retire_up),
+        .retire_dj_o     (fold_retire_dj)
     );
   end else begin : g_no_fold
     logic unused_fold;
-    assign unused_fold = ^{fold_job_valid, fold_job, fold_read_result, fold_out_ready};
-    assign fold_free = FOLD_FREE_W'(FOLD_CTX);
-    assign fold_ctx_valid = '0;
-    assign fold_ctx_complete = '0;
-    assign fold_ctx_group = '0;
-    assign fold_read_valid = 1'b0;
-    assign fold_read_member = '0;
-    assign fold_write_valid = 1'b0;
-    assign fold_write_member = '0;
-    assign fold_write_result = '0;
+    assign unused_fold = ^{fold_job_valid, fold_job, fold_out_ready, fold_rd_ready, fold_wr_ready,
+                           table_rd_data, fanout_fold_group, drain_fold_group};
+    assign fold_item_free = FOLD_ITEM_FREE_W'(FOLD_ITEMS);
+    assign fold_done_free = FOLD_DONE_FREE_W'(FOLD_DONE);
+    assign fold_done_busy = '0;
+    assign fold_done_group = '0;
+    assign fanout_fold_busy = 1'b0;
+    assign drain_fold_busy = 1'b0;
+    assign fold_rd_valid = 1'b0;
+    assign fold_rd_member = '0;
+    assign fold_wr_valid = 1'b0;
+    assign fold_wr_member = '0;
+    assign fold_wr_data = '0;
     assign fold_up_valid = 1'b0;
     assign fold_up_msg = '0;
     assign fold_dj_valid = 1'b0;
@@ -458,6 +467,31 @@ module ddb_hub
     assign fold_retire_up = 1'b0;
     assign fold_retire_dj = 1'b0;
   end
+
+  // Result and fold table for the fold rows. The result rows are not in use in this build, so
+  // the result ports stay idle.
+  ddb_result_table u_result_table (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .fold_rd_valid_i (fold_rd_valid),
+      .fold_rd_ready_o (fold_rd_ready),
+      .fold_rd_member_i(fold_rd_member),
+      .fold_wr_valid_i (fold_wr_valid),
+      .fold_wr_ready_o (fold_wr_ready),
+      .fold_wr_member_i(fold_wr_member),
+      .fold_wr_data_i  (fold_wr_data),
+      .res_rd_valid_i  (1'b0),
+      .res_rd_ready_o  (table_res_rd_ready),
+      .res_rd_row_i    ('0),
+      .res_wr_valid_i  (1'b0),
+      .res_wr_ready_o  (table_res_wr_ready),
+      .res_wr_row_i    ('0),
+      .res_wr_data_i   ('0),
+      .rd_data_o       (table_rd_data)
+  );
+
+  logic unused_table_res;
+  assign unused_table_res = ^{table_res_rd_ready, table_res_wr_ready};
 
   assign up_valid = engine_up_valid || fold_up_valid;
   assign up_msg = fold_up_valid ? fold_up_msg : engine_up_msg;
@@ -472,7 +506,9 @@ module ddb_hub
       .dj_free_o       (dj_free),
       .rel_valid_o     (rel_valid),
       .rel_o           (rel),
-      .rel_ready_i     (!fold_write_valid),
+      .rel_ready_i     (1'b1),
+      .fold_group_o    (fanout_fold_group),
+      .fold_busy_i     (fanout_fold_busy),
       .child_tx_valid_o(child_tx_valid),
       .child_tx_msg_o  (child_tx_msg),
       .child_tx_ready_i(tx_ready[NUM_CHILDREN-1:0])
@@ -495,8 +531,8 @@ module ddb_hub
       .route_i         (route),
       .dj_valid_i      (dj_valid),
       .dj_free_i       (dj_free),
-      .fold_ctx_valid_i(fold_ctx_valid),
-      .fold_ctx_group_i(fold_ctx_group),
+      .fold_group_o    (drain_fold_group),
+      .fold_busy_i     (drain_fold_busy),
       .tx_valid_i      (tx_valid),
       .tx_ready_i      (tx_ready),
       .tx_free_i       (tx_free),

@@ -27,8 +27,8 @@ module ddb_reconfig
     input logic                              route_i,
     input logic                              dj_valid_i,
     input logic [DJ_FREE_W-1:0]              dj_free_i,
-    input logic [ FOLD_CTX-1:0]              fold_ctx_valid_i,
-    input logic [ FOLD_CTX-1:0][GROUP_W-1:0] fold_ctx_group_i,
+    output logic [  GROUP_W-1:0]             fold_group_o,
+    input  logic                             fold_busy_i,
     input logic [NUM_PORTS-1:0]              tx_valid_i,
     input logic [NUM_PORTS-1:0]              tx_ready_i,
     input logic [NUM_PORTS-1:0][ SLOT_W-1:0] tx_free_i,
@@ -76,10 +76,6 @@ module ddb_reconfig
   logic   [NUM_PORTS-1:0]             lost_q;
   logic   [NUM_PORTS-1:0]             ports_left_q;
   logic   [NUM_PORTS-1:0]             ports_left_d;
-  logic   [ FOLD_CTX-1:0]             fold_left_q;
-  logic   [ FOLD_CTX-1:0]             fold_left_d;
-  logic   [ FOLD_CTX-1:0]             fold_group_match;
-  logic   [ FOLD_CTX-1:0]             fold_start_match;
   logic   [DJ_FREE_W-1:0]             jobs_used;
   logic   [DJ_FREE_W-1:0]             jobs_after_q;
   logic   [DJ_FREE_W-1:0]             jobs_after_d;
@@ -164,13 +160,8 @@ module ddb_reconfig
     end
   end
 
-  // fold contexts of the group
-  always_comb begin
-    for (int c = 0; c < FOLD_CTX; c++) begin
-      fold_group_match[c] = fold_ctx_valid_i[c] && (fold_ctx_group_i[c] == group_q);
-      fold_start_match[c] = fold_ctx_valid_i[c] && (fold_ctx_group_i[c] == issued_group_q);
-    end
-  end
+  // fold work of the group being drained
+  assign fold_group_o = group_q;
 
   // Jobs and flits leave in order, so the ones present at the snapshot are gone once the queue
   // holds no more than what was added after it. Neither the fan-out nor the links report pops.
@@ -193,17 +184,15 @@ module ddb_reconfig
 
   always_comb begin
     drain_d = drain_q;
-    fold_left_d = fold_left_q & fold_group_match;
     ports_left_d = ports_left_q;
     unique case (drain_q)
       DRAIN_IDLE: begin
         if (start) begin
           drain_d = DRAIN_FOLD;
-          fold_left_d = fold_start_match;
         end
       end
       DRAIN_FOLD: begin
-        if (fold_left_d == '0) begin
+        if (!fold_busy_i) begin
           drain_d = DRAIN_JOBS;
         end
       end
@@ -240,12 +229,10 @@ module ddb_reconfig
       map_q <= '0;
       lost_q <= '0;
       ports_left_q <= '0;
-      fold_left_q <= '0;
       jobs_after_q <= '0;
       flits_after_q <= '0;
     end else begin
       drain_q <= drain_d;
-      fold_left_q <= fold_left_d;
       ports_left_q <= ports_left_d;
       if (start) begin
         group_q <= issued_group_q;

@@ -19,6 +19,10 @@ module ddb_release_fanout
     output member_release_t rel_o,
     input  logic            rel_ready_i,
 
+    // fold work of the head job's group
+    output logic [GROUP_W-1:0] fold_group_o,
+    input  logic               fold_busy_i,
+
     // child links
     output logic [NUM_CHILDREN-1:0] child_tx_valid_o,
     output msg_t [NUM_CHILDREN-1:0] child_tx_msg_o,
@@ -37,6 +41,7 @@ module ddb_release_fanout
   logic head_valid;
   logic children_ready;
   logic members_ready;
+  logic abort_held;
   logic pop;
   msg_t head_msg;
 
@@ -45,8 +50,12 @@ module ddb_release_fanout
 
   // a link that is not in child_ports never holds a job back
   assign children_ready = &(child_tx_ready_i | ~head.child_ports);
+  // An abort reaches the members only once the fold sequencer holds no work of the group, so
+  // that no late partial of the aborted episode lands in a row that a member's next episode uses.
+  assign fold_group_o = head.group;
+  assign abort_held = (head.kind == DJ_ABORT) && fold_busy_i;
   assign members_ready = !head.local_members || written_q || rel_ready_i;
-  assign pop = head_valid && children_ready && members_ready;
+  assign pop = head_valid && children_ready && members_ready && !abort_held;
 
   function automatic logic [JOB_PTR_W-1:0] next_ptr(logic [JOB_PTR_W-1:0] ptr);
     next_ptr = (32'(ptr) == DJ_DEPTH - 1) ? '0 : ptr + 1'b1;
@@ -94,7 +103,7 @@ module ddb_release_fanout
     rel_o.result = head.result;
   end
 
-  assign rel_valid_o = head_valid && head.local_members && !written_q && rel_ready_i;
+  assign rel_valid_o = head_valid && head.local_members && !written_q && rel_ready_i && !abort_held;
 
   // child flits
   always_comb begin
@@ -129,6 +138,7 @@ module ddb_release_fanout
   `DDB_ASSERT(a_release_outcome, head_release |-> head.outcome == OUT_RELEASED)
   `DDB_ASSERT(a_abort_outcome, head_abort |-> head_outcome_abort)
   `DDB_ASSERT(a_written_head, written_q |-> head_valid)
+  `DDB_ASSERT(a_abort_after_fold, rel_valid_o && head_abort |-> !fold_busy_i)
   `DDB_ASSERT_KNOWN(a_known_valid, {rel_valid_o, child_tx_valid_o})
   `DDB_ASSERT_KNOWN(a_known_free, dj_free_o)
 

@@ -62,7 +62,6 @@ module ddb_formal_engine
   event_t                        ev;
   logic                          ev_up;
   logic                          ev_dj;
-  logic                          ev_fold_full;
   logic                          arr_dec_valid;
   arr_decision_t                 arr_dec;
   logic                          mark_valid;
@@ -192,10 +191,10 @@ module ddb_formal_engine
       .link_active_i      (link_active),
       .retire_up_i        (retire_up),
       .retire_dj_i        (retire_dj),
-      .fold_free_i        (FOLD_FREE_W'(FOLD_CTX)),
-      .fold_ctx_valid_i   (FOLD_CTX'(0)),
-      .fold_ctx_complete_i(FOLD_CTX'(0)),
-      .fold_ctx_group_i   ('0),
+      .fold_item_free_i   (FOLD_ITEM_FREE_W'(FOLD_ITEMS)),
+      .fold_done_free_i   (FOLD_DONE_FREE_W'(FOLD_DONE)),
+      .fold_done_busy_i   ('0),
+      .fold_done_group_i  ('0),
       .fold_job_valid_i   (1'b0),
       .fold_job_complete_i(1'b0),
       .fold_job_group_i   ('0),
@@ -204,8 +203,7 @@ module ddb_formal_engine
       .ev_valid_o         (ev_valid),
       .ev_o               (ev),
       .ev_up_o            (ev_up),
-      .ev_dj_o            (ev_dj),
-      .ev_fold_full_o     (ev_fold_full)
+      .ev_dj_o            (ev_dj)
   );
 
   ddb_group_engine u_engine (
@@ -215,7 +213,6 @@ module ddb_formal_engine
       .ev_i            (ev),
       .ev_up_i         (ev_up),
       .ev_dj_i         (ev_dj),
-      .ev_fold_full_i  (ev_fold_full),
       .retire_up_o     (retire_up),
       .retire_dj_o     (retire_dj),
       .tick_i          (tick_q),

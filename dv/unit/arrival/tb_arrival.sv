@@ -140,6 +140,8 @@ module tb_arrival;
       .rel_valid_o     (rel_valid),
       .rel_o           (rel),
       .rel_ready_i     (1'b1),
+      .fold_group_o    (),
+      .fold_busy_i     (1'b0),
       .child_tx_valid_o(child_valid),
       .child_tx_msg_o  (child_msg),
       .child_tx_ready_i(child_ready)

@@ -11,7 +11,7 @@ always @(posedge clk_i) begin
     if (model.get(int'(arr_event.group)).op != OP_FADD && head_wait + 1 > max_other_wait)
       max_other_wait <= head_wait + 1;
   end
-  if (rst_ni && arr_pop && fold_free == '0 && model.get(int'(arr_event.group)).op != OP_FADD)
+  if (rst_ni && arr_pop && fold_done_free == '0 && model.get(int'(arr_event.group)).op != OP_FADD)
     other_grants_no_room <= other_grants_no_room + 1;
 end
 
@@ -24,16 +24,15 @@ function automatic int count_outcome(outcome_e outcome, int first, int last);
   return n;
 endfunction
 
-// more FADD groups than fold contexts, mixed with integer groups
+// more open FADD episodes than completion entries, mixed with integer groups
 task automatic test_fold_contexts();
   localparam int FaddFirst = 50;
   localparam int FaddGroups = 6;
   localparam int IntFirst = 60;
   localparam int IntGroups = 2;
   localparam int ChildGroup = 57;
-  int refused;
   int completed;
-  int retries[$];
+  int counted_fadd;
   test_name = "fold_contexts";
   reset_dut();
   wait_init();
@@ -47,34 +46,36 @@ task automatic test_fold_contexts();
   max_other_wait = 0;
   other_grants_no_room = 0;
 
-  // three open episodes and a completed sum fill every context
+  // every FADD group opens an episode, and completions with a slow sum fill every entry
   fold_delay = 300;
-  for (int g = 0; g < FOLD_CTX - 1; g++) arrive(FaddFirst + g, 2 * g, 64'h3F80_0000);
+  for (int g = 0; g < FaddGroups; g++) arrive(FaddFirst + g, 2 * g, 64'h3F80_0000);
   send_msg(0, FLIT_ARRIVE, ChildGroup, 0, 0, 64'h4000_0000);
-  repeat (40) @(negedge clk_i);
-  expect_true(fold_free == '0, "contexts not all taken");
+  for (int g = 0; g < FOLD_DONE - 1; g++) arrive(FaddFirst + g, 2 * g + 1, 64'h3F80_0000);
+  while (seen_dec.size() < FaddGroups + FOLD_DONE - 1) @(negedge clk_i);
+  repeat (10) @(negedge clk_i);
+  expect_true(fold_done_free == '0, "completion entries not all taken");
 
-  // openers past the limit are refused, integer arrivals and the open episodes go on
-  for (int g = FOLD_CTX - 1; g < FaddGroups; g++) begin
-    arrive(FaddFirst + g, 2 * g, 64'h4040_0000);
-    arrive(IntFirst + (g % IntGroups), 2 * (FaddGroups + (g % IntGroups)) + (g / IntGroups) % 2,
-           64'(g));
+  // integer arrivals go on while every entry is taken, and no FADD arrival is refused
+  for (int g = 0; g < IntGroups; g++) begin
+    arrive(IntFirst + g, 2 * (FaddGroups + g), 64'(g));
+    arrive(IntFirst + g, 2 * (FaddGroups + g) + 1, 64'(g));
   end
-  for (int g = 0; g < FOLD_CTX - 1; g++) arrive(FaddFirst + g, 2 * g + 1, 64'h3F80_0000);
-  for (int m = 2 * FaddGroups; m < 2 * (FaddGroups + IntGroups); m++) begin
-    if (!member_pending[m]) arrive(IntFirst + (m / 2 - FaddGroups), m, 64'(m));
-  end
+  for (int g = FOLD_DONE - 1; g < FaddGroups; g++) arrive(FaddFirst + g, 2 * g + 1, 64'h3F80_0000);
   wait_idle();
-  refused = count_outcome(OUT_REF_FOLD, FaddFirst, FaddFirst + FaddGroups - 1);
-  expect_true(refused == FaddGroups - (FOLD_CTX - 1), "openers past the limit not refused");
-  expect_true(count_outcome(OUT_REF_FOLD, IntFirst, IntFirst + IntGroups - 1) == 0,
-              "integer arrival refused for lack of a context");
-  expect_true(other_grants_no_room > 0, "no integer arrival granted while every context was taken");
+  counted_fadd = 0;
+  foreach (seen_dec[i]) begin
+    if (int'(seen_dec[i].group) >= FaddFirst && int'(seen_dec[i].group) < FaddFirst + FaddGroups) begin
+      expect_true(seen_dec[i].counted, "FADD arrival refused");
+      counted_fadd++;
+    end
+  end
+  expect_true(counted_fadd == 2 * FaddGroups, "FADD arrivals missing");
+  expect_true(other_grants_no_room > 0, "no integer arrival granted while every entry was taken");
   completed = fold_outputs;
-  expect_true(completed == FOLD_CTX, "open episodes did not complete");
+  expect_true(completed == FaddGroups + 1, "open episodes did not complete");
   fold_delay = 6;
 
-  // random interleaving, every refused opener tries again later
+  // random interleaving
   clear_seen();
   max_other_wait = 0;
   for (int round = 0; round < 40; round++) begin
@@ -105,11 +106,9 @@ task automatic test_fold_contexts();
     expect_true(e.state == GS_ACTIVE && e.counter == $countones(e.member_mask), $sformatf(
                 "group %0d left open", g));
   end
-  $display("  %0d decisions, %0d refused for a fold context, %0d sums, longest integer wait %0d",
-           seen_dec.size(), count_outcome(OUT_REF_FOLD, 0, NUM_GROUPS - 1), fold_outputs,
+  $display("  %0d decisions, %0d sums, longest integer wait %0d", seen_dec.size(), fold_outputs,
            max_other_wait);
-  expect_true(count_outcome(OUT_REF_FOLD, IntFirst, IntFirst + IntGroups - 1) == 0,
-              "integer arrival refused for lack of a context");
+  foreach (seen_dec[i]) expect_true(seen_dec[i].counted, "arrival refused");
   // a waiting arrival is granted within the scheduler's 63-grant bound
   expect_true(max_other_wait <= 2 * 63 + 2, "integer arrival held at the head of the queue");
   finish_test();

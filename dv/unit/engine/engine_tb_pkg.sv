@@ -57,8 +57,6 @@ package engine_tb_pkg;
   class engine_model;
     entry_t table_q[int];
     logic [NUM_MEMBERS-1:0] counted[int];
-    // the scheduler found every fold context taken when it granted the arrival
-    bit fold_full;
 
     function entry_t get(int group);
       if (!table_q.exists(group)) begin
@@ -238,8 +236,6 @@ package engine_tb_pkg;
           else if (faulted) begin
             x.dec.outcome = OUT_REF_ABORTED;
             do_abort(e, group, CAUSE_LINK, -1, up_ok, x);
-          end else if (fold_full && FP32_EN && e.op == OP_FADD) begin
-            x.dec.outcome = OUT_REF_FOLD;
           end else begin
             if (counted[group][ev.arrival.member])
               $fatal(1, "model: member %0d counted twice", ev.arrival.member);

@@ -102,7 +102,7 @@ task automatic wait_idle();
 endtask
 
 function automatic bit fold_busy();
-  foreach (ctx[c]) if (ctx[c].valid && ctx[c].complete) return 1;
+  foreach (ctx[c]) if (ctx[c].valid) return 1;
   return 0;
 endfunction
 
@@ -832,13 +832,13 @@ task automatic test_fadd();
       seen_dj.size() == 1 && seen_dj[0].kind == DJ_RELEASE && seen_dj[0].result == 64'h4000_0000,
       "release from the parent");
 
-  // an abort cancels the open fold work of its group
+  // an abort marks the group, which cancels its open fold work
   clear_seen();
   arrive(32, 6, 64'h3F80_0000);
   wait_idle();
   send_msg(0, FLIT_ABORT, 32, 0, 0);
   wait_idle();
-  expect_true(fold_cancels == 1 && seen_mark == 1 && fold_outputs == 0, "cancel on abort");
+  expect_true(seen_mark == 1 && fold_outputs == 0, "cancel on abort");
   finish_test();
 endtask
 

@@ -12,7 +12,6 @@ module tb_engine;
   typedef struct {
     event_t ev;
     bit     up;
-    bit     fold_full;
     longint s0;
   } pending_t;
 
@@ -64,17 +63,16 @@ module tb_engine;
   event_t                                        ev;
   logic                                          ev_up;
   logic                                          ev_dj;
-  logic                                          ev_fold_full;
   logic                                          retire_up;
   logic                                          retire_dj;
 
   // fold sequencer, emulated by the bench
   logic                                          fold_job_valid;
   fold_job_t                                     fold_job;
-  logic          [ FOLD_FREE_W-1:0]              fold_free;
-  logic          [    FOLD_CTX-1:0]              fold_ctx_valid;
-  logic          [    FOLD_CTX-1:0]              fold_ctx_complete;
-  logic          [    FOLD_CTX-1:0][GROUP_W-1:0] fold_ctx_group;
+  logic          [FOLD_ITEM_FREE_W-1:0]              fold_item_free;
+  logic          [FOLD_DONE_FREE_W-1:0]              fold_done_free;
+  logic          [       FOLD_DONE-1:0]              fold_done_busy;
+  logic          [       FOLD_DONE-1:0][GROUP_W-1:0] fold_done_group;
   logic                                          fold_retire_up;
   logic                                          fold_retire_dj;
 
@@ -121,10 +119,10 @@ module tb_engine;
       .link_active_i      (link_active),
       .retire_up_i        (retire_up),
       .retire_dj_i        (retire_dj),
-      .fold_free_i        (fold_free),
-      .fold_ctx_valid_i   (fold_ctx_valid),
-      .fold_ctx_complete_i(fold_ctx_complete),
-      .fold_ctx_group_i   (fold_ctx_group),
+      .fold_item_free_i   (fold_item_free),
+      .fold_done_free_i   (fold_done_free),
+      .fold_done_busy_i   (fold_done_busy),
+      .fold_done_group_i  (fold_done_group),
       .fold_job_valid_i   (fold_job_valid),
       .fold_job_complete_i(fold_job.complete),
       .fold_job_group_i   (fold_job.group),
@@ -133,8 +131,7 @@ module tb_engine;
       .ev_valid_o         (ev_valid),
       .ev_o               (ev),
       .ev_up_o            (ev_up),
-      .ev_dj_o            (ev_dj),
-      .ev_fold_full_o     (ev_fold_full)
+      .ev_dj_o            (ev_dj)
   );
 
   ddb_group_engine u_engine (
@@ -144,7 +141,6 @@ module tb_engine;
       .ev_i            (ev),
       .ev_up_i         (ev_up),
       .ev_dj_i         (ev_dj),
-      .ev_fold_full_i  (ev_fold_full),
       .retire_up_o     (retire_up),
       .retire_dj_o     (retire_dj),
       .tick_i          (tick),
@@ -205,17 +201,24 @@ module tb_engine;
   longint                      exp_fold_at      [        $];
   fold_job_t                   seen_fold        [        $];
 
-  // fold contexts as the sequencer keeps them, each finishing a set time after its completion
+  // completions as the sequencer keeps them, each finishing a set time after it comes, and work
+  // items, each living a few cycles
   typedef struct {
     bit                 valid;
-    bit                 complete;
     logic [GROUP_W-1:0] group;
     bit                 root;
     bit                 send;
     int                 left;
   } fold_ctx_t;
 
-  fold_ctx_t                   ctx              [      FOLD_CTX];
+  typedef struct {
+    logic [GROUP_W-1:0] group;
+    int                 left;
+  } fold_item_t;
+
+  fold_ctx_t                   ctx              [     FOLD_DONE];
+  fold_item_t                  items            [             $];
+  int                          item_life = 5;
   int                          fold_delay = 6;
   int                          fold_outputs;
   int                          fold_cancels;
@@ -412,7 +415,6 @@ module tb_engine;
       pending_t p = pend_q.pop_front();
       expect_t x;
       longint at = cycle + 1;
-      model.fold_full = p.fold_full;
       x = model.step(
           p.ev, tick, timeouts, route, port_fault, p.up && link_active[route_port()]
       );
@@ -515,7 +517,7 @@ module tb_engine;
     end
   endtask
 
-  // the fold sequencer: contexts, completion order, cancel, and the output with its retire
+  // the fold sequencer: work items, completions, cancel, and the output with its retire
   task automatic fold_emulate();
     bit up_out;
     bit dj_out;
@@ -524,40 +526,45 @@ module tb_engine;
     dj_out = 0;
     foreach (ctx[c]) begin
       if (ctx[c].valid && mark_valid && ctx[c].group == mark_group) begin
-        if (ctx[c].complete) begin
-          up_out = up_out || (!ctx[c].root && ctx[c].send);
-          dj_out = dj_out || ctx[c].root;
-        end
+        up_out = up_out || (!ctx[c].root && ctx[c].send);
+        dj_out = dj_out || ctx[c].root;
         ctx[c].valid = 0;
         fold_cancels++;
         fold_free_cycle[ctx[c].group] = cycle;
       end
     end
+    for (int i = 0; i < items.size(); i++) begin
+      if ((mark_valid && items[i].group == mark_group) || items[i].left == 0) begin
+        items.delete(i);
+        i--;
+      end else begin
+        items[i].left--;
+      end
+    end
     if (fold_job_valid) begin
-      int hit = -1;
-      foreach (ctx[c]) if (ctx[c].valid && ctx[c].group == fold_job.group) hit = c;
-      if (hit >= 0 && ctx[hit].complete)
+      foreach (ctx[c])
+      if (ctx[c].valid && ctx[c].group == fold_job.group)
         $fatal(
             1,
             "%s: fold job for group %0d while its sum is on the way out",
             test_name,
             fold_job.group
         );
-      if (hit < 0) begin
-        foreach (ctx[c]) if (!ctx[c].valid && hit < 0) hit = c;
-        if (hit < 0) $fatal(1, "%s: fold job without a free context", test_name);
-        ctx[hit] = '{valid: 1, complete: 0, group: fold_job.group, root: 0, send: 0, left: 0};
+      if (fold_job.count) begin
+        if (items.size() >= FOLD_ITEMS) $fatal(1, "%s: fold job without a free item", test_name);
+        items.push_back('{group: fold_job.group, left: $urandom_range(0, item_life)});
       end
       if (fold_job.complete) begin
-        ctx[hit].complete = 1;
-        ctx[hit].root = fold_job.root;
-        ctx[hit].send = fold_job.send;
-        ctx[hit].left = fold_delay;
+        int hit = -1;
+        foreach (ctx[c]) if (!ctx[c].valid && hit < 0) hit = c;
+        if (hit < 0) $fatal(1, "%s: completion without a free entry", test_name);
+        ctx[hit] = '{valid: 1, group: fold_job.group, root: fold_job.root, send: fold_job.send,
+                     left: fold_delay};
       end
     end else if (!up_valid && !dj_valid && !up_out && !dj_out) begin
       // one output per cycle, and only when the engine leaves the outputs free
       foreach (ctx[c]) begin
-        if (ctx[c].valid && ctx[c].complete && ctx[c].left == 0 && !up_out && !dj_out) begin
+        if (ctx[c].valid && ctx[c].left == 0 && !up_out && !dj_out) begin
           if (!ctx[c].root && ctx[c].send) begin
             if (!link_active[route_port()] || up_count == 0)
               $fatal(1, "%s: fold output without room in the link", test_name);
@@ -580,15 +587,15 @@ module tb_engine;
         end
       end
     end
-    foreach (ctx[c]) if (ctx[c].valid && ctx[c].complete && ctx[c].left > 0) ctx[c].left--;
+    foreach (ctx[c]) if (ctx[c].valid && ctx[c].left > 0) ctx[c].left--;
 
     free = 0;
     foreach (ctx[c]) if (!ctx[c].valid) free++;
-    fold_free <= FOLD_FREE_W'(free);
-    for (int c = 0; c < FOLD_CTX; c++) begin
-      fold_ctx_valid[c] <= ctx[c].valid;
-      fold_ctx_complete[c] <= ctx[c].valid && ctx[c].complete;
-      fold_ctx_group[c] <= ctx[c].group;
+    fold_done_free <= FOLD_DONE_FREE_W'(free);
+    fold_item_free <= FOLD_ITEM_FREE_W'(FOLD_ITEMS - items.size());
+    for (int c = 0; c < FOLD_DONE; c++) begin
+      fold_done_busy[c] <= ctx[c].valid;
+      fold_done_group[c] <= ctx[c].group;
     end
     fold_retire_up <= up_out;
     fold_retire_dj <= dj_out;
@@ -648,7 +655,7 @@ module tb_engine;
         $fatal(1, "%s: up reservation %0d for a parent event %0d", test_name, ev_up, parent);
       if (!ev_dj) $fatal(1, "%s: event without a down-job reservation", test_name);
       foreach (ctx[c])
-      if (ctx[c].valid && ctx[c].complete && ctx[c].group == grant_q[0].group)
+      if (ctx[c].valid && ctx[c].group == grant_q[0].group)
         $fatal(
             1,
             "%s: event on group %0d granted while its sum is on the way out",
@@ -657,7 +664,6 @@ module tb_engine;
         );
       p.ev = grant_q.pop_front();
       p.up = ev_up;
-      p.fold_full = ev_fold_full;
       p.s0 = cycle;
       pend_q.push_back(p);
       grants++;
@@ -688,10 +694,11 @@ module tb_engine;
       emulate();
     end
     if (!rst_ni) begin
-      fold_free <= FOLD_FREE_W'(FOLD_CTX);
-      fold_ctx_valid <= '0;
-      fold_ctx_complete <= '0;
-      fold_ctx_group <= '0;
+      fold_item_free <= FOLD_ITEM_FREE_W'(FOLD_ITEMS);
+      fold_done_free <= FOLD_DONE_FREE_W'(FOLD_DONE);
+      fold_done_busy <= '0;
+      fold_done_group <= '0;
+      items.delete();
       fold_retire_up <= 1'b0;
       fold_retire_dj <= 1'b0;
     end

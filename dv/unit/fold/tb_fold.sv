@@ -201,17 +201,6 @@ module tb_fold;
       .rd_data_o       (rd_data)
   );
 
-  bit trace = 0;
-  always @(posedge clk) begin
-    if (trace) begin
-      $display("%0d job=%b c=%b m=%0d cpl=%b | cand=%b pick=%0d lvl=%0d row=%0d chk=%b clm=%b dlv=%b go=%b fetch=%b | step=%0d add=%b(chk %b top %b) inh=%b topv=%b | wr=%b rd=%b/%b | out=%b",
-        cycle, job_valid, job.count, job.member, job.complete, u_dut.cand_valid, u_dut.cand_pick, u_dut.pick_level, u_dut.pick_row,
-        u_dut.decide_check, u_dut.decide_claim, u_dut.decide_deliver, u_dut.decide_go, u_dut.fetch_any,
-        u_dut.step_q.kind, u_dut.add_valid, u_dut.check_add, u_dut.top_take, u_dut.inhibit, u_dut.top_valid,
-        fold_wr_valid, fold_rd_valid, fold_rd_ready, up_valid|dj_valid);
-    end
-  end
-
   // port refusals, counted to show that the pressure was real
   int rd_refused = 0;
   int wr_refused = 0;
@@ -652,10 +641,8 @@ module tb_fold;
       e.hold_at = order.size() - 8;
       job_gap = 2;
       settle(e);
-      trace = round == 0;
       e.hold_at = -1;
       run_until_idle();
-      trace = 0;
       if (e.latency > MEMBER_LAST_BOUND) begin
         fail($sformatf("burst finished %0d cycles after the last member, bound %0d", e.latency,
                        MEMBER_LAST_BOUND));
@@ -683,7 +670,6 @@ module tb_fold;
       e = open_episode(index, free_group(), order);
       e.hold_at = order.size() - 1;
       settle(e);
-      trace = round < 2;
       e.hold_at = -1;
       run_until_idle();
       if (e.latency > CHILD_LAST_BOUND) begin
@@ -769,13 +755,34 @@ module tb_fold;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    if (test_name inside {"all", "orders_small"}) test_orders_small();
-    if (test_name inside {"all", "dr24"}) test_dr24();
-    if (test_name inside {"all", "siblings"}) test_siblings();
-    if (test_name inside {"all", "burst"}) test_burst();
-    if (test_name inside {"all", "random"}) test_random();
-    if (test_name inside {"all", "cancel"}) test_cancel();
-    if (test_name inside {"all", "many"}) test_many();
+    if (test_name inside {"all", "orders_small"}) begin
+      $display("test orders_small at cycle %0d", cycle);
+      test_orders_small();
+    end
+    if (test_name inside {"all", "dr24"}) begin
+      $display("test dr24 at cycle %0d", cycle);
+      test_dr24();
+    end
+    if (test_name inside {"all", "siblings"}) begin
+      $display("test siblings at cycle %0d", cycle);
+      test_siblings();
+    end
+    if (test_name inside {"all", "burst"}) begin
+      $display("test burst at cycle %0d", cycle);
+      test_burst();
+    end
+    if (test_name inside {"all", "random"}) begin
+      $display("test random at cycle %0d", cycle);
+      test_random();
+    end
+    if (test_name inside {"all", "cancel"}) begin
+      $display("test cancel at cycle %0d", cycle);
+      test_cancel();
+    end
+    if (test_name inside {"all", "many"}) begin
+      $display("test many at cycle %0d", cycle);
+      test_many();
+    end
     run_until_idle();
 
     // nothing is left behind
