@@ -542,10 +542,6 @@ arrival that is not refused is counted in the group's open episode.
    * - Group QUIESCING or QUIESCED
      - OUT_REF_QUIESCED
      - as above
-   * - FADD group without an open episode at this hub, while three FADD
-       episodes are open (see `FADD episodes`_)
-     - OUT_REF_FOLD
-     - as above
    * - None of these
      - counted
      - counted set with the episode's epoch and sense, pending stays set,
@@ -683,9 +679,6 @@ field is 0 after reset.
    * - OUT_REF_MARKED
      - 13
      - Refused, the arrival was queued when the group was aborted
-   * - OUT_REF_FOLD
-     - 14
-     - Refused, the hub already has three FADD episodes open
 
 Result register
 ---------------
@@ -1429,19 +1422,50 @@ FP_QNAN. The sum of +0 and -0 is +0.
 -0 is an exact identity of this addition, so an absent input may be skipped.
 A root hub releases its value. A non-root hub sends it up as its ARRIVE.
 
-FADD episodes
--------------
+FADD latency
+------------
 
-An FADD episode is open at a hub from its first counted local arrival or
-child ARRIVE until its sum is finished. At most three FADD episodes can be
-open at once on a hub. A local arrival that would open a fourth is refused
-with OUT_REF_FOLD (SLVERR), after every other refusal reason has been
-checked, and software retries it later. A child ARRIVE is never refused for
-this reason. The hub keeps a fourth fold context for child ARRIVEs that
-complete an FADD group without local members, and a child ARRIVE that finds
-no free context waits in its receive buffer until one is free. Groups of
-every other operator never wait for a context and are never refused with
-OUT_REF_FOLD.
+Every FADD group can have an episode open at once, and no arrival is
+refused or held for lack of fold resources. An FADD arrival may wait in the
+arrival queue for a few cycles while the fold sequencer's work items or
+completion entries are taken, and the arrivals behind it in the queue wait
+with it.
+
+The fold runs as members are counted. The table below gives the number of
+cycles from the engine's fold job for the last input of an episode (S3 of
+its event) to the cycle in which the finished sum is offered as an ARRIVE or
+a release. The figures include refusals of the fold ports of the result and
+fold table, which are at most one cycle in five and never two in a row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Case
+     - Target
+     - Bound
+     - Measured
+   * - 64 members, no children, the last eight arrivals each the last of its
+       block of eight, one every second cycle
+     - 18
+     - not met
+     - 27
+   * - Last input a child, at most four of the five top-tree leaves present
+     - 6
+     - 6
+     - 6
+   * - Last input a child, local members and all four children present
+     - 6
+     - 7
+     - 7
+
+The measured figures are the worst over the burst cases of the fold unit
+testbench (dv/unit/fold, test burst, seeds 1 to 4). With five top-tree
+leaves four dependent adds are needed, and with one adder of two cycles the
+first pair takes three cycles, so 7 is the least possible. The member burst
+completes 31 tree nodes, and the one adder is busy for 31 cycles of a
+window that opens with the first of the eight arrivals, so the figure after
+the last arrival depends on how densely the earlier adds were packed.
 
 Flit format
 ===========

@@ -43,7 +43,8 @@ Units
        adder
    * - Fold sequencer
      - ddb_fold_seq
-     - FADD local and top trees in four contexts on the shared adder
+     - FADD member tree folded in the fold rows of the result and fold table,
+       and the top tree, on the shared adder
    * - Event scheduler
      - ddb_event_sched
      - Merges the event sources, holds output reservations and keeps the
@@ -170,15 +171,18 @@ everything it can produce, so the units after the engine never stall it.
        commands
      - One free replay entry of the parent route link and one fan-out job
        slot
-   * - FADD local arrivals and child ARRIVEs to a group without a fold
-       context
-     - One fold context as well, from the grant until the job reaches the
-       fold sequencer at S3
+   * - FADD local arrivals
+     - One fold work item and one completion entry as well
+   * - FADD child ARRIVEs
+     - One completion entry as well
 
 An up job is written straight into the replay buffer of the current parent
 route, which is also that link's transmit queue. A link that is not ACTIVE
 takes and drops whatever it is given, so the up reservation must not hold an
-event back while the parent route is down. When an FADD episode completes,
+event back while the parent route is down. The fold reservations last from
+the grant until the job reaches the fold sequencer at S3. In S3 a job that
+does not complete its episode gives its completion entry back at once. When
+an FADD episode completes,
 its up or down reservation stays taken until the fold sequencer hands its
 output on, and is then returned.
 
@@ -226,26 +230,20 @@ sets FADD counts as FADD while it is in flight, so that an older response to
 the same group cannot clear the bit for one slot. With FP32_EN set, the
 scheduler holds an event in these cases:
 
-* its group has a fold context with a finished sum, or a completing fold job
+* its group has a completion in the fold sequencer, or a completing fold job
   at S3, so that nothing overtakes the fold's output,
-* the event granted two cycles earlier is on the same group, and that group
-  has a fold context or that event reserved one, because a context it opens
-  is not visible yet,
-* the event is a check or a sweep visit behind an event on its own group
-  granted two cycles earlier, because that event can be the only source of
-  its episode and complete it before the fold holds a context.
+* the event is a parent message, a check, a sweep visit or a group command
+  behind an event on its own group granted two cycles earlier, because that
+  event may complete the episode before the sequencer shows the completion.
+
+Work items never hold a group, so the arrivals of one FADD group are not
+serialized. Local arrivals and child ARRIVEs need no hold behind an earlier
+event, because every member of a completed episode is still pending and the
+children wait for the release.
 
 Because of the last hold a forced check can wait one more slot, so
 SCAN_GAP_MAX is SCAN_FORCE_CYCLES + 4 (68 cycles) and PRESCALE_MIN is taken
 from it.
-
-The scheduler also counts the open FADD episodes, which are the contexts
-without a finished sum plus the local arrivals on their way to open one. At
-FOLD_CTX - 1 (3), a local FADD arrival to a group without a context is still
-granted, with a flag that makes the engine refuse it with OUT_REF_FOLD after
-every other refusal reason. The arrival queue is therefore never held up by
-the limit. A child ARRIVE needs only a free context, so the fourth context
-remains for child ARRIVEs that complete a group without local members.
 
 Release fan-out
 ===============
@@ -257,7 +255,10 @@ cycle, once all of those links have a free replay entry. A link that is not
 ACTIVE accepts and drops its flit, so a down port never holds a job. The member
 write matches the epoch, and for a release also the sense, of the counted
 members, so a job that waits behind a slow child link cannot touch a member
-that was counted after a re-arm.
+that was counted after a re-arm. An ABORT job at the head waits, member
+write and flits alike, while the fold sequencer holds work of its group
+(DR-26). The abort's mark cancels that work in the cycle it leaves the
+engine, so the wait is at most a cycle.
 
 Arrival port
 ============
@@ -298,35 +299,136 @@ in the cycle in which its address is accepted.
 Fold sequencer
 ==============
 
-ddb_fold_seq has FOLD_CTX (4) contexts, one per FADD group with fold work,
-and one two-stage FP32 adder (ddb_fp32_add) shared by all of them. The engine
-hands it a fold_job_t at S3 for every counted FADD member operand and for the
-completion of an episode. The first job of a group takes a free context,
-which is released when the context's output leaves or when an abort of the
-group cancels it.
+ddb_fold_seq keeps no per-group state. The partial sums of open FADD
+episodes live in the fold rows of the result and fold table, one 64-bit row
+per member slot, and every FADD group can have an episode open at once. One
+two-stage FP32 adder (ddb_fp32_add) serves all groups.
 
-The member tree is folded as members are counted. Each context keeps one
-toggle bit per tree node. The first input of a node sets the toggle and
-stays in the result register where it already is. The second input reads
-that value through the result-read multiplexer, is added to it, and the sum
-is written to the result register of the node's lowest present member. The
-sum then becomes the input of the next node up, and levels whose other half
-has no member in member_mask are passed without an add. Leaves that cannot
-get the read port or the adder at once wait in a four-entry leaf queue.
-Member adds have a fixed adder slot, and the top trees of all contexts share
-the others.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
 
-Child partials are parked in the entry, children 0 and 1 in acc[31:0] and
-acc[63:32], children 2 and 3 in park[31:0] and park[63:32]. At completion
-the context finishes the local sum L and evaluates ((L + C0) + (C1 + C2)) +
-C3, skipping absent inputs because -0 is an exact identity. A lone NaN that
-reaches the output without an add is replaced by FP_QNAN there. Finished
-sums leave in completion order, as an ARRIVE to the parent route or as a
-down job, on the reservations taken by the completing event. An ARRIVE whose
-parent link was down at completion is dropped, as the engine drops its own.
+   * - Storage
+     - Size
+     - Contents
+   * - Fold row (table)
+     - 64 bits
+     - FP32 partial in bits 31:0, episode tag (group, epoch, sense) above it
+   * - Row valid
+     - 1 bit per slot
+     - The row holds a partial that waits for its sibling
+   * - Row level
+     - 3 bits per slot
+     - Tree level of the node in the row, 6 for a finished local sum
+   * - Work items
+     - FOLD_ITEMS (4)
+     - Finished nodes waiting for the decision stage
+   * - Completion entries
+     - FOLD_DONE (2)
+     - Tag, root, send, child mask, and the five top-tree leaves
+   * - Row writes
+     - 2
+     - Partials on their way to the table
 
-After the last input, 14 cycles remain at a 64-member hub without children
-when a member is last, and 7 when the last input is a child.
+The valid and level flops sit on one ddb_clock_gate per slot. A node is
+represented by the lowest member of the group inside it (its home), so the
+rows of different groups never collide.
+
+When the engine counts an FADD member operand it hands the sequencer a
+fold_job_t with the group's member mask. The sequencer computes the member's
+sibling path once, from a tree of the mask: for every level, whether the
+sibling subtree holds a member and which member is its lowest. The work item
+carries that path (21 bits at 64 members), and the mask is not kept. The
+arrival also clears the member's own row valid bit, because a row can only
+hold a node that contains its member.
+
+A work item is a finished node. Its next level is the lowest level at or
+above its own whose sibling subtree holds a member, so levels with an empty
+sibling subtree pass the value up unchanged (-0 is an exact identity). One
+item per cycle goes through the decision stage, nearest the root first, then
+the node leaving the adder, the queue and the new job:
+
+* The sibling's row is valid at exactly the sibling node's level (DR-24).
+  The row is read, and in the next cycle the check stage compares the tag.
+  On a match it issues the add, with the lower node on the left, and clears
+  the sibling's valid bit. On a mismatch the row belongs to another group,
+  and the item writes its own row instead.
+* The sibling is not finished. The item writes its partial to its home row,
+  sets the row's valid bit and level, and ends.
+* No level is left. The value is the local sum, which goes to the group's
+  completion entry, or to the home row at level 6 when the completion has
+  not come yet.
+
+A result from the adder that can chain is checked while the add is in
+flight: the check stage looks up the next sibling's row in the cycle it
+issues the add, and the decision stage reads that row in the next cycle, so
+the sum and the sibling's partial meet at the adder input two cycles after
+the previous add. A node whose sibling is not finished claims its row from
+the check stage and its sum is written when it leaves the adder, which keeps
+these claims off the decision stage.
+
+Decisions are serial and take effect on the valid and level flops at once.
+A claim in the check stage is forwarded to the decision stage in the same
+cycle, and a partial still in the write queue is forwarded to the check
+stage, so two siblings that finish within the adder latency always meet:
+exactly one of them writes and the other adds. A read or write that the
+table refuses is retried. A node from the adder that finds the decision
+stage taken goes to the work queue.
+
+At completion the engine hands the sequencer the parked child partials
+(children 0 and 1 in acc, 2 and 3 in park). The completion entry holds the
+leaves L, C0 to C3 with -0 for absent ones and evaluates ((L + C0) + (C1 +
+C2)) + C3. A local sum found in the home row at level 6 is read in the cycle
+the completion comes. Top-tree adds use the adder in cycles that member adds
+leave free. A top add that finds the adder taken stops new row checks for a
+cycle, so it waits at most one cycle. The finished sum is offered on the
+engine's free output cycles, as an ARRIVE to the parent route or as a down
+job, on the reservations of the completing event. A lone NaN that reaches
+the output without an add is replaced by FP_QNAN.
+
+An abort's mark cancels the group's work items, queued row writes and
+completion entry in the same cycle. A cancelled completion returns its
+output reservation. The sequencer answers two queries, from the release
+fan-out and from the reconfiguration drain, with whether it holds any work
+of a group.
+
+The row valid bits are cleared by consumption, by a member's next counted
+arrival, and by the clear_members_i input, which is meant to carry the
+members that a release or an abort applies to. The member state does not
+provide that set yet, so the hub ties the input off. A row left valid by an
+aborted episode is then rejected by its tag until the group's 3-bit epoch
+comes round again with the same sense, which takes eight aborts of the group
+without that member arriving anywhere.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Latency after the fold job of the last input
+     - Target
+     - Bound
+     - Measured
+   * - 64 members, no children, last eight arrivals each the last of its
+       block of eight
+     - 18
+     - not met
+     - 27
+   * - Last input a child, at most four top-tree leaves
+     - 6
+     - 6
+     - 6
+   * - Last input a child, five top-tree leaves
+     - 6
+     - 7
+     - 7
+
+The figures come from the burst test of the fold unit testbench with table
+refusals, seeds 1 to 4. The burst completes 31 nodes. The adder, the table
+read port and the decision stage each take one node per cycle, so the burst
+cannot finish before the 31st add after the first of the eight arrivals, and
+the dependent chains of the last blocks leave the adder idle in some of
+those cycles. The five-leaf top tree needs four adds, three of them in
+sequence, so 7 cycles is the least one adder allows.
 
 Link datapath
 =============
@@ -434,9 +536,9 @@ group) and drains in these steps.
    * - Step
      - Waits until
    * - Fold
-     - No fold context still holds the group. The abort's mark cancels them,
-       and the scheduler holds a quiesce while the group has a finished sum
-       on its way out.
+     - The fold sequencer holds no work item, row write or completion of the
+       group. The abort's mark cancels them, and the scheduler holds a
+       quiesce while the group has a completion in the sequencer.
    * - Jobs
      - Every job in the fan-out queue at the start of the step has left. The
        queue is in order, so these jobs are gone once the queue holds no
@@ -508,12 +610,11 @@ and the four at the root queue for the engine, and the last of each waits
 three slots (6 cycles). That gives 94 cycles for the operators other than
 FADD.
 
-The budget allowed FADD 12 cycles at the leaf and 6 at each of the mid hub
-and the root on the way up, which gave 106, and 118 when every leaf completes
-in the same cycle. As built, the fold takes longer than that (see `Fold
-sequencer`_). The margin of FADD under the bound of
-120 is therefore smaller than budgeted. A 10-cycle turnaround
-would cut it further (DR-21).
+The budget allows FADD 18 cycles at the leaf and 6 at each of the mid hub
+and the root on the way up. As built, the leaf's worst burst takes up to 27
+cycles and a hub with local members and four children 7 (see `Fold
+sequencer`_), so the margin of FADD under the bound of 120 is smaller than
+budgeted. A 10-cycle turnaround would cut it further (DR-21).
 
 Throughput
 ----------

@@ -262,6 +262,5 @@
 #define DDB_OUT_REF_ABORTED 11u
 #define DDB_OUT_REF_QUIESCED 12u
 #define DDB_OUT_REF_MARKED 13u
-#define DDB_OUT_REF_FOLD 14u
 
 #endif

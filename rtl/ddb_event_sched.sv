@@ -336,7 +336,7 @@ module ddb_event_sched
     end
   end
 
-  assign ev_up_d = !grant_parent && route_active;
+  assign ev_up_d   = !grant_parent && route_active;
   assign item_need = grant_other && (|(other_pick & source_item));
   assign done_need = grant_other && (|(other_pick & source_done));
 

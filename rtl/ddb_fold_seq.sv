@@ -98,7 +98,7 @@ module ddb_fold_seq
 
   // first level at or above the node's own whose sibling subtree holds a member
   function automatic logic [LEVEL_W-1:0] target(logic [LEVELS-1:0] present,
-                                                 logic [LEVEL_W-1:0] level);
+                                                logic [LEVEL_W-1:0] level);
     target = LEVEL_DONE;
     for (int j = LEVELS - 1; j >= 0; j--) begin
       if (present[j] && (LEVEL_W'(j) >= level)) begin
@@ -108,9 +108,8 @@ module ddb_fold_seq
   endfunction
 
   // lowest member of the sibling subtree at a level
-  function automatic logic [MEMBER_W-1:0] sibling(logic [MEMBER_W-1:0] member,
-                                                   logic [FOLD_REPS_W-1:0] reps,
-                                                   logic [LEVEL_W-1:0] level);
+  function automatic logic [MEMBER_W-1:0] sibling(
+      logic [MEMBER_W-1:0] member, logic [FOLD_REPS_W-1:0] reps, logic [LEVEL_W-1:0] level);
     sibling = member;
     for (int j = 0; j < LEVELS; j++) begin
       if (LEVEL_W'(j) == level) begin
@@ -123,10 +122,10 @@ module ddb_fold_seq
   endfunction
 
   // sibling path of a counted member, from the group's member mask
-  logic [LEVELS:0][NUM_MEMBERS-1:0]               tree_any;
-  logic [LEVELS:0][NUM_MEMBERS-1:0][MEMBER_W-1:0] tree_low;
-  fold_item_t                                     job_item;
-  logic [MEMBER_W-1:0]                            job_home;
+  logic       [    LEVELS:0][NUM_MEMBERS-1:0]               tree_any;
+  logic       [    LEVELS:0][NUM_MEMBERS-1:0][MEMBER_W-1:0] tree_low;
+  fold_item_t                                               job_item;
+  logic       [MEMBER_W-1:0]                                job_home;
 
   always_comb begin
     tree_any = '0;
@@ -162,50 +161,50 @@ module ddb_fold_seq
   end
 
   // state
-  logic       [NUM_MEMBERS-1:0]                row_valid;
-  logic       [NUM_MEMBERS-1:0][  LEVEL_W-1:0] row_level;
-  logic       [ FOLD_ITEMS-1:0]                pool_valid_q;
-  fold_item_t [ FOLD_ITEMS-1:0]                pool_q;
-  step_t                                       step_q;
-  step_t                                       step_d;
-  flight_t                                     flight1_q;
-  flight_t                                     flight1_d;
-  flight_t                                     flight2_q;
-  logic       [     WRITES-1:0]                write_valid_q;
-  logic       [     WRITES-1:0]                write_pending_q;
-  logic       [     WRITES-1:0]                write_early_q;
-  write_t     [     WRITES-1:0]                write_q;
-  logic       [    WRITE_W-1:0]                write_head_q;
-  logic       [WRITE_COUNT_W-1:0]              write_count_q;
-  logic                                        write_pop;
+  logic       [  NUM_MEMBERS-1:0]               row_valid;
+  logic       [  NUM_MEMBERS-1:0][ LEVEL_W-1:0] row_level;
+  logic       [   FOLD_ITEMS-1:0]               pool_valid_q;
+  fold_item_t [   FOLD_ITEMS-1:0]               pool_q;
+  step_t                                        step_q;
+  step_t                                        step_d;
+  flight_t                                      flight1_q;
+  flight_t                                      flight1_d;
+  flight_t                                      flight2_q;
+  logic       [       WRITES-1:0]               write_valid_q;
+  logic       [       WRITES-1:0]               write_pending_q;
+  logic       [       WRITES-1:0]               write_early_q;
+  write_t     [       WRITES-1:0]               write_q;
+  logic       [      WRITE_W-1:0]               write_head_q;
+  logic       [WRITE_COUNT_W-1:0]               write_count_q;
+  logic                                         write_pop;
 
   // completions and the top tree
-  fold_tag_t                                   lookup_tag;
-  logic                                        lookup_hit;
-  logic       [     DONE_W-1:0]                lookup_index;
-  logic       [     DONE_W-1:0]                alloc_index;
-  logic                                        local_valid;
-  logic       [     DONE_W-1:0]                local_index;
-  logic       [       FP_W-1:0]                local_value;
-  logic       [  FOLD_DONE-1:0]                done_wait;
-  logic       [  FOLD_DONE-1:0][ MEMBER_W-1:0] done_home;
-  logic                                        fetch_valid;
-  logic       [     DONE_W-1:0]                fetch_index;
-  logic                                        top_valid;
-  logic       [       FP_W-1:0]                top_a;
-  logic       [       FP_W-1:0]                top_b;
-  logic                                        top_take;
-  logic       [     DONE_W-1:0]                top_index;
-  logic       [            2:0]                top_slot;
-  logic                                        top_sum_valid;
+  fold_tag_t                                    lookup_tag;
+  logic                                         lookup_hit;
+  logic       [       DONE_W-1:0]               lookup_index;
+  logic       [       DONE_W-1:0]               alloc_index;
+  logic                                         local_valid;
+  logic       [       DONE_W-1:0]               local_index;
+  logic       [         FP_W-1:0]               local_value;
+  logic       [    FOLD_DONE-1:0]               done_wait;
+  logic       [    FOLD_DONE-1:0][MEMBER_W-1:0] done_home;
+  logic                                         fetch_valid;
+  logic       [       DONE_W-1:0]               fetch_index;
+  logic                                         top_valid;
+  logic       [         FP_W-1:0]               top_a;
+  logic       [         FP_W-1:0]               top_b;
+  logic                                         top_take;
+  logic       [       DONE_W-1:0]               top_index;
+  logic       [              2:0]               top_slot;
+  logic                                         top_sum_valid;
 
   // adder
-  logic                                        add_valid;
-  logic       [       FP_W-1:0]                add_a;
-  logic       [       FP_W-1:0]                add_b;
-  logic                                        sum_valid;
-  logic       [       FP_W-1:0]                sum;
-  logic                                        sum_tag;
+  logic                                         add_valid;
+  logic       [         FP_W-1:0]               add_a;
+  logic       [         FP_W-1:0]               add_b;
+  logic                                         sum_valid;
+  logic       [         FP_W-1:0]               sum;
+  logic                                         sum_tag;
 
   ddb_fp32_add #(
       .TAG_W(1)
@@ -226,13 +225,13 @@ module ddb_fold_seq
   endfunction
 
   // check stage: the row read in the previous cycle, or a write still queued
-  fold_row_t           row_data;
-  logic                step_live;
-  logic      [FP_W-1:0] own_value;
-  logic                tag_ok;
-  logic                check_add;
-  logic                check_claim;
-  logic                fetch_done;
+  fold_row_t                row_data;
+  logic                     step_live;
+  logic      [    FP_W-1:0] own_value;
+  logic                     tag_ok;
+  logic                     check_add;
+  logic                     check_claim;
+  logic                     fetch_done;
   logic      [MEMBER_W-1:0] merged_home;
   logic                     own_right;
 
@@ -260,12 +259,12 @@ module ddb_fold_seq
   assign merged_home = own_right ? step_q.row : step_q.item.home;
 
   // the merged node claims its row at once when its own sibling is not finished yet
-  logic [LEVEL_W-1:0]  merged_level;
+  logic [ LEVEL_W-1:0] merged_level;
   logic [MEMBER_W-1:0] merged_row;
   logic                chain_claim;
   logic                stage_claim;
   logic [MEMBER_W-1:0] stage_row;
-  logic [LEVEL_W-1:0]  stage_level;
+  logic [ LEVEL_W-1:0] stage_level;
 
   assign merged_level = target(step_q.item.present, step_q.level + 1'b1);
   assign merged_row = sibling(step_q.item.member, step_q.item.reps, merged_level);
@@ -298,11 +297,11 @@ module ddb_fold_seq
   end
 
   // decision stage candidates
-  logic       [CANDS-1:0]              cand_valid;
-  fold_item_t [CANDS-1:0]              cand_item;
-  logic       [CANDS-1:0][LEVEL_W-1:0] cand_level;
-  logic                                cand_any;
-  logic       [CAND_W-1:0]             cand_pick;
+  logic       [ CANDS-1:0]              cand_valid;
+  fold_item_t [ CANDS-1:0]              cand_item;
+  logic       [ CANDS-1:0][LEVEL_W-1:0] cand_level;
+  logic                                 cand_any;
+  logic       [CAND_W-1:0]              cand_pick;
 
   always_comb begin
     cand_valid[CAND_CHAIN] = flight1_q.member && !cancelled(flight1_q.group);
@@ -332,10 +331,10 @@ module ddb_fold_seq
 
   // local sums that a finished node left in its row before the completion came
   logic [FOLD_DONE-1:0] fetch_ready;
-  logic [DONE_W-1:0]    fetch_pick;
+  logic [   DONE_W-1:0] fetch_pick;
   logic                 fetch_any;
 
-  logic alloc_fetch;
+  logic                 alloc_fetch;
 
   // the local sum of a completion can be read in the cycle the completion comes
   assign alloc_fetch = job_valid_i && job_i.complete && (|job_i.member_mask) &&
@@ -345,8 +344,8 @@ module ddb_fold_seq
     fetch_any  = alloc_fetch;
     fetch_pick = alloc_index;
     for (int e = FOLD_DONE - 1; e >= 0; e--) begin
-      fetch_ready[e] = done_wait[e] && !cancelled(done_group_o[e]) &&
-          row_valid[done_home[e]] && (row_level[done_home[e]] == LEVEL_DONE);
+      fetch_ready[e] = done_wait[e] && !cancelled(done_group_o[e]) && row_valid[done_home[e]] &&
+          (row_level[done_home[e]] == LEVEL_DONE);
       if (fetch_ready[e] && !alloc_fetch) begin
         fetch_any  = 1'b1;
         fetch_pick = DONE_W'(e);
@@ -355,21 +354,21 @@ module ddb_fold_seq
   end
 
   // decision
-  fold_item_t          pick;
-  logic                pick_known;
-  logic [LEVEL_W-1:0]  pick_level;
-  logic [MEMBER_W-1:0] pick_row;
-  logic                pick_done;
-  logic                row_seen;
-  logic [LEVEL_W-1:0]  row_seen_level;
-  logic                pick_match;
-  logic                pick_deliver;
-  logic                write_room;
-  logic                decide_check;
-  logic                decide_claim;
-  logic                decide_deliver;
-  logic                decide_go;
-  logic                read_grant;
+  fold_item_t                pick;
+  logic                      pick_known;
+  logic       [ LEVEL_W-1:0] pick_level;
+  logic       [MEMBER_W-1:0] pick_row;
+  logic                      pick_done;
+  logic                      row_seen;
+  logic       [ LEVEL_W-1:0] row_seen_level;
+  logic                      pick_match;
+  logic                      pick_deliver;
+  logic                      write_room;
+  logic                      decide_check;
+  logic                      decide_claim;
+  logic                      decide_deliver;
+  logic                      decide_go;
+  logic                      read_grant;
 
   assign pick = cand_item[cand_pick];
   assign pick_known = cand_pick != CAND_W'(CAND_CHAIN);
@@ -442,9 +441,9 @@ module ddb_fold_seq
       flight1_d.item.level = step_q.level + 1'b1;
       flight1_d.item.home = merged_home;
     end else if (top_take) begin
-      flight1_d.top = 1'b1;
+      flight1_d.top   = 1'b1;
       flight1_d.index = top_index;
-      flight1_d.slot = top_slot;
+      flight1_d.slot  = top_slot;
       flight1_d.group = done_group_o[top_index];
     end
   end
@@ -456,10 +455,10 @@ module ddb_fold_seq
   assign top_sum_valid = flight2_q.top && !cancelled(flight2_q.group);
 
   // queue
-  logic            job_spill;
-  logic [1:0]      push_count;
-  fold_item_t [1:0] push_item;
-  logic [FOLD_ITEMS-1:0] pool_pop;
+  logic                        job_spill;
+  logic       [           1:0] push_count;
+  fold_item_t [           1:0] push_item;
+  logic       [FOLD_ITEMS-1:0] pool_pop;
 
   assign job_spill = cand_valid[CAND_JOB] && !(decide_go && (cand_pick == CAND_W'(CAND_JOB)));
 
@@ -545,8 +544,9 @@ module ddb_fold_seq
   assign fold_wr_valid_o = (write_count_q != '0) && write_valid_q[write_head_q] &&
       !write_pending_q[write_head_q];
   assign fold_wr_member_o = write_head.row;
-  assign fold_wr_data_o = {{(DATA_W - FP_W - $bits(fold_tag_t)) {1'b0}}, write_head.tag,
-                           write_head.value};
+  assign fold_wr_data_o = {
+    {(DATA_W - FP_W - $bits(fold_tag_t)) {1'b0}}, write_head.tag, write_head.value
+  };
 
   // A write of an aborted group is dropped at once, because its row may be taken by another
   // episode as soon as the abort reaches the members.
@@ -564,7 +564,7 @@ module ddb_fold_seq
       write_head_q  <= '0;
       write_count_q <= '0;
     end else begin
-      write_head_q  <= write_head_q + WRITE_W'(write_pop);
+      write_head_q <= write_head_q + WRITE_W'(write_pop);
       write_count_q <= write_count_q + WRITE_COUNT_W'(write_push[0]) +
           WRITE_COUNT_W'(write_push[1]) - WRITE_COUNT_W'(write_pop);
     end
@@ -684,8 +684,9 @@ module ddb_fold_seq
       step_q <= step_d;
       flight1_q <= flight1_d;
       flight2_q <= flight1_q;
-      flight2_q.member <= flight1_q.member && !cancelled(flight1_q.group) &&
-          !(decide_go && (cand_pick == CAND_W'(CAND_CHAIN)));
+      flight2_q.member <= flight1_q.member && !cancelled(
+          flight1_q.group
+      ) && !(decide_go && (cand_pick == CAND_W'(CAND_CHAIN)));
       flight2_q.top <= flight1_q.top && !cancelled(flight1_q.group);
     end
   end
@@ -779,8 +780,9 @@ module ddb_fold_seq
   `DDB_ASSERT(a_spill_sum, flight2_q.member || flight2_q.top |-> sum_valid)
   `DDB_ASSERT(a_one_set_per_row, !(decide_claim && stage_claim && (pick.home == stage_row)))
   `DDB_ASSERT(a_fetch_tag, fetch_done |-> row_data.tag.group == step_q.item.tag.group)
-  `DDB_ASSERT(a_claim_free_row, decide_claim |-> !row_valid[pick.home] || row_clear[pick.home] ||
-              (row_level[pick.home] != pick_level))
+  `DDB_ASSERT(
+      a_claim_free_row,
+      decide_claim |-> !row_valid[pick.home] || row_clear[pick.home] || (row_level[pick.home] != pick_level))
   `DDB_ASSERT_KNOWN(a_known_ports, {fold_rd_valid_o, fold_wr_valid_o, up_valid_o, dj_valid_o})
 
 endmodule

@@ -12,10 +12,10 @@ module ddb_fold_top
     /* verilator lint_on SYNCASYNCNET */
 
     // completion of an episode
-    input logic                   alloc_valid_i,
-    input fold_job_t              alloc_job_i,
-    input logic      [MEMBER_W-1:0] alloc_home_i,
-    output logic     [  DONE_W-1:0] alloc_index_o,
+    input  logic                     alloc_valid_i,
+    input  fold_job_t                alloc_job_i,
+    input  logic      [MEMBER_W-1:0] alloc_home_i,
+    output logic      [  DONE_W-1:0] alloc_index_o,
 
     // entry of an episode, for the local sum
     input  fold_tag_t              lookup_tag_i,
@@ -85,9 +85,9 @@ module ddb_fold_top
 
   logic   [FOLD_DONE-1:0]                      valid_q;
   entry_t [FOLD_DONE-1:0]                      entry_q;
-  logic   [FOLD_DONE-1:0][    SLOTS-1:0]       present_q;
-  logic   [FOLD_DONE-1:0][    SLOTS-1:0]       ready_q;
-  logic   [FOLD_DONE-1:0][    SLOTS-1:0][FP_W-1:0] value_q;
+  logic   [FOLD_DONE-1:0][SLOTS-1:0]           present_q;
+  logic   [FOLD_DONE-1:0][SLOTS-1:0]           ready_q;
+  logic   [FOLD_DONE-1:0][SLOTS-1:0][FP_W-1:0] value_q;
   logic   [FOLD_DONE-1:0]                      local_q;
   logic   [FOLD_DONE-1:0]                      fetch_q;
 
@@ -121,17 +121,17 @@ module ddb_fold_top
     lookup_index_o = alloc_index_o;
     for (int e = 0; e < FOLD_DONE; e++) begin
       if (valid_q[e] && (entry_q[e].tag == lookup_tag_i)) begin
-        lookup_hit_o = 1'b1;
+        lookup_hit_o   = 1'b1;
         lookup_index_o = DONE_W'(e);
       end
     end
   end
 
   // entry state as it stands this cycle, with a new entry, a returning sum and the local sum
-  logic [FOLD_DONE-1:0]                       eff_valid;
-  logic [FOLD_DONE-1:0][SLOTS-1:0]            eff_present;
-  logic [FOLD_DONE-1:0][SLOTS-1:0]            eff_ready;
-  logic [FOLD_DONE-1:0][SLOTS-1:0][FP_W-1:0]  eff_value;
+  logic [FOLD_DONE-1:0]                      eff_valid;
+  logic [FOLD_DONE-1:0][SLOTS-1:0]           eff_present;
+  logic [FOLD_DONE-1:0][SLOTS-1:0]           eff_ready;
+  logic [FOLD_DONE-1:0][SLOTS-1:0][FP_W-1:0] eff_value;
 
   always_comb begin
     for (int e = 0; e < FOLD_DONE; e++) begin
@@ -171,11 +171,11 @@ module ddb_fold_top
   end
 
   // top tree steps: A = L + C0, B = C1 + C2, D = A + B, F = D + C3
-  logic [FOLD_DONE-1:0]            step_valid;
-  logic [FOLD_DONE-1:0][      2:0] step_left;
-  logic [FOLD_DONE-1:0][      2:0] step_right;
-  logic [FOLD_DONE-1:0]            finished;
-  logic [FOLD_DONE-1:0][FP_W-1:0]  result;
+  logic [FOLD_DONE-1:0]           step_valid;
+  logic [FOLD_DONE-1:0][     2:0] step_left;
+  logic [FOLD_DONE-1:0][     2:0] step_right;
+  logic [FOLD_DONE-1:0]           finished;
+  logic [FOLD_DONE-1:0][FP_W-1:0] result;
 
   always_comb begin
     for (int e = 0; e < FOLD_DONE; e++) begin
@@ -244,13 +244,13 @@ module ddb_fold_top
   end
 
   // output
-  logic              out_any;
-  logic [DONE_W-1:0] out_index;
-  logic              out_drop;
-  logic              out_valid;
-  logic              out_fire;
-  entry_t            out_entry;
-  entry_t            alloc_entry;
+  logic                out_any;
+  logic   [DONE_W-1:0] out_index;
+  logic                out_drop;
+  logic                out_valid;
+  logic                out_fire;
+  entry_t              out_entry;
+  entry_t              alloc_entry;
 
   assign alloc_entry.tag = {alloc_job_i.group, alloc_job_i.epoch, alloc_job_i.sense};
   assign alloc_entry.root = alloc_job_i.root;
@@ -286,12 +286,12 @@ module ddb_fold_top
     end
   end
 
-  assign out_entry = valid_q[out_index] ? entry_q[out_index] : alloc_entry;
+  assign out_entry  = valid_q[out_index] ? entry_q[out_index] : alloc_entry;
 
   // an ARRIVE whose parent link was down at completion is dropped, as the engine drops its own
-  assign out_drop = !out_entry.root && !out_entry.send;
-  assign out_valid = out_any;
-  assign out_fire = out_valid && (out_ready_i || out_drop);
+  assign out_drop   = !out_entry.root && !out_entry.send;
+  assign out_valid  = out_any;
+  assign out_fire   = out_valid && (out_ready_i || out_drop);
   assign up_valid_o = out_valid && !out_entry.root && !out_drop;
   assign dj_valid_o = out_valid && out_entry.root;
 
@@ -355,14 +355,14 @@ module ddb_fold_top
         logic opening;
         opening = alloc_valid_i && (alloc_index_o == DONE_W'(e));
         present = eff_present[e];
-        ready = eff_ready[e];
+        ready   = eff_ready[e];
         if (add_valid_o && add_take_i && (add_index_o == DONE_W'(e))) begin
           ready[step_left[e]] = 1'b0;
           present[step_right[e]] = 1'b0;
         end
         present_q[e] <= present;
-        ready_q[e] <= ready;
-        valid_q[e] <= eff_valid[e] && !free_now[e];
+        ready_q[e]   <= ready;
+        valid_q[e]   <= eff_valid[e] && !free_now[e];
         if (opening) begin
           local_q[e] <= 1'b0;
           fetch_q[e] <= 1'b0;
@@ -402,10 +402,11 @@ module ddb_fold_top
   `DDB_ASSERT(a_alloc_room, alloc_valid_i |-> alloc_any)
   `DDB_ASSERT(a_alloc_no_cancel, !(alloc_valid_i && cancel_valid_i))
   `DDB_ASSERT(a_one_entry_per_group, alloc_valid_i |-> !(|(busy_o & same_group)))
-  `DDB_ASSERT(a_local_once, local_valid_i |-> valid_q[local_index_i] && !local_q[local_index_i]
-              && present_q[local_index_i][SLOT_LOCAL])
-  `DDB_ASSERT(a_sum_slot_busy, sum_valid_i |-> valid_q[sum_index_i] &&
-              !ready_q[sum_index_i][sum_slot_i])
+  `DDB_ASSERT(
+      a_local_once,
+      local_valid_i |-> valid_q[local_index_i] && !local_q[local_index_i] && present_q[local_index_i][SLOT_LOCAL])
+  `DDB_ASSERT(a_sum_slot_busy,
+              sum_valid_i |-> valid_q[sum_index_i] && !ready_q[sum_index_i][sum_slot_i])
   `DDB_ASSERT(a_out_one, !(up_valid_o && dj_valid_o))
   `DDB_ASSERT(a_up_hold, up_valid_o && !out_ready_i |=> up_valid_o || $past(cancel_valid_i))
   `DDB_ASSERT(a_dj_hold, dj_valid_o && !out_ready_i |=> dj_valid_o || $past(cancel_valid_i))

@@ -464,13 +464,13 @@ package ddb_pkg;
 
   // a complete tree node on its way to the root, with the member's sibling path
   typedef struct packed {
-    fold_tag_t                tag;
-    logic [MEMBER_W-1:0]      member;
-    logic [FOLD_LEVEL_W-1:0]  level;
-    logic [MEMBER_W-1:0]      home;
-    logic [FOLD_LEVELS-1:0]   present;
-    logic [FOLD_REPS_W-1:0]   reps;
-    logic [FP_W-1:0]          value;
+    fold_tag_t               tag;
+    logic [MEMBER_W-1:0]     member;
+    logic [FOLD_LEVEL_W-1:0] level;
+    logic [MEMBER_W-1:0]     home;
+    logic [FOLD_LEVELS-1:0]  present;
+    logic [FOLD_REPS_W-1:0]  reps;
+    logic [FP_W-1:0]         value;
   } fold_item_t;
 
   // fold row of the result and fold table

@@ -24,16 +24,16 @@ module ddb_reconfig
     input  cmd_resp_t cmd_resp_i,
 
     // where the group's output can still be
-    input logic                              route_i,
-    input logic                              dj_valid_i,
-    input logic [DJ_FREE_W-1:0]              dj_free_i,
+    input  logic                             route_i,
+    input  logic                             dj_valid_i,
+    input  logic [DJ_FREE_W-1:0]             dj_free_i,
     output logic [  GROUP_W-1:0]             fold_group_o,
     input  logic                             fold_busy_i,
-    input logic [NUM_PORTS-1:0]              tx_valid_i,
-    input logic [NUM_PORTS-1:0]              tx_ready_i,
-    input logic [NUM_PORTS-1:0][ SLOT_W-1:0] tx_free_i,
-    input logic [NUM_PORTS-1:0]              link_active_i,
-    input logic [NUM_PORTS-1:0]              link_down_i,
+    input  logic [NUM_PORTS-1:0]             tx_valid_i,
+    input  logic [NUM_PORTS-1:0]             tx_ready_i,
+    input  logic [NUM_PORTS-1:0][SLOT_W-1:0] tx_free_i,
+    input  logic [NUM_PORTS-1:0]             link_active_i,
+    input  logic [NUM_PORTS-1:0]             link_down_i,
 
     output logic busy_o
 );

@@ -217,7 +217,6 @@ static const struct ddb_regs_entry ddb_regs_table[] = {
     ENTRY(DDB_OUT_REF_ABORTED),
     ENTRY(DDB_OUT_REF_QUIESCED),
     ENTRY(DDB_OUT_REF_MARKED),
-    ENTRY(DDB_OUT_REF_FOLD),
     /* function-like macros at sample arguments */
     ENTRY(DDB_REG_TIMEOUT(1)),
     ENTRY(DDB_REG_TIMEOUT(2)),
