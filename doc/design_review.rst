@@ -5,7 +5,7 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it. Each row is a failing case that they showed, the fix that was made, and
 the test or run that covers it. DR-18 to DR-23 come from a second review of
-the fixed plan. Tests are top-level tests unless a make target is named. The
+the fixed plan, and DR-24 onwards from the review of the storage revision. Tests are top-level tests unless a make target is named. The
 status column says whether the covering test is in the suite yet.
 
 .. list-table::
@@ -230,3 +230,31 @@ status column says whether the covering test is in the suite yet.
        leaves the group unchanged.
      - arrive_unmapped_child
      - engine testbench passes (child_errors), top-level test planned
+   * - DR-24
+     - A fold row did not say which level its partial belonged to. Members 0
+       to 7 arriving as 1, 0, 6, 7, 5, 4, 2, 3 add {0,1} where {0..3} belongs,
+       and in the order 1, 0, 4, 5, 6, 7, 2, 3 a stale {4,5} is read.
+     - serious
+     - A level beside each row valid bit. A sibling counts only with valid,
+       the episode's tag and exactly the sibling node's level.
+     - fold testbench dr24 (make unit), fadd_order
+     - passes
+   * - DR-25
+     - One adder cannot finish the worst burst at a 64-member leaf in 12
+       cycles. The last eight arrivals, each the last of its block of eight,
+       complete 31 nodes.
+     - serious
+     - Nearest-the-root-first service, the leaf budgeted at 18 cycles, and a
+       beat layout that lets a receiving hub read the entry early.
+     - fold testbench burst (make unit)
+     - fails, up to 27 cycles after the last member and 7 after a last
+       child with five top-tree leaves
+   * - DR-26
+     - An abort overtook fold work in flight, whose late write landed in a
+       row that another episode was using.
+     - serious
+     - The fan-out applies an abort to the members only once the fold
+       sequencer holds no work of the group. The abort's mark cancels that
+       work, its queued row writes included.
+     - fold testbench cancel (make unit)
+     - passes

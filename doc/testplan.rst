@@ -461,6 +461,60 @@ Design-review findings
      - arrive_unmapped_child
      - tb_hub5
      - not built yet
+   * - DR-24
+     - dr24
+     - fold unit testbench
+     - passing
+   * - DR-25
+     - burst
+     - fold unit testbench
+     - failing (listed as known): up to 27 cycles against 18, and 7 against 6
+       with five top-tree leaves
+   * - DR-26
+     - cancel
+     - fold unit testbench
+     - passing
+
+Fold unit testbench
+===================
+
+dv/unit/fold drives ddb_fold_seq as the engine would, one fold job at most
+every second cycle unless a test asks for more, with the real
+ddb_result_table behind it. Random result-side traffic takes the table ports
+away from the fold, so fold reads and writes are refused. The expected sums
+are the episodes of dv/tests/cases/fold_vectors.txt, which
+dv/scripts/gen_fold_vectors.py writes with softfloatpy in the fixed order.
+Every output is checked against its vector, every row write against the tag
+of an open episode that counted the row's member, and at the end no row is
+left valid and every completion has retired its output reservation once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Stimulus
+   * - orders_small
+     - Every member order of 24 masks of two to four members, children
+       interleaved at random, jobs one to three cycles apart
+   * - dr24
+     - Members 0 to 7 in the orders 1, 0, 6, 7, 5, 4, 2, 3 and 1, 0, 4, 5, 6,
+       7, 2, 3, with and without table refusals
+   * - siblings
+     - Two sibling nodes whose last members come zero to five cycles apart,
+       at levels 1 and 3
+   * - burst
+     - The worst burst at 64 members, and a last child with four and with
+       five top-tree leaves, checked against 18 and 6 cycles
+   * - random
+     - Every vector in a random order, with random job spacing, table
+       refusals and output back-pressure
+   * - cancel
+     - A 64-member group cancelled in mid-chain, then at once a group that
+       shares its members
+   * - many
+     - Up to 16 groups open at once on disjoint members, one in ten
+       cancelled
 
 Known issues
 ============
