@@ -72,6 +72,7 @@ module ddb_arrival_port
     input  logic            rel_valid_i,
     output logic            rel_ready_o,
     input  member_release_t rel_i,
+    output logic [NUM_MEMBERS-1:0] rel_members_o,
 
     // result rows of the result and fold table
     output logic                    res_rd_valid_o,
@@ -576,6 +577,7 @@ module ddb_arrival_port
       .rel_valid_i    (rel_valid_i),
       .rel_ready_o    (rel_ready_o),
       .rel_i          (rel_i),
+      .rel_members_o  (rel_members_o),
       .res_wr_valid_o (res_wr_valid_o),
       .res_wr_ready_i (res_wr_ready_i),
       .res_wr_row_o   (res_wr_row_o),

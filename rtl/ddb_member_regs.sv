@@ -24,6 +24,7 @@ module ddb_member_regs
     input  logic            rel_valid_i,
     output logic            rel_ready_o,
     input  member_release_t rel_i,
+    output logic [NUM_MEMBERS-1:0] rel_members_o,
 
     // release write into a free result row
     output logic                    res_wr_valid_o,
@@ -89,6 +90,7 @@ module ddb_member_regs
   assign rel_ready_o = !res_wr_valid_o || res_wr_ready_i;
   assign rel_apply = rel_valid_i && rel_ready_o;
   assign alloc = res_wr_valid_o && res_wr_ready_i;
+  assign rel_members_o = rel_apply ? rel_hit : '0;
 
   // row drop
   // The engine counts at most one arrival per cycle, so one comparison of every member's row
