@@ -176,6 +176,9 @@ module tb_arrival;
     fold_wr_data   <= {$urandom, $urandom};
   end
 
+  // no fold work is outstanding in this bench
+  logic [GROUP_W-1:0] fold_group;
+
   ddb_release_fanout u_fanout (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -185,6 +188,8 @@ module tb_arrival;
       .rel_valid_o     (rel_valid),
       .rel_o           (rel),
       .rel_ready_i     (rel_ready),
+      .fold_group_o    (fold_group),
+      .fold_busy_i     (1'b0),
       .child_tx_valid_o(child_valid),
       .child_tx_msg_o  (child_msg),
       .child_tx_ready_i(child_ready)
