@@ -270,16 +270,14 @@ class ddb_env;
   function void check_result_read(int h, int m, ddb_axi_req req);
     logic [DATA_W-1:0] seen = req.rdata[0];
     string who = $sformatf("hub %0d member %0d result", h, m);
-    // the engine counts an accepted arrival a few cycles after the model does
     if (model.mem[h][m].pending) begin
-      check(seen == model.mem[h][m].result ||
-            (seen == model.mem[h][m].earlier && (cycle - accept_cycle[h][m]) <= lag_window),
-            $sformatf("%s: %h, expected %h or %h", who, seen, model.mem[h][m].result, model.mem[h][m].earlier));
+      check(seen == model.mem[h][m].result, $sformatf("%s: %h, expected parked operand %h", who, seen,
+                                                      model.mem[h][m].result));
       return;
     end
     if (in_lag(h, m) || (model.mem[h][m].settle_cycle >= read_accept_cycle[h][m] - lag_window)) begin
-      check(seen == model.mem[h][m].result || seen == model.mem[h][m].earlier,
-            $sformatf("%s: %h, expected %h or %h", who, seen, model.mem[h][m].result, model.mem[h][m].earlier));
+      check(seen == model.mem[h][m].result || seen == model.mem[h][m].parked,
+            $sformatf("%s: %h, expected %h or the parked %h", who, seen, model.mem[h][m].result, model.mem[h][m].parked));
       if (model.mem[h][m].wake) wake_unknown[h][m] = 1;
       clear_cycle[h][m] = cycle;
       return;

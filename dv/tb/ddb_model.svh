@@ -30,7 +30,6 @@ class ddb_model;
     bit                  sense;
     outcome_e            outcome;
     logic [DATA_W-1:0]   result;
-    logic [DATA_W-1:0]   earlier;
     logic [DATA_W-1:0]   parked;
     bit                  waiting;
     bit                  wake;
@@ -123,7 +122,6 @@ class ddb_model;
       mem[h][m].sense = 0;
       mem[h][m].outcome = OUT_NONE;
       mem[h][m].result = '0;
-      mem[h][m].earlier = '0;
       mem[h][m].parked = '0;
       mem[h][m].waiting = 0;
       mem[h][m].wake = 0;
@@ -246,6 +244,7 @@ class ddb_model;
     mem[h][m].pending = 1;
     mem[h][m].counted = 0;
     mem[h][m].parked = operand;
+    mem[h][m].result = operand;
     mem[h][m].outcome = OUT_NONE;
     mem[h][m].waiting = waiting;
     mem[h][m].wake = 0;
@@ -268,10 +267,7 @@ class ddb_model;
       return ARR_REFUSED;
     end
 
-    // a counted member holds no result until its episode is released
     mem[h][m].counted = 1;
-    mem[h][m].earlier = mem[h][m].result;
-    mem[h][m].result = '0;
     mem[h][m].epoch = grp[h][g].epoch;
     mem[h][m].sense = grp[h][g].sense;
     count_source(h, g, mem[h][m].parked, now);
@@ -336,7 +332,6 @@ class ddb_model;
     bit sense = grp[h][g].sense;
     for (int m = 0; m < NUM_MEMBERS; m++) begin
       if (mem[h][m].counted && mem[h][m].group == g && mem[h][m].epoch == epoch && mem[h][m].sense == sense) begin
-        mem[h][m].earlier = mem[h][m].result;
         mem[h][m].result = result;
         mem[h][m].outcome = OUT_RELEASED;
         mem[h][m].pending = 0;
