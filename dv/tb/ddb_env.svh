@@ -25,6 +25,8 @@ class ddb_env;
   longint rise_cycle[MAX_HUBS][NUM_MEMBERS];
   longint accept_cycle[MAX_HUBS][NUM_MEMBERS];
   bit     monitors_on[MAX_HUBS];
+  // a status read that showed the member settled; later result reads need no lag
+  longint settled_read[MAX_HUBS][NUM_MEMBERS];
 
   // arrivals to a deferred group are accepted into the model but decided by the test later
   bit         defer[MAX_HUBS][NUM_GROUPS];
@@ -48,6 +50,7 @@ class ddb_env;
       fall_cycle[h][m] = -1000;
       rise_cycle[h][m] = -1000;
       wake_unknown[h][m] = 0;
+      settled_read[h][m] = -1000000;
     end
     wake_seen[h] = '0;
     accepted_arrivals[h] = 0;
@@ -253,6 +256,7 @@ class ddb_env;
       model.mem[h][m].wake = 0;
       wake_unknown[h][m] = 0;
       clear_cycle[h][m] = cycle;
+      settled_read[h][m] = req.accept_cycle;
     end else begin
       check(exp.pending || in_lag(h, m), $sformatf("%s: still pending %0d cycles after the model settled it", who,
                                                    cycle - model.mem[h][m].settle_cycle));
@@ -270,19 +274,16 @@ class ddb_env;
   function void check_result_read(int h, int m, ddb_axi_req req);
     logic [DATA_W-1:0] seen = req.rdata[0];
     string who = $sformatf("hub %0d member %0d result", h, m);
-    if (model.mem[h][m].pending) begin
-      check(seen == model.mem[h][m].result, $sformatf("%s: %h, expected parked operand %h", who, seen,
-                                                      model.mem[h][m].result));
-      return;
-    end
+    longint first = req.accept_cycle - lag_window;
+    if (!model.mem[h][m].pending && settled_read[h][m] > first) first = settled_read[h][m];
+    check(model.row_read_ok(h, m, seen, first, req.accept_cycle), $sformatf(
+          "%s: %h, expected %h", who, seen, model.row_value(h, m)));
+    if (model.mem[h][m].pending) return;
     if (in_lag(h, m) || (model.mem[h][m].settle_cycle >= read_accept_cycle[h][m] - lag_window)) begin
-      check(seen == model.mem[h][m].result || seen == model.mem[h][m].parked,
-            $sformatf("%s: %h, expected %h or the parked %h", who, seen, model.mem[h][m].result, model.mem[h][m].parked));
       if (model.mem[h][m].wake) wake_unknown[h][m] = 1;
       clear_cycle[h][m] = cycle;
       return;
     end
-    check(seen == model.mem[h][m].result, $sformatf("%s: %h, expected %h", who, seen, model.mem[h][m].result));
     model.mem[h][m].wake = 0;
     wake_unknown[h][m] = 0;
     clear_cycle[h][m] = cycle;

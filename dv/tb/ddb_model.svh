@@ -38,6 +38,15 @@ class ddb_model;
     int                  settles;
   } member_t;
 
+  // what a result read returns from a given cycle on; known is 0 until the member's first count or release
+  typedef struct {
+    longint            start;
+    bit                known;
+    logic [DATA_W-1:0] value;
+  } row_entry_t;
+
+  localparam int ROW_LOG_DEPTH = 6;
+
   typedef enum int {
     ARR_BUSY,
     ARR_COUNTED,
@@ -47,6 +56,7 @@ class ddb_model;
   int num_hubs;
   group_t grp[MAX_HUBS][NUM_GROUPS];
   member_t mem[MAX_HUBS][NUM_MEMBERS];
+  row_entry_t row_log[MAX_HUBS][NUM_MEMBERS][$];
 
   // tree wiring: parent hub and the parent's port for this hub, children by port
   int parent_hub[MAX_HUBS];
@@ -128,6 +138,7 @@ class ddb_model;
       mem[h][m].tenant = '0;
       mem[h][m].settle_cycle = -1000000;
       mem[h][m].settles = 0;
+      row_log[h][m].delete();
     end
     fault[h] = '0;
     stale_count[h] = 0;
@@ -270,6 +281,7 @@ class ddb_model;
     mem[h][m].counted = 1;
     mem[h][m].epoch = grp[h][g].epoch;
     mem[h][m].sense = grp[h][g].sense;
+    set_row(h, m, 1'b1, '0, now);
     count_source(h, g, mem[h][m].parked, now);
     return ARR_COUNTED;
   endfunction
@@ -333,6 +345,7 @@ class ddb_model;
     for (int m = 0; m < NUM_MEMBERS; m++) begin
       if (mem[h][m].counted && mem[h][m].group == g && mem[h][m].epoch == epoch && mem[h][m].sense == sense) begin
         mem[h][m].result = result;
+        set_row(h, m, 1'b1, result, now);
         mem[h][m].outcome = OUT_RELEASED;
         mem[h][m].pending = 0;
         mem[h][m].counted = 0;
@@ -453,6 +466,38 @@ class ddb_model;
     v[16:13] = grp[h][g].child_arrived;
     v[17] = grp[h][g].armed;
     return v;
+  endfunction
+
+  // result rows: a release stores its result for its members, a counted arrival drops the member's row
+
+  function void set_row(int h, int m, bit known, logic [DATA_W-1:0] value, longint now);
+    row_entry_t entry;
+    entry.start = now;
+    entry.known = known;
+    entry.value = value;
+    row_log[h][m].push_back(entry);
+    if (row_log[h][m].size() > ROW_LOG_DEPTH) void'(row_log[h][m].pop_front());
+  endfunction
+
+  function bit row_known(int h, int m);
+    return row_log[h][m].size() > 0 && row_log[h][m][$].known;
+  endfunction
+
+  function logic [DATA_W-1:0] row_value(int h, int m);
+    return (row_log[h][m].size() > 0) ? row_log[h][m][$].value : '0;
+  endfunction
+
+  // a read sampled by a hub that lags the model by up to (last - first) cycles may return any value the
+  // model held in that window
+  function bit row_read_ok(int h, int m, logic [DATA_W-1:0] seen, longint first, longint last);
+    if (row_log[h][m].size() == 0) return 1;
+    for (int i = 0; i < row_log[h][m].size(); i++) begin
+      longint ends = (i + 1 < row_log[h][m].size()) ? row_log[h][m][i+1].start - 1 : last;
+      if (row_log[h][m][i].start > last || ends < first) continue;
+      if (!row_log[h][m][i].known || row_log[h][m][i].value == seen) return 1;
+    end
+    // entries older than the log are not known
+    return row_log[h][m].size() == ROW_LOG_DEPTH && row_log[h][m][0].start > first;
   endfunction
 
   // the group state that a member register can show once settled

@@ -41,6 +41,7 @@ module tb_hub1;
   int     seed;
 
   `include "tb_hub1_tests.svh"
+  `include "tb_hub1_storage_tests.svh"
 
   initial begin
     loopback = '0;

@@ -1169,6 +1169,15 @@ task automatic run_test(string name);
     "abort_queued_arrivals": test_abort_queued_arrivals();
     "hub_reset_mid_traffic": test_hub_reset_mid_traffic();
     "reconfig_incomplete": test_reconfig_incomplete();
+    "rows_all_used": test_rows_all_used();
+    "result_read_edges": test_result_read_edges();
+    "result_read_fold_traffic": test_result_read_fold_traffic();
+    "result_read_same_member": test_result_read_same_member();
+    "fadd_inf_zero": test_fadd_inf_zero();
+    "fadd_open_groups": test_fadd_open_groups();
+    "fadd_busy_pending": test_fadd_busy_pending();
+    "fadd_abort_chain": test_fadd_abort_chain();
+    "fadd_epoch_wrap": test_fadd_epoch_wrap();
     default: $fatal(1, "FAIL %s: no such test in tb_hub1", name);
   endcase
 endtask
