@@ -279,6 +279,12 @@ def tree_cases(rng):
     masks = {0: (1 << NUM_MEMBERS) - 1, 1: (1 << NUM_MEMBERS) - 1, 4: 0b1111}
     episodes = [{h: random_operands(rng, masks[h], ["near"]) for h in hubs} for _ in range(4)]
     lines += tree_config("hub5", "fold_abort", hubs, masks, episodes)
+
+    # the root-only group that the root members enter at once after the abort
+    hubs = {0}
+    masks = {0: (1 << NUM_MEMBERS) - 1}
+    episodes = [{0: random_operands(rng, masks[0], ["near"])} for _ in range(4)]
+    lines += tree_config("hub5", "fold_next", hubs, masks, episodes)
     return lines
 
 

@@ -167,6 +167,7 @@ task automatic run_test(string name);
   case (name)
     "latency": test_latency();
     "latency_corrupt": test_latency_corrupt();
+    "tree_fp32": test_tree_fp32("hub21");
     default: $fatal(1, "FAIL %s: no such test in tb_hub21", name);
   endcase
 endtask

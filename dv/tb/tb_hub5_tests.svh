@@ -324,6 +324,10 @@ task automatic run_test(string name);
     "link_retrain_mid_traffic": test_link_retrain_mid_traffic();
     "reconfig_tree": test_reconfig_tree();
     "reconfig_link_loss": test_reconfig_link_loss();
+    "tree_fp32": test_tree_fp32("hub5");
+    "fadd_inf_zero": test_tree_fadd_inf_zero();
+    "fadd_all_groups": test_fadd_all_groups();
+    "fadd_abort_during_fold": test_fadd_abort_during_fold();
     default: $fatal(1, "FAIL %s: no such test in tb_hub5", name);
   endcase
 endtask
