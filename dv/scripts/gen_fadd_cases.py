@@ -145,6 +145,11 @@ def hub1_cases(rng):
     for mask in ((1 << NUM_MEMBERS) - 1, 0xFF, 0xF0F0_F0F0_F0F0_F0F0, 0x8000_0000_0000_0003):
         lines.append(hub1_line("wrap", mask, random_operands(rng, mask, ["near", "subnormal"])))
 
+    # members 0 to 7, for arrival orders that leave partials of several levels in one row
+    for _ in range(4):
+        mask = 0xFF
+        lines.append(hub1_line("levels", mask, random_operands(rng, mask, ["near"])))
+
     # 32 groups of one hub open at once, each with one member counted and one to come
     for group in range(NUM_MEMBERS // 2):
         mask = 1 << group | 1 << (group + NUM_MEMBERS // 2)

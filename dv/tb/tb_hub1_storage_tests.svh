@@ -526,6 +526,34 @@ task automatic test_fadd_open_groups();
   check_all_groups();
 endtask
 
+// arrival orders in which one row holds partials of different levels (DR-24)
+task automatic test_fadd_level_orders();
+  int orders[2][8] = '{'{1, 0, 6, 7, 5, 4, 2, 3}, '{1, 0, 4, 5, 6, 7, 2, 3}};
+  int g = 30;
+  boot();
+  load_fadd_cases();
+  env.axi[0].quiet_timing();
+  env.configure(0, g, fadd_cfg(64'hff, 4'h8));
+  for (int k = 0; k < 4; k++) begin
+    fadd_case entry = find_fadd_case("levels", k);
+    for (int order = 0; order < 2; order++)
+      for (int gap = 0; gap < 24; gap += 6) begin
+        logic [1:0] resp;
+        env.model.fadd_expected[0][g] = entry.expected;
+        for (int i = 0; i < 8; i++) begin
+          int m = orders[order][i];
+          env.arrive(0, m, g, {$urandom, entry.operand[m]}, 1'b0, resp, 4'h8);
+          env.check(resp == AXI_OKAY, $sformatf("case %0d: arrival of member %0d refused", k, m));
+          env.wait_cycles(gap);
+        end
+        for (int m = 0; m < 8; m++) env.await_outcome(0, m, 1'b0);
+        for (int m = 0; m < 8; m++)
+          expect_result(m, {32'h0, entry.expected}, $sformatf("case %0d order %0d gap %0d", k, order, gap));
+      end
+  end
+  check_all_groups();
+endtask
+
 // a second arrival of a member pending on an FADD group changes nothing (DR-11)
 task automatic test_fadd_busy_pending();
   int g_other = 91;

@@ -1175,6 +1175,7 @@ task automatic run_test(string name);
     "result_read_same_member": test_result_read_same_member();
     "fadd_inf_zero": test_fadd_inf_zero();
     "fadd_open_groups": test_fadd_open_groups();
+    "fadd_level_orders": test_fadd_level_orders();
     "fadd_busy_pending": test_fadd_busy_pending();
     "fadd_abort_chain": test_fadd_abort_chain();
     "fadd_epoch_wrap": test_fadd_epoch_wrap();
