@@ -209,6 +209,7 @@ task automatic test_result_read_edges();
     longint count_seen = -1;
     longint uncounted_seen = -1;
     longint release_edge;
+    longint phase_start;
     bit zero_seen = 0;
 
     // the count: reads straddle the engine's counting of member 0
@@ -248,6 +249,7 @@ task automatic test_result_read_edges();
 
     // the release: member 0 waits, member 1 completes after a swept delay
     reads.delete();
+    phase_start = env.cycle;
     submit_read_stream(0, 24, reads);
     env.wait_cycles(trial);
     submit_arrival(1, g, partner, 1'b0, 4'h3, write);
@@ -256,7 +258,7 @@ task automatic test_result_read_edges();
     while (!write.done) @(posedge clk);
     env.wait_cycles(10);
     release_edge = env.rise_cycle[0][0];
-    env.check(release_edge > reads[0].accept_cycle - 40, $sformatf("trial %0d: wake 0 never rose", trial));
+    env.check(release_edge > phase_start, $sformatf("trial %0d: wake 0 never rose", trial));
     foreach (reads[i]) begin
       bit early = reads[i].accept_cycle + RESULT_SAMPLE_DELAY < release_edge;
       if (reads[i].accept_cycle + RESULT_SAMPLE_DELAY == release_edge - 1) at_release++;
@@ -323,8 +325,10 @@ endtask
 
 // FADD episodes of four groups on members 32 to 63, episode after episode
 int fold_traffic_threads;
+bit fold_traffic_stop;
 
 task automatic start_fold_traffic(int first_group, int episodes);
+  fold_traffic_stop = 0;
   for (int t = 0; t < 4; t++) begin
     fadd_case entry = find_fadd_case($sformatf("traffic%0d", t), 0);
     env.configure(0, first_group + t, fadd_cfg(entry.mask, 4'he));
@@ -334,7 +338,7 @@ task automatic start_fold_traffic(int first_group, int episodes);
       automatic int traffic = t;
       begin
         fold_traffic_threads++;
-        for (int e = 0; e < episodes; e++) begin
+        for (int e = 0; e < episodes && !fold_traffic_stop; e++) begin
           fadd_case entry = find_fadd_case($sformatf("traffic%0d", traffic), e % 16);
           run_fadd_episode(first_group + traffic, entry, 3, $sformatf("traffic %0d episode %0d", traffic, e));
         end
@@ -423,7 +427,7 @@ task automatic test_result_read_same_member();
   env.await_outcome(0, 5, 1'b0);
   env.await_outcome(0, 6, 1'b0);
   last = 64'h300;
-  start_fold_traffic(100, 16);
+  start_fold_traffic(100, 1000);
 
   for (int trial = 0; trial < 49; trial++) begin
     int read_offset = trial % 7;
@@ -476,6 +480,7 @@ task automatic test_result_read_same_member();
     last = operand + 64'h1;
     expect_result(m, last, $sformatf("trial %0d", trial));
   end
+  fold_traffic_stop = 1;
   wait_fold_traffic();
   check_all_groups();
 endtask
