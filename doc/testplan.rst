@@ -77,6 +77,15 @@ Components
        status per member, wakes, aborts with their causes, epochs and sense.
        It is zero-delay: an ARRIVE, RELEASE or ABORT crosses the tree in the
        call that causes it.
+   * - FP32 sums
+     - The model does not add FP32 values. A test sets the expected value of
+       each hub for each FADD episode from a generated file.
+       dv/scripts/gen_fadd_episodes.py writes fadd_episodes.txt, and
+       dv/scripts/gen_fadd_cases.py writes fadd_hub1_cases.txt (named
+       one-hub cases) and fadd_tree_cases.txt (group configurations of the
+       five-hub and 21-hub benches with the value of every hub), all with
+       softfloatpy in the fixed order. dv/scripts/check_generated.sh
+       regenerates them and compares.
    * - ddb_axi_master
      - AXI4 master of one hub. Members submit arrivals and reads, and the
        five channels run independently with random valid delays and
@@ -106,8 +115,14 @@ Checking rules
   pending 1 is accepted while the model has the member pending or settled it
   within a lag window (64 cycles at one hub, 400 in the 5-hub tree and 600
   in the 21-hub tree). A read that returns pending 0 must match the model in
-  every field. A result read inside the window may return the parked operand
-  or the result, and after it only the result.
+  every field.
+* The model keeps, for each member, what a result read returns from each
+  cycle on: the result of its last release, or 0 from the count of its next
+  arrival until that episode is released. An abort leaves 0 and a refusal
+  leaves the value unchanged. A result read must return a value that the
+  model held between the lag window before its AR acceptance and the
+  acceptance itself. After a status read has shown the member settled, the
+  window starts at that read.
 * Every rising wake line must match a release or abort of a waiting member
   in the model. Every falling wake line must follow an accepted arrival of
   that member or a read that the member has in flight. A status read that
@@ -241,6 +256,66 @@ One hub
        the directed sums +inf + -inf and +0 + -0 and a busy arrival with
        another operand from a pending member in every episode
      - passing
+   * - rows_all_used
+     - 64 single-member groups released once and left unread, so that every
+       result row is held, then every member releasing twice more while all
+       rows stay in use, with every result read against its operand. Then
+       eight shared groups of eight members hold eight rows, and every
+       member runs single-member episodes with reads in flight.
+     - STATUS_rows_all_used
+   * - result_read_edges
+     - Back-to-back result and status reads of one member around three
+       events. Around the count of its next arrival the result must be the
+       last result until a status read has shown pending 0 or counted 0
+       after it, and 0 once a status read has shown counted 1, never going
+       back. A read in the cycle of the release returns 0 and status pending
+       1, a read one cycle later returns the result. Around a refused
+       arrival (tenant, member) every result read returns the last result and
+       the status keeps its epoch and sense. After an abort the result is 0.
+     - STATUS_result_read_edges
+   * - result_read_fold_traffic
+     - Result reads of released members while four FADD groups run episodes
+       back to back. Every read is timed from AR acceptance to RVALID and
+       checked against the bound of the specification.
+     - STATUS_result_read_fold_traffic
+   * - result_read_same_member
+     - A result read and the next arrival of the same member in cycles -3 to
+       3 of each other, with the release of another tenant's group 0 to 6
+       cycles after the arrival, under FADD traffic. The read returns the
+       member's last result or 0, never the other tenant's result.
+     - STATUS_result_read_same_member
+   * - fadd_inf_zero
+     - +inf with -inf, +0 with -0, -0 with -0 in member slots that meet at
+       the first, a middle and the last level of the tree, a lone NaN, and
+       alternating +inf and -0 over all 64 slots
+     - STATUS_fadd_inf_zero
+   * - fadd_open_groups
+     - 32 FADD groups with one member counted in each, all open at once,
+       then completed by their second members
+     - STATUS_fadd_open_groups
+   * - fadd_level_orders
+     - Members 0 to 7 of one FADD group arriving in the orders 1, 0, 6, 7,
+       5, 4, 2, 3 and 1, 0, 4, 5, 6, 7, 2, 3 with gaps of 0 to 18 cycles
+     - STATUS_fadd_level_orders
+   * - fadd_busy_pending
+     - A counted member of an FADD group arriving again in both windows,
+       with a NaN and an infinity, with another tenant and to another FADD
+       group. Every such arrival gets SLVERR, and the status, the result
+       read, the other group and the eventual sum are unchanged.
+     - STATUS_fadd_busy_pending
+   * - fadd_abort_chain
+     - A burst of 63 arrivals to a 64-member FADD group, all counted, then a
+       quiesce 0 to 14 cycles after the last B response while the fold work
+       is queued. Each member enters a second FADD group as soon as its wake
+       line shows the abort. Both that group and the re-enabled first group
+       must complete with the exact sum.
+     - STATUS_fadd_abort_chain
+   * - fadd_epoch_wrap
+     - An FADD group counts its two lowest members, is quiesced, then counts
+       its highest member and is quiesced seven more times, which brings
+       the epoch back to its start. The next episode, highest member first,
+       must give the exact sum.
+     - STATUS_fadd_epoch_wrap
    * - throughput
      - One hub as root of 8 disjoint groups of 8 members, the 64 members
        arriving at random and again on their wake line. Accepted arrivals
@@ -295,6 +370,27 @@ Five hubs
        cycles after the link is ACTIVE again is refused, and after
        realignment it completes.
      - passing
+   * - tree_fp32
+     - Three FMAX groups on random subtrees with random members, four
+       episodes each, then six FADD groups on random subtrees with members
+       at random hubs, four episodes each, against the generated sums
+     - STATUS_hub5_tree_fp32
+   * - fadd_inf_zero
+     - +inf with -inf and +0 with -0 arriving as child partials at the root
+       and at hub 1, six episodes over all five hubs
+     - STATUS_hub5_fadd_inf_zero
+   * - fadd_all_groups
+     - All 256 groups FADD, each with one member at a hub below the root and
+       one at the root. Every member below the root arrives, so that every
+       group is open at the root at once (checked with CMD_READ on every
+       17th group), then eight root members complete the groups one by one.
+     - STATUS_fadd_all_groups
+   * - fadd_abort_during_fold
+     - A quiesce at the root during a burst of 68 arrivals at hub 1 and hub
+       4, and during a burst of 64 arrivals at the root, whose members enter
+       a root-only FADD group as soon as the abort reaches them. After
+       SET_EPOCH, REARM and REENABLE every episode gives the exact sum.
+     - STATUS_fadd_abort_during_fold
 
 21 hubs
 -------
@@ -321,6 +417,10 @@ Five hubs
        and every episode must complete exactly once.
      - passing at 40 episodes (mean 83.9 without and 83.8 with corruption,
        two flits hit); 200 episodes not yet run
+   * - tree_fp32
+     - As in the five-hub bench, over random subtrees of the 21 hubs, with
+       four generated FADD configurations
+     - STATUS_hub21_tree_fp32
 
 Corner cases of the requirements
 ================================
@@ -354,7 +454,8 @@ Corner cases of the requirements
        reconfig_incomplete, reconfig_tree and reconfig_link_loss, but this
        case has no top-level test)
    * - FP32 members summing +inf with -inf, or +0 with -0
-     - fadd_order (the first episodes of the generated file)
+     - fadd_order (the first episodes of the generated file), fadd_inf_zero
+       at one hub and in the five-hub tree
      - passing
 
 Design-review findings
@@ -391,7 +492,7 @@ Design-review findings
    * - DR-06
      - fadd_abort_during_fold
      - tb_hub5
-     - not built yet (FADD)
+     - STATUS_fadd_abort_during_fold
    * - DR-07
      - bringup_corrupt_train
      - tb_hub5
@@ -409,9 +510,10 @@ Design-review findings
      - tb_hub5
      - not built yet
    * - DR-11
-     - fadd_order (busy arrival in every episode), busy_refusal
+     - fadd_order (busy arrival in every episode), busy_refusal,
+       fadd_busy_pending
      - tb_hub1
-     - passing
+     - STATUS_fadd_busy_pending
    * - DR-12
      - reconfig_link_loss
      - tb_hub5
@@ -461,13 +563,22 @@ Design-review findings
      - arrive_unmapped_child
      - tb_hub5
      - not built yet
+   * - DR-24
+     - fadd_level_orders
+     - tb_hub1
+     - STATUS_fadd_level_orders
+   * - DR-26
+     - fadd_abort_chain, fadd_abort_during_fold, fadd_epoch_wrap
+     - tb_hub1, tb_hub5
+     - STATUS_dr26
+   * - DR-27
+     - result_read_same_member, result_read_edges
+     - tb_hub1
+     - STATUS_dr27
 
 Known issues
 ============
 
-* The tree order of FADD with child partials (the episodes with a child
-  mask) is not used by any top-level test yet. It is checked in the fold
-  unit testbench only.
 * Failover is built and has its own unit testbench, but the backup link of
   tb_hub5 is not used by any top-level test yet.
 * The reconfiguration tests reconfig_incomplete, reconfig_tree and

@@ -1,7 +1,7 @@
 // result reads are sampled in the cycle of AR acceptance when no fold traffic competes for the table
 localparam int RESULT_SAMPLE_DELAY = 0;
 
-// AR acceptance to RVALID of a result read under fold traffic, in cycles; 0 while the bound is not specified
+// cycles from AR acceptance to RVALID of a result read under fold traffic, 0 while no bound is specified
 localparam int RESULT_READ_LATENCY_MAX = 0;
 
 class fadd_case;
@@ -63,8 +63,8 @@ task automatic expect_result(int m, logic [DATA_W-1:0] value, string what);
   env.check(result == value, $sformatf("%s: member %0d result %h, expected %h", what, m, result, value));
 endtask
 
-// every member of the case arrives from its own thread, then every result is read; the threads are
-// counted here and not as workers, so that episodes of several groups can run side by side
+// The member threads are counted here and not as workers, so that episodes of several groups can run
+// side by side.
 task automatic run_fadd_episode(int g, fadd_case entry, int gap_max, string what);
   int members[$];
   int remaining;
@@ -106,8 +106,8 @@ task automatic wait_requests(ddb_axi_req requests[$]);
   foreach (requests[i]) while (!requests[i].done) @(posedge clk);
 endtask
 
-// reads of one member, alternating result and status, offered back to back; the test checks them,
-// because the environment cannot tell on which side of an arrival they were sampled
+// These reads are left unchecked by the environment, which cannot tell on which side of an arrival they
+// were sampled, and the test checks them itself.
 task automatic submit_read_stream(int m, int count, ref ddb_axi_req reads[$]);
   for (int i = 0; i < count; i++) begin
     ddb_axi_req req = env.make_read(m, (i % 2) ? ADDR_STATUS : ADDR_RESULT);
@@ -278,7 +278,7 @@ task automatic test_result_read_edges();
     env.await_outcome(0, 0, 1'b0);
     env.await_outcome(0, 1, 1'b0);
 
-    // the refusal: a wrong tenant, a group without the member, then a group without the member and waiting
+    // refusals by tenant and by member
     for (int kind = 0; kind < 2; kind++) begin
       member_status_t before_status;
       env.read_status(0, 0, before_status);
@@ -667,10 +667,11 @@ task automatic test_fadd_abort_chain();
     env.wait_drain(0);
     while (members_done < member_count - 1) @(posedge clk);
     wait_requests(movers);
-    foreach (movers[i]) env.check(movers[i].bresp == AXI_OKAY, $sformatf("trial %0d: member %0d refused by the next group",
-                                                                         trial, movers[i].member));
+    foreach (movers[i])
+      env.check(movers[i].bresp == AXI_OKAY, $sformatf("trial %0d: member %0d refused by the next group", trial,
+                                                       movers[i].member));
 
-    // the late member completes the next group; the aborted group runs a whole episode again
+    // the late member, then a whole episode of the aborted group
     env.arrive(0, late, g_next, {$urandom, next.operand[late]}, 1'b0, resp, 4'h9);
     for (int m = 0; m < member_count; m++) env.await_outcome(0, m, 1'b0);
     for (int m = 0; m < member_count; m++) expect_result(m, {32'h0, next.expected}, $sformatf("trial %0d next", trial));
@@ -724,7 +725,8 @@ task automatic test_fadd_epoch_wrap();
       if (i % 4 == 0) env.wait_cycles(8);
     end
     foreach (members[i]) env.await_outcome(0, members[i], 1'b0);
-    foreach (members[i]) expect_result(members[i], {32'h0, entry.expected}, $sformatf("mask %h after the wrap", entry.mask));
+    foreach (members[i])
+      expect_result(members[i], {32'h0, entry.expected}, $sformatf("mask %h after the wrap", entry.mask));
   end
   check_all_groups();
 endtask

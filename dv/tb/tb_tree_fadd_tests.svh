@@ -187,8 +187,7 @@ task automatic test_tree_fadd_inf_zero();
   check_tree();
 endtask
 
-// every group open at the root at once: each hub below the root holds one member pending in 64 groups,
-// and the root members complete them one after another
+// every group open at the root at once, then completed by the root members one after another
 task automatic test_fadd_all_groups();
   tree_fadd_config configs[NUM_GROUPS];
   boot_tree();
@@ -275,8 +274,7 @@ task automatic test_fadd_all_groups();
   end
 endtask
 
-// aborts that meet queued fold work: a quiesce at the root reaches the mid hub during its burst, and a
-// quiesce at the root lands during the root's own burst, whose members enter another FADD group at once
+// a quiesce at the root during a burst at the mid hub, and during a burst at the root
 task automatic test_fadd_abort_during_fold();
   tree_fadd_config entry;
   tree_fadd_config next;
@@ -298,7 +296,7 @@ task automatic test_fadd_abort_during_fold();
     int burst_hub = (trial < 2) ? 1 : 0;
     int moved = 0;
 
-    // the burst: hub 4 and hub 1 for the mid hub, the root members for the root
+    // the burst
     tolerate_aborts(g, 1'b1);
     for (int h = 0; h < hub_count; h++) begin
       if (!tree_hubs[g][h] || (burst_hub == 1 && h == 0) || (burst_hub == 0 && h != 0)) continue;
