@@ -1,8 +1,6 @@
-// result reads are sampled in the cycle of AR acceptance when no fold traffic competes for the table
-localparam int RESULT_SAMPLE_DELAY = 0;
-
-// cycles from AR acceptance to RVALID of a result read under fold traffic, 0 while no bound is specified
-localparam int RESULT_READ_LATENCY_MAX = 0;
+// cycles from AR acceptance to RVALID with RREADY high and no earlier read outstanding
+localparam int STATUS_READ_LATENCY = 3;
+localparam int RESULT_READ_LATENCY_MAX = STATUS_READ_LATENCY + TABLE_WAIT_MAX;
 
 class fadd_case;
   string       name;
@@ -180,13 +178,43 @@ task automatic test_rows_all_used();
   check_all_groups();
 endtask
 
-// release, count and refusal, each met by reads in the same cycle
+// Reads are sampled one at a time in address order, and a count or a release changes the status and the
+// result in one cycle. Each read of a back-to-back stream is therefore classed as before or after the
+// event from its own data, and the classes must not go back within the stream.
+function automatic int read_stage(ddb_axi_req req, logic [DATA_W-1:0] old_value, logic [DATA_W-1:0] new_value,
+                                  bit releasing);
+  member_status_t status = req.rdata[0];
+  if (req.addr == ADDR_RESULT) return (req.rdata[0] == old_value) ? 0 : ((req.rdata[0] == new_value) ? 1 : -1);
+  if (releasing) return status.pending ? (status.counted ? 0 : -1) : (status.outcome == OUT_RELEASED ? 1 : -1);
+  return status.counted ? 1 : 0;
+endfunction
+
+task automatic check_stream(ddb_axi_req reads[$], logic [DATA_W-1:0] old_value, logic [DATA_W-1:0] new_value,
+                            bit releasing, longint event_edge, string what, output bit straddled);
+  int stage = 0;
+  bit first_seen[2] = '{0, 0};
+  foreach (reads[i]) begin
+    int now = read_stage(reads[i], old_value, new_value, releasing);
+    string kind = (reads[i].addr == ADDR_RESULT) ? "result" : "status";
+    env.check(now >= 0, $sformatf("%s: %s read %0d returned %h", what, kind, i, reads[i].rdata[0]));
+    if (now < 0) continue;
+    env.check(now >= stage, $sformatf("%s: %s read %0d returned %h from before the %s after a read from after it",
+                                      what, kind, i, reads[i].rdata[0], releasing ? "release" : "count"));
+    if (event_edge >= 0 && reads[i].accept_cycle >= event_edge)
+      env.check(now == 1, $sformatf("%s: %s read %0d accepted after the release returned %h", what, kind, i,
+                                    reads[i].rdata[0]));
+    first_seen[now] = 1;
+    stage = now;
+  end
+  straddled = first_seen[0] && first_seen[1];
+endtask
+
+// release, count and refusal, each met by a stream of reads
 task automatic test_result_read_edges();
   int g = 40;
   int g_other = 41;
-  int at_release = 0;
-  int at_count = 0;
-  int free_reads = 0;
+  int straddled_release = 0;
+  int straddled_count = 0;
   logic [DATA_W-1:0] last;
   logic [1:0] resp;
   boot();
@@ -206,13 +234,10 @@ task automatic test_result_read_edges();
     ddb_axi_req write;
     logic [DATA_W-1:0] operand = {$urandom, $urandom};
     logic [DATA_W-1:0] partner = {$urandom, $urandom};
-    longint count_seen = -1;
-    longint uncounted_seen = -1;
-    longint release_edge;
     longint phase_start;
-    bit zero_seen = 0;
+    bit straddled;
 
-    // the count: reads straddle the engine's counting of member 0
+    // the count of member 0's next arrival
     submit_read_stream(0, 24, reads);
     env.wait_cycles(trial % 8);
     submit_arrival(0, g, operand, 1'b1, 4'h3, write);
@@ -220,34 +245,10 @@ task automatic test_result_read_edges();
     forget_wake(0);
     while (!write.done) @(posedge clk);
     env.check(write.bresp == AXI_OKAY, "arrival of member 0 refused");
-    foreach (reads[i]) begin
-      member_status_t status = reads[i].rdata[0];
-      if (reads[i].addr != ADDR_STATUS) continue;
-      if (status.counted && count_seen < 0) count_seen = reads[i].accept_cycle;
-      if (!status.counted) uncounted_seen = reads[i].accept_cycle;
-    end
-    env.check(count_seen >= 0, $sformatf("trial %0d: no status read showed member 0 counted", trial));
-    foreach (reads[i]) begin
-      logic [DATA_W-1:0] seen = reads[i].rdata[0];
-      longint sampled = reads[i].accept_cycle + RESULT_SAMPLE_DELAY;
-      if (reads[i].addr != ADDR_RESULT) continue;
-      if (reads[i].accept_cycle <= write.accept_cycle || sampled < uncounted_seen)
-        env.check(seen == last, $sformatf("trial %0d: result read before the count returned %h, expected %h", trial,
-                                          seen, last));
-      else if (sampled > count_seen)
-        env.check(seen == 0, $sformatf("trial %0d: result read after the count returned %h, expected 0", trial,
-                                       seen));
-      else begin
-        env.check(seen == last || seen == 0, $sformatf("trial %0d: result read in the count cycle returned %h", trial,
-                                                       seen));
-        free_reads++;
-      end
-      if (reads[i].accept_cycle == write.accept_cycle) at_count++;
-      env.check(!(zero_seen && seen != 0), $sformatf("trial %0d: result went back to %h after reading 0", trial, seen));
-      if (seen == 0) zero_seen = 1;
-    end
+    check_stream(reads, last, 64'h0, 1'b0, -1, $sformatf("trial %0d count", trial), straddled);
+    straddled_count += straddled;
 
-    // the release: member 0 waits, member 1 completes after a swept delay
+    // the release, member 1 completing after a swept delay
     reads.delete();
     phase_start = env.cycle;
     submit_read_stream(0, 24, reads);
@@ -257,23 +258,10 @@ task automatic test_result_read_edges();
     forget_wake(0);
     while (!write.done) @(posedge clk);
     env.wait_cycles(10);
-    release_edge = env.rise_cycle[0][0];
-    env.check(release_edge > phase_start, $sformatf("trial %0d: wake 0 never rose", trial));
-    foreach (reads[i]) begin
-      bit early = reads[i].accept_cycle + RESULT_SAMPLE_DELAY < release_edge;
-      if (reads[i].accept_cycle + RESULT_SAMPLE_DELAY == release_edge - 1) at_release++;
-      if (reads[i].addr == ADDR_RESULT) begin
-        logic [DATA_W-1:0] seen = reads[i].rdata[0];
-        env.check(seen == (early ? 64'h0 : operand + partner), $sformatf(
-                  "trial %0d: result read %0d cycles from the release returned %h", trial,
-                  reads[i].accept_cycle - release_edge, seen));
-      end else begin
-        member_status_t status = reads[i].rdata[0];
-        env.check(status.pending == early && (early || status.outcome == OUT_RELEASED), $sformatf(
-                  "trial %0d: status read %0d cycles from the release returned %h", trial,
-                  reads[i].accept_cycle - release_edge, status));
-      end
-    end
+    env.check(env.rise_cycle[0][0] > phase_start, $sformatf("trial %0d: wake 0 never rose", trial));
+    check_stream(reads, 64'h0, operand + partner, 1'b1, env.rise_cycle[0][0], $sformatf("trial %0d release", trial),
+                 straddled);
+    straddled_release += straddled;
     last = operand + partner;
     env.await_outcome(0, 0, 1'b0);
     env.await_outcome(0, 1, 1'b0);
@@ -316,10 +304,9 @@ task automatic test_result_read_edges();
   expect_result(0, 64'h0, "after an abort");
   env.group_cmd(0, g, CMD_REENABLE);
 
-  $display("result_read_edges: %0d reads in the release cycle, %0d in the arrival cycle, %0d in the count window",
-           at_release, at_count, free_reads);
-  env.check(at_release > 0, "no read was sampled in the cycle of a release");
-  env.check(at_count > 0, "no read was sampled in the cycle of an arrival");
+  $display("result_read_edges: read streams across %0d of 16 counts and %0d of 16 releases", straddled_count,
+           straddled_release);
+  env.check(straddled_count > 0 && straddled_release > 0, "no read stream crossed a count and a release");
   check_all_groups();
 endtask
 
@@ -358,9 +345,11 @@ endtask
 
 // result reads of idle members under FADD traffic, each timed from AR acceptance to RVALID
 task automatic test_result_read_fold_traffic();
-  longint ar_cycles[$];
-  int latencies[$];
-  int worst = 0;
+  longint ar_cycle[$];
+  int ar_bound[$];
+  int result_worst = 0;
+  int status_worst = 0;
+  int over = 0;
   int reads = 0;
   bit watch = 1;
   logic [DATA_W-1:0] value[8];
@@ -376,17 +365,30 @@ task automatic test_result_read_fold_traffic();
     env.await_outcome(0, m, 1'b0);
   end
 
+  // every read is timed, with 5 cycles allowed for each earlier read still outstanding
   fork
     while (watch) begin
       @(negedge clk);
       #1;
-      if (env.axi_vif[0].arvalid && env.axi_vif[0].arready) ar_cycles.push_back(env.cycle);
-      if (env.axi_vif[0].rvalid && env.axi_vif[0].rready && ar_cycles.size() > 0)
-        latencies.push_back(int'(env.cycle - ar_cycles.pop_front()));
+      if (env.axi_vif[0].rvalid && env.axi_vif[0].rready && ar_cycle.size() > 0) begin
+        int latency = int'(env.cycle - ar_cycle.pop_front());
+        int bound = ar_bound.pop_front();
+        if (bound == RESULT_READ_LATENCY_MAX && latency > result_worst) result_worst = latency;
+        if (bound == STATUS_READ_LATENCY && latency > status_worst) status_worst = latency;
+        if (latency > bound) begin
+          over++;
+          env.fail($sformatf("a read took %0d cycles from AR acceptance to RVALID, bound %0d", latency, bound));
+        end
+      end
+      if (env.axi_vif[0].arvalid && env.axi_vif[0].arready) begin
+        ar_bound.push_back(((env.axi_vif[0].araddr == ADDR_RESULT) ? RESULT_READ_LATENCY_MAX : STATUS_READ_LATENCY) +
+                           5 * ar_cycle.size());
+        ar_cycle.push_back(env.cycle);
+      end
     end
   join_none
 
-  // the readers run alone while the workers carry the traffic
+  // a reader of idle members alongside the FADD traffic
   start_fold_traffic(100, 16);
   #0;
   while (fold_traffic_threads > 0) begin
@@ -398,13 +400,11 @@ task automatic test_result_read_fold_traffic();
   wait_fold_traffic();
   watch = 0;
 
-  foreach (latencies[i]) if (latencies[i] > worst) worst = latencies[i];
-  $display("result_read_fold_traffic: %0d reads, worst %0d cycles from AR acceptance to RVALID (bound %0d)",
-           latencies.size(), worst, RESULT_READ_LATENCY_MAX);
+  $display("result_read_fold_traffic: %0d reads of idle members, worst %0d cycles for a lone result read (bound %0d)",
+           reads, result_worst, RESULT_READ_LATENCY_MAX);
+  $display("result_read_fold_traffic: worst %0d cycles for a lone status read (bound %0d), %0d reads over their bound",
+           status_worst, STATUS_READ_LATENCY, over);
   env.check(reads > 50, "too few reads under fold traffic");
-  env.check(RESULT_READ_LATENCY_MAX > 0, "the read bound under fold traffic is not specified");
-  env.check(RESULT_READ_LATENCY_MAX == 0 || worst <= RESULT_READ_LATENCY_MAX,
-            $sformatf("a result read took %0d cycles", worst));
   check_all_groups();
 endtask
 
