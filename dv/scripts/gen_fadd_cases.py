@@ -129,11 +129,11 @@ def hub1_cases(rng):
         mask = rng.getrandbits(NUM_MEMBERS) | 0b11
         lines.append(hub1_line("busy", mask, random_operands(rng, mask, rng.choice(kinds))))
 
-    # FADD traffic of four groups over disjoint members 32 to 63
+    # FADD traffic of four groups over disjoint members 32 to 63, each group keeping its mask
+    masks = [(rng.getrandbits(8) | 0x81) << (32 + 8 * group) for group in range(4)]
     for episode in range(16):
         for group in range(4):
-            mask = (rng.getrandbits(8) | 1) << (32 + 8 * group)
-            lines.append(hub1_line(f"traffic{group}", mask, random_operands(rng, mask, ["near"])))
+            lines.append(hub1_line(f"traffic{group}", masks[group], random_operands(rng, masks[group], ["near"])))
 
     # the group that completes after an aborted burst, and the group that the aborted members enter at once
     for _ in range(8):
