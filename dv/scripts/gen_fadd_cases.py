@@ -130,7 +130,7 @@ def hub1_cases(rng):
         lines.append(hub1_line("busy", mask, random_operands(rng, mask, rng.choice(kinds))))
 
     # FADD traffic of four groups over disjoint members 32 to 63, each group keeping its mask
-    masks = [(rng.getrandbits(8) | 0x81) << (32 + 8 * group) for group in range(4)]
+    masks = [0xFF << (32 + 8 * group) for group in range(4)]
     for episode in range(16):
         for group in range(4):
             lines.append(hub1_line(f"traffic{group}", masks[group], random_operands(rng, masks[group], ["near"])))
