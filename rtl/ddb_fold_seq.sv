@@ -330,22 +330,27 @@ module ddb_fold_seq
   end
 
   // local sums that a finished node left in its row before the completion came
-  logic [FOLD_DONE-1:0] fetch_ready;
-  logic [   DONE_W-1:0] fetch_pick;
-  logic                 fetch_any;
+  logic [  FOLD_DONE-1:0] fetch_ready;
+  logic [     DONE_W-1:0] fetch_pick;
+  logic                   fetch_any;
 
-  logic                 alloc_fetch;
+  logic                   alloc_fetch;
+  logic [NUM_MEMBERS-1:0] row_done;
+
+  always_comb begin
+    for (int r = 0; r < NUM_MEMBERS; r++) begin
+      row_done[r] = row_valid[r] && (row_level[r] == LEVEL_DONE);
+    end
+  end
 
   // the local sum of a completion can be read in the cycle the completion comes
-  assign alloc_fetch = job_valid_i && job_i.complete && (|job_i.member_mask) &&
-      row_valid[job_home] && (row_level[job_home] == LEVEL_DONE);
+  assign alloc_fetch = job_valid_i && job_i.complete && (|job_i.member_mask) && row_done[job_home];
 
   always_comb begin
     fetch_any  = alloc_fetch;
     fetch_pick = alloc_index;
     for (int e = FOLD_DONE - 1; e >= 0; e--) begin
-      fetch_ready[e] = done_wait[e] && !cancelled(done_group_o[e]) && row_valid[done_home[e]] &&
-          (row_level[done_home[e]] == LEVEL_DONE);
+      fetch_ready[e] = done_wait[e] && !cancelled(done_group_o[e]) && row_done[done_home[e]];
       if (fetch_ready[e] && !alloc_fetch) begin
         fetch_any  = 1'b1;
         fetch_pick = DONE_W'(e);
@@ -438,6 +443,8 @@ module ddb_fold_seq
     if (check_add && !chain_claim) begin
       flight1_d.member = 1'b1;
       flight1_d.item = step_q.item;
+      // the value travels in the adder
+      flight1_d.item.value = '0;
       flight1_d.item.level = step_q.level + 1'b1;
       flight1_d.item.home = merged_home;
     end else if (top_take) begin
