@@ -247,8 +247,8 @@ status column says whether the covering test is in the suite yet.
      - Nearest-the-root-first service, the leaf budgeted at 18 cycles, and a
        beat layout that lets a receiving hub read the entry early.
      - fold testbench burst (make unit)
-     - fails, up to 27 cycles after the last member and 7 after a last
-       child with five top-tree leaves
+     - fails, up to 27 cycles after the last member (23 without table
+       refusals) and 7 after a last child with five top-tree leaves
    * - DR-26
      - An abort overtook fold work in flight, whose late write landed in a
        row that another episode was using.

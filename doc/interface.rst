@@ -1449,7 +1449,7 @@ fold table, which are at most one cycle in five and never two in a row.
        block of eight, one every second cycle
      - 18
      - not met
-     - 27
+     - 27 (23)
    * - Last input a child, at most four of the five top-tree leaves present
      - 6
      - 6
@@ -1460,12 +1460,12 @@ fold table, which are at most one cycle in five and never two in a row.
      - 7
 
 The measured figures are the worst over the burst cases of the fold unit
-testbench (dv/unit/fold, test burst, seeds 1 to 4). With five top-tree
-leaves four dependent adds are needed, and with one adder of two cycles the
-first pair takes three cycles, so 7 is the least possible. The member burst
-completes 31 tree nodes, and the one adder is busy for 31 cycles of a
-window that opens with the first of the eight arrivals, so the figure after
-the last arrival depends on how densely the earlier adds were packed.
+testbench (dv/unit/fold, test burst, seeds 1 to 6). The figure in parentheses
+is the worst of the cases without table refusals. Five top-tree leaves need
+four adds, three of them in sequence, so 7 cycles is the least that one
+two-cycle adder allows. The member burst completes 31 tree nodes on the one
+adder, so the figure after the last arrival depends on how densely the adds
+before it were packed.
 
 Flit format
 ===========

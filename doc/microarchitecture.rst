@@ -327,7 +327,7 @@ two-stage FP32 adder (ddb_fp32_add) serves all groups.
      - FOLD_DONE (2)
      - Tag, root, send, child mask, and the five top-tree leaves
    * - Row writes
-     - 2
+     - 4
      - Partials on their way to the table
 
 The valid and level flops sit on one ddb_clock_gate per slot. A node is
@@ -412,7 +412,7 @@ without that member arriving anywhere.
        block of eight
      - 18
      - not met
-     - 27
+     - 27 (23)
    * - Last input a child, at most four top-tree leaves
      - 6
      - 6
@@ -423,11 +423,13 @@ without that member arriving anywhere.
      - 7
 
 The figures come from the burst test of the fold unit testbench with table
-refusals, seeds 1 to 4. The burst completes 31 nodes. The adder, the table
+refusals, seeds 1 to 6. The figure in parentheses is the worst of the cases
+without table refusals. The burst completes 31 nodes. The adder, the table
 read port and the decision stage each take one node per cycle, so the burst
-cannot finish before the 31st add after the first of the eight arrivals, and
-the dependent chains of the last blocks leave the adder idle in some of
-those cycles. The five-leaf top tree needs four adds, three of them in
+cannot finish before the 31st add after the first of the eight arrivals.
+Nearest-the-root-first service lets nodes of the earlier blocks pass the
+lower nodes of the last block, which are on the critical path, and the
+dependent chain at the end leaves the adder idle every other cycle. The five-leaf top tree needs four adds, three of them in
 sequence, so 7 cycles is the least one adder allows.
 
 Link datapath

@@ -468,8 +468,8 @@ Design-review findings
    * - DR-25
      - burst
      - fold unit testbench
-     - failing (listed as known): up to 27 cycles against 18, and 7 against 6
-       with five top-tree leaves
+     - failing (listed as known): up to 27 cycles against 18 (23 without
+       table refusals), and 7 against 6 with five top-tree leaves
    * - DR-26
      - cancel
      - fold unit testbench

@@ -56,9 +56,9 @@ module ddb_fold_seq
   localparam int unsigned LEVELS = FOLD_LEVELS;
   localparam int unsigned LEVEL_W = FOLD_LEVEL_W;
   localparam logic [LEVEL_W-1:0] LEVEL_DONE = LEVEL_W'(LEVELS);
-  localparam int unsigned WRITES = 2;
-  localparam int unsigned WRITE_W = 1;
-  localparam int unsigned WRITE_COUNT_W = 2;
+  localparam int unsigned WRITES = 4;
+  localparam int unsigned WRITE_W = 2;
+  localparam int unsigned WRITE_COUNT_W = 3;
   // candidates for the decision: the node leaving the adder next, the queue, the new job
   localparam int unsigned CAND_CHAIN = 0;
   localparam int unsigned CAND_JOB = FOLD_ITEMS + 1;

@@ -618,6 +618,8 @@ module tb_fold;
 
   // the worst burst: the last eight arrivals each the last of its block of eight
   task automatic test_burst();
+    int quiet_worst;
+    quiet_worst = 0;
     for (int round = 0; round < 12; round++) begin
       int order[$];
       int last[$];
@@ -647,7 +649,9 @@ module tb_fold;
         fail($sformatf("burst finished %0d cycles after the last member, bound %0d", e.latency,
                        MEMBER_LAST_BOUND));
       end
+      if (table_pressure == 0 && e.latency > quiet_worst) quiet_worst = e.latency;
     end
+    $display("worst burst without table refusals: %0d cycles after the last member", quiet_worst);
 
     // last input a child, with and without local members
     for (int round = 0; round < 12; round++) begin
