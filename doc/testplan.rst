@@ -388,8 +388,9 @@ Five hubs
    * - fadd_abort_during_fold
      - A quiesce at the root during a burst of 68 arrivals at hub 1 and hub
        4, and during a burst of 64 arrivals at the root, whose members enter
-       a root-only FADD group as soon as the abort reaches them. After
-       SET_EPOCH, REARM and REENABLE every episode gives the exact sum.
+       a root-only FADD group as soon as the abort reaches them, then the
+       loss of the link between the root and hub 1 during the burst at hub 1.
+       After SET_EPOCH, REARM and REENABLE every episode gives the exact sum.
      - STATUS_fadd_abort_during_fold
 
 21 hubs

@@ -274,7 +274,8 @@ task automatic test_fadd_all_groups();
   end
 endtask
 
-// a quiesce at the root during a burst at the mid hub, and during a burst at the root
+// a quiesce at the root during a burst at the mid hub and during a burst at the root, and a link loss
+// during a burst at the mid hub
 task automatic test_fadd_abort_during_fold();
   tree_fadd_config entry;
   tree_fadd_config next;
@@ -290,10 +291,12 @@ task automatic test_fadd_abort_during_fold();
   tree_fadd_group(g_next, next, 4'h6);
   for (int h = 0; h < hub_count; h++) env.axi[h].quiet_timing();
 
-  for (int trial = 0; trial < 4; trial++) begin
+  for (int trial = 0; trial < 5; trial++) begin
     logic [1:0] resp;
     ddb_axi_req writes[$];
-    int burst_hub = (trial < 2) ? 1 : 0;
+    int burst_hub = (trial < 2 || trial == 4) ? 1 : 0;
+    bit link_fault = (trial == 4);
+    int episode = trial % 4;
     int moved = 0;
 
     // the burst
@@ -303,7 +306,7 @@ task automatic test_fadd_abort_during_fold();
       for (int m = 0; m < member_count; m++) begin
         ddb_axi_req req;
         if (!tree_members[g][h][m]) continue;
-        req = env.make_write(m, ADDR_WAIT + 16'(8 * g), {$urandom, entry.episodes[trial].operand[h][m]}, 4'h6);
+        req = env.make_write(m, ADDR_WAIT + 16'(8 * g), {$urandom, entry.episodes[episode].operand[h][m]}, 4'h6);
         env.axi[h].submit(req);
         writes.push_back(req);
       end
@@ -328,9 +331,20 @@ task automatic test_fadd_abort_during_fold();
         join_none
     end
 
+    // a quiesce at the root, or the loss of the link between the root and hub 1
     env.wait_cycles(trial % 2 ? 6 : 0);
-    quiesce_now(0, g, resp);
-    env.wait_cycles(600);
+    if (link_fault) begin
+      u_tree.link_en[0] = 1'b0;
+      env.wait_link_lost(0, 0);
+      env.wait_link_lost(1, PORT_PARENT);
+      env.wait_cycles(4 * NUM_GROUPS + 200);
+      env.model.link_down(0, 0, env.cycle);
+      u_tree.link_en[0] = 1'b1;
+      wait_link_active(0, 20000);
+    end else begin
+      quiesce_now(0, g, resp);
+      env.wait_cycles(600);
+    end
     tolerate_aborts(g, 1'b0);
     if (burst_hub == 0) begin
       while (moved < member_count) @(posedge clk);
@@ -346,8 +360,8 @@ task automatic test_fadd_abort_during_fold();
 
     // one epoch for the tree, the root re-enabled last, then an episode that must be exact
     realign(g);
-    env.group_cmd(0, g, CMD_REENABLE);
-    run_tree_fadd(g, entry.episodes[trial], 10, $sformatf("trial %0d after the abort", trial));
+    if (!link_fault) env.group_cmd(0, g, CMD_REENABLE);
+    run_tree_fadd(g, entry.episodes[episode], 10, $sformatf("trial %0d after the abort", trial));
   end
   check_tree();
 endtask
