@@ -1484,7 +1484,7 @@ A flit is four 32-bit beats, sent beat 0 first.
      - Epoch of the group
    * - [15:12]
      - op
-     - Operator of the group
+     - Reserved. Sent as 0 and ignored by the receiver
    * - [11:8]
      - seq
      - Sequence number, modulo 16
@@ -1516,19 +1516,20 @@ A flit is four 32-bit beats, sent beat 0 first.
      - As NULL. ack carries the last sequence number received in order.
    * - ARRIVE
      - 3
-     - Sequenced. group, sense, epoch and op of the episode. The operand is
+     - Sequenced. group, sense and epoch of the episode. The operand is
        the subtree value.
    * - RELEASE
      - 4
-     - Sequenced. group, epoch and op, sense of the episode being released.
+     - Sequenced. group and epoch, sense of the episode being released.
        The operand is the episode result.
    * - ABORT
      - 5
-     - Sequenced. group and op, epoch before the abort. Sense and operand
-       are not defined and are ignored by the receiver.
+     - Sequenced. group, epoch before the abort. Sense and operand are not
+       defined and are ignored by the receiver.
 
 Codes 6 to 15 are not used. A flit with an unused code is handled as a flit
-with a bad CRC. The receiver does not check the op field.
+with a bad CRC. A message delivered by a link has op OP_NONE, whatever the
+sender's unit put in it.
 
 CRC
 ---
@@ -1539,7 +1540,7 @@ first, each beat least significant byte first. In Python this is
 ``zlib.crc32(b0.to_bytes(4, 'little') + b1.to_bytes(4, 'little') +
 b2.to_bytes(4, 'little'))``.
 
-Example: ARRIVE for group 0x2A, sense 1, epoch 3, op ADD, seq 5, ack 15,
+Example: ARRIVE for group 0x2A, sense 1, epoch 3, seq 5, ack 15,
 credit 2, operand 0x0123456789ABCDEF.
 
 .. list-table::
@@ -1556,11 +1557,11 @@ credit 2, operand 0x0123456789ABCDEF.
      - 0x01234567
      - operand [63:32]
    * - 2
-     - 0x32AB15F2
+     - 0x32AB05F2
      - header
    * - 3
-     - 0x73445AF2
-     - CRC over bytes EF CD AB 89 67 45 23 01 F2 15 AB 32
+     - 0x6F62F982
+     - CRC over bytes EF CD AB 89 67 45 23 01 F2 05 AB 32
 
 A TRAIN flit with both flags set has beat 3 at 0x6D91E439, and one with both
 flags clear at 0xE31EE3DA.
@@ -1640,9 +1641,10 @@ after *n*, oldest first, with their original sequence numbers and bodies.
 The replay and receive buffers hold ARRIVE, RELEASE and ABORT flits only.
 
 A flit that is being replayed when an acknowledgment frees its entry is
-still sent to the end. If the entry is refilled at once, beat 1 of that flit
-can carry the new flit's operand [63:32]. The CRC covers the beats as sent,
-and the far end drops the flit as a duplicate either way.
+still sent to the end. If the entry is refilled at once, the beats of that
+flit that follow the refill can carry the new message's operand [63:32] and
+header fields, with the old sequence number. The CRC covers the beats as
+sent, and the far end drops the flit as a duplicate either way.
 
 The replay timer covers a lost NAK or acknowledgment. It runs while flits
 are unacknowledged, restarts when an acknowledgment frees an entry or a

@@ -348,24 +348,42 @@ number and writes good in-order flits to the receive buffer.
 Link stores
 ===========
 
-The replay and receive buffers are built from ddb_link_store. An entry is
-82 bits wide (operand [31:0], operand [63:32] and an 18-bit header of
-type, group, sense, epoch and op) in three lanes. Sequence number, ack and
-credit stay with the link. Only ARRIVE, RELEASE and ABORT are stored, so the
-type takes two bits.
+The replay and receive buffers are built from ddb_link_store. An entry holds
+78 bits in three lanes: operand [31:0], operand [63:32] and a 14-bit header
+of type, group, sense and epoch. Only ARRIVE, RELEASE and ABORT are stored,
+so the type takes two bits. Sequence number, ack and credit are never
+stored. The transmitter takes the sequence number from the slot index and
+fills ack and credit from the link state as the header beat is built. The
+operator is not stored either, because no receiver checks it, and the op
+field of a sequenced flit is sent as 0.
 
-The write selects are one-hot per row and lane and are registered, each with
-its own inverted copy, so that every stored bit costs one and-or cell. A
-write therefore lands one cycle after it is requested. The read row is
-one-hot and comes from the caller's registers, which keeps the read
-multiplexer an and-or tree as well. The receive store is written a lane per
-received beat. A new flit can start from its entry in the cycle after the
-entry is written, and it reads only operand [31:0] then.
+Every row is written through ddb_clock_gate, so a stored bit costs one flop
+and its share of the read multiplexer, with no write-enable multiplexer. The
+replay store writes a whole message in the cycle it is accepted and has one
+gate per row. The receive store writes one lane per received beat, straight
+from ``phy_rx_data_i``, and has one gate per lane of each row (24 gates). An
+entry can be read in the cycle after it is written. The read row is one-hot
+and comes from the caller's registers, which keeps the read multiplexer an
+and-or tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Store
+     - Flops
+     - Clock gates
+   * - Replay (8 entries)
+     - 624
+     - 8
+   * - Receive (8 entries)
+     - 624
+     - 24
 
 One consequence is visible on the wire. When an acknowledgment frees the
 entry of a flit that is still being replayed and the source refills the
-entry at once, beat 1 of that flit can carry the new operand. The far end
-drops the flit as a duplicate either way.
+entry at once, the beats of that flit that are built after the refill carry
+the new message. The far end drops the flit as a duplicate either way.
 
 Parent pair
 ===========

@@ -129,11 +129,9 @@ module ddb_link
       .phy_tx_ready_i  (phy_tx_ready_i)
   );
 
-  // a new flit can start from its entry in the cycle after the entry is written, and it reads
-  // only the low operand word then
   ddb_link_store #(
-      .DEPTH  (REPLAY_DEPTH),
-      .FORWARD(3'b001)
+      .DEPTH     (REPLAY_DEPTH),
+      .BEAT_WRITE(1'b0)
   ) u_replay_store (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -145,8 +143,7 @@ module ddb_link
   );
 
   ddb_link_store #(
-      .DEPTH  (RX_DEPTH),
-      .FORWARD   (3'b000),
+      .DEPTH     (RX_DEPTH),
       .BEAT_WRITE(1'b1)
   ) u_receive_store (
       .clk_i     (clk_i),

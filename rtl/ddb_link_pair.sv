@@ -161,11 +161,9 @@ module ddb_link_pair
   end
 
   // shared stores, driven by the routed port
-  // a new flit can start from its entry in the cycle after the entry is written, and it reads
-  // only the low operand word then
   ddb_link_store #(
-      .DEPTH  (REPLAY_DEPTH),
-      .FORWARD(3'b001)
+      .DEPTH     (REPLAY_DEPTH),
+      .BEAT_WRITE(1'b0)
   ) u_replay_store (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -177,8 +175,7 @@ module ddb_link_pair
   );
 
   ddb_link_store #(
-      .DEPTH  (RX_DEPTH),
-      .FORWARD   (3'b000),
+      .DEPTH     (RX_DEPTH),
       .BEAT_WRITE(1'b1)
   ) u_receive_store (
       .clk_i     (clk_i),

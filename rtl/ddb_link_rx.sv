@@ -116,7 +116,6 @@ module ddb_link_rx
     store_wr_msg_o.group = header_beat.group;
     store_wr_msg_o.sense = header_beat.sense;
     store_wr_msg_o.epoch = header_beat.epoch;
-    store_wr_msg_o.op = header_beat.op;
   end
 
   assign store_wr_index_o = write_q[INDEX_W-1:0];
@@ -347,8 +346,8 @@ module ddb_link_rx
   `DDB_ASSERT(rx_read_row, read_row_q == (RX_DEPTH'(1) << read_q[INDEX_W-1:0]))
   `DDB_ASSERT(rx_pop_when_valid, rx_pop_i |-> rx_valid_o)
   `DDB_ASSERT(rx_empty_unless_active, !active |-> (count == '0))
-  `DDB_ASSERT(rx_read_after_store_write, rx_valid_o |-> !$past(|store_wr_lane_o) || ($past
-                                         (store_wr_index_o) != read_q[INDEX_W-1:0]))
+  `DDB_ASSERT(rx_read_row_not_written,
+              rx_valid_o |-> !(|store_wr_lane_o) || (store_wr_index_o != read_q[INDEX_W-1:0]))
 
   // link state
   `DDB_ASSERT(rx_down_after_active, down_o |-> (state_q == LINK_DOWN) && $past(active))

@@ -27,7 +27,10 @@ module ddb_link_tx
     output logic      [     INDEX_W-1:0] store_wr_index_o,
     output msg_t                         store_wr_msg_o,
     output logic      [REPLAY_DEPTH-1:0] store_rd_row_o,
+    // the store keeps no operator
+    /* verilator lint_off UNUSEDSIGNAL */
     input  msg_t                         store_rd_msg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                         peer_valid_i,
     input  logic      [       SEQ_W-1:0] peer_ack_i,
     input  logic      [    CREDIT_W-1:0] peer_credit_i,
@@ -188,8 +191,7 @@ module ddb_link_tx
         header.group = store_rd_msg_i.group;
         header.sense = store_rd_msg_i.sense;
         header.epoch = store_rd_msg_i.epoch;
-        header.op = store_rd_msg_i.op;
-        header.seq = flit_seq_q;
+        header.seq   = flit_seq_q;
       end
     endcase
     if (next_kind != KIND_TRAIN) begin

@@ -34,6 +34,14 @@ module ddb_link_sva
   logic        head_valid;
   msg_t        head_msg;
 
+  // the link does not carry the operator
+  function automatic msg_t carried(msg_t msg);
+    msg_t value;
+    value = msg;
+    value.op = OP_NONE;
+    return value;
+  endfunction
+
   // checks run while the receiving end is out of reset
   assign rst_ni = rx_rst_ni;
 
@@ -74,7 +82,7 @@ module ddb_link_sva
       void'(sent_q.pop_front());
     end
     if (accept) begin
-      sent_q.push_back('{session: tx_session_q, msg: tx_msg_i});
+      sent_q.push_back('{session: tx_session_q, msg: carried(tx_msg_i)});
     end
   end
 

@@ -44,6 +44,7 @@ module tb_link;
 
     function automatic void check(msg_t msg, int unsigned downs);
       int unsigned id;
+      msg_t expected;
       id = id_of(msg);
       foreach (dropped[index]) begin
         if (dropped[index] == id) begin
@@ -64,7 +65,10 @@ module tb_link;
       if (sent.size() == 0) begin
         $fatal(1, "%s: message %0d delivered but not expected (duplicate or reordered)", name, id);
       end
-      if (sent[0] != msg) begin
+      // the operator is not carried, so it arrives as OP_NONE
+      expected = sent[0];
+      expected.op = OP_NONE;
+      if (expected != msg) begin
         $fatal(1, "%s: message %0d delivered with other contents", name, id);
       end
       void'(sent.pop_front());
@@ -540,6 +544,8 @@ module tb_link;
     wait_cycles(50);
     g_end[END_A].u_phy.clear_counts();
     g_end[END_B].u_phy.corrupt_all = 1'b1;
+    // drive away from the clock edge, which gated store rows would otherwise race
+    #1;
     tx_msg[END_A] = random_msg(END_A);
     tx_valid[END_A] = 1'b1;
     @(posedge clk);
@@ -862,6 +868,7 @@ module tb_link;
     longint unsigned offered;
     msg_t msg;
     msg = random_msg(END_A);
+    #1;
     tx_msg[END_A] = msg;
     tx_valid[END_A] = 1'b1;
     offered = cycle;
