@@ -1079,6 +1079,9 @@ Link registers
    * -
      - [3]
      - ``phy_link_up_i`` of the port
+   * -
+     - [4]
+     - Held down until the port's link-fault sweep has finished
    * - REG_LINK_CRC_ERR
      - [15:0]
      - Flits received with a bad CRC while aligned, saturating
@@ -1087,8 +1090,9 @@ Link registers
      - Replays started, saturating
 
 A write to REG_LINK_CTRL sets enable from bit 0 and, when bit 1 is 1, also
-retrains the link. REG_REPLAY_TIMER, REG_RETRY_LIMIT, REG_KEEPALIVE and
-REG_IDLE_DOWN apply to every port and accept every value. Note that
+retrains the link. Enable and the hold-down are the only per-port settings.
+REG_REPLAY_TIMER, REG_RETRY_LIMIT, REG_KEEPALIVE and REG_IDLE_DOWN are one
+set for the hub, apply to every port and accept every value. Note that
 REG_KEEPALIVE must be well below the far end's REG_IDLE_DOWN, and
 REG_REPLAY_TIMER above the 32-cycle acknowledgment loop, or healthy links
 will go down or replay.

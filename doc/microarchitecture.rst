@@ -345,6 +345,11 @@ sends one flit every four cycles. The receiver hunts for the TRAIN marker
 until it is aligned, checks the CRC a beat per cycle, checks the sequence
 number and writes good in-order flits to the receive buffer.
 
+Each link takes two configuration inputs from ddb_csr. link_cfg_t is per
+port and holds only enable and hold_down, the latter driven in ddb_hub from
+the port's fault sweep. link_timing_t holds the replay timer, retry limit,
+keep-alive and idle-down times, and one copy of it is wired to every link.
+
 Link stores
 ===========
 

@@ -39,6 +39,7 @@ module ddb_csr
 
     // links and route
     output link_cfg_t    [NUM_PORTS-1:0] link_cfg_o,
+    output link_timing_t                 link_timing_o,
     output logic         [NUM_PORTS-1:0] link_retrain_o,
     input  link_status_t [NUM_PORTS-1:0] link_status_i,
     input  logic         [NUM_PORTS-1:0] link_down_i,
@@ -84,6 +85,7 @@ module ddb_csr
   localparam int unsigned LINK_STATE_LSB = 0;
   localparam int unsigned LINK_ALIGNED_BIT = 2;
   localparam int unsigned LINK_UP_BIT = 3;
+  localparam int unsigned LINK_HELD_BIT = 4;
   localparam int unsigned GCMD_GROUP_LSB = 0;
   localparam int unsigned GCMD_CMD_LSB = 8;
   localparam int unsigned GCFG_CHILD_LSB = 0;
@@ -258,73 +260,70 @@ module ddb_csr
   endfunction
 
   // write channel holding registers
-  logic                                       aw_full_q;
-  logic                                       aw_full_d;
-  logic        [ LITE_ADDR_W-1:0]             aw_addr_q;
-  logic                                       w_full_q;
-  logic                                       w_full_d;
-  logic        [ LITE_DATA_W-1:0]             w_data_q;
-  logic        [      STRB_W-1:0]             w_strb_q;
-  logic                                       bvalid_q;
-  logic                                       bvalid_d;
-  axi_resp_e                                  bresp_q;
-  axi_resp_e                                  bresp_d;
+  logic                                        aw_full_q;
+  logic                                        aw_full_d;
+  logic         [ LITE_ADDR_W-1:0]             aw_addr_q;
+  logic                                        w_full_q;
+  logic                                        w_full_d;
+  logic         [ LITE_DATA_W-1:0]             w_data_q;
+  logic         [      STRB_W-1:0]             w_strb_q;
+  logic                                        bvalid_q;
+  logic                                        bvalid_d;
+  axi_resp_e                                   bresp_q;
+  axi_resp_e                                   bresp_d;
 
   // read channel registers
-  logic                                       ar_full_q;
-  logic                                       ar_full_d;
-  logic        [ LITE_ADDR_W-1:0]             ar_addr_q;
-  logic                                       rvalid_q;
-  logic                                       rvalid_d;
-  logic        [ LITE_DATA_W-1:0]             rdata_q;
-  axi_resp_e                                  rresp_q;
+  logic                                        ar_full_q;
+  logic                                        ar_full_d;
+  logic         [ LITE_ADDR_W-1:0]             ar_addr_q;
+  logic                                        rvalid_q;
+  logic                                        rvalid_d;
+  logic         [ LITE_DATA_W-1:0]             rdata_q;
+  axi_resp_e                                   rresp_q;
 
   // group command
-  gcmd_state_e                                gcmd_state_q;
-  gcmd_state_e                                gcmd_state_d;
-  gcmd_t                                      gcmd_q;
-  gcfg_t                                      gcfg_q;
-  gcfg_t                                      gcfg_d;
-  gcfg_t                                      grd_cfg_q;
-  grd_state_t                                 grd_state_q;
-  logic        [      DATA_W-1:0]             grd_acc_q;
+  gcmd_state_e                                 gcmd_state_q;
+  gcmd_state_e                                 gcmd_state_d;
+  gcmd_t                                       gcmd_q;
+  gcfg_t                                       gcfg_q;
+  gcfg_t                                       gcfg_d;
+  gcfg_t                                       grd_cfg_q;
+  grd_state_t                                  grd_state_q;
+  logic         [      DATA_W-1:0]             grd_acc_q;
 
   // configuration and status
-  logic        [     FAULT_W-1:0]             fault_q;
-  logic        [     FAULT_W-1:0]             fault_d;
-  logic        [     FAULT_W-1:0]             fault_set;
-  logic        [     FAULT_W-1:0]             fault_clear;
-  logic        [     FAULT_W-1:0]             irq_en_q;
-  logic        [  PRESCALE_W-1:0]             prescale_q;
-  logic        [NUM_TIMEOUTS-1:0][TICK_W-1:0] timeout_q;
-  logic        [LINK_TIMER_W-1:0]             replay_timer_q;
-  logic        [             7:0]             retry_limit_q;
-  logic        [LINK_TIMER_W-1:0]             keepalive_q;
-  logic        [LINK_TIMER_W-1:0]             idle_down_q;
-  logic        [   COUNTER_W-1:0]             stale_count_q;
-  logic        [   COUNTER_W-1:0]             proto_count_q;
-  logic        [   COUNTER_W-1:0]             timeout_count_q;
-  logic        [   NUM_PORTS-1:0]             link_enable_q;
-  logic        [   NUM_PORTS-1:0]             link_retrain_q;
-  logic        [   NUM_PORTS-1:0]             link_retrain_d;
+  logic         [     FAULT_W-1:0]             fault_q;
+  logic         [     FAULT_W-1:0]             fault_d;
+  logic         [     FAULT_W-1:0]             fault_set;
+  logic         [     FAULT_W-1:0]             fault_clear;
+  logic         [     FAULT_W-1:0]             irq_en_q;
+  logic         [  PRESCALE_W-1:0]             prescale_q;
+  logic         [NUM_TIMEOUTS-1:0][TICK_W-1:0] timeout_q;
+  link_timing_t                                link_timing_q;
+  logic         [   COUNTER_W-1:0]             stale_count_q;
+  logic         [   COUNTER_W-1:0]             proto_count_q;
+  logic         [   COUNTER_W-1:0]             timeout_count_q;
+  logic         [   NUM_PORTS-1:0]             link_enable_q;
+  logic         [   NUM_PORTS-1:0]             link_retrain_q;
+  logic         [   NUM_PORTS-1:0]             link_retrain_d;
 
   // write decode
-  reg_decode_t                                write_decode;
-  logic                                       write_fire;
-  logic                                       write_legal;
-  logic                                       write_ok;
-  logic        [  PRESCALE_W-1:0]             prescale_value;
-  logic        [      TICK_W-1:0]             timeout_value;
-  gcmd_t                                      gcmd_value;
-  logic                                       gcmd_known;
-  logic                                       gcmd_in_range;
-  logic                                       gcmd_to_engine;
+  reg_decode_t                                 write_decode;
+  logic                                        write_fire;
+  logic                                        write_legal;
+  logic                                        write_ok;
+  logic         [  PRESCALE_W-1:0]             prescale_value;
+  logic         [      TICK_W-1:0]             timeout_value;
+  gcmd_t                                       gcmd_value;
+  logic                                        gcmd_known;
+  logic                                        gcmd_in_range;
+  logic                                        gcmd_to_engine;
 
   // read decode
-  reg_decode_t                                read_decode;
-  logic                                       read_move;
-  logic        [ LITE_DATA_W-1:0]             read_data;
-  logic                                       read_hit;
+  reg_decode_t                                 read_decode;
+  logic                                        read_move;
+  logic         [ LITE_DATA_W-1:0]             read_data;
+  logic                                        read_hit;
 
   // channel handshakes, none taken during reset
   assign cfg_awready_o = rst_ni && !aw_full_q;
@@ -533,10 +532,12 @@ module ddb_csr
       irq_en_q <= '0;
       prescale_q <= PRESCALE_RESET;
       timeout_q <= {NUM_TIMEOUTS{TIMEOUT_RESET}};
-      replay_timer_q <= REPLAY_TIMER_RESET;
-      retry_limit_q <= RETRY_LIMIT_RESET;
-      keepalive_q <= KEEPALIVE_RESET;
-      idle_down_q <= IDLE_DOWN_RESET;
+      link_timing_q <= '{
+          replay_timer: REPLAY_TIMER_RESET,
+          retry_limit: RETRY_LIMIT_RESET,
+          keepalive: KEEPALIVE_RESET,
+          idle_down: IDLE_DOWN_RESET
+      };
       stale_count_q <= '0;
       proto_count_q <= '0;
       timeout_count_q <= '0;
@@ -559,10 +560,10 @@ module ddb_csr
           SEL_IRQ_EN: irq_en_q <= w_data_q[FAULT_W-1:0] & FAULT_DEFINED;
           SEL_PRESCALE: prescale_q <= prescale_value;
           SEL_TIMEOUT: timeout_q[write_decode.index] <= timeout_value;
-          SEL_REPLAY_TIMER: replay_timer_q <= w_data_q[LINK_TIMER_W-1:0];
-          SEL_RETRY_LIMIT: retry_limit_q <= w_data_q[7:0];
-          SEL_KEEPALIVE: keepalive_q <= w_data_q[LINK_TIMER_W-1:0];
-          SEL_IDLE_DOWN: idle_down_q <= w_data_q[LINK_TIMER_W-1:0];
+          SEL_REPLAY_TIMER: link_timing_q.replay_timer <= w_data_q[LINK_TIMER_W-1:0];
+          SEL_RETRY_LIMIT: link_timing_q.retry_limit <= w_data_q[RETRY_LIMIT_W-1:0];
+          SEL_KEEPALIVE: link_timing_q.keepalive <= w_data_q[LINK_TIMER_W-1:0];
+          SEL_IDLE_DOWN: link_timing_q.idle_down <= w_data_q[LINK_TIMER_W-1:0];
           SEL_LINK_CTRL: link_enable_q[write_decode.index] <= w_data_q[LINK_ENABLE_BIT];
           default: ;
         endcase
@@ -577,16 +578,12 @@ module ddb_csr
   assign timeout_o = timeout_q;
   assign link_retrain_o = link_retrain_q;
 
+  assign link_timing_o = link_timing_q;
+
+  // the hub sets hold_down from the port's fault sweep
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      link_cfg_o[port] = '{
-          enable: link_enable_q[port],
-          hold_down: 1'b0,
-          replay_timer: replay_timer_q,
-          retry_limit: retry_limit_q,
-          keepalive: keepalive_q,
-          idle_down: idle_down_q
-      };
+      link_cfg_o[port] = '{enable: link_enable_q[port], hold_down: 1'b0};
     end
   end
 
@@ -616,10 +613,10 @@ module ddb_csr
       SEL_IRQ_EN: read_data[FAULT_W-1:0] = irq_en_q;
       SEL_PRESCALE: read_data[PRESCALE_W-1:0] = prescale_q;
       SEL_TIMEOUT: read_data[TICK_W-1:0] = timeout_q[read_decode.index];
-      SEL_REPLAY_TIMER: read_data[LINK_TIMER_W-1:0] = replay_timer_q;
-      SEL_RETRY_LIMIT: read_data[7:0] = retry_limit_q;
-      SEL_KEEPALIVE: read_data[LINK_TIMER_W-1:0] = keepalive_q;
-      SEL_IDLE_DOWN: read_data[LINK_TIMER_W-1:0] = idle_down_q;
+      SEL_REPLAY_TIMER: read_data[LINK_TIMER_W-1:0] = link_timing_q.replay_timer;
+      SEL_RETRY_LIMIT: read_data[RETRY_LIMIT_W-1:0] = link_timing_q.retry_limit;
+      SEL_KEEPALIVE: read_data[LINK_TIMER_W-1:0] = link_timing_q.keepalive;
+      SEL_IDLE_DOWN: read_data[LINK_TIMER_W-1:0] = link_timing_q.idle_down;
       SEL_STALE_COUNT: read_data[COUNTER_W-1:0] = stale_count_q;
       SEL_PROTO_COUNT: read_data[COUNTER_W-1:0] = proto_count_q;
       SEL_TIMEOUT_COUNT: read_data[COUNTER_W-1:0] = timeout_count_q;
@@ -628,6 +625,7 @@ module ddb_csr
         read_data[LINK_STATE_LSB+:$bits(link_state_e)] = link_status_i[read_decode.index].state;
         read_data[LINK_ALIGNED_BIT] = link_status_i[read_decode.index].aligned;
         read_data[LINK_UP_BIT] = link_status_i[read_decode.index].link_up;
+        read_data[LINK_HELD_BIT] = link_status_i[read_decode.index].held;
       end
       SEL_LINK_CRC_ERR: read_data[LINK_COUNT_W-1:0] = link_status_i[read_decode.index].crc_errors;
       SEL_LINK_REPLAYS: read_data[LINK_COUNT_W-1:0] = link_status_i[read_decode.index].replays;

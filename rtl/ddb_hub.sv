@@ -155,6 +155,7 @@ module ddb_hub
   // links
   link_cfg_t [NUM_PORTS-1:0] csr_link_cfg;
   link_cfg_t [NUM_PORTS-1:0] link_cfg;
+  link_timing_t link_timing;
   logic [NUM_PORTS-1:0] link_retrain;
   link_status_t [NUM_PORTS-1:0] link_status;
   logic [NUM_PORTS-1:0] link_down;
@@ -202,6 +203,7 @@ module ddb_hub
       .cmd_resp_valid_i(csr_resp_valid),
       .cmd_resp_i      (csr_resp),
       .link_cfg_o      (csr_link_cfg),
+      .link_timing_o   (link_timing),
       .link_retrain_o  (link_retrain),
       .link_status_i   (link_status),
       .link_down_i     (link_down),
@@ -532,6 +534,7 @@ module ddb_hub
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
         .cfg_i         (link_cfg[port]),
+        .timing_i      (link_timing),
         .retrain_i     (link_retrain[port]),
         .tx_valid_i    (tx_valid[port]),
         .tx_msg_i      (tx_msg[port]),
@@ -558,6 +561,7 @@ module ddb_hub
         .rst_ni        (rst_n),
         .route_i       (route),
         .cfg_i         (link_cfg[PORT_BACKUP:PORT_PARENT]),
+        .timing_i      (link_timing),
         .retrain_i     (link_retrain[PORT_BACKUP:PORT_PARENT]),
         .tx_valid_i    (tx_valid[PORT_BACKUP:PORT_PARENT]),
         .tx_msg_i      (tx_msg[PORT_BACKUP:PORT_PARENT]),
@@ -580,6 +584,7 @@ module ddb_hub
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
         .cfg_i         (link_cfg[PORT_PARENT]),
+        .timing_i      (link_timing),
         .retrain_i     (link_retrain[PORT_PARENT]),
         .tx_valid_i    (tx_valid[PORT_PARENT]),
         .tx_msg_i      (tx_msg[PORT_PARENT]),

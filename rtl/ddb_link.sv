@@ -7,6 +7,7 @@ module ddb_link
     input  logic                      rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  link_cfg_t                 cfg_i,
+    input  link_timing_t              timing_i,
     input  logic                      retrain_i,
     input  logic                      tx_valid_i,
     input  msg_t                      tx_msg_i,
@@ -64,6 +65,7 @@ module ddb_link
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_i),
+      .timing_i        (timing_i),
       .retrain_i       (retrain_i),
       .route_i         (1'b1),
       .retry_exceeded_i(retry_exceeded),
@@ -98,7 +100,7 @@ module ddb_link
   ddb_link_tx u_tx (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .cfg_i           (cfg_i),
+      .timing_i        (timing_i),
       .active_i        (active),
       .activate_i      (activate),
       .route_i         (1'b1),
@@ -160,6 +162,7 @@ module ddb_link
     status_o.state = state;
     status_o.aligned = aligned;
     status_o.link_up = phy_link_up_i;
+    status_o.held = cfg_i.hold_down;
     status_o.crc_errors = crc_errors;
     status_o.replays = replays;
   end

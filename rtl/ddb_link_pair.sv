@@ -10,6 +10,7 @@ module ddb_link_pair
     /* verilator lint_on SYNCASYNCNET */
     input  logic                                route_i,
     input  link_cfg_t    [PAIR-1:0]             cfg_i,
+    input  link_timing_t                        timing_i,
     input  logic         [PAIR-1:0]             retrain_i,
     input  logic         [PAIR-1:0]             tx_valid_i,
     input  msg_t         [PAIR-1:0]             tx_msg_i,
@@ -85,6 +86,7 @@ module ddb_link_pair
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .cfg_i           (cfg_i[port]),
+        .timing_i        (timing_i),
         .retrain_i       (retrain_i[port] || takedown[port]),
         .route_i         (routed[port]),
         .retry_exceeded_i(retry_exceeded[port]),
@@ -119,7 +121,7 @@ module ddb_link_pair
     ddb_link_tx u_tx (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
-        .cfg_i           (cfg_i[port]),
+        .timing_i        (timing_i),
         .active_i        (active[port]),
         .activate_i      (activate[port]),
         .route_i         (routed[port]),
@@ -155,6 +157,7 @@ module ddb_link_pair
       status_o[port].state = state[port];
       status_o[port].aligned = aligned[port];
       status_o[port].link_up = phy_link_up_i[port];
+      status_o[port].held = cfg_i[port].hold_down;
       status_o[port].crc_errors = crc_errors[port];
       status_o[port].replays = replays[port];
     end

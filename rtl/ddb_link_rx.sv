@@ -4,44 +4,45 @@ module ddb_link_rx
     localparam int unsigned BODY_BEATS = FLIT_BEATS - 1,
     localparam int unsigned INDEX_W = $clog2(RX_DEPTH)
 ) (
-    input  logic                           clk_i,
+    input  logic                            clk_i,
     // disable iff in the assertion macros reads the reset as a plain signal
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                           rst_ni,
+    input  logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // the transmitter owns the timer fields
+    input  link_cfg_t                       cfg_i,
+    // the transmitter owns the replay and keep-alive fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input  link_cfg_t                      cfg_i,
+    input  link_timing_t                    timing_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                           retrain_i,
-    input  logic                           route_i,
-    input  logic                           retry_exceeded_i,
-    input  logic        [       PHY_W-1:0] phy_rx_data_i,
-    input  logic                           phy_rx_valid_i,
-    input  logic                           phy_link_up_i,
-    output logic        [  BODY_BEATS-1:0] store_wr_lane_o,
-    output logic        [     INDEX_W-1:0] store_wr_index_o,
-    output msg_t                           store_wr_msg_o,
-    output logic        [    RX_DEPTH-1:0] store_rd_row_o,
-    input  msg_t                           store_rd_msg_i,
-    output logic                           rx_valid_o,
-    output msg_t                           rx_msg_o,
-    input  logic                           rx_pop_i,
-    output link_state_e                    state_o,
-    output logic                           active_o,
-    output logic                           activate_o,
-    output logic                           aligned_o,
-    output logic                           seen_aligned_o,
-    output logic                           down_o,
-    output logic                           peer_valid_o,
-    output logic        [       SEQ_W-1:0] peer_ack_o,
-    output logic        [    CREDIT_W-1:0] peer_credit_o,
-    output logic                           peer_nak_o,
-    output logic        [       SEQ_W-1:0] local_ack_o,
-    output logic        [    CREDIT_W-1:0] local_credit_o,
-    output logic                           ack_again_o,
-    output logic                           nak_request_o,
-    output logic        [LINK_COUNT_W-1:0] crc_errors_o
+    input  logic                            retrain_i,
+    input  logic                            route_i,
+    input  logic                            retry_exceeded_i,
+    input  logic         [       PHY_W-1:0] phy_rx_data_i,
+    input  logic                            phy_rx_valid_i,
+    input  logic                            phy_link_up_i,
+    output logic         [  BODY_BEATS-1:0] store_wr_lane_o,
+    output logic         [     INDEX_W-1:0] store_wr_index_o,
+    output msg_t                            store_wr_msg_o,
+    output logic         [    RX_DEPTH-1:0] store_rd_row_o,
+    input  msg_t                            store_rd_msg_i,
+    output logic                            rx_valid_o,
+    output msg_t                            rx_msg_o,
+    input  logic                            rx_pop_i,
+    output link_state_e                     state_o,
+    output logic                            active_o,
+    output logic                            activate_o,
+    output logic                            aligned_o,
+    output logic                            seen_aligned_o,
+    output logic                            down_o,
+    output logic                            peer_valid_o,
+    output logic         [       SEQ_W-1:0] peer_ack_o,
+    output logic         [    CREDIT_W-1:0] peer_credit_o,
+    output logic                            peer_nak_o,
+    output logic         [       SEQ_W-1:0] local_ack_o,
+    output logic         [    CREDIT_W-1:0] local_credit_o,
+    output logic                            ack_again_o,
+    output logic                            nak_request_o,
+    output logic         [LINK_COUNT_W-1:0] crc_errors_o
 );
 
   `include "ddb_assert.svh"
@@ -230,7 +231,7 @@ module ddb_link_rx
   logic peer_restart;
   logic fall;
 
-  assign idle_expired = (cfg_i.idle_down != '0) && (idle_q >= cfg_i.idle_down);
+  assign idle_expired = (timing_i.idle_down != '0) && (idle_q >= timing_i.idle_down);
   assign peer_restart = good_train && !train_both;
   assign fall = hold || retry_exceeded_i || peer_restart || idle_expired;
 

@@ -4,46 +4,46 @@ module ddb_link_tx
     localparam int unsigned BODY_BEATS = FLIT_BEATS - 1,
     localparam int unsigned INDEX_W = $clog2(REPLAY_DEPTH)
 ) (
-    input  logic                         clk_i,
+    input  logic                            clk_i,
     // disable iff in the assertion macros reads the reset as a plain signal
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                         rst_ni,
+    input  logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // the receiver owns the enable and idle fields
+    // the receiver owns the idle field
     /* verilator lint_off UNUSEDSIGNAL */
-    input  link_cfg_t                    cfg_i,
+    input  link_timing_t                    timing_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         active_i,
-    input  logic                         activate_i,
-    input  logic                         route_i,
-    input  logic                         link_up_i,
-    input  logic                         aligned_i,
-    input  logic                         seen_aligned_i,
-    input  logic                         tx_valid_i,
-    input  msg_t                         tx_msg_i,
-    output logic                         tx_ready_o,
-    output logic      [      SLOT_W-1:0] tx_free_o,
-    output logic      [  BODY_BEATS-1:0] store_wr_lane_o,
-    output logic      [     INDEX_W-1:0] store_wr_index_o,
-    output msg_t                         store_wr_msg_o,
-    output logic      [REPLAY_DEPTH-1:0] store_rd_row_o,
+    input  logic                            active_i,
+    input  logic                            activate_i,
+    input  logic                            route_i,
+    input  logic                            link_up_i,
+    input  logic                            aligned_i,
+    input  logic                            seen_aligned_i,
+    input  logic                            tx_valid_i,
+    input  msg_t                            tx_msg_i,
+    output logic                            tx_ready_o,
+    output logic         [      SLOT_W-1:0] tx_free_o,
+    output logic         [  BODY_BEATS-1:0] store_wr_lane_o,
+    output logic         [     INDEX_W-1:0] store_wr_index_o,
+    output msg_t                            store_wr_msg_o,
+    output logic         [REPLAY_DEPTH-1:0] store_rd_row_o,
     // the store keeps no operator
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msg_t                         store_rd_msg_i,
+    input  msg_t                            store_rd_msg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         peer_valid_i,
-    input  logic      [       SEQ_W-1:0] peer_ack_i,
-    input  logic      [    CREDIT_W-1:0] peer_credit_i,
-    input  logic                         peer_nak_i,
-    input  logic      [       SEQ_W-1:0] local_ack_i,
-    input  logic      [    CREDIT_W-1:0] local_credit_i,
-    input  logic                         ack_again_i,
-    input  logic                         nak_request_i,
-    output logic                         retry_exceeded_o,
-    output logic      [LINK_COUNT_W-1:0] replays_o,
-    output logic      [       PHY_W-1:0] phy_tx_data_o,
-    output logic                         phy_tx_valid_o,
-    input  logic                         phy_tx_ready_i
+    input  logic                            peer_valid_i,
+    input  logic         [       SEQ_W-1:0] peer_ack_i,
+    input  logic         [    CREDIT_W-1:0] peer_credit_i,
+    input  logic                            peer_nak_i,
+    input  logic         [       SEQ_W-1:0] local_ack_i,
+    input  logic         [    CREDIT_W-1:0] local_credit_i,
+    input  logic                            ack_again_i,
+    input  logic                            nak_request_i,
+    output logic                            retry_exceeded_o,
+    output logic         [LINK_COUNT_W-1:0] replays_o,
+    output logic         [       PHY_W-1:0] phy_tx_data_o,
+    output logic                            phy_tx_valid_o,
+    input  logic                            phy_tx_ready_i
 );
 
   `include "ddb_assert.svh"
@@ -146,7 +146,7 @@ module ddb_link_tx
   assign slot_free = !beat_valid_q || beat_move;
   assign continue_flit = slot_free && in_flit;
 
-  assign keepalive_due = (cfg_i.keepalive != '0) && (keepalive_q >= cfg_i.keepalive);
+  assign keepalive_due = (timing_i.keepalive != '0) && (keepalive_q >= timing_i.keepalive);
   assign null_owed = (ack_sent_q != local_ack_i) || (credit_sent_q != local_credit_i) || again_q ||
       keepalive_due;
 
@@ -262,10 +262,10 @@ module ddb_link_tx
   assign start_seq = start_flit && (start_kind == KIND_SEQ);
   assign send_after_start = start_seq ? send_q + SEQ_W'(1) : send_q;
   assign send_distance = {1'b0, send_after_start - ack_q};
-  assign timer_expired = (cfg_i.replay_timer != '0) && (replay_timer_q >= cfg_i.replay_timer);
+  assign timer_expired = (timing_i.replay_timer != '0) && (replay_timer_q >= timing_i.replay_timer);
   assign trigger = carry && ((peer_valid_i && peer_nak_i) || timer_expired) &&
       (high_q != ack_next + SEQ_W'(1));
-  assign replay = trigger && (retry_q <= RETRY_W'(cfg_i.retry_limit));
+  assign replay = trigger && (retry_q <= RETRY_W'(timing_i.retry_limit));
   assign retry_exceeded_o = trigger && !replay;
 
   always_comb begin

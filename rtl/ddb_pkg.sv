@@ -59,6 +59,7 @@ package ddb_pkg;
   localparam int unsigned SLOT_W = $clog2(REPLAY_DEPTH + 1);
   localparam int unsigned LINK_TIMER_W = 16;
   localparam int unsigned LINK_COUNT_W = 16;
+  localparam int unsigned RETRY_LIMIT_W = 8;
   localparam logic [PHY_W-1:0] TRAIN_MARKER = 32'hD0B5_7A1E;
 
   // arrival port
@@ -153,7 +154,7 @@ package ddb_pkg;
   localparam logic [PRESCALE_W-1:0] PRESCALE_RESET = 24'd256;
   localparam logic [TICK_W-1:0] TIMEOUT_RESET = 12'd1000;
   localparam logic [LINK_TIMER_W-1:0] REPLAY_TIMER_RESET = 16'd96;
-  localparam logic [7:0] RETRY_LIMIT_RESET = 8'd4;
+  localparam logic [RETRY_LIMIT_W-1:0] RETRY_LIMIT_RESET = 8'd4;
   localparam logic [LINK_TIMER_W-1:0] KEEPALIVE_RESET = 16'd128;
   localparam logic [LINK_TIMER_W-1:0] IDLE_DOWN_RESET = 16'd1024;
 
@@ -313,19 +314,25 @@ package ddb_pkg;
     LINK_ACTIVE = 2'd2
   } link_state_e;
 
+  // per port
   typedef struct packed {
-    logic                    enable;
-    logic                    hold_down;
-    logic [LINK_TIMER_W-1:0] replay_timer;
-    logic [7:0]              retry_limit;
-    logic [LINK_TIMER_W-1:0] keepalive;
-    logic [LINK_TIMER_W-1:0] idle_down;
+    logic enable;
+    logic hold_down;
   } link_cfg_t;
+
+  // one set for the hub
+  typedef struct packed {
+    logic [LINK_TIMER_W-1:0]  replay_timer;
+    logic [RETRY_LIMIT_W-1:0] retry_limit;
+    logic [LINK_TIMER_W-1:0]  keepalive;
+    logic [LINK_TIMER_W-1:0]  idle_down;
+  } link_timing_t;
 
   typedef struct packed {
     link_state_e             state;
     logic                    aligned;
     logic                    link_up;
+    logic                    held;
     logic [LINK_COUNT_W-1:0] crc_errors;
     logic [LINK_COUNT_W-1:0] replays;
   } link_status_t;

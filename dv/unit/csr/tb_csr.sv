@@ -46,6 +46,7 @@ module tb_csr;
 
   // links
   link_cfg_t [NUM_PORTS-1:0] link_cfg;
+  link_timing_t link_timing;
   logic [NUM_PORTS-1:0] link_retrain;
   link_status_t [NUM_PORTS-1:0] link_status;
   logic [NUM_PORTS-1:0] link_down;
@@ -103,6 +104,7 @@ module tb_csr;
       .cmd_resp_valid_i(cmd_resp_valid),
       .cmd_resp_i      (cmd_resp),
       .link_cfg_o      (link_cfg),
+      .link_timing_o   (link_timing),
       .link_retrain_o  (link_retrain),
       .link_status_i   (link_status),
       .link_down_i     (link_down),
@@ -238,7 +240,7 @@ module tb_csr;
         12'h000: data = 32'(m_link_enable[port]);
         12'h004:
         data = 32'(link_status[port].state) | 32'(link_status[port].aligned) << 2
-            | 32'(link_status[port].link_up) << 3;
+            | 32'(link_status[port].link_up) << 3 | 32'(link_status[port].held) << 4;
         12'h008: data = 32'(link_status[port].crc_errors);
         12'h00C: data = 32'(link_status[port].replays);
         default: return 1'b0;
@@ -418,13 +420,13 @@ module tb_csr;
     for (int i = 0; i < NUM_TIMEOUTS; i++) begin
       if (timeout[i] !== m_timeout[i]) fail($sformatf("timeout_o[%0d] mismatch", i));
     end
+    if (link_timing.replay_timer !== m_replay_timer) fail("replay_timer mismatch");
+    if (link_timing.retry_limit !== m_retry_limit) fail("retry_limit mismatch");
+    if (link_timing.keepalive !== m_keepalive) fail("keepalive mismatch");
+    if (link_timing.idle_down !== m_idle_down) fail("idle_down mismatch");
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (link_cfg[port].enable !== m_link_enable[port]) fail($sformatf("port %0d enable", port));
       if (link_cfg[port].hold_down !== 1'b0) fail($sformatf("port %0d hold_down", port));
-      if (link_cfg[port].replay_timer !== m_replay_timer) fail("replay_timer mismatch");
-      if (link_cfg[port].retry_limit !== m_retry_limit) fail("retry_limit mismatch");
-      if (link_cfg[port].keepalive !== m_keepalive) fail("keepalive mismatch");
-      if (link_cfg[port].idle_down !== m_idle_down) fail("idle_down mismatch");
       if (retrains_seen[port] != m_retrains[port]) begin
         fail($sformatf(
              "port %0d: %0d retrain pulses, expected %0d",
@@ -468,6 +470,7 @@ module tb_csr;
     status.state = link_state_e'($urandom_range(0, 2));
     status.aligned = 1'($urandom);
     status.link_up = 1'($urandom);
+    status.held = 1'($urandom);
     status.crc_errors = 16'($urandom);
     status.replays = 16'($urandom);
     return status;

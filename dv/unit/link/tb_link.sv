@@ -93,6 +93,8 @@ module tb_link;
 
   logic rst_n[ENDS];
   link_cfg_t cfg[ENDS];
+  // every end stands for a hub of its own, and the two pair ports share one timing set
+  link_timing_t timing[ENDS];
   logic retrain[ENDS];
   logic tx_valid[ENDS];
   msg_t tx_msg[ENDS];
@@ -116,6 +118,7 @@ module tb_link;
           .clk_i         (clk),
           .rst_ni        (rst_n[e]),
           .cfg_i         (cfg[e]),
+          .timing_i      (timing[e]),
           .retrain_i     (retrain[e]),
           .tx_valid_i    (tx_valid[e]),
           .tx_msg_i      (tx_msg[e]),
@@ -194,6 +197,7 @@ module tb_link;
       .rst_ni        (rst_n[END_PRIMARY]),
       .route_i       (route),
       .cfg_i         (pair_cfg),
+      .timing_i      (timing[END_PRIMARY]),
       .retrain_i     (pair_retrain),
       .tx_valid_i    (pair_tx_valid),
       .tx_msg_i      (pair_tx_msg),
@@ -307,6 +311,11 @@ module tb_link;
     link_cfg_t value;
     value.enable = 1'b1;
     value.hold_down = 1'b0;
+    return value;
+  endfunction
+
+  function automatic link_timing_t default_timing();
+    link_timing_t value;
     value.replay_timer = REPLAY_TIMER_RESET;
     value.retry_limit = RETRY_LIMIT_RESET;
     value.keepalive = KEEPALIVE_RESET;
@@ -323,6 +332,7 @@ module tb_link;
     for (int e = 0; e < ENDS; e++) begin
       rst_n[e] = 1'b0;
       cfg[e] = default_cfg();
+      timing[e] = default_timing();
       retrain[e] = 1'b0;
       link_up[e] = 1'b0;
       source_mode[e] = MODE_OFF;
@@ -536,10 +546,10 @@ module tb_link;
     start_test("link_dup_ack", 5000);
     // no keep-alive, so only the second acknowledgment can free the entry, and no idle timeout
     // without it
-    cfg[END_A].keepalive = '0;
-    cfg[END_B].keepalive = '0;
-    cfg[END_A].idle_down = '0;
-    cfg[END_B].idle_down = '0;
+    timing[END_A].keepalive = '0;
+    timing[END_B].keepalive = '0;
+    timing[END_A].idle_down = '0;
+    timing[END_B].idle_down = '0;
     bring_up();
     wait_cycles(50);
     g_end[END_A].u_phy.clear_counts();
@@ -689,8 +699,8 @@ module tb_link;
     real rate;
     start_test("link_both_saturated", 40000);
     // no keep-alive nulls to hide a credit that is never returned
-    cfg[END_A].keepalive = '0;
-    cfg[END_B].keepalive = '0;
+    timing[END_A].keepalive = '0;
+    timing[END_B].keepalive = '0;
     bring_up();
     source_mode[END_A]  = MODE_SATURATE;
     source_mode[END_B]  = MODE_SATURATE;
@@ -783,8 +793,8 @@ module tb_link;
     end
 
     // corrupted for good: the far end times out on idle
-    cfg[END_A].idle_down = 16'd400;
-    cfg[END_B].idle_down = 16'd400;
+    timing[END_A].idle_down = 16'd400;
+    timing[END_B].idle_down = 16'd400;
     g_end[END_A].u_phy.corrupt_all = 1'b1;
     start = cycle;
     while (down_count[END_A] < 2 || down_count[END_B] < 2) begin
@@ -902,8 +912,8 @@ module tb_link;
     int unsigned arrival;
     int unsigned worst;
     start_test("link_latency", 20000);
-    cfg[END_A].keepalive = '0;
-    cfg[END_B].keepalive = '0;
+    timing[END_A].keepalive = '0;
+    timing[END_B].keepalive = '0;
     bring_up();
     for (int sample = 0; sample < 8; sample ++) begin
       wait_cycles(60);
@@ -918,7 +928,7 @@ module tb_link;
         "  idle link: first beat 2 cycles after tx_valid, rx_valid 1 cycle after the crc beat");
 
     // with keep-alive nulls on the wire a message waits for at most one flit
-    cfg[END_A].keepalive = 16'd3;
+    timing[END_A].keepalive = 16'd3;
     worst = 0;
     for (int sample = 0; sample < 40; sample ++) begin
       wait_cycles($urandom_range(20, 40));

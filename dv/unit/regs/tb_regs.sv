@@ -64,7 +64,7 @@ module tb_regs;
   initial begin : check_header
     member_status_t status;
     axi_user_t user;
-    link_cfg_t link_cfg;
+    link_timing_t link_timing;
     int unsigned count;
 
     errors = 0;
@@ -172,14 +172,14 @@ module tb_regs;
     expect_value("DDB_TIMEOUT_MAX", longint'(TIMEOUT_MAX));
 
     // link timers and counters
-    link_cfg = '0;
-    expect_field("DDB_REPLAY_TIMER", 0, $bits(link_cfg.replay_timer));
+    link_timing = '0;
+    expect_field("DDB_REPLAY_TIMER", 0, $bits(link_timing.replay_timer));
     expect_value("DDB_REPLAY_TIMER_RESET", longint'(REPLAY_TIMER_RESET));
-    expect_field("DDB_RETRY_LIMIT", 0, $bits(link_cfg.retry_limit));
+    expect_field("DDB_RETRY_LIMIT", 0, $bits(link_timing.retry_limit));
     expect_value("DDB_RETRY_LIMIT_RESET", longint'(RETRY_LIMIT_RESET));
-    expect_field("DDB_KEEPALIVE", 0, $bits(link_cfg.keepalive));
+    expect_field("DDB_KEEPALIVE", 0, $bits(link_timing.keepalive));
     expect_value("DDB_KEEPALIVE_RESET", longint'(KEEPALIVE_RESET));
-    expect_field("DDB_IDLE_DOWN", 0, $bits(link_cfg.idle_down));
+    expect_field("DDB_IDLE_DOWN", 0, $bits(link_timing.idle_down));
     expect_value("DDB_IDLE_DOWN_RESET", longint'(IDLE_DOWN_RESET));
     expect_field("DDB_COUNT", 0, 16);
     expect_field("DDB_LINK_CTRL_ENABLE", 0, 1);
@@ -187,6 +187,7 @@ module tb_regs;
     expect_field("DDB_LINK_STATUS_STATE", 0, $bits(link_state_e));
     expect_field("DDB_LINK_STATUS_ALIGNED", 2, 1);
     expect_field("DDB_LINK_STATUS_LINK_UP", 3, 1);
+    expect_field("DDB_LINK_STATUS_HELD", 4, 1);
     expect_field("DDB_LINK_COUNT", 0, LINK_COUNT_W);
     `EXPECT_ENUM(link_state_e)
 
