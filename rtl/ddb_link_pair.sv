@@ -35,22 +35,31 @@ module ddb_link_pair
   localparam int unsigned REPLAY_INDEX_W = $clog2(REPLAY_DEPTH);
   localparam int unsigned RX_INDEX_W = $clog2(RX_DEPTH);
 
-  // the port that loses the route is retrained, because its entries in the shared stores now
-  // belong to the other port
+  // A route change retrains both ports, so that no flit or acknowledgment from before the change
+  // is taken after it. In the change cycle neither port is routed.
   logic route_q;
+  logic change;
   logic [PAIR-1:0] routed;
-  logic [PAIR-1:0] takedown;
+  logic [PAIR-1:0] gained_d, gained_q;
+  logic [PAIR-1:0] rx_down;
+
+  assign change   = route_i != route_q;
+  assign routed   = change ? '0 : (route_q ? 2'b10 : 2'b01);
+  assign gained_d = change ? (route_i ? 2'b10 : 2'b01) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      route_q <= 1'b0;
+      route_q  <= 1'b0;
+      gained_q <= '0;
     end else begin
-      route_q <= route_i;
+      route_q  <= route_i;
+      gained_q <= gained_d;
     end
   end
 
-  assign routed   = route_i ? 2'b10 : 2'b01;
-  assign takedown = (route_i != route_q) ? (route_q ? 2'b10 : 2'b01) : 2'b00;
+  // the port that gains the route carried no sequenced flit, so its retrain loses nothing and is
+  // not reported as a link loss
+  assign down_o = rx_down & ~gained_q;
 
   link_state_e [PAIR-1:0] state;
   logic [PAIR-1:0] active;
@@ -87,7 +96,7 @@ module ddb_link_pair
         .rst_ni          (rst_ni),
         .cfg_i           (cfg_i[port]),
         .timing_i        (timing_i),
-        .retrain_i       (retrain_i[port] || takedown[port]),
+        .retrain_i       (retrain_i[port] || change),
         .route_i         (routed[port]),
         .retry_exceeded_i(retry_exceeded[port]),
         .phy_rx_data_i   (phy_rx_data_i[port]),
@@ -106,7 +115,7 @@ module ddb_link_pair
         .activate_o      (activate[port]),
         .aligned_o       (aligned[port]),
         .seen_aligned_o  (seen_aligned[port]),
-        .down_o          (down_o[port]),
+        .down_o          (rx_down[port]),
         .peer_valid_o    (peer_valid[port]),
         .peer_ack_o      (peer_ack[port]),
         .peer_credit_o   (peer_credit[port]),
@@ -170,10 +179,10 @@ module ddb_link_pair
   ) u_replay_store (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .wr_lane_i (replay_wr_lane[route_i]),
-      .wr_index_i(replay_wr_index[route_i]),
-      .wr_msg_i  (replay_wr_msg[route_i]),
-      .rd_row_i  (replay_rd_row[route_i]),
+      .wr_lane_i (replay_wr_lane[route_q]),
+      .wr_index_i(replay_wr_index[route_q]),
+      .wr_msg_i  (replay_wr_msg[route_q]),
+      .rd_row_i  (replay_rd_row[route_q]),
       .rd_msg_o  (replay_rd_msg)
   );
 
@@ -183,18 +192,23 @@ module ddb_link_pair
   ) u_receive_store (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .wr_lane_i (receive_wr_lane[route_i]),
-      .wr_index_i(receive_wr_index[route_i]),
-      .wr_msg_i  (receive_wr_msg[route_i]),
-      .rd_row_i  (receive_rd_row[route_i]),
+      .wr_lane_i (receive_wr_lane[route_q]),
+      .wr_index_i(receive_wr_index[route_q]),
+      .wr_msg_i  (receive_wr_msg[route_q]),
+      .rd_row_i  (receive_rd_row[route_q]),
       .rd_msg_o  (receive_rd_msg)
   );
 
-  // only the routed port touches the stores
-  `DDB_ASSERT(pair_replay_writes_routed, replay_wr_lane[!route_i] == '0)
-  `DDB_ASSERT(pair_receive_writes_routed, receive_wr_lane[!route_i] == '0)
-  `DDB_ASSERT(pair_unrouted_quiet, !rx_valid_o[!route_i] && (tx_free_o[!route_i] == '0))
-  `DDB_ASSERT(pair_unrouted_accepts, tx_ready_o[!route_i])
+  // only the routed port touches the stores, and the other one delivers nothing
+  for (genvar port = 0; port < PAIR; port++) begin : g_check
+    `DDB_ASSERT(pair_replay_writes_routed, !routed[port] |-> (replay_wr_lane[port] == '0))
+    `DDB_ASSERT(pair_receive_writes_routed, !routed[port] |-> (receive_wr_lane[port] == '0))
+    `DDB_ASSERT(pair_unrouted_quiet, !routed[port] |-> !rx_valid_o[port] && (tx_free_o[port] == '0))
+    `DDB_ASSERT(pair_unrouted_accepts, !routed[port] |-> tx_ready_o[port])
+    `DDB_ASSERT(pair_unrouted_owes_no_nak, !routed[port] |-> !nak_request[port])
+  end
+
+  `DDB_ASSERT(pair_change_retrains, change |=> (state == {LINK_DOWN, LINK_DOWN}))
   `DDB_ASSERT(pair_phy_rx_known, phy_rx_valid_i[route_i] |-> !$isunknown(phy_rx_data_i[route_i]))
 
 endmodule

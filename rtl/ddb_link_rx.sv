@@ -207,7 +207,8 @@ module ddb_link_rx
 
   assign handle = active || activate;
   assign commit = handle && good_other && sequenced && in_order && room_q && route_i;
-  assign dropped = handle && flit_end &&
+  // a port off the route takes no sequenced flit and owes no NAK or acknowledgment for one
+  assign dropped = handle && route_i && flit_end &&
       (!good || (good_other && sequenced && !commit && !duplicate));
   assign pop = rx_pop_i && rx_valid_o;
 
@@ -224,7 +225,7 @@ module ddb_link_rx
   assign local_ack_o = write_q - SEQ_W'(1);
   assign local_credit_o = read_q;
   assign ack_again_o = activate || (active && good_train && train_both) ||
-      (handle && good_other && sequenced && duplicate);
+      (handle && route_i && good_other && sequenced && duplicate);
 
   // link state
   logic idle_expired;

@@ -230,6 +230,7 @@ module tb_link;
   bit pop_enable[ENDS];
   int unsigned accepted[ENDS];
   int unsigned offered_inactive[ENDS];
+  int unsigned stale_below[ENDS];
 
   // watchdog
   always @(posedge clk) begin
@@ -264,7 +265,7 @@ module tb_link;
       // source
       if (tx_valid[e] && tx_ready[e]) begin
         if (status[e].state == LINK_ACTIVE &&
-            (e < END_PRIMARY || e > END_BACKUP || route == 1'(e - END_PRIMARY))) begin
+            (e < END_PRIMARY || e > END_BACKUP || u_pair.routed[e-END_PRIMARY])) begin
           board[e].sent.push_back(tx_msg[e]);
           board[e].mark.push_back(downs[LINK_OF[e]]);
           accepted[e]++;
@@ -285,6 +286,10 @@ module tb_link;
 
       // sink
       if (rx_valid[e] && rx_pop[e]) begin
+        if (board[PARTNER[e]].id_of(rx_msg[e]) < stale_below[PARTNER[e]]) begin
+          $fatal(1, "%s: end %0d delivered message %0d, sent before the route change", test_name,
+                 e, board[PARTNER[e]].id_of(rx_msg[e]));
+        end
         board[PARTNER[e]].check(rx_msg[e], downs[LINK_OF[e]]);
       end
       pop_enable[e] <= $urandom_range(99) < sink_percent[e];
@@ -344,6 +349,7 @@ module tb_link;
       down_count[e] = 0;
       accepted[e] = 0;
       offered_inactive[e] = 0;
+      stale_below[e] = 0;
       board[e].clear();
     end
     g_end[0].u_phy.defaults();
@@ -1003,7 +1009,7 @@ module tb_link;
     link_up[END_PRIMARY] = 1'b0;
     while (down_count[END_PRIMARY] == 0) @(posedge clk);
     wait_cycles(3);
-    route = 1'b1;
+    move_route(1'b1);
     source_mode[END_BACKUP] = MODE_RANDOM;
     source_mode[END_BACKUP_PEER] = MODE_RANDOM;
     source_percent[END_BACKUP] = 30;
@@ -1017,15 +1023,17 @@ module tb_link;
     end
     source_mode[END_PRIMARY] = MODE_OFF;
     wait_delivered(END_BACKUP, base + 100, 4000);
-    if (downs[2] != 0) begin
-      $fatal(1, "%s: backup went down on failover", test_name);
+    // the backup is retrained when it takes the route, which its own end does not report as a loss
+    if (down_count[END_BACKUP] != 0 || down_count[END_BACKUP_PEER] != 1) begin
+      $fatal(1, "%s: failover gave %0d down pulses at the backup and %0d at its far end", test_name,
+             down_count[END_BACKUP], down_count[END_BACKUP_PEER]);
     end
 
     // the route moves back while the backup is busy, which takes the backup down
     link_up[END_PRIMARY] = 1'b1;
     wait_pair_active(0, 3000);
-    route = 1'b0;
-    wait_cycles(2);
+    move_route(1'b0);
+    wait_cycles(3);
     if (down_count[END_BACKUP] != 1) begin
       $fatal(1, "%s: backup not taken down when it lost the route", test_name);
     end
@@ -1041,6 +1049,160 @@ module tb_link;
              board[END_PRIMARY].delivered, board[END_PRIMARY_PEER].delivered,
              board[END_BACKUP].delivered, board[END_BACKUP_PEER].delivered, board[END_PRIMARY].lost,
              board[END_PRIMARY_PEER].lost, board[END_BACKUP].lost, board[END_BACKUP_PEER].lost);
+  endtask
+
+  // route changes with flits in flight on both ports of the pair
+  bit pair_watch = 1'b0;
+  longint unsigned route_moved = 0;
+  int unsigned wire_base = 0;
+
+  task automatic move_route(logic value);
+    int unsigned gaining;
+    #1;
+    gaining = END_PRIMARY + int'(value);
+    stale_below[PARTNER[gaining]] = next_id[PARTNER[gaining]];
+    route = value;
+    route_moved = cycle;
+  endtask
+
+  // sequenced and NAK flits put on the wire by a pair port, poisoned ones excluded
+  function automatic int unsigned wire_flits(logic port);
+    int unsigned total;
+    total = 0;
+    for (int number = 0; number < 16; number++) begin
+      total += port ? g_end[3].u_phy.seq_flits[number] : g_end[2].u_phy.seq_flits[number];
+    end
+    if (port) begin
+      return total - g_end[3].u_phy.poisoned + g_end[3].u_phy.nak_flits;
+    end
+    return total - g_end[2].u_phy.poisoned + g_end[2].u_phy.nak_flits;
+  endfunction
+
+  // the port off the route delivers nothing and, once the flit on the wire at the change is out,
+  // sends only TRAIN and NULL
+  always @(posedge clk) begin
+    if (pair_watch) begin
+      check_unrouted(int'(!route));
+      if (cycle == route_moved + 16) begin
+        wire_base = wire_flits(!route);
+      end else if (cycle > route_moved + 16 && wire_flits(!route) != wire_base) begin
+        $fatal(1, "%s: port %0d off the route sent a sequenced or NAK flit", test_name, !route);
+      end
+    end
+  end
+
+  // the routed port carries traffic both ways, and the far end of the other port keeps sending
+  // sequenced flits at it
+  task automatic pair_sources();
+    int unsigned routed_end;
+    int unsigned other_end;
+    routed_end = END_PRIMARY + int'(route);
+    other_end = END_PRIMARY + int'(!route);
+    source_mode[routed_end] = MODE_RANDOM;
+    source_mode[PARTNER[routed_end]] = MODE_RANDOM;
+    source_mode[other_end] = MODE_RANDOM;
+    source_mode[PARTNER[other_end]] = MODE_RANDOM;
+    source_percent[routed_end] = 30;
+    source_percent[PARTNER[routed_end]] = 30;
+    source_percent[other_end] = 5;
+    source_percent[PARTNER[other_end]] = 20;
+  endtask
+
+  task automatic pair_start(string name, int unsigned budget);
+    start_test(name, budget);
+    for (int e = END_PRIMARY; e < ENDS; e++) begin
+      link_up[e] = 1'b1;
+    end
+    g_end[2].u_phy.corrupt_per_mille = 5;
+    g_end[3].u_phy.corrupt_per_mille = 5;
+    g_end[4].u_phy.corrupt_per_mille = 5;
+    g_end[5].u_phy.corrupt_per_mille = 5;
+    wait_pair_active(0, 3000);
+    wait_pair_active(1, 3000);
+    route_moved = cycle;
+    pair_watch = 1'b1;
+    pair_sources();
+  endtask
+
+  // both directions of the routed port deliver again after a change
+  task automatic pair_progress(int unsigned count);
+    int unsigned routed_end;
+    int unsigned base_out;
+    int unsigned base_in;
+    routed_end = END_PRIMARY + int'(route);
+    base_out = board[routed_end].delivered;
+    base_in = board[PARTNER[routed_end]].delivered;
+    wait_pair_active(int'(route), 4000);
+    wait_delivered(routed_end, base_out + count, 4000);
+    wait_delivered(PARTNER[routed_end], base_in + count, 4000);
+  endtask
+
+  // flits sent at the port off the route are never delivered, so stop them and wait until a
+  // link-down has retired them, then empty the routed port
+  task automatic pair_finish();
+    int unsigned far_end;
+    bit settled;
+    far_end = PARTNER[END_PRIMARY+int'(!route)];
+    source_mode[far_end] = MODE_OFF;
+    settled = 1'b0;
+    for (int waited = 0; !settled; waited++) begin
+      @(posedge clk);
+      settled = 1'b1;
+      foreach (board[far_end].mark[index]) begin
+        if (board[far_end].mark[index] >= downs[LINK_OF[far_end]]) begin
+          settled = 1'b0;
+        end
+      end
+      if (waited > 5000) begin
+        $fatal(1, "%s: flits sent at the unrouted port were never retired", test_name);
+      end
+    end
+    drain(3000);
+    pair_watch = 1'b0;
+    if (accepted[END_PRIMARY_PEER] == 0 || accepted[END_BACKUP_PEER] == 0) begin
+      $fatal(1, "%s: a far end never sent at its port", test_name);
+    end
+    $display("  delivered primary %0d/%0d, backup %0d/%0d, downs %0d %0d %0d %0d",
+             board[END_PRIMARY].delivered, board[END_PRIMARY_PEER].delivered,
+             board[END_BACKUP].delivered, board[END_BACKUP_PEER].delivered,
+             down_count[END_PRIMARY], down_count[END_PRIMARY_PEER], down_count[END_BACKUP],
+             down_count[END_BACKUP_PEER]);
+  endtask
+
+  // the routed port loses link-up in mid-traffic and the route moves to the other port, while
+  // the far end of that port is sending sequenced flits at it
+  task automatic test_pair_route_failover();
+    int unsigned lost;
+    int unsigned downs_before;
+    pair_start("link_pair_route_failover", 120000);
+    for (int step = 0; step < 6; step++) begin
+      pair_progress(20);
+      wait_cycles($urandom_range(0, 200));
+      lost = END_PRIMARY + int'(route);
+      downs_before = down_count[lost];
+      link_up[lost] = 1'b0;
+      while (down_count[lost] == downs_before) @(posedge clk);
+      wait_cycles($urandom_range(0, 30));
+      move_route(!route);
+      pair_sources();
+      wait_cycles($urandom_range(50, 200));
+      link_up[lost] = 1'b1;
+    end
+    pair_progress(20);
+    pair_finish();
+  endtask
+
+  // software moves the route back and forth while both ports are up
+  task automatic test_pair_route_software();
+    pair_start("link_pair_route_software", 150000);
+    for (int step = 0; step < 12; step++) begin
+      pair_progress(20);
+      wait_cycles($urandom_range(0, 300));
+      move_route(!route);
+      pair_sources();
+    end
+    pair_progress(20);
+    pair_finish();
   endtask
 
   initial begin
@@ -1074,7 +1236,9 @@ module tb_link;
           "link_one_way_down",
           "link_retrain",
           "link_latency",
-          "link_pair_failover"
+          "link_pair_failover",
+          "link_pair_route_failover",
+          "link_pair_route_software"
       };
     end else begin
       list = '{test_name};
@@ -1092,6 +1256,8 @@ module tb_link;
         "link_retrain": test_retrain();
         "link_latency": test_latency();
         "link_pair_failover": test_pair_failover();
+        "link_pair_route_failover": test_pair_route_failover();
+        "link_pair_route_software": test_pair_route_software();
         default: $fatal(1, "unknown test %s", list[index]);
       endcase
       $display("PASS %s", list[index]);
