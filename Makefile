@@ -77,7 +77,7 @@ formal:
 
 model:
 	@mkdir -p $(BUILD)/model
-	@failed=""; for model in tree link engine; do \
+	@failed=""; for model in tree link engine pair; do \
 	  echo "model $$model"; \
 	  rumur --output $(BUILD)/model/$$model.c model/$$model.m && \
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$model $(BUILD)/model/$$model.c -lpthread && \
