@@ -90,8 +90,8 @@ Harness
 ``ddb_formal_link`` joins two ``ddb_link`` instances with a channel in each
 direction. The sending end numbers its messages with an 8-bit tag that
 restarts at 0 whenever the end is not ACTIVE, and every field of the message
-(type, group, sense, epoch, operator and both operand words) is a function of
-the tag. The receiving end expects tag 0 in each of its own ACTIVE periods
+that a link carries (type, group, sense, epoch and both operand words) is a
+function of the tag. The operator is not carried and is always OP_NONE. The receiving end expects tag 0 in each of its own ACTIVE periods
 and the next tag on every pop, and it compares the whole message. The
 reverse direction carries only NULL and NAK flits, which return the
 acknowledgments and credits, so nothing may ever be popped at the sending end
@@ -372,9 +372,10 @@ arrival port keeping one arrival pending per member. A unit testbench that
 drives the engine without that rule binds the checker with
 ``#(.CHECK_MEMBERS(1'b0))``.
 
-With both checkers bound, ten link unit tests (link_random, link_dup_ack,
+With both checkers bound, twelve link unit tests (link_random, link_dup_ack,
 link_first_flit_corrupt, link_both_saturated, link_one_way_down,
-link_retrain, link_pair_failover, link_streaming, bringup_corrupt_train and
+link_retrain, link_pair_failover, link_pair_route_failover,
+link_pair_route_software, link_streaming, bringup_corrupt_train and
 link_latency) and all eleven engine unit tests pass on seed 1. Against the
 RTL copies of the negative checks, the engine checker stops the engine tests
 at p_child_once, p_release_complete and p_stale_reported, and the link

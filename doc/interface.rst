@@ -1679,6 +1679,7 @@ A link leaves ACTIVE or TRAIN and goes DOWN on any of these causes:
 * ``phy_link_up_i`` low,
 * REG_RETRY_LIMIT replays without progress, as above,
 * a retrain written to REG_LINK_CTRL,
+* a change of the parent route, on both parent ports,
 * enable cleared or the port held down,
 * a good TRAIN that does not have both flags set, received while ACTIVE (a
   TRAIN with both flags set is dropped, because the far end sends it until
@@ -1691,7 +1692,8 @@ and receive buffers and, when the link was ACTIVE, sets REG_FAULT bit *p* and
 starts the link-fault sweep (see `Link retrain`_). A port is held down while
 its fault sweep has not finished, so it cannot retrain before its own end has
 aborted every group that uses it. The parent port that is not the current
-route is not held down (see `Parent route and failover`_).
+route is not held down, and a route change retrains both parent ports (see
+`Parent route and failover`_).
 
 Tree protocol
 =============
@@ -1794,11 +1796,31 @@ by failover. With BACKUP_EN at 0, REG_ROUTE reads 0, a write to it gets OKAY
 and is ignored, and REG_FAULT bits 10 and 11 stay 0.
 
 The parent port that is not the route is not held down. It trains and can be
-ACTIVE, but it carries only TRAIN, NULL and NAK flits. It drops sequenced
-flits offered to it and answers a received sequenced flit with NAK. The two
-parent ports share one replay store and one receive store, so a port that
-loses the route is retrained. Moving the route away from an ACTIVE port
-therefore sets its REG_FAULT link bit.
+ACTIVE, but it sends only TRAIN and NULL flits and never delivers a
+sequenced flit. Messages offered to it are dropped. A good ARRIVE, RELEASE or
+ABORT that it receives is dropped without a NAK or an acknowledgment, and a
+bad flit is dropped without a NAK. A far end that sends sequenced flits to
+this port therefore replays them until its retry limit takes the link down.
+
+The two parent ports share one replay store and one receive store. A route
+change, by REG_ROUTE or by failover, therefore retrains both parent ports in
+the cycle in which the route changes, and in that cycle neither port takes or
+delivers a sequenced flit.
+
+* The port that loses the route discards its queued and unacknowledged
+  flits. If it was ACTIVE, its REG_FAULT link bit is set and a link-fault
+  sweep starts, as for any link loss.
+* The port that gains the route carried no sequenced flit, so its retrain
+  loses nothing. No REG_FAULT bit is set and no sweep starts for it.
+* Both far ends see TRAIN and go down, so their hubs report a link loss.
+* The new route carries traffic once its bring-up has completed, with
+  sequence numbers from 0. No flit that either far end sent before the change
+  is delivered after it.
+
+A non-root group sends its ARRIVE only while the route port is ACTIVE (see
+`Link retrain`_), so software must see the new route port ACTIVE in
+REG_LINK_STATUS before it enables or re-arms a non-root group after a route
+change.
 
 Failover follows these rules.
 
@@ -1825,16 +1847,12 @@ Failover follows these rules.
    The write aborts nothing, and events already granted hold up-message
    reservations taken against the old link.
 
-After a failover, software recovers each tree in this order. It writes the
-group at the backup parent with the new child port (CMD_WRITE), sets that
-group's epoch to the leaf's with CMD_SET_EPOCH, enables or re-arms it, and
-then re-arms the group at the leaf. Port 4 may retrain, but it is not used
-until software writes REG_ROUTE back to 0.
-
-Note that the parent pair has a known issue. If the port that is not the
-route is ACTIVE and a sequenced flit reaches it across a route change, the
-flit can be committed with lanes it never wrote, and the hub then handles a
-message that no neighbour sent.
+After a failover, software recovers each tree in this order. It waits until
+port 5 is ACTIVE again after its retrain, writes the group at the backup
+parent with the new child port (CMD_WRITE), sets that group's epoch to the
+leaf's with CMD_SET_EPOCH, enables or re-arms it, and then re-arms the group
+at the leaf. Port 4 may retrain, but it is not used until software writes
+REG_ROUTE back to 0.
 
 Requests that meet
 ==================

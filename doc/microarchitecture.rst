@@ -395,14 +395,36 @@ Parent pair
 
 ddb_link_pair holds the link state of the parent and backup parent ports and
 one replay store and one receive store, which only the port on the route
-uses. This saves about 3,600 cells. The other port keeps training and can be
-ACTIVE, but it sends only TRAIN, NULL and NAK and answers a sequenced flit
-with NAK. A port that loses the route is retrained, because its entries in
-the shared stores now belong to the other port.
+uses. This saves about 3,600 cells. The pair registers the route (route_q),
+and a port is routed only while the route is steady, so in the cycle in which
+the route changes neither port writes a store, accepts a message or delivers
+one.
 
-Note that the pair has an open finding. If the port off the route is ACTIVE
-and a sequenced flit reaches it across a route change, the flit can be
-committed with lanes it never wrote. This is listed as a known issue.
+The port off the route keeps training and can be ACTIVE, but its transmitter
+holds no sequenced flit and its receiver commits none. Its receiver owes no
+NAK and no repeated acknowledgment, so the port sends only TRAIN and NULL.
+Its NULL flits carry ack 15 and credit 0, because it never commits or frees a
+receive entry.
+
+A route change retrains both ports for one cycle. Without the retrain of the
+port that gains the route, a sequenced flit whose body beats arrived while
+the port was off the route, and were therefore not written, could be
+committed after the change with the body of an older flit. The retrain
+resets the port's framing and sequence state, and its TRAIN flits take the
+far end down, which discards the far end's replay buffer. The port aligns
+only on eight TRAIN flits in a row, which the far end sends after it has gone
+down, so every sequenced flit sent before the change has left the wire by
+then. The rule is checked by model/pair.m and by the link_pair_route_failover
+and link_pair_route_software tests of the link testbench. The down pulse of the
+port that gains the route is masked for one cycle (gained_q), because that
+port held no sequenced flit and its loss would otherwise start a fault sweep
+of the groups on the new route and a failover decision.
+
+The pair keeps four CRC units. The transmit CRC of the port off the route
+could be replaced by a table of the few TRAIN and NULL check words it sends,
+which would save roughly one CRC unit. It is not done, because the table
+would have to follow every change of the TRAIN layout, and the receive CRC of
+that port must still check whatever its far end sends.
 
 Failover
 ========

@@ -11,7 +11,7 @@ the model, never a silent drop, unless the hub drops it by rule (stale epoch,
 duplicate sequence number).
 
 Each model is run from the repository root as follows (``make model`` does the
-same for ``tree``, ``link`` and ``engine``)::
+same for ``tree``, ``link``, ``engine`` and ``pair``)::
 
    rumur --output build/model/NAME.c model/NAME.m
    cc -O2 -mcx16 -o build/model/NAME build/model/NAME.c -lpthread
@@ -43,6 +43,12 @@ obtained with ``rumur --threads 1``, which is how the times below were taken.
      - 2 groups, 3 members, 1 child, root hub
      - 2,248
      - below 1 s
+     - no error
+   * - ``pair.m``
+     - 2 parent ports with their far ends, 1 shared receive row, 1-bit
+       sequence numbers, 1 flit per wire, one route change
+     - 543,655
+     - 7 s
      - no error
 
 Tree protocol
@@ -315,6 +321,48 @@ constants all fail (credits not conserved, a second link-down after faults
 stop, a deadlock, and credits not conserved) but show nothing on their own,
 since the base model fails too.
 
+Parent pair
+===========
+
+``pair.m`` models the two parent ports of one hub, which share one receive
+row, their two far ends and the four wires between them. It covers the
+receive direction, where the shared store is written a beat at a time, and
+leaves out the hub's transmit direction, CRC errors, replay and credits, which
+``link.m`` covers for a single link. A flit is a body beat followed by a
+header beat, and a hub port takes the two in separate steps, so the route can
+change between them. Every body beat that reaches the routed port is written
+to the row, as in the RTL, and the header beat commits the flit from the row.
+A far end sends TRAIN while training and NULL or DATA once ACTIVE, with
+consecutive sequence numbers and no replay. An end aligns on two good TRAIN
+flits in a row, one more than a wire holds, and goes ACTIVE on a TRAIN with the
+aligned flag set or, once aligned, on any other good flit. An ACTIVE end goes
+down on a TRAIN without the flag. A retrain in the middle of a flit leaves the
+rest of it to fail its CRC. The route changes once, at any step.
+
+.. list-table:: Checks of pair.m
+   :header-rows: 1
+
+   * - Check
+     - Meaning
+   * - flit delivered with a body it never received
+     - A committed flit finds its own body in the row, not the junk of a
+       TRAIN or NULL.
+   * - flit delivered with another flit's body
+     - The row holds the body of the same far end and sequence number.
+   * - flit sent before the route change delivered after it
+     - After the change, a flit is committed only if the far end sent it in a
+       session that began after the change.
+   * - the routed port comes up (liveness)
+     - From every state a state with the routed port and its far end ACTIVE
+       can be reached.
+
+The model is cut down to one flit per wire and one route change. With two
+flits per wire and three TRAIN flits to align it ran past five minutes.
+Setting ``OLD_PAIR``, which retrains only the port that loses the route,
+fails with ``flit delivered with a body it never received``: the port that
+gains the route is ACTIVE off the route, takes the body beat of a DATA flit
+without writing it, and commits the flit from the row after the change.
+
 Group engine pipeline
 =====================
 
@@ -408,6 +456,13 @@ Tests from the counterexamples
      - no flit of an abandoned session is accepted
      - the peer's flit from an abandoned session accepted (model, current
        rules)
+   * - pair route change
+     - The route moves while the far end of the other port sends DATA at it
+     - no flit from before the change is delivered, and none with a wrong
+       body
+     - flit committed with a body it never received (model, ``OLD_PAIR``),
+       and in the link testbench a flit from before the change delivered
+       after it (link_pair_route_failover, link_pair_route_software)
    * - forwarding
      - Two members of one group granted on consecutive engine slots
      - counter decremented twice

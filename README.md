@@ -47,7 +47,7 @@ Downdraft-BRN is a barrier and reduction network hub for a multi-chiplet acceler
 | include/ | ddb_regs.h, the register header for software |
 | dv/ | testbenches, reference model, test list (tests.txt), generated test inputs and their scripts |
 | doc/ | specification (interface.rst), microarchitecture, design review, test plan, protocol models |
-| model/ | Murphi models of the tree protocol, the link replay and the engine pipeline |
+| model/ | Murphi models of the tree protocol, the link replay, the parent pair and the engine pipeline |
 | syn/ | OpenROAD flow configuration, constraints and the synthesis report script |
 
 ## Building and testing
@@ -83,7 +83,6 @@ Each line is a missed target, a feature not yet built or a failing test, with it
 - FADD latency: the fold sequencer takes 14 cycles after the last member at a 64-member hub and 7 after the last child (`make unit`, fold testbench), against the plan's six and three adder latencies (12 and 6 cycles). The 120-cycle tree bound has not been measured with FADD, and the latency test runs NONE and ADD only.
 - At most three FADD episodes can be open at one hub. A local arrival that would open a fourth is refused with OUT_REF_FOLD, and software must retry it.
 - A quiesce of a non-root group whose subtree is complete is refused, and software must retry it after the release. Only one group drains at a time, and the drain waits for every job and flit queued when it starts, those of other groups included.
-- The link replay model (`make model`, model link) fails: a flit left over from an abandoned bring-up can bring the peer up and be accepted with a stale sequence number and credit. The TRAIN flit needs a training-run field to close it. The tree and engine models pass.
-- In the parent pair, a sequenced flit that arrives on the unrouted port across a route change can be delivered with body words it never received. The unrouted port is not held down, so this can happen at a failover or a software route change.
+- The link replay model (`make model`, model link) fails: a flit left over from an abandoned bring-up can bring the peer up and be accepted with a stale sequence number and credit. The TRAIN flit needs a training-run field to close it. The tree, engine and pair models pass.
 - The formal proofs are bounded, at depths of 16 to 40 cycles, except the CRC lemma, and they cover neither bring-up under corruption nor FADD episodes. `make formal` runs all six in about 19 minutes and is not run in CI. The same properties run as bound SVA in the engine and link testbenches.
 - No layout has been run (`make pnr` does not exist yet), and there is no coverage target yet.
