@@ -68,6 +68,14 @@ of that length violates the property. Run times were measured on one core.
      - bounded, depth 40 after boot
      - 19 s
 
+The link stores are written through ddb_clock_gate, so link_order and
+link_order_any read its latch model and run in SymbiYosys's multiclock mode,
+in which one clock cycle takes two steps. Their scripts ask for 36 and 32
+steps, the depths in the table, whose results and times come from the runs
+before the stores were gated. Since then link_order_any has passed at 12
+steps (6 cycles), and link_order reached step 20 in about six minutes without
+completing, so the full-depth runs have not been repeated.
+
 abc pdr was tried on the release properties of the engine harness for 14
 minutes and on the link harness for one minute, and converged on neither, so
 those properties are bounded.

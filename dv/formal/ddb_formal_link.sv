@@ -22,7 +22,8 @@ module ddb_formal_link
     msg.group = FLIT_GROUP_W'(tag);
     msg.sense = tag[1];
     msg.epoch = tag[3:1];
-    msg.op = op_e'(tag[7:4]);
+    // a link carries no operator
+    msg.op = OP_NONE;
     msg.operand = {~{(PHY_W / TAG_W) {tag}}, {(PHY_W / TAG_W) {tag}}};
     return msg;
   endfunction
@@ -40,9 +41,8 @@ module ddb_formal_link
   // Bring-up takes about fifty cycles, too deep to search, so it runs on a clean channel with no
   // traffic. The proof script simulates it and starts the search in the first cycle that both
   // ends are ACTIVE, from which every input is free.
-  localparam link_cfg_t LINK_CFG = '{
-      enable: 1'b1,
-      hold_down: 1'b0,
+  localparam link_cfg_t LINK_CFG = '{enable: 1'b1, hold_down: 1'b0};
+  localparam link_timing_t LINK_TIMING = '{
       replay_timer: LINK_TIMER_W'(16),
       retry_limit: 8'd1,
       keepalive: KEEPALIVE_RESET,
@@ -75,6 +75,7 @@ module ddb_formal_link
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
         .cfg_i         (LINK_CFG),
+        .timing_i      (LINK_TIMING),
         .retrain_i     (1'b0),
         .tx_valid_i    (tx_valid[e]),
         .tx_msg_i      (tx_msg[e]),
