@@ -1804,8 +1804,7 @@ this port therefore replays them until its retry limit takes the link down.
 
 The two parent ports share one replay store and one receive store. A route
 change, by REG_ROUTE or by failover, therefore retrains both parent ports in
-the cycle in which the route changes, and in that cycle neither port takes or
-delivers a sequenced flit.
+the cycle in which the route changes.
 
 * The port that loses the route discards its queued and unacknowledged
   flits. If it was ACTIVE, its REG_FAULT link bit is set and a link-fault

@@ -395,10 +395,11 @@ Parent pair
 
 ddb_link_pair holds the link state of the parent and backup parent ports and
 one replay store and one receive store, which only the port on the route
-uses. This saves about 3,600 cells. The pair registers the route (route_q),
-and a port is routed only while the route is steady, so in the cycle in which
-the route changes neither port writes a store, accepts a message or delivers
-one.
+uses. This saves about 3,600 cells. The ports and the stores follow the
+registered route (route_q), so the port that loses the route keeps it for the
+cycle in which the route changes, and its retrain at the end of that cycle
+discards whatever it took in it. Its delivery is masked in that cycle,
+because the hub already uses the new route.
 
 The port off the route keeps training and can be ACTIVE, but its transmitter
 holds no sequenced flit and its receiver commits none. Its receiver owes no

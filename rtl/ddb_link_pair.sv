@@ -36,7 +36,9 @@ module ddb_link_pair
   localparam int unsigned RX_INDEX_W = $clog2(RX_DEPTH);
 
   // A route change retrains both ports, so that no flit or acknowledgment from before the change
-  // is taken after it. In the change cycle neither port is routed.
+  // is taken after it. The ports and stores follow the registered route, so the port that loses
+  // the route keeps it for the cycle of the change, and its retrain discards what it takes then.
+  // Only its delivery is held back in that cycle, because the hub has already moved on.
   logic route_q;
   logic change;
   logic [PAIR-1:0] routed;
@@ -44,7 +46,7 @@ module ddb_link_pair
   logic [PAIR-1:0] rx_down;
 
   assign change   = route_i != route_q;
-  assign routed   = change ? '0 : (route_q ? 2'b10 : 2'b01);
+  assign routed   = route_q ? 2'b10 : 2'b01;
   assign gained_d = change ? (route_i ? 2'b10 : 2'b01) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -60,6 +62,10 @@ module ddb_link_pair
   // the port that gains the route carried no sequenced flit, so its retrain loses nothing and is
   // not reported as a link loss
   assign down_o = rx_down & ~gained_q;
+
+  logic [PAIR-1:0] rx_valid;
+
+  assign rx_valid_o = change ? '0 : rx_valid;
 
   link_state_e [PAIR-1:0] state;
   logic [PAIR-1:0] active;
@@ -107,7 +113,7 @@ module ddb_link_pair
         .store_wr_msg_o  (receive_wr_msg[port]),
         .store_rd_row_o  (receive_rd_row[port]),
         .store_rd_msg_i  (receive_rd_msg),
-        .rx_valid_o      (rx_valid_o[port]),
+        .rx_valid_o      (rx_valid[port]),
         .rx_msg_o        (rx_msg_o[port]),
         .rx_pop_i        (rx_pop_i[port]),
         .state_o         (state[port]),
@@ -204,6 +210,7 @@ module ddb_link_pair
     `DDB_ASSERT(pair_replay_writes_routed, !routed[port] |-> (replay_wr_lane[port] == '0))
     `DDB_ASSERT(pair_receive_writes_routed, !routed[port] |-> (receive_wr_lane[port] == '0))
     `DDB_ASSERT(pair_unrouted_quiet, !routed[port] |-> !rx_valid_o[port] && (tx_free_o[port] == '0))
+    `DDB_ASSERT(pair_no_delivery_off_route, rx_valid_o[port] |-> (route_i == port[0]))
     `DDB_ASSERT(pair_unrouted_accepts, !routed[port] |-> tx_ready_o[port])
     `DDB_ASSERT(pair_unrouted_owes_no_nak, !routed[port] |-> !nak_request[port])
   end

@@ -562,7 +562,7 @@ module tb_link;
     g_end[END_B].u_phy.corrupt_all = 1'b1;
     // drive away from the clock edge, which gated store rows would otherwise race
     #1;
-    tx_msg[END_A] = random_msg(END_A);
+    tx_msg[END_A]   = random_msg(END_A);
     tx_valid[END_A] = 1'b1;
     @(posedge clk);
     while (!tx_ready[END_A]) @(posedge clk);
@@ -966,9 +966,11 @@ module tb_link;
     end
   endtask
 
+  // in the cycle of a route change the port that loses the route still takes and frees entries,
+  // which its retrain discards, but it no longer delivers
   task automatic check_unrouted(int unsigned port);
-    if (!tx_ready[END_PRIMARY+port] || tx_free[END_PRIMARY+port] != 0 ||
-        rx_valid[END_PRIMARY+port]) begin
+    if (rx_valid[END_PRIMARY+port] || (!u_pair.routed[port] &&
+        (!tx_ready[END_PRIMARY+port] || tx_free[END_PRIMARY+port] != 0))) begin
       $fatal(1, "%s: unrouted port %0d carries traffic", test_name, port);
     end
   endtask
@@ -1025,8 +1027,8 @@ module tb_link;
     wait_delivered(END_BACKUP, base + 100, 4000);
     // the backup is retrained when it takes the route, which its own end does not report as a loss
     if (down_count[END_BACKUP] != 0 || down_count[END_BACKUP_PEER] != 1) begin
-      $fatal(1, "%s: failover gave %0d down pulses at the backup and %0d at its far end", test_name,
-             down_count[END_BACKUP], down_count[END_BACKUP_PEER]);
+      $fatal(1, "%s: failover gave %0d down pulses at the backup and %0d at its far end",
+             test_name, down_count[END_BACKUP], down_count[END_BACKUP_PEER]);
     end
 
     // the route moves back while the backup is busy, which takes the backup down
@@ -1120,7 +1122,7 @@ module tb_link;
     wait_pair_active(0, 3000);
     wait_pair_active(1, 3000);
     route_moved = cycle;
-    pair_watch = 1'b1;
+    pair_watch  = 1'b1;
     pair_sources();
   endtask
 
@@ -1164,9 +1166,8 @@ module tb_link;
     end
     $display("  delivered primary %0d/%0d, backup %0d/%0d, downs %0d %0d %0d %0d",
              board[END_PRIMARY].delivered, board[END_PRIMARY_PEER].delivered,
-             board[END_BACKUP].delivered, board[END_BACKUP_PEER].delivered,
-             down_count[END_PRIMARY], down_count[END_PRIMARY_PEER], down_count[END_BACKUP],
-             down_count[END_BACKUP_PEER]);
+             board[END_BACKUP].delivered, board[END_BACKUP_PEER].delivered, down_count[END_PRIMARY],
+             down_count[END_PRIMARY_PEER], down_count[END_BACKUP], down_count[END_BACKUP_PEER]);
   endtask
 
   // the routed port loses link-up in mid-traffic and the route moves to the other port, while
