@@ -35,10 +35,10 @@ module ddb_link_pair
   localparam int unsigned REPLAY_INDEX_W = $clog2(REPLAY_DEPTH);
   localparam int unsigned RX_INDEX_W = $clog2(RX_DEPTH);
 
-  // A route change retrains both ports, so that no flit or acknowledgment from before the change
-  // is taken after it. The ports and stores follow the registered route, so the port that loses
-  // the route keeps it for the cycle of the change, and its retrain discards what it takes then.
-  // Only its delivery is held back in that cycle, because the hub has already moved on.
+  // a route change retrains both ports, which keeps every flit and acknowledgment from before the
+  // change out of the new route
+  // the port that loses the route keeps it for the cycle of the change, and its retrain discards
+  // what it takes in that cycle
   logic route_q;
   logic change;
   logic [PAIR-1:0] routed;
@@ -59,12 +59,12 @@ module ddb_link_pair
     end
   end
 
-  // the port that gains the route carried no sequenced flit, so its retrain loses nothing and is
-  // not reported as a link loss
+  // the port that gains the route held no sequenced flit, and its retrain is not a link loss
   assign down_o = rx_down & ~gained_q;
 
   logic [PAIR-1:0] rx_valid;
 
+  // the hub already uses the new route in the cycle of the change
   assign rx_valid_o = change ? '0 : rx_valid;
 
   link_state_e [PAIR-1:0] state;

@@ -3,7 +3,7 @@ module ddb_link_store
 #(
     parameter  int unsigned DEPTH      = REPLAY_DEPTH,
     parameter  int unsigned LANES      = FLIT_BEATS - 1,
-    // lanes are written one received beat at a time, so each lane of a row has its own gate
+    // one gate per lane of a row, for lanes written one received beat at a time
     parameter  bit          BEAT_WRITE = 1'b0,
     localparam int unsigned INDEX_W    = $clog2(DEPTH)
 ) (
@@ -30,7 +30,7 @@ module ddb_link_store
   localparam int unsigned KIND_W = 2;
   localparam int unsigned GATES = BEAT_WRITE ? LANES : 1;
 
-  // only ARRIVE, RELEASE and ABORT are kept, so type bits 2 and 0 are enough
+  // type bits 2 and 0 tell ARRIVE, RELEASE and ABORT apart
   typedef struct packed {
     logic [KIND_W-1:0]       kind;
     logic [FLIT_GROUP_W-1:0] group;
@@ -75,7 +75,7 @@ module ddb_link_store
     end
   end
 
-  // rows, data only and without reset: an entry is always written before it is read
+  // rows hold data only and have no reset, because an entry is always written before it is read
   slot_t [DEPTH-1:0] rows;
 
   for (genvar row = 0; row < DEPTH; row++) begin : g_row
