@@ -1806,12 +1806,13 @@ The two parent ports share one replay store and one receive store. A route
 change, by REG_ROUTE or by failover, therefore retrains both parent ports in
 the cycle in which the route changes.
 
-* The port that loses the route discards its queued and unacknowledged
-  flits. If it was ACTIVE, its REG_FAULT link bit is set and a link-fault
+* The port that loses the route discards its queued, unacknowledged and
+  received flits. If it was ACTIVE, its REG_FAULT link bit is set and a link-fault
   sweep starts, as for any link loss.
 * The port that gains the route carried no sequenced flit, so its retrain
   loses nothing. No REG_FAULT bit is set and no sweep starts for it.
-* Both far ends see TRAIN and go down, so their hubs report a link loss.
+* A far end that was ACTIVE sees TRAIN and goes down, and its hub reports a
+  link loss.
 * The new route carries traffic once its bring-up has completed, with
   sequence numbers from 0. No flit that either far end sent before the change
   is delivered after it.
