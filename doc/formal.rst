@@ -68,6 +68,14 @@ of that length violates the property. Run times were measured on one core.
      - bounded, depth 40 after boot
      - 19 s
 
+The link stores are written through ddb_clock_gate, so link_order and
+link_order_any read its latch model and run in SymbiYosys's multiclock mode,
+in which one clock cycle takes two steps. Their scripts ask for 36 and 32
+steps, the depths in the table, whose results and times come from the runs
+before the stores were gated. Since then link_order_any has passed at 12
+steps (6 cycles), and link_order reached step 20 in about six minutes without
+completing, so the full-depth runs have not been repeated.
+
 abc pdr was tried on the release properties of the engine harness for 14
 minutes and on the link harness for one minute, and converged on neither, so
 those properties are bounded.
@@ -90,8 +98,8 @@ Harness
 ``ddb_formal_link`` joins two ``ddb_link`` instances with a channel in each
 direction. The sending end numbers its messages with an 8-bit tag that
 restarts at 0 whenever the end is not ACTIVE, and every field of the message
-(type, group, sense, epoch, operator and both operand words) is a function of
-the tag. The receiving end expects tag 0 in each of its own ACTIVE periods
+that a link carries (type, group, sense, epoch and both operand words) is a
+function of the tag. The operator is not carried and is always OP_NONE. The receiving end expects tag 0 in each of its own ACTIVE periods
 and the next tag on every pop, and it compares the whole message. The
 reverse direction carries only NULL and NAK flits, which return the
 acknowledgments and credits, so nothing may ever be popped at the sending end
@@ -372,9 +380,10 @@ arrival port keeping one arrival pending per member. A unit testbench that
 drives the engine without that rule binds the checker with
 ``#(.CHECK_MEMBERS(1'b0))``.
 
-With both checkers bound, ten link unit tests (link_random, link_dup_ack,
+With both checkers bound, twelve link unit tests (link_random, link_dup_ack,
 link_first_flit_corrupt, link_both_saturated, link_one_way_down,
-link_retrain, link_pair_failover, link_streaming, bringup_corrupt_train and
+link_retrain, link_pair_failover, link_pair_route_failover,
+link_pair_route_software, link_streaming, bringup_corrupt_train and
 link_latency) and all eleven engine unit tests pass on seed 1. Against the
 RTL copies of the negative checks, the engine checker stops the engine tests
 at p_child_once, p_release_complete and p_stale_reported, and the link

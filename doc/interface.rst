@@ -1115,6 +1115,9 @@ Link registers
    * -
      - [3]
      - ``phy_link_up_i`` of the port
+   * -
+     - [4]
+     - Held down until the port's link-fault sweep has finished
    * - REG_LINK_CRC_ERR
      - [15:0]
      - Flits received with a bad CRC while aligned, saturating
@@ -1123,8 +1126,9 @@ Link registers
      - Replays started, saturating
 
 A write to REG_LINK_CTRL sets enable from bit 0 and, when bit 1 is 1, also
-retrains the link. REG_REPLAY_TIMER, REG_RETRY_LIMIT, REG_KEEPALIVE and
-REG_IDLE_DOWN apply to every port and accept every value. Note that
+retrains the link. Enable and the hold-down are the only per-port settings.
+REG_REPLAY_TIMER, REG_RETRY_LIMIT, REG_KEEPALIVE and REG_IDLE_DOWN are one
+set for the hub, apply to every port and accept every value. Note that
 REG_KEEPALIVE must be well below the far end's REG_IDLE_DOWN, and
 REG_REPLAY_TIMER above the 32-cycle acknowledgment loop, or healthy links
 will go down or replay.
@@ -1551,7 +1555,7 @@ A flit is four 32-bit beats, sent beat 0 first.
      - Epoch of the group
    * - [15:12]
      - op
-     - Operator of the group
+     - Reserved. Sent as 0 and ignored by the receiver
    * - [11:8]
      - seq
      - Sequence number, modulo 16
@@ -1583,19 +1587,20 @@ A flit is four 32-bit beats, sent beat 0 first.
      - As NULL. ack carries the last sequence number received in order.
    * - ARRIVE
      - 3
-     - Sequenced. group, sense, epoch and op of the episode. The operand is
+     - Sequenced. group, sense and epoch of the episode. The operand is
        the subtree value.
    * - RELEASE
      - 4
-     - Sequenced. group, epoch and op, sense of the episode being released.
+     - Sequenced. group and epoch, sense of the episode being released.
        The operand is the episode result.
    * - ABORT
      - 5
-     - Sequenced. group and op, epoch before the abort. Sense and operand
-       are not defined and are ignored by the receiver.
+     - Sequenced. group, epoch before the abort. Sense and operand are not
+       defined and are ignored by the receiver.
 
 Codes 6 to 15 are not used. A flit with an unused code is handled as a flit
-with a bad CRC. The receiver does not check the op field.
+with a bad CRC. A message delivered by a link has op OP_NONE, whatever the
+sender's unit put in it.
 
 CRC
 ---
@@ -1606,7 +1611,7 @@ first, each beat least significant byte first. In Python this is
 ``zlib.crc32(b0.to_bytes(4, 'little') + b1.to_bytes(4, 'little') +
 b2.to_bytes(4, 'little'))``.
 
-Example: ARRIVE for group 0x2A, sense 1, epoch 3, op ADD, seq 5, ack 15,
+Example: ARRIVE for group 0x2A, sense 1, epoch 3, seq 5, ack 15,
 credit 2, operand 0x0123456789ABCDEF.
 
 .. list-table::
@@ -1623,11 +1628,11 @@ credit 2, operand 0x0123456789ABCDEF.
      - 0x01234567
      - operand [63:32]
    * - 2
-     - 0x32AB15F2
+     - 0x32AB05F2
      - header
    * - 3
-     - 0x73445AF2
-     - CRC over bytes EF CD AB 89 67 45 23 01 F2 15 AB 32
+     - 0x6F62F982
+     - CRC over bytes EF CD AB 89 67 45 23 01 F2 05 AB 32
 
 A TRAIN flit with both flags set has beat 3 at 0x6D91E439, and one with both
 flags clear at 0xE31EE3DA.
@@ -1707,9 +1712,10 @@ after *n*, oldest first, with their original sequence numbers and bodies.
 The replay and receive buffers hold ARRIVE, RELEASE and ABORT flits only.
 
 A flit that is being replayed when an acknowledgment frees its entry is
-still sent to the end. If the entry is refilled at once, beat 1 of that flit
-can carry the new flit's operand [63:32]. The CRC covers the beats as sent,
-and the far end drops the flit as a duplicate either way.
+still sent to the end. If the entry is refilled at once, the beats of that
+flit that follow the refill can carry the new message's operand [63:32] and
+header fields, with the old sequence number. The CRC covers the beats as
+sent, and the far end drops the flit as a duplicate either way.
 
 The replay timer covers a lost NAK or acknowledgment. It runs while flits
 are unacknowledged, restarts when an acknowledgment frees an entry or a
@@ -1740,6 +1746,7 @@ A link leaves ACTIVE or TRAIN and goes DOWN on any of these causes:
 * ``phy_link_up_i`` low,
 * REG_RETRY_LIMIT replays without progress, as above,
 * a retrain written to REG_LINK_CTRL,
+* a change of the parent route, on both parent ports,
 * enable cleared or the port held down,
 * a good TRAIN that does not have both flags set, received while ACTIVE (a
   TRAIN with both flags set is dropped, because the far end sends it until
@@ -1752,7 +1759,8 @@ and receive buffers and, when the link was ACTIVE, sets REG_FAULT bit *p* and
 starts the link-fault sweep (see `Link retrain`_). A port is held down while
 its fault sweep has not finished, so it cannot retrain before its own end has
 aborted every group that uses it. The parent port that is not the current
-route is not held down (see `Parent route and failover`_).
+route is not held down, and a route change retrains both parent ports (see
+`Parent route and failover`_).
 
 Tree protocol
 =============
@@ -1855,11 +1863,31 @@ by failover. With BACKUP_EN at 0, REG_ROUTE reads 0, a write to it gets OKAY
 and is ignored, and REG_FAULT bits 10 and 11 stay 0.
 
 The parent port that is not the route is not held down. It trains and can be
-ACTIVE, but it carries only TRAIN, NULL and NAK flits. It drops sequenced
-flits offered to it and answers a received sequenced flit with NAK. The two
-parent ports share one replay store and one receive store, so a port that
-loses the route is retrained. Moving the route away from an ACTIVE port
-therefore sets its REG_FAULT link bit.
+ACTIVE, but it sends only TRAIN and NULL flits and never delivers a
+sequenced flit. Messages offered to it are dropped. A good ARRIVE, RELEASE or
+ABORT that it receives is dropped without a NAK or an acknowledgment, and a
+bad flit is dropped without a NAK. A far end that sends sequenced flits to
+this port therefore replays them until its retry limit takes the link down.
+
+The two parent ports share one replay store and one receive store. A route
+change, by REG_ROUTE or by failover, therefore retrains both parent ports in
+the cycle in which the route changes.
+
+* The port that loses the route discards its queued, unacknowledged and
+  received flits. If it was ACTIVE, its REG_FAULT link bit is set and a link-fault
+  sweep starts, as for any link loss.
+* The port that gains the route carried no sequenced flit, so its retrain
+  loses nothing. No REG_FAULT bit is set and no sweep starts for it.
+* A far end that was ACTIVE sees TRAIN and goes down, and its hub reports a
+  link loss.
+* The new route carries traffic once its bring-up has completed, with
+  sequence numbers from 0. No flit that either far end sent before the change
+  is delivered after it.
+
+A non-root group sends its ARRIVE only while the route port is ACTIVE (see
+`Link retrain`_), so software must see the new route port ACTIVE in
+REG_LINK_STATUS before it enables or re-arms a non-root group after a route
+change.
 
 Failover follows these rules.
 
@@ -1886,16 +1914,12 @@ Failover follows these rules.
    The write aborts nothing, and events already granted hold up-message
    reservations taken against the old link.
 
-After a failover, software recovers each tree in this order. It writes the
-group at the backup parent with the new child port (CMD_WRITE), sets that
-group's epoch to the leaf's with CMD_SET_EPOCH, enables or re-arms it, and
-then re-arms the group at the leaf. Port 4 may retrain, but it is not used
-until software writes REG_ROUTE back to 0.
-
-Note that the parent pair has a known issue. If the port that is not the
-route is ACTIVE and a sequenced flit reaches it across a route change, the
-flit can be committed with lanes it never wrote, and the hub then handles a
-message that no neighbour sent.
+After a failover, software recovers each tree in this order. It waits until
+port 5 is ACTIVE again after its retrain, writes the group at the backup
+parent with the new child port (CMD_WRITE), sets that group's epoch to the
+leaf's with CMD_SET_EPOCH, enables or re-arms it, and then re-arms the group
+at the leaf. Port 4 may retrain, but it is not used until software writes
+REG_ROUTE back to 0.
 
 Requests that meet
 ==================

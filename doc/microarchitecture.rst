@@ -483,41 +483,87 @@ sends one flit every four cycles. The receiver hunts for the TRAIN marker
 until it is aligned, checks the CRC a beat per cycle, checks the sequence
 number and writes good in-order flits to the receive buffer.
 
+Each link takes two configuration inputs from ddb_csr. link_cfg_t is per
+port and holds only enable and hold_down, the latter driven in ddb_hub from
+the port's fault sweep. link_timing_t holds the replay timer, retry limit,
+keep-alive and idle-down times, and one copy of it is wired to every link.
+
 Link stores
 ===========
 
-The replay and receive buffers are built from ddb_link_store. An entry is
-82 bits wide (operand [31:0], operand [63:32] and an 18-bit header of
-type, group, sense, epoch and op) in three lanes. Sequence number, ack and
-credit stay with the link. Only ARRIVE, RELEASE and ABORT are stored, so the
-type takes two bits.
+The replay and receive buffers are built from ddb_link_store. An entry holds
+78 bits in three lanes: operand [31:0], operand [63:32] and a 14-bit header
+of type, group, sense and epoch. Only ARRIVE, RELEASE and ABORT are stored,
+so the type takes two bits. Sequence number, ack and credit are never
+stored. The transmitter takes the sequence number from the slot index and
+fills ack and credit from the link state as the header beat is built. The
+operator is not stored either, because no receiver checks it, and the op
+field of a sequenced flit is sent as 0.
 
-The write selects are one-hot per row and lane and are registered, each with
-its own inverted copy, so that every stored bit costs one and-or cell. A
-write therefore lands one cycle after it is requested. The read row is
-one-hot and comes from the caller's registers, which keeps the read
-multiplexer an and-or tree as well. The receive store is written a lane per
-received beat. A new flit can start from its entry in the cycle after the
-entry is written, and it reads only operand [31:0] then.
+Every row is written through ddb_clock_gate, so a stored bit costs one flop
+and its share of the read multiplexer, with no write-enable multiplexer. The
+replay store writes a whole message in the cycle it is accepted and has one
+gate per row. The receive store writes one lane per received beat, straight
+from ``phy_rx_data_i``, and has one gate per lane of each row (24 gates). An
+entry can be read in the cycle after it is written. The read row is one-hot
+and comes from the caller's registers, which keeps the read multiplexer an
+and-or tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Store
+     - Flops
+     - Clock gates
+   * - Replay (8 entries)
+     - 624
+     - 8
+   * - Receive (8 entries)
+     - 624
+     - 24
 
 One consequence is visible on the wire. When an acknowledgment frees the
 entry of a flit that is still being replayed and the source refills the
-entry at once, beat 1 of that flit can carry the new operand. The far end
-drops the flit as a duplicate either way.
+entry at once, the beats of that flit that are built after the refill carry
+the new message. The far end drops the flit as a duplicate either way.
 
 Parent pair
 ===========
 
 ddb_link_pair holds the link state of the parent and backup parent ports and
 one replay store and one receive store, which only the port on the route
-uses. This saves about 3,600 cells. The other port keeps training and can be
-ACTIVE, but it sends only TRAIN, NULL and NAK and answers a sequenced flit
-with NAK. A port that loses the route is retrained, because its entries in
-the shared stores now belong to the other port.
+uses. This saves about 3,600 cells. The ports and the stores follow the
+registered route (route_q), so the port that loses the route keeps it for the
+cycle in which the route changes, and its retrain at the end of that cycle
+discards whatever it took in it. Its delivery is masked in that cycle,
+because the hub already uses the new route.
 
-Note that the pair has an open finding. If the port off the route is ACTIVE
-and a sequenced flit reaches it across a route change, the flit can be
-committed with lanes it never wrote. This is listed as a known issue.
+The port off the route keeps training and can be ACTIVE, but its transmitter
+holds no sequenced flit and its receiver commits none. Its receiver owes no
+NAK and no repeated acknowledgment, so the port sends only TRAIN and NULL.
+Its NULL flits carry ack 15 and credit 0, because it never commits or frees a
+receive entry.
+
+A route change retrains both ports for one cycle. Without the retrain of the
+port that gains the route, a sequenced flit whose body beats arrived while
+the port was off the route, and were therefore not written, could be
+committed after the change with the body of an older flit. The retrain
+resets the port's framing and sequence state, and its TRAIN flits take the
+far end down, which discards the far end's replay buffer. The port aligns
+only on eight TRAIN flits in a row, which the far end sends after it has gone
+down, so every sequenced flit sent before the change has left the wire by
+then. The rule is checked by model/pair.m and by the link_pair_route_failover
+and link_pair_route_software tests of the link testbench. The down pulse of the
+port that gains the route is masked for one cycle (gained_q), because that
+port held no sequenced flit and its loss would otherwise start a fault sweep
+of the groups on the new route and a failover decision.
+
+The pair keeps four CRC units. The transmit CRC of the port off the route
+could be replaced by a table of the few TRAIN and NULL check words it sends,
+which would save roughly one CRC unit. It is not done, because the table
+would have to follow every change of the TRAIN layout, and the receive CRC of
+that port must still check whatever its far end sends.
 
 Failover
 ========

@@ -172,6 +172,7 @@ module ddb_hub
   // links
   link_cfg_t [NUM_PORTS-1:0] csr_link_cfg;
   link_cfg_t [NUM_PORTS-1:0] link_cfg;
+  link_timing_t link_timing;
   logic [NUM_PORTS-1:0] link_retrain;
   link_status_t [NUM_PORTS-1:0] link_status;
   logic [NUM_PORTS-1:0] link_down;
@@ -219,6 +220,7 @@ module ddb_hub
       .cmd_resp_valid_i(csr_resp_valid),
       .cmd_resp_i      (csr_resp),
       .link_cfg_o      (csr_link_cfg),
+      .link_timing_o   (link_timing),
       .link_retrain_o  (link_retrain),
       .link_status_i   (link_status),
       .link_down_i     (link_down),
@@ -570,6 +572,7 @@ module ddb_hub
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
         .cfg_i         (link_cfg[port]),
+        .timing_i      (link_timing),
         .retrain_i     (link_retrain[port]),
         .tx_valid_i    (tx_valid[port]),
         .tx_msg_i      (tx_msg[port]),
@@ -596,6 +599,7 @@ module ddb_hub
         .rst_ni        (rst_n),
         .route_i       (route),
         .cfg_i         (link_cfg[PORT_BACKUP:PORT_PARENT]),
+        .timing_i      (link_timing),
         .retrain_i     (link_retrain[PORT_BACKUP:PORT_PARENT]),
         .tx_valid_i    (tx_valid[PORT_BACKUP:PORT_PARENT]),
         .tx_msg_i      (tx_msg[PORT_BACKUP:PORT_PARENT]),
@@ -618,6 +622,7 @@ module ddb_hub
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
         .cfg_i         (link_cfg[PORT_PARENT]),
+        .timing_i      (link_timing),
         .retrain_i     (link_retrain[PORT_PARENT]),
         .tx_valid_i    (tx_valid[PORT_PARENT]),
         .tx_msg_i      (tx_msg[PORT_PARENT]),

@@ -4,44 +4,45 @@ module ddb_link_rx
     localparam int unsigned BODY_BEATS = FLIT_BEATS - 1,
     localparam int unsigned INDEX_W = $clog2(RX_DEPTH)
 ) (
-    input  logic                           clk_i,
+    input  logic                            clk_i,
     // disable iff in the assertion macros reads the reset as a plain signal
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                           rst_ni,
+    input  logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // the transmitter owns the timer fields
+    input  link_cfg_t                       cfg_i,
+    // the transmitter owns the replay and keep-alive fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input  link_cfg_t                      cfg_i,
+    input  link_timing_t                    timing_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                           retrain_i,
-    input  logic                           route_i,
-    input  logic                           retry_exceeded_i,
-    input  logic        [       PHY_W-1:0] phy_rx_data_i,
-    input  logic                           phy_rx_valid_i,
-    input  logic                           phy_link_up_i,
-    output logic        [  BODY_BEATS-1:0] store_wr_lane_o,
-    output logic        [     INDEX_W-1:0] store_wr_index_o,
-    output msg_t                           store_wr_msg_o,
-    output logic        [    RX_DEPTH-1:0] store_rd_row_o,
-    input  msg_t                           store_rd_msg_i,
-    output logic                           rx_valid_o,
-    output msg_t                           rx_msg_o,
-    input  logic                           rx_pop_i,
-    output link_state_e                    state_o,
-    output logic                           active_o,
-    output logic                           activate_o,
-    output logic                           aligned_o,
-    output logic                           seen_aligned_o,
-    output logic                           down_o,
-    output logic                           peer_valid_o,
-    output logic        [       SEQ_W-1:0] peer_ack_o,
-    output logic        [    CREDIT_W-1:0] peer_credit_o,
-    output logic                           peer_nak_o,
-    output logic        [       SEQ_W-1:0] local_ack_o,
-    output logic        [    CREDIT_W-1:0] local_credit_o,
-    output logic                           ack_again_o,
-    output logic                           nak_request_o,
-    output logic        [LINK_COUNT_W-1:0] crc_errors_o
+    input  logic                            retrain_i,
+    input  logic                            route_i,
+    input  logic                            retry_exceeded_i,
+    input  logic         [       PHY_W-1:0] phy_rx_data_i,
+    input  logic                            phy_rx_valid_i,
+    input  logic                            phy_link_up_i,
+    output logic         [  BODY_BEATS-1:0] store_wr_lane_o,
+    output logic         [     INDEX_W-1:0] store_wr_index_o,
+    output msg_t                            store_wr_msg_o,
+    output logic         [    RX_DEPTH-1:0] store_rd_row_o,
+    input  msg_t                            store_rd_msg_i,
+    output logic                            rx_valid_o,
+    output msg_t                            rx_msg_o,
+    input  logic                            rx_pop_i,
+    output link_state_e                     state_o,
+    output logic                            active_o,
+    output logic                            activate_o,
+    output logic                            aligned_o,
+    output logic                            seen_aligned_o,
+    output logic                            down_o,
+    output logic                            peer_valid_o,
+    output logic         [       SEQ_W-1:0] peer_ack_o,
+    output logic         [    CREDIT_W-1:0] peer_credit_o,
+    output logic                            peer_nak_o,
+    output logic         [       SEQ_W-1:0] local_ack_o,
+    output logic         [    CREDIT_W-1:0] local_credit_o,
+    output logic                            ack_again_o,
+    output logic                            nak_request_o,
+    output logic         [LINK_COUNT_W-1:0] crc_errors_o
 );
 
   `include "ddb_assert.svh"
@@ -116,7 +117,6 @@ module ddb_link_rx
     store_wr_msg_o.group = header_beat.group;
     store_wr_msg_o.sense = header_beat.sense;
     store_wr_msg_o.epoch = header_beat.epoch;
-    store_wr_msg_o.op = header_beat.op;
   end
 
   assign store_wr_index_o = write_q[INDEX_W-1:0];
@@ -207,7 +207,8 @@ module ddb_link_rx
 
   assign handle = active || activate;
   assign commit = handle && good_other && sequenced && in_order && room_q && route_i;
-  assign dropped = handle && flit_end &&
+  // a port off the route takes no sequenced flit and owes no NAK or acknowledgment for one
+  assign dropped = handle && route_i && flit_end &&
       (!good || (good_other && sequenced && !commit && !duplicate));
   assign pop = rx_pop_i && rx_valid_o;
 
@@ -224,14 +225,14 @@ module ddb_link_rx
   assign local_ack_o = write_q - SEQ_W'(1);
   assign local_credit_o = read_q;
   assign ack_again_o = activate || (active && good_train && train_both) ||
-      (handle && good_other && sequenced && duplicate);
+      (handle && route_i && good_other && sequenced && duplicate);
 
   // link state
   logic idle_expired;
   logic peer_restart;
   logic fall;
 
-  assign idle_expired = (cfg_i.idle_down != '0) && (idle_q >= cfg_i.idle_down);
+  assign idle_expired = (timing_i.idle_down != '0) && (idle_q >= timing_i.idle_down);
   assign peer_restart = good_train && !train_both;
   assign fall = hold || retry_exceeded_i || peer_restart || idle_expired;
 
@@ -347,8 +348,8 @@ module ddb_link_rx
   `DDB_ASSERT(rx_read_row, read_row_q == (RX_DEPTH'(1) << read_q[INDEX_W-1:0]))
   `DDB_ASSERT(rx_pop_when_valid, rx_pop_i |-> rx_valid_o)
   `DDB_ASSERT(rx_empty_unless_active, !active |-> (count == '0))
-  `DDB_ASSERT(rx_read_after_store_write, rx_valid_o |-> !$past(|store_wr_lane_o) || ($past
-                                         (store_wr_index_o) != read_q[INDEX_W-1:0]))
+  `DDB_ASSERT(rx_read_row_not_written,
+              rx_valid_o |-> !(|store_wr_lane_o) || (store_wr_index_o != read_q[INDEX_W-1:0]))
 
   // link state
   `DDB_ASSERT(rx_down_after_active, down_o |-> (state_q == LINK_DOWN) && $past(active))
