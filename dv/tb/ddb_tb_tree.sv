@@ -47,6 +47,9 @@ module ddb_tb_tree #(
   logic        b_rx_valid[NUM_LINKS];
   logic        b_up     [NUM_LINKS];
 
+  // reset of one hub alone, on top of the common reset
+  logic        hub_rst_n[NUM_HUBS];
+
   // each hub hands its interfaces over in a small object, because an array of virtual interfaces
   // in a module does not build
   for (genvar h = 0; h < NUM_HUBS; h++) begin : g_hub
@@ -57,7 +60,7 @@ module ddb_tb_tree #(
 
     ddb_tb_hub u_hub (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_ni && hub_rst_n[h]),
       .phy_tx_data_o (tx_data[h]),
       .phy_tx_valid_o(tx_valid[h]),
       .phy_tx_ready_i(tx_ready[h]),
@@ -119,6 +122,7 @@ module ddb_tb_tree #(
   end
 
   function automatic void links_default();
+    for (int h = 0; h < NUM_HUBS; h++) hub_rst_n[h] = 1'b1;
     for (int l = 0; l < NUM_LINKS; l++) begin
       link_en[l] = 1'b1;
       skew_a[l] = 0;

@@ -54,6 +54,7 @@ module tb_hub21;
 
   `include "ddb_tree_steps.svh"
   `include "tb_hub21_tests.svh"
+  `include "tb_hub21_proto_tests.svh"
 
   initial begin
     u_tree.links_default();

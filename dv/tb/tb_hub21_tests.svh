@@ -167,6 +167,8 @@ task automatic run_test(string name);
   case (name)
     "latency": test_latency();
     "latency_corrupt": test_latency_corrupt();
+    "link_fault_during_release": test_link_fault_during_release();
+    "timeout_positions": test_timeout_positions();
     default: $fatal(1, "FAIL %s: no such test in tb_hub21", name);
   endcase
 endtask

@@ -34,6 +34,7 @@ module tb_hub5;
 
   `include "ddb_tree_steps.svh"
   `include "tb_hub5_tests.svh"
+  `include "tb_hub5_proto_tests.svh"
 
   initial begin
     u_tree.links_default();

@@ -324,6 +324,17 @@ task automatic run_test(string name);
     "link_retrain_mid_traffic": test_link_retrain_mid_traffic();
     "reconfig_tree": test_reconfig_tree();
     "reconfig_link_loss": test_reconfig_link_loss();
+    "release_child_down": test_release_child_down();
+    "arrive_unmapped_child": test_arrive_unmapped_child();
+    "abort_delayed_rearm": test_abort_delayed_rearm();
+    "link_loss_realign": test_link_loss_realign();
+    "hub_reset_realign": test_hub_reset_realign();
+    "port_retrain_access": test_port_retrain_access();
+    "timeout_saturated": test_timeout_saturated();
+    "timeout_positions": test_timeout_positions();
+    "failover": test_failover();
+    "reconfig_release_in_flight": test_reconfig_release_in_flight();
+    "reconfig_under_traffic": test_reconfig_under_traffic();
     default: $fatal(1, "FAIL %s: no such test in tb_hub5", name);
   endcase
 endtask
