@@ -295,6 +295,92 @@ Five hubs
        cycles after the link is ACTIVE again is refused, and after
        realignment it completes.
      - passing
+   * - release_child_down
+     - The link from hub 1 to hub 4 is dropped just before the root
+       releases a group over hubs 0, 1 and 4 whose subtrees are complete.
+       Hub 1 applies the RELEASE and releases its members with nothing sent
+       down, hub 4 aborts with cause LINK, and hub 1's sweep then aborts the
+       next episode, which takes the root along. After the link is back, a
+       realignment and three episodes.
+     - @RELEASE_CHILD_DOWN@
+   * - arrive_unmapped_child
+     - Hub 2 keeps a group that the root does not map to port 1. Each time
+       hub 2's members complete, the root answers with ABORT to port 1
+       alone. Hub 2's members see OUT_ABORT_REMOTE, while the root's own
+       episodes with hub 1 run on untouched, and REG_STALE_COUNT and
+       REG_PROTO_COUNT stay 0. Three rounds, with hub 2 set back to the
+       root's epoch each time.
+     - @ARRIVE_UNMAPPED_CHILD@
+   * - abort_delayed_rearm
+     - Ten RELEASEs towards hub 2 wait on a link that loses every flit, so
+       the root's abort job for a group that hub 1 quiesced queues behind
+       them. Software re-arms the root and a member that was not in the
+       aborted episode arrives. That member must stay counted when the late
+       job passes, and the next episode must include it. The test reports
+       in how many of three trials the abort reached the members after the
+       re-armed arrival, and fails if it never did.
+     - @ABORT_DELAYED_REARM@
+   * - link_loss_realign
+     - Link 0 is dropped with a group idle over hubs 0, 1, 2 and 4. While
+       it is down, the root side is re-armed and quiesced, so the root and
+       hub 2 end one epoch ahead of hubs 1 and 4. After the link is back,
+       the epochs are read back, written to the furthest one with SET_EPOCH
+       and re-armed from the root down, and the group completes.
+     - @LINK_LOSS_REALIGN@
+   * - hub_reset_realign
+     - Hub 1 alone is reset at a random point of a cycle with episodes open
+       through it, pending arrivals on a group of its own and traffic on
+       hubs 0, 2 and 3. The root and hub 4 take their links down and abort
+       with cause LINK. A register read, an arrival and a status read are
+       presented in the first cycle after the reset. Software reprograms
+       hub 1, enables its links, realigns and the groups complete.
+     - @HUB_RESET_REALIGN@
+   * - port_retrain_access
+     - A retrain of root port 1 alone while another group runs, with an
+       arrival on a group that uses the port, an arrival on a root-only
+       group and a link status read presented in the first cycle after the
+       retrain write. The first is refused with OUT_REF_ABORTED, the second
+       is counted, and the port is not ACTIVE.
+     - @PORT_RETRAIN_ACCESS@
+   * - timeout_saturated
+     - 56 root members arrive back to back on 8 groups while the smallest
+       legal prescaler runs. A deadline of 40 ticks is armed on groups 0,
+       NUM_GROUPS / 2 and NUM_GROUPS - 1 in turn. Each must abort no
+       earlier than 39 ticks and no later than 41 ticks plus
+       NUM_GROUPS × 68 cycles plus 200 after arming. A prescaler below the
+       minimum is refused.
+     - @TIMEOUT_SATURATED@
+   * - timeout_positions
+     - A deadline armed only at the root, the mid hub, a leaf of the root
+       and the leaf below the mid hub in turn. Each timeout aborts the
+       whole tree with cause TIMEOUT at its hub and REMOTE elsewhere, sets
+       REG_FAULT bit 8 and REG_TIMEOUT_COUNT there, and the group completes
+       after realignment.
+     - @TIMEOUT_POSITIONS5@
+   * - failover
+     - Hub 4 loses its primary parent in mid-episode. Hubs 1 and 4 abort
+       with cause LINK, the route moves to port 5 and REG_FAULT bit 10 is
+       set. With the root counting port 3, later episodes go through the
+       backup. The backup is then lost in mid-episode (bit 11, route
+       stays), the primary comes back without being used, and software
+       moves the route to port 4 and later back to the healthy backup. In
+       the nobackup build the loss aborts the same groups, the route stays
+       at port 4, bits 10 and 11 stay 0 and REG_ROUTE ignores writes.
+     - @FAILOVER@
+   * - reconfig_release_in_flight
+     - CMD_QUIESCE written at the mid hub and at the leaf 0 to 32 cycles
+       after the root's completing arrival, while the RELEASE travels down.
+       The quiesce is accepted, the release reaches every member, and the
+       next episode is aborted with cause RECONFIG at the quiesced hub and
+       REMOTE elsewhere.
+     - @RECONFIG_RELEASE_IN_FLIGHT@
+   * - reconfig_under_traffic
+     - One group over all five hubs is quiesced at hub 4, given new members
+       and re-enabled while seven other groups over all hubs run. Their
+       results are checked throughout, and their releases during 5,000
+       cycles from the quiesce must be at least 85 % of those in the 5,000
+       cycles before.
+     - @RECONFIG_UNDER_TRAFFIC@
 
 21 hubs
 -------
@@ -321,6 +407,18 @@ Five hubs
        and every episode must complete exactly once.
      - passing at 40 episodes (mean 83.9 without and 83.8 with corruption,
        two flits hit); 200 episodes not yet run
+   * - link_fault_during_release
+     - The link from mid hub 1 to leaf 5 is dropped just after the root's
+       completing arrival, twice, while the RELEASE travels down. Members
+       under hub 1 see the release or an abort, depending on whether the
+       RELEASE or hub 1's sweep comes first, and leaf 5 aborts with cause
+       LINK. Every hub must end on the same epoch with sense 0, and the
+       group completes after realignment.
+     - @LINK_FAULT_DURING_RELEASE@
+   * - timeout_positions
+     - As in the five-hub tree, with the deadline at the root, at mid
+       hub 2 and at leaf 13
+     - @TIMEOUT_POSITIONS21@
 
 Corner cases of the requirements
 ================================

@@ -1,5 +1,16 @@
 // steps shared by the tree protocol, failover and reset tests of the 5-hub and 21-hub benches
 
+// the bench's bookkeeping arrays start from random values under --x-initial unique, so clear them
+function automatic void clear_tree_state();
+  for (int h = 0; h < hub_count; h++) used_members[h] = '0;
+  for (int g = 0; g < NUM_GROUPS; g++) begin
+    used_groups[g] = 0;
+    tree_hubs[g] = '0;
+    for (int h = 0; h < hub_count; h++) tree_members[g][h] = '0;
+  end
+  tree_groups.delete();
+endfunction
+
 task automatic wait_sweep_done(int h, int limit = 4000);
   logic [31:0] status;
   longint start = env.cycle;
@@ -176,7 +187,6 @@ task automatic tree_group_exact(int g, op_e op, logic [TENANT_W-1:0] tenant, log
     tree_members[g][h] = '0;
     if (!hubs[h]) continue;
     tree_members[g][h] = take_members(h, members);
-    $display("hub %0d group %0d: %0d members %h", h, g, members, tree_members[g][h]);
     cfg.member_mask = tree_members[g][h];
     cfg.child_mask = child_mask_of(h, hubs);
     cfg.root = (h == 0);

@@ -9,6 +9,7 @@ task automatic test_link_fault_during_release();
   int link = 4;
   int root_member;
   logic [1:0] resp;
+  clear_tree_state();
   boot_tree();
   g = pick_group();
   tree_group_exact(g, OP_ADD, 4'h3, ALL_HUBS, 1);
@@ -61,6 +62,7 @@ endtask
 // a timeout at the root, at a mid hub and at a leaf, each aborting the whole tree
 task automatic test_timeout_positions();
   int positions[3] = '{0, 2, 13};
+  clear_tree_state();
   boot_tree();
   foreach (positions[i]) begin
     int p = positions[i];

@@ -13,6 +13,7 @@ task automatic test_release_child_down();
   int g_other;
   int root_member;
   logic [1:0] resp;
+  clear_tree_state();
   boot_tree();
   used_groups[g] = 1;
   tree_group(g, OP_ADD, 4'h7, 5'b10011, 3);
@@ -56,6 +57,7 @@ task automatic test_arrive_unmapped_child();
   int g;
   bit ok;
   gcfg_t cfg = '0;
+  clear_tree_state();
   boot_tree();
   g = pick_group();
   tree_group(g, OP_OR, 4'h3, 5'b00011, 3);
@@ -91,10 +93,11 @@ endtask
 // counted in the new episode, which the late job must leave alone
 task automatic test_abort_delayed_rearm();
   int g;
-  int backlog[12];
+  int backlog[10];
   int late_member;
   int hits = 0;
   logic [1:0] resp;
+  clear_tree_state();
   boot_tree();
   for (int h = 0; h < 3; h++) begin
     env.reg_write(h, REG_RETRY_LIMIT, 255);
@@ -112,6 +115,7 @@ task automatic test_abort_delayed_rearm();
 
   for (int trial = 0; trial < 3; trial++) begin
     int root_waiting[$];
+    int released[10];
     longint late_accept;
     late_member = last_member(g, 0);
 
@@ -126,12 +130,15 @@ task automatic test_abort_delayed_rearm();
         if (tree_members[backlog[i]][2][m]) env.spawn_arrival(2, m, backlog[i], 64'(i), 0, 1'b1);
     env.wait_cycles(200);
 
-    // RELEASEs queue towards hub 2 over a link that loses every flit for a while, so the replay buffer fills
+    // ten RELEASEs towards hub 2 over a link that loses every flit for a while: eight fill the replay
+    // buffer and two wait in the fan-out, ahead of the abort job
     u_tree.corrupt_ab[LINK_ROOT_HUB2] = 1;
+    foreach (backlog[i]) released[i] = env.model.grp[0][backlog[i]].releases;
     foreach (backlog[i])
       for (int m = 0; m < member_count; m++)
         if (tree_members[backlog[i]][0][m]) env.spawn_arrival(0, m, backlog[i], 64'(i), 0, 1'b1);
-    env.wait_cycles(4);
+    foreach (backlog[i]) while (env.model.grp[0][backlog[i]].releases == released[i]) env.wait_cycles(1);
+    env.wait_cycles(20);
     tolerate_aborts(g, 1'b1);
     env.group_cmd(1, g, CMD_QUIESCE);
     wait_group_state(0, g, GS_ABORTED);
@@ -179,6 +186,7 @@ endtask
 task automatic test_link_loss_realign();
   int g, g_other;
   logic [NUM_HUBS-1:0] hubs = 5'b10111;
+  clear_tree_state();
   boot_tree();
   g = pick_group();
   tree_group(g, OP_MIN_S, 4'h4, hubs, 3);
@@ -227,6 +235,7 @@ task automatic test_hub_reset_realign();
   member_status_t status;
   bit ok;
   gcfg_t cfg = '0;
+  clear_tree_state();
   boot_tree();
   g_chain = pick_group();
   tree_group(g_chain, OP_ADD, 4'h2, 5'b10011, 3);
@@ -245,7 +254,6 @@ task automatic test_hub_reset_realign();
   tree_group(g_far, OP_XOR, 4'h2, 5'b01101, 3);
   foreach (tree_groups[i]) spawn_group(tree_groups[i], 1, 10);
   wait_workers();
-  $display("groups: chain %0d, pair %0d, local %0d, far %0d", g_chain, g_pair, g_local, g_far);
 
   // open episodes on the groups through hub 1, traffic on the rest
   open_episode(g_chain, 0, last_member(g_chain, 0));
@@ -308,6 +316,7 @@ task automatic test_port_retrain_access();
   int member, root_member;
   logic [1:0] resp_link, resp_root;
   logic [31:0] data;
+  clear_tree_state();
   boot_tree();
   g_link = pick_group();
   tree_group(g_link, OP_AND, 4'h8, 5'b00101, 3);
@@ -356,6 +365,7 @@ task automatic test_timeout_saturated();
   int timeout = 40;
   longint bound = longint'(timeout + 1) * PRESCALE_MIN + NUM_GROUPS * SCAN_GAP_MAX + 200;
   process saturators[$];
+  clear_tree_state();
   boot_tree();
   env.reg_write(0, REG_PRESCALE, PRESCALE_MIN - 1, AXI_SLVERR);
   env.reg_write(0, REG_PRESCALE, PRESCALE_MIN);
@@ -395,7 +405,6 @@ task automatic test_timeout_saturated();
     longint arrivals_before = env.accepted_arrivals[0];
     longint start;
     for (int m = 0; m < member_count; m++) if (tree_members[g][0][m] && first < 0) first = m;
-    $display("group %0d: members %h", g, tree_members[g][0]);
     tolerate_aborts(g, 1'b1);
     env.arrive(0, first, g, 64'h1, 1'b1, resp, 4'h1);
     start = env.accept_cycle[0][first];
@@ -421,6 +430,7 @@ endtask
 // a timeout at the root, at the mid hub, at a leaf of the root and at the leaf below the mid hub
 task automatic test_timeout_positions();
   int positions[4] = '{0, 1, 2, 4};
+  clear_tree_state();
   boot_tree();
   foreach (positions[i]) begin
     int p = positions[i];
@@ -459,6 +469,7 @@ task automatic test_failover();
   int g_chain, g_idle, g_far, g_pair;
   int root_member;
   logic [31:0] data;
+  clear_tree_state();
   boot_tree();
   if (BACKUP_EN) begin
     enable_link(LINK_BACKUP);
@@ -619,6 +630,7 @@ task automatic test_reconfig_release_in_flight();
   int g, g_other;
   int targets[2] = '{1, 4};
   int delays[5] = '{0, 6, 12, 20, 32};
+  clear_tree_state();
   boot_tree();
   g = pick_group();
   tree_group_exact(g, OP_ADD, 4'ha, 5'b10011, 2);
@@ -668,6 +680,7 @@ task automatic test_reconfig_under_traffic();
   longint start;
   bit ok;
   gcfg_t cfg = '0;
+  clear_tree_state();
   boot_tree();
   g = pick_group();
   tree_group(g, OP_ADD, 4'h6, 5'b11111, 2);
