@@ -38,7 +38,7 @@ status column says whether the covering test is in the suite yet.
        idle. Software can set the epoch and sense of a group that is not
        ACTIVE.
      - link_loss_idle_groups, hub_reset_realign
-     - link_loss_idle_groups passes, hub_reset_realign planned
+     - both pass (five-hub tree)
    * - DR-03
      - After a timeout, a leaf that is re-armed before the root completes and
        sends ARRIVE. The root aborts again but skips the port of that ARRIVE,
@@ -138,7 +138,7 @@ status column says whether the covering test is in the suite yet.
      - Expiry is a half-range compare. REG_PRESCALE and the timeout registers
        refuse values outside the limits derived from the forced scan rate.
      - timeout_saturated, reg_limits
-     - reg_limits passes, timeout_saturated planned
+     - both pass (timeout_saturated in the five-hub tree)
    * - DR-14
      - At about two cells per stored bit, six links came to about 28,600
        cells and the arrival port to about 17,800, over their shares.
@@ -183,7 +183,7 @@ status column says whether the covering test is in the suite yet.
        SET_EPOCH at every hub of each affected tree before re-arming. A port
        is held down until its fault sweep has finished.
      - link_loss_realign
-     - planned
+     - passes
    * - DR-19
      - An abort job waits in the fan-out behind a slow child link while the
        group is re-armed and a member is counted in the new episode. The job
@@ -192,7 +192,8 @@ status column says whether the covering test is in the suite yet.
      - The fan-out applies an abort only to members counted at the aborted
        epoch and a release only to members counted in its epoch and sense.
      - abort_delayed_rearm
-     - fan-out matching passes in the arrival testbench, top-level test planned
+     - passes (the abort reached the members after the re-armed arrival in
+       every trial)
    * - DR-20
      - A RELEASE from the parent meets a down child port. Aborting for that
        port needs an up slot, which events from the parent ports do not
@@ -202,7 +203,7 @@ status column says whether the covering test is in the suite yet.
        RELEASE is applied, nothing is sent on the down port, and the
        link-fault sweep aborts for it.
      - release_child_down
-     - planned
+     - passes
    * - DR-21
      - Every leaf completes in the same cycle. Engine queueing at the mid hubs
        and the root brings an FADD episode to 124 cycles, over the 120-cycle
@@ -229,4 +230,4 @@ status column says whether the covering test is in the suite yet.
      - The parent answers with ABORT of that epoch to that port only and
        leaves the group unchanged.
      - arrive_unmapped_child
-     - engine testbench passes (child_errors), top-level test planned
+     - passes, and in the engine testbench (child_errors)

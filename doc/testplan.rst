@@ -33,7 +33,8 @@ test is chosen at run time with ``+TEST=<name>`` and ``+SEED=<n>``.
      - Root hub 0 with children 1, 2 and 3 on its ports 0 to 2, and hub 4
        below hub 1 on port 0, so the chain 0-1-4 passes a mid hub. Port 5 of
        hub 4 (backup parent) is wired to port 3 of the root for failover
-       tests. It is held down while the route is primary.
+       tests. It trains and is ACTIVE while the route is port 4, but
+       carries no sequenced flit.
    * - tb_hub21
      - dv/tb/hub21.f
      - Root hub 0, mid hubs 1 to 4 on its ports 0 to 3, and leaves 5 to 20,
@@ -60,6 +61,10 @@ Every link between two hubs passes through a PHY model (``ddb_phy_model``).
        flipped.
    * - toggle_ready
      - PHY-ready low in about one cycle in four instead of held high
+
+``ddb_tb_tree`` also has a reset of its own for each hub (``hub_rst_n``),
+which is combined with the common reset so that a test can reset one hub
+while the others run.
 
 Components
 ----------
@@ -302,7 +307,7 @@ Five hubs
        down, hub 4 aborts with cause LINK, and hub 1's sweep then aborts the
        next episode, which takes the root along. After the link is back, a
        realignment and three episodes.
-     - @RELEASE_CHILD_DOWN@
+     - passing
    * - arrive_unmapped_child
      - Hub 2 keeps a group that the root does not map to port 1. Each time
        hub 2's members complete, the root answers with ABORT to port 1
@@ -310,7 +315,7 @@ Five hubs
        episodes with hub 1 run on untouched, and REG_STALE_COUNT and
        REG_PROTO_COUNT stay 0. Three rounds, with hub 2 set back to the
        root's epoch each time.
-     - @ARRIVE_UNMAPPED_CHILD@
+     - passing
    * - abort_delayed_rearm
      - Ten RELEASEs towards hub 2 wait on a link that loses every flit, so
        the root's abort job for a group that hub 1 quiesced queues behind
@@ -319,14 +324,14 @@ Five hubs
        job passes, and the next episode must include it. The test reports
        in how many of three trials the abort reached the members after the
        re-armed arrival, and fails if it never did.
-     - @ABORT_DELAYED_REARM@
+     - passing (case reached in 3 of 3 trials)
    * - link_loss_realign
      - Link 0 is dropped with a group idle over hubs 0, 1, 2 and 4. While
        it is down, the root side is re-armed and quiesced, so the root and
        hub 2 end one epoch ahead of hubs 1 and 4. After the link is back,
        the epochs are read back, written to the furthest one with SET_EPOCH
        and re-armed from the root down, and the group completes.
-     - @LINK_LOSS_REALIGN@
+     - passing
    * - hub_reset_realign
      - Hub 1 alone is reset at a random point of a cycle with episodes open
        through it, pending arrivals on a group of its own and traffic on
@@ -334,14 +339,14 @@ Five hubs
        with cause LINK. A register read, an arrival and a status read are
        presented in the first cycle after the reset. Software reprograms
        hub 1, enables its links, realigns and the groups complete.
-     - @HUB_RESET_REALIGN@
+     - passing
    * - port_retrain_access
      - A retrain of root port 1 alone while another group runs, with an
        arrival on a group that uses the port, an arrival on a root-only
        group and a link status read presented in the first cycle after the
        retrain write. The first is refused with OUT_REF_ABORTED, the second
        is counted, and the port is not ACTIVE.
-     - @PORT_RETRAIN_ACCESS@
+     - passing
    * - timeout_saturated
      - 56 root members arrive back to back on 8 groups while the smallest
        legal prescaler runs. A deadline of 40 ticks is armed on groups 0,
@@ -349,14 +354,15 @@ Five hubs
        earlier than 39 ticks and no later than 41 ticks plus
        NUM_GROUPS × 68 cycles plus 200 after arming. A prescaler below the
        minimum is refused.
-     - @TIMEOUT_SATURATED@
+     - passing (aborts 6,066 to 8,348 cycles after
+       arming at 0.49 arrivals per cycle)
    * - timeout_positions
      - A deadline armed only at the root, the mid hub, a leaf of the root
        and the leaf below the mid hub in turn. Each timeout aborts the
        whole tree with cause TIMEOUT at its hub and REMOTE elsewhere, sets
        REG_FAULT bit 8 and REG_TIMEOUT_COUNT there, and the group completes
        after realignment.
-     - @TIMEOUT_POSITIONS5@
+     - passing
    * - failover
      - Hub 4 loses its primary parent in mid-episode. Hubs 1 and 4 abort
        with cause LINK, the route moves to port 5 and REG_FAULT bit 10 is
@@ -366,21 +372,22 @@ Five hubs
        moves the route to port 4 and later back to the healthy backup. In
        the nobackup build the loss aborts the same groups, the route stays
        at port 4, bits 10 and 11 stay 0 and REG_ROUTE ignores writes.
-     - @FAILOVER@
+     - passing in the default build
    * - reconfig_release_in_flight
      - CMD_QUIESCE written at the mid hub and at the leaf 0 to 32 cycles
        after the root's completing arrival, while the RELEASE travels down.
        The quiesce is accepted, the release reaches every member, and the
        next episode is aborted with cause RECONFIG at the quiesced hub and
        REMOTE elsewhere.
-     - @RECONFIG_RELEASE_IN_FLIGHT@
+     - failing, known issue (the quiesce is refused
+       with SLVERR)
    * - reconfig_under_traffic
      - One group over all five hubs is quiesced at hub 4, given new members
        and re-enabled while seven other groups over all hubs run. Their
        results are checked throughout, and their releases during 5,000
        cycles from the quiesce must be at least 85 % of those in the 5,000
        cycles before.
-     - @RECONFIG_UNDER_TRAFFIC@
+     - passing
 
 21 hubs
 -------
@@ -447,10 +454,8 @@ Corner cases of the requirements
      - passing
    * - A reconfiguration requested while a release is still travelling
        down
-     - reconfig_release_in_flight
-     - not built yet (reconfiguration is built and tested by
-       reconfig_incomplete, reconfig_tree and reconfig_link_loss, but this
-       case has no top-level test)
+     - reconfig_release_in_flight, at the mid hub and at the leaf
+     - failing, known issue (the quiesce is refused with SLVERR)
    * - FP32 members summing +inf with -inf, or +0 with -0
      - fadd_order (the first episodes of the generated file)
      - passing
@@ -473,7 +478,7 @@ Design-review findings
    * - DR-02
      - link_loss_idle_groups, hub_reset_realign
      - tb_hub5
-     - passing, hub_reset_realign not built yet
+     - passing
    * - DR-03
      - rearm_leaves_first
      - tb_hub5
@@ -516,8 +521,8 @@ Design-review findings
      - passing
    * - DR-13
      - timeout_saturated, reg_limits
-     - tb_hub1
-     - reg_limits passing, timeout_saturated not built yet
+     - tb_hub5, tb_hub1
+     - passing
    * - DR-14
      - make synth
      - none
@@ -537,16 +542,15 @@ Design-review findings
    * - DR-18
      - link_loss_realign
      - tb_hub5
-     - covered in part by link_one_way_down and link_loss_idle_groups, which
-       realign with SET_EPOCH; not built as its own test
+     - passing
    * - DR-19
      - abort_delayed_rearm
      - tb_hub5
-     - not built yet
+     - passing
    * - DR-20
      - release_child_down
      - tb_hub5
-     - not built yet
+     - passing
    * - DR-21
      - latency_fadd_simultaneous
      - tb_hub21
@@ -558,7 +562,7 @@ Design-review findings
    * - DR-23
      - arrive_unmapped_child
      - tb_hub5
-     - not built yet
+     - passing
 
 Known issues
 ============
@@ -566,8 +570,6 @@ Known issues
 * The tree order of FADD with child partials (the episodes with a child
   mask) is not used by any top-level test yet. It is checked in the fold
   unit testbench only.
-* Failover is built and has its own unit testbench, but the backup link of
-  tb_hub5 is not used by any top-level test yet.
-* The reconfiguration tests reconfig_incomplete, reconfig_tree and
-  reconfig_link_loss pass, but a quiesce while a release travels down has no
-  top-level test.
+* reconfig_release_in_flight fails. A quiesce of a non-root group whose
+  subtree is complete is refused with SLVERR, where it must wait for the
+  release and then drain.

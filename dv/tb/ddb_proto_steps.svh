@@ -18,8 +18,18 @@ task automatic wait_sweep_done(int h, int limit = 4000);
   env.check(!status[2], $sformatf("hub %0d: link-fault sweep still running after %0d cycles", h, limit));
 endtask
 
+// irq_o must follow REG_FAULT and REG_IRQ_EN
 task automatic expect_fault(int h, logic [31:0] mask, logic [31:0] value);
+  logic [31:0] fault, enable;
   env.reg_expect(h, REG_FAULT, value, mask);
+  env.reg_read(h, REG_FAULT, fault);
+  env.reg_read(h, REG_IRQ_EN, enable);
+  env.check(env.lite_vif[h].irq === |(fault & enable), $sformatf("hub %0d: irq_o %b with REG_FAULT %03h and REG_IRQ_EN %03h",
+                                                                h, env.lite_vif[h].irq, fault, enable));
+endtask
+
+task automatic enable_irqs();
+  for (int h = 0; h < hub_count; h++) env.reg_write(h, REG_IRQ_EN, 32'hf3f);
 endtask
 
 task automatic clear_faults(int h);

@@ -11,6 +11,7 @@ task automatic test_link_fault_during_release();
   logic [1:0] resp;
   clear_tree_state();
   boot_tree();
+  enable_irqs();
   g = pick_group();
   tree_group_exact(g, OP_ADD, 4'h3, ALL_HUBS, 1);
   g_other = pick_group();
@@ -64,6 +65,7 @@ task automatic test_timeout_positions();
   int positions[3] = '{0, 2, 13};
   clear_tree_state();
   boot_tree();
+  enable_irqs();
   foreach (positions[i]) begin
     int p = positions[i];
     int g = pick_group();
