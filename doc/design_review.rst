@@ -57,7 +57,7 @@ status column says whether the covering test is in the suite yet.
      - An abort sets the sense to 0 at every hub. REARM keeps epoch and
        sense.
      - link_fault_during_release
-     - planned
+     - passes (21-hub tree, full set)
    * - DR-05
      - An abort cleared a member whose arrival was still queued. After a
        re-arm, both the queued arrival and the member's retry could be

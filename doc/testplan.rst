@@ -421,7 +421,8 @@ Five hubs
        RELEASE or hub 1's sweep comes first, and leaf 5 aborts with cause
        LINK. Every hub must end on the same epoch with sense 0, and the
        group completes after realignment.
-     - @LINK_FAULT_DURING_RELEASE@
+     - passing (the RELEASE reached hub 1 before its
+       sweep in both trials)
    * - timeout_positions
      - As in the five-hub tree, with the deadline at the root, at mid
        hub 2 and at leaf 13
@@ -486,7 +487,7 @@ Design-review findings
    * - DR-04
      - link_fault_during_release
      - tb_hub21
-     - not built yet
+     - passing
    * - DR-05
      - abort_queued_arrivals
      - tb_hub1

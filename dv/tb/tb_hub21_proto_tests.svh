@@ -71,7 +71,8 @@ task automatic test_timeout_positions();
     int g = pick_group();
     int skip;
     env.reg_write(p, REG_PRESCALE, PRESCALE_MIN);
-    env.reg_write(p, REG_TIMEOUT0, 8);
+    // long enough for the other 41 members to arrive one after another
+    env.reg_write(p, REG_TIMEOUT0, 64);
     tree_group_exact(g, OP_MAX_U, 4'(i + 1), ALL_HUBS, 2, p);
     spawn_group(g, 1, 10);
     wait_workers();
@@ -79,7 +80,7 @@ task automatic test_timeout_positions();
     skip = last_member(g, p);
     tolerate_aborts(g, 1'b1);
     open_episode(g, p, skip);
-    env.wait_cycles(NUM_GROUPS * SCAN_GAP_MAX / 8 + 24 * PRESCALE_MIN + 800);
+    env.wait_cycles(NUM_GROUPS * SCAN_GAP_MAX / 8 + 80 * PRESCALE_MIN + 800);
     env.model.abort_group(p, g, CAUSE_TIMEOUT, -1, env.cycle);
     tolerate_aborts(g, 1'b0);
     await_group(g);
