@@ -1,5 +1,3 @@
-// steps shared by the tree protocol, failover and reset tests of the 5-hub and 21-hub benches
-
 // the bench's bookkeeping arrays start from random values under --x-initial unique, so clear them
 function automatic void clear_tree_state();
   for (int h = 0; h < hub_count; h++) used_members[h] = '0;
@@ -48,7 +46,7 @@ function automatic int last_member(int g, int h);
   return member;
 endfunction
 
-// every member of g arrives and waits, except the one given; blocking, in hub order
+// every member of g but one arrives and waits
 task automatic open_episode(int g, int skip_hub, int skip_member, logic [DATA_W-1:0] base = 64'h10);
   logic [1:0] resp;
   for (int h = 0; h < hub_count; h++)
@@ -101,7 +99,7 @@ task automatic rewrite_children(int h, int g, logic [NUM_CHILDREN-1:0] children)
   env.check(ok, $sformatf("hub %0d group %0d: rewrite refused", h, g));
 endtask
 
-// one epoch for the whole tree, then every hub back to ACTIVE from the root down by the command its state takes
+// one epoch for the tree, then ACTIVE again from the root down
 task automatic realign_tree(int g);
   logic [EPOCH_W-1:0] epoch = env.model.grp[0][g].epoch;
   for (int h = 0; h < hub_count; h++)
@@ -140,7 +138,7 @@ task automatic reprogram_hub(int h, int g);
   env.check(ok, $sformatf("hub %0d group %0d: WRITE after reset refused", h, g));
 endtask
 
-// an asynchronous reset of hub h alone at a random point of a cycle, with its masters and its model
+// asynchronous reset of one hub
 task automatic reset_one_hub(int h, int hold = 6);
   #($urandom_range(9, 1));
   u_tree.hub_rst_n[h] = 1'b0;
@@ -157,7 +155,7 @@ task automatic reset_one_hub(int h, int hold = 6);
   env.monitors_on[h] = 1;
 endtask
 
-// the link of a parent port as the model sees it, cut while it carries nothing
+// model view of a dead link
 function automatic void model_cut(int l, bit cut);
   env.model.cut[LINK_PARENT[l]][LINK_PARENT_PORT[l]] = cut;
 endfunction
@@ -166,8 +164,8 @@ task automatic check_groups(int g);
   for (int h = 0; h < hub_count; h++) if (tree_hubs[g][h]) env.check_group(h, g);
 endtask
 
-// a member whose outcome depends on a race the model cannot time: either the model's outcome or one of the
-// aborts given, and then the model follows the hub
+// an outcome that depends on a race the model cannot time. the model takes the hub's outcome when it is
+// one of the allowed ones.
 task automatic settle_either(int h, int m, outcome_e other_a, outcome_e other_b);
   member_status_t status;
   env.wait_wake(h, m);
@@ -186,8 +184,7 @@ task automatic settle_either(int h, int m, outcome_e other_a, outcome_e other_b)
   env.clear_cycle[h][m] = env.cycle;
 endtask
 
-// a group over a subtree with a fixed number of members at each hub, and the deadline armed at one hub
-// only (none for -1)
+// a fixed number of members at each hub, and a deadline at one hub only
 task automatic tree_group_exact(int g, op_e op, logic [TENANT_W-1:0] tenant, logic [NUM_HUBS-1:0] hubs,
                                 int members, int timeout_hub = -1);
   tree_groups.push_back(g);

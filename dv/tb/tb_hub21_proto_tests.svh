@@ -1,7 +1,6 @@
 `include "ddb_proto_steps.svh"
 
-// the link from mid hub 1 to leaf 5 fails while the root's RELEASE travels down; every hub must end one
-// epoch further with sense 0, so the group completes after a re-arm
+// link fault below mid hub 1 during a release
 task automatic test_link_fault_during_release();
   int g, g_other;
   int mid = 1;
@@ -60,7 +59,7 @@ task automatic test_link_fault_during_release();
   check_tree();
 endtask
 
-// a timeout at the root, at a mid hub and at a leaf, each aborting the whole tree
+// a timeout at every hub position
 task automatic test_timeout_positions();
   int positions[3] = '{0, 2, 13};
   clear_tree_state();

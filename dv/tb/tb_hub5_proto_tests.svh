@@ -6,8 +6,7 @@ localparam int LINK_ROOT_HUB3 = 2;
 localparam int LINK_HUB1_HUB4 = 3;
 localparam int LINK_BACKUP = 4;
 
-// a RELEASE reaches hub 1 while its child port to hub 4 is down: applied, nothing sent down, and the
-// sweep aborts the next episode afterwards
+// a RELEASE reaching hub 1 while its port to hub 4 is down
 task automatic test_release_child_down();
   int g = NUM_GROUPS - 1;
   int g_other;
@@ -52,8 +51,7 @@ task automatic test_release_child_down();
   check_tree();
 endtask
 
-// hub 2 keeps a group that the root no longer maps to it; each completion there is answered with ABORT
-// to that port alone
+// a group at hub 2 that the root does not map
 task automatic test_arrive_unmapped_child();
   int g;
   bit ok;
@@ -91,8 +89,7 @@ task automatic test_arrive_unmapped_child();
   check_tree();
 endtask
 
-// the root's abort job waits behind RELEASEs to a slow hub 2 while the group is re-armed and a member is
-// counted in the new episode, which the late job must leave alone
+// abort job held in the fan-out past a re-arm
 task automatic test_abort_delayed_rearm();
   int g;
   int backlog[10];
@@ -133,8 +130,8 @@ task automatic test_abort_delayed_rearm();
         if (tree_members[backlog[i]][2][m]) env.spawn_arrival(2, m, backlog[i], 64'(i), 0, 1'b1);
     env.wait_cycles(200);
 
-    // ten RELEASEs towards hub 2 over a link that loses every flit for a while: eight fill the replay
-    // buffer and two wait in the fan-out, ahead of the abort job
+    // ten releases wait for hub 2 on a link that loses every flit for a while. eight fill the replay
+    // buffer and two wait in the fan-out ahead of the abort job.
     u_tree.corrupt_ab[LINK_ROOT_HUB2] = 1;
     foreach (backlog[i]) released[i] = env.model.grp[0][backlog[i]].releases;
     foreach (backlog[i])
@@ -185,7 +182,7 @@ task automatic test_abort_delayed_rearm();
   check_tree();
 endtask
 
-// the two ends of link 0 end on different epochs, and software realigns them before re-arming
+// epochs split across link 0 and realigned
 task automatic test_link_loss_realign();
   int g, g_other;
   logic [NUM_HUBS-1:0] hubs = 5'b10111;
@@ -229,8 +226,7 @@ task automatic test_link_loss_realign();
   check_tree();
 endtask
 
-// hub 1 reset alone in mid-traffic: its neighbours take the links down and abort, software reprograms and
-// realigns, and every group completes again
+// reset of hub 1 alone in mid-traffic
 task automatic test_hub_reset_realign();
   int g_chain, g_pair, g_local, g_far;
   int pending_member = -1;
@@ -315,7 +311,7 @@ task automatic test_hub_reset_realign();
   check_tree();
 endtask
 
-// a retrain of port 1 of the root alone, with accesses in the first cycle after the retrain write
+// retrain of root port 1 alone
 task automatic test_port_retrain_access();
   int g_link, g_other, g_root;
   int member, root_member;
@@ -364,7 +360,7 @@ task automatic test_port_retrain_access();
   check_tree();
 endtask
 
-// the root's deadline under a saturated engine at the smallest prescaler, for groups all over the scan
+// root deadlines under a saturated engine
 task automatic test_timeout_saturated();
   int traffic[8];
   int probes[3] = '{0, NUM_GROUPS / 2, NUM_GROUPS - 1};
@@ -434,7 +430,7 @@ task automatic test_timeout_saturated();
   for (int h = 0; h < hub_count; h++) env.check_wakes(h);
 endtask
 
-// a timeout at the root, at the mid hub, at a leaf of the root and at the leaf below the mid hub
+// a timeout at every hub position
 task automatic test_timeout_positions();
   int positions[4] = '{0, 1, 2, 4};
   clear_tree_state();
@@ -471,8 +467,7 @@ task automatic test_timeout_positions();
   check_tree();
 endtask
 
-// hub 4 loses its primary parent in mid-episode and fails over to its backup port on the root, loses the
-// backup too, gets the primary back, and software moves the route both ways
+// failover of hub 4 and route changes
 task automatic test_failover();
   int g_chain, g_idle, g_far, g_pair;
   int root_member;
@@ -541,7 +536,7 @@ task automatic test_failover();
     return;
   end
 
-  // later episodes go through the backup once the root counts port 3
+  // later episodes over the backup
   expect_route(4, 1'b1);
   expect_fault(4, 32'hc30, 32'h410);
   expect_fault(0, 32'h8, 32'h0);
@@ -556,7 +551,7 @@ task automatic test_failover();
   wait_workers();
   check_tree();
 
-  // the backup lost as well in mid-episode: the route is lost and stays
+  // backup lost as well in mid-episode
   clear_faults(4);
   clear_faults(0);
   open_episode(g_chain, 0, root_member);
@@ -580,7 +575,7 @@ task automatic test_failover();
   expect_fault(4, 32'hc30, 32'h820);
   expect_fault(0, 32'h8, 32'h8);
 
-  // the primary comes back and is not used until software moves the route
+  // primary back but unused
   u_tree.link_en[LINK_HUB1_HUB4] = 1'b1;
   wait_link_active(LINK_HUB1_HUB4, 20000);
   model_cut(LINK_HUB1_HUB4, 1'b0);
@@ -589,7 +584,7 @@ task automatic test_failover();
   check_groups(g_chain);
   check_groups(g_idle);
 
-  // software route change back to the primary, with hub 4's groups not ACTIVE
+  // software route change to the primary
   clear_faults(4);
   env.reg_write(4, REG_ROUTE, 32'h0);
   env.model.connect(1, 0, 4);
@@ -608,7 +603,7 @@ task automatic test_failover();
   wait_link_active(LINK_BACKUP, 20000);
   check_tree();
 
-  // and over to the healthy backup: the quiesced groups leave the primary idle first
+  // software route change to the healthy backup
   env.group_cmd(4, g_chain, CMD_QUIESCE);
   env.group_cmd(4, g_idle, CMD_QUIESCE);
   clear_faults(4);
@@ -634,7 +629,7 @@ task automatic test_failover();
   check_tree();
 endtask
 
-// a quiesce at the mid hub or the leaf written while the root's RELEASE is on its way down
+// quiesce while a release travels down
 task automatic test_reconfig_release_in_flight();
   int g, g_other;
   int targets[2] = '{1, 4};
@@ -681,7 +676,7 @@ task automatic test_reconfig_release_in_flight();
   check_tree();
 endtask
 
-// one group reconfigured at the leaf while seven others run at full rate through the whole tree
+// reconfiguration of one group under traffic on seven
 task automatic test_reconfig_under_traffic();
   int busy[7];
   int g;
