@@ -426,7 +426,7 @@ Five hubs
    * - timeout_positions
      - As in the five-hub tree, with the deadline at the root, at mid
        hub 2 and at leaf 13
-     - @TIMEOUT_POSITIONS21@
+     - passing
 
 Corner cases of the requirements
 ================================
