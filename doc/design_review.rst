@@ -203,7 +203,7 @@ status column says whether the covering test is in the suite yet.
        RELEASE is applied, nothing is sent on the down port, and the
        link-fault sweep aborts for it.
      - release_child_down
-     - passes
+     - passes (the RELEASE met the down port at seeds 1 to 6)
    * - DR-21
      - Every leaf completes in the same cycle. Engine queueing at the mid hubs
        and the root brings an FADD episode to 124 cycles, over the 120-cycle

@@ -301,13 +301,15 @@ Five hubs
        realignment it completes.
      - passing
    * - release_child_down
-     - The link from hub 1 to hub 4 is dropped just before the root
-       releases a group over hubs 0, 1 and 4 whose subtrees are complete.
-       Hub 1 applies the RELEASE and releases its members with nothing sent
-       down, hub 4 aborts with cause LINK, and hub 1's sweep then aborts the
-       next episode, which takes the root along. After the link is back, a
-       realignment and three episodes.
-     - passing
+     - The link from hub 1 to hub 4 is dropped just after the root releases
+       a group over hubs 0, 1 and 4 whose subtrees are complete. When the
+       RELEASE reaches hub 1 before its sweep, hub 1 releases its members
+       with nothing sent down and the sweep then aborts the next episode.
+       Otherwise hub 1's members see OUT_ABORT_LINK and the RELEASE is
+       stale. Either way hub 4 aborts with cause LINK, the root is aborted
+       by hub 1 and every hub ends one epoch further. After the link is
+       back, a realignment and three episodes.
+     - passing (the RELEASE came first at seeds 1 to 6)
    * - arrive_unmapped_child
      - Hub 2 keeps a group that the root does not map to port 1. Each time
        hub 2's members complete, the root answers with ABORT to port 1

@@ -174,8 +174,8 @@ task automatic settle_either(int h, int m, outcome_e other_a, outcome_e other_b)
                                 status.outcome == other_b),
             $sformatf("hub %0d member %0d: outcome %s, expected %s, %s or %s", h, m, status.outcome.name(),
                       env.model.mem[h][m].outcome.name(), other_a.name(), other_b.name()));
+  $display("hub %0d member %0d: %s, model %s", h, m, status.outcome.name(), env.model.mem[h][m].outcome.name());
   if (status.outcome != env.model.mem[h][m].outcome) begin
-    $display("hub %0d member %0d: %s instead of %s", h, m, status.outcome.name(), env.model.mem[h][m].outcome.name());
     env.model.mem[h][m].outcome = status.outcome;
     env.model.mem[h][m].result = env.model.mem[h][m].parked;
   end

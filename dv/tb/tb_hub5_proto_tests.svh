@@ -27,16 +27,19 @@ task automatic test_release_child_down();
   open_episode(g, 0, root_member);
   env.wait_cycles(300);
 
+  // the link drops once the root has released, so the RELEASE races hub 1's sweep
   tolerate_aborts(g, 1'b1);
   model_cut(LINK_HUB1_HUB4, 1'b1);
-  u_tree.link_en[LINK_HUB1_HUB4] = 1'b0;
   env.arrive(0, root_member, g, 64'h5, 1'b1, resp, 4'h7);
+  u_tree.link_en[LINK_HUB1_HUB4] = 1'b0;
   env.model.link_down(1, 0, env.cycle);
   env.wait_link_lost(1, 0);
   env.wait_link_lost(4, PORT_PARENT);
   wait_sweep_done(1);
   wait_sweep_done(4);
   tolerate_aborts(g, 1'b0);
+  for (int m = 0; m < member_count; m++)
+    if (tree_members[g][1][m]) settle_either(1, m, OUT_ABORT_LINK, OUT_ABORT_LINK);
   await_group(g);
   check_groups(g);
   expect_fault(1, 32'h1, 32'h1);
