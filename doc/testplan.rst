@@ -33,7 +33,8 @@ test is chosen at run time with ``+TEST=<name>`` and ``+SEED=<n>``.
      - Root hub 0 with children 1, 2 and 3 on its ports 0 to 2, and hub 4
        below hub 1 on port 0, so the chain 0-1-4 passes a mid hub. Port 5 of
        hub 4 (backup parent) is wired to port 3 of the root for failover
-       tests. It is held down while the route is primary.
+       tests. It trains and is ACTIVE while the route is port 4, but
+       carries no sequenced flit.
    * - tb_hub21
      - dv/tb/hub21.f
      - Root hub 0, mid hubs 1 to 4 on its ports 0 to 3, and leaves 5 to 20,
@@ -60,6 +61,10 @@ Every link between two hubs passes through a PHY model (``ddb_phy_model``).
        flipped.
    * - toggle_ready
      - PHY-ready low in about one cycle in four instead of held high
+
+``ddb_tb_tree`` also has a reset of its own for each hub (``hub_rst_n``),
+which is combined with the common reset so that a test can reset one hub
+while the others run.
 
 Components
 ----------
@@ -395,6 +400,96 @@ Five hubs
        loss of the link between the root and hub 1 during the burst at hub 1.
        After SET_EPOCH, REARM and REENABLE every episode gives the exact sum.
      - STATUS_fadd_abort_during_fold
+   * - release_child_down
+     - The link from hub 1 to hub 4 is dropped just after the root releases
+       a group over hubs 0, 1 and 4 whose subtrees are complete. When the
+       RELEASE reaches hub 1 before its sweep, hub 1 releases its members
+       with nothing sent down and the sweep then aborts the next episode.
+       Otherwise hub 1's members see OUT_ABORT_LINK and the RELEASE is
+       stale. Either way hub 4 aborts with cause LINK, the root is aborted
+       by hub 1 and every hub ends one epoch further. After the link is
+       back, a realignment and three episodes.
+     - passing (the RELEASE came first at seeds 1 to 6)
+   * - arrive_unmapped_child
+     - Hub 2 keeps a group that the root does not map to port 1. Each time
+       hub 2's members complete, the root answers with ABORT to port 1
+       alone. Hub 2's members see OUT_ABORT_REMOTE, while the root's own
+       episodes with hub 1 run on untouched, and REG_STALE_COUNT and
+       REG_PROTO_COUNT stay 0. Three rounds, with hub 2 set back to the
+       root's epoch each time.
+     - passing
+   * - abort_delayed_rearm
+     - Ten RELEASEs towards hub 2 wait on a link that loses every flit, so
+       the root's abort job for a group that hub 1 quiesced queues behind
+       them. Software re-arms the root and a member that was not in the
+       aborted episode arrives. That member must stay counted when the late
+       job passes, and the next episode must include it. The test reports
+       in how many of three trials the abort reached the members after the
+       re-armed arrival, and fails if it never did.
+     - passing (case reached in 3 of 3 trials)
+   * - link_loss_realign
+     - Link 0 is dropped with a group idle over hubs 0, 1, 2 and 4. While
+       it is down, the root side is re-armed and quiesced, so the root and
+       hub 2 end one epoch ahead of hubs 1 and 4. After the link is back,
+       the epochs are read back, written to the furthest one with SET_EPOCH
+       and re-armed from the root down, and the group completes.
+     - passing
+   * - hub_reset_realign
+     - Hub 1 alone is reset at a random point of a cycle with episodes open
+       through it, pending arrivals on a group of its own and traffic on
+       hubs 0, 2 and 3. The root and hub 4 take their links down and abort
+       with cause LINK. A register read, an arrival and a status read are
+       presented in the first cycle after the reset. Software reprograms
+       hub 1, enables its links, realigns and the groups complete.
+     - passing
+   * - port_retrain_access
+     - A retrain of root port 1 alone while another group runs, with an
+       arrival on a group that uses the port, an arrival on a root-only
+       group and a link status read presented in the first cycle after the
+       retrain write. The first is refused with OUT_REF_ABORTED, the second
+       is counted, and the port is not ACTIVE.
+     - passing
+   * - timeout_saturated
+     - 56 root members arrive back to back on 8 groups while the smallest
+       legal prescaler runs. A deadline of 40 ticks is armed on groups 0,
+       NUM_GROUPS / 2 and NUM_GROUPS - 1 in turn. Each must abort no
+       earlier than 39 ticks and no later than 41 ticks plus
+       NUM_GROUPS × 68 cycles plus 200 after arming. A prescaler below the
+       minimum is refused.
+     - passing (aborts 6,066 to 8,348 cycles after
+       arming at 0.49 arrivals per cycle)
+   * - timeout_positions
+     - A deadline armed only at the root, the mid hub, a leaf of the root
+       and the leaf below the mid hub in turn. Each timeout aborts the
+       whole tree with cause TIMEOUT at its hub and REMOTE elsewhere, sets
+       REG_FAULT bit 8 and REG_TIMEOUT_COUNT there, and the group completes
+       after realignment.
+     - passing
+   * - failover
+     - Hub 4 loses its primary parent in mid-episode. Hubs 1 and 4 abort
+       with cause LINK, the route moves to port 5 and REG_FAULT bit 10 is
+       set. With the root counting port 3, later episodes go through the
+       backup. The backup is then lost in mid-episode (bit 11, route
+       stays), the primary comes back without being used, and software
+       moves the route to port 4 and later back to the healthy backup. In
+       the nobackup build the loss aborts the same groups, the route stays
+       at port 4, bits 10 and 11 stay 0 and REG_ROUTE ignores writes.
+     - passing in the default build
+   * - reconfig_release_in_flight
+     - CMD_QUIESCE written at the mid hub and at the leaf 0 to 32 cycles
+       after the root's completing arrival, while the RELEASE travels down.
+       The quiesce is accepted, the release reaches every member, and the
+       next episode is aborted with cause RECONFIG at the quiesced hub and
+       REMOTE elsewhere.
+     - failing, known issue (the quiesce is refused
+       with SLVERR)
+   * - reconfig_under_traffic
+     - One group over all five hubs is quiesced at hub 4, given new members
+       and re-enabled while seven other groups over all hubs run. Their
+       results are checked throughout, and their releases during 5,000
+       cycles from the quiesce must be at least 85 % of those in the 5,000
+       cycles before.
+     - passing
 
 21 hubs
 -------
@@ -425,6 +520,19 @@ Five hubs
      - As in the five-hub bench, over random subtrees of the 21 hubs, with
        four generated FADD configurations
      - STATUS_hub21_tree_fp32
+   * - link_fault_during_release
+     - The link from mid hub 1 to leaf 5 is dropped just after the root's
+       completing arrival, twice, while the RELEASE travels down. Members
+       under hub 1 see the release or an abort, depending on whether the
+       RELEASE or hub 1's sweep comes first, and leaf 5 aborts with cause
+       LINK. Every hub must end on the same epoch with sense 0, and the
+       group completes after realignment.
+     - passing (the RELEASE reached hub 1 before its
+       sweep in both trials)
+   * - timeout_positions
+     - As in the five-hub tree, with the deadline at the root, at mid
+       hub 2 and at leaf 13
+     - passing
 
 Corner cases of the requirements
 ================================
@@ -453,10 +561,8 @@ Corner cases of the requirements
      - passing
    * - A reconfiguration requested while a release is still travelling
        down
-     - reconfig_release_in_flight
-     - not built yet (reconfiguration is built and tested by
-       reconfig_incomplete, reconfig_tree and reconfig_link_loss, but this
-       case has no top-level test)
+     - reconfig_release_in_flight, at the mid hub and at the leaf
+     - failing, known issue (the quiesce is refused with SLVERR)
    * - FP32 members summing +inf with -inf, or +0 with -0
      - fadd_order (the first episodes of the generated file), fadd_inf_zero
        at one hub and in the five-hub tree
@@ -480,7 +586,7 @@ Design-review findings
    * - DR-02
      - link_loss_idle_groups, hub_reset_realign
      - tb_hub5
-     - passing, hub_reset_realign not built yet
+     - passing
    * - DR-03
      - rearm_leaves_first
      - tb_hub5
@@ -488,7 +594,7 @@ Design-review findings
    * - DR-04
      - link_fault_during_release
      - tb_hub21
-     - not built yet
+     - passing
    * - DR-05
      - abort_queued_arrivals
      - tb_hub1
@@ -524,8 +630,8 @@ Design-review findings
      - passing
    * - DR-13
      - timeout_saturated, reg_limits
-     - tb_hub1
-     - reg_limits passing, timeout_saturated not built yet
+     - tb_hub5, tb_hub1
+     - passing
    * - DR-14
      - make synth
      - none
@@ -545,16 +651,15 @@ Design-review findings
    * - DR-18
      - link_loss_realign
      - tb_hub5
-     - covered in part by link_one_way_down and link_loss_idle_groups, which
-       realign with SET_EPOCH; not built as its own test
+     - passing
    * - DR-19
      - abort_delayed_rearm
      - tb_hub5
-     - not built yet
+     - passing
    * - DR-20
      - release_child_down
      - tb_hub5
-     - not built yet
+     - passing
    * - DR-21
      - latency_fadd_simultaneous
      - tb_hub21
@@ -624,7 +729,6 @@ left valid and every completion has retired its output reservation once.
    * - many
      - Up to 16 groups open at once on disjoint members, one in ten
        cancelled
-=======
    * - DR-24
      - fadd_level_orders
      - tb_hub1
@@ -646,3 +750,9 @@ Known issues
 * The reconfiguration tests reconfig_incomplete, reconfig_tree and
   reconfig_link_loss pass, but a quiesce while a release travels down has no
   top-level test.
+* The tree order of FADD with child partials (the episodes with a child
+  mask) is not used by any top-level test yet. It is checked in the fold
+  unit testbench only.
+* reconfig_release_in_flight fails. A quiesce of a non-root group whose
+  subtree is complete is refused with SLVERR, where it must wait for the
+  release and then drain.
