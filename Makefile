@@ -57,7 +57,7 @@ throughput:
 	@bash dv/scripts/run_tests.sh throughput
 
 latency:
-	@bash dv/scripts/run_tests.sh latency
+	@bash dv/scripts/run_tests.sh latency; status=$$?; bash dv/scripts/run_tests.sh latency_fadd && exit $$status
 
 corruption:
 	@bash dv/scripts/run_tests.sh latency_corrupt

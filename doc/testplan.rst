@@ -55,11 +55,24 @@ Every link between two hubs passes through a PHY model (``ddb_phy_model``).
    * - skew_a, skew_b
      - Cycles from link_en to link-up at each end
    * - corrupt_ab, corrupt_ba
-     - One flit in N corrupted in that direction (0 never, 1 every beat).
-       A beat is hit with probability 1 / (4 N) and one random bit of it is
-       flipped.
+     - One flit in N corrupted in that direction (0 never, 1 every flit).
+       The gap between two corrupted flits is drawn uniformly from N/2 to
+       3N/2 flits, and one random bit of one beat of the flit is flipped.
+   * - drop_ack_ab, drop_ack_ba
+     - When 0 to 15, every flit of that direction except TRAIN whose ack
+       field has that value is removed whole, until the other direction has
+       delivered the sequenced flit with that number twice (the original and
+       its replay). -1 drops nothing.
    * - toggle_ready
      - PHY-ready low in about one cycle in four instead of held high
+
+The model recognizes a flit in each direction as four transmitted beats
+whose last beat is the CRC of the first three, and reads the header from
+beat 2. It counts transmitted beats and flits, corrupted flits, dropped
+flits and flits that were to be dropped but had partly left the delay line
+(which only ready toggling can cause). It also reports the last sequence
+number sent in each direction. A corrupted or dropped flit is chosen when
+its last beat is sent, while its other beats are still in the delay line.
 
 Components
 ----------

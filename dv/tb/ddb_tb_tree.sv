@@ -37,6 +37,17 @@ module ddb_tb_tree #(
   int unsigned beats_ba  [NUM_LINKS];
   int unsigned hits_ab   [NUM_LINKS];
   int unsigned hits_ba   [NUM_LINKS];
+  int          drop_ack_ab[NUM_LINKS];
+  int          drop_ack_ba[NUM_LINKS];
+  int unsigned flits_ab  [NUM_LINKS];
+  int unsigned flits_ba  [NUM_LINKS];
+  int unsigned dropped_ab[NUM_LINKS];
+  int unsigned dropped_ba[NUM_LINKS];
+  int unsigned drop_missed[NUM_LINKS];
+  int          last_seq_ab[NUM_LINKS];
+  int          last_seq_ba[NUM_LINKS];
+  int unsigned copies_ab [NUM_LINKS];
+  int unsigned copies_ba [NUM_LINKS];
 
   logic        a_ready  [NUM_LINKS];
   logic [31:0] a_rx_data[NUM_LINKS];
@@ -114,7 +125,18 @@ module ddb_tb_tree #(
       .beats_ab_o    (beats_ab[l]),
       .beats_ba_o    (beats_ba[l]),
       .corrupted_ab_o(hits_ab[l]),
-      .corrupted_ba_o(hits_ba[l])
+      .corrupted_ba_o(hits_ba[l]),
+      .drop_ack_ab_i (drop_ack_ab[l]),
+      .drop_ack_ba_i (drop_ack_ba[l]),
+      .flits_ab_o    (flits_ab[l]),
+      .flits_ba_o    (flits_ba[l]),
+      .dropped_ab_o  (dropped_ab[l]),
+      .dropped_ba_o  (dropped_ba[l]),
+      .drop_missed_o (drop_missed[l]),
+      .last_seq_ab_o (last_seq_ab[l]),
+      .last_seq_ba_o (last_seq_ba[l]),
+      .copies_ab_o   (copies_ab[l]),
+      .copies_ba_o   (copies_ba[l])
     );
   end
 
@@ -126,6 +148,8 @@ module ddb_tb_tree #(
       corrupt_ab[l] = 0;
       corrupt_ba[l] = 0;
       toggle[l] = 1'b0;
+      drop_ack_ab[l] = -1;
+      drop_ack_ba[l] = -1;
     end
   endfunction
 

@@ -53,6 +53,7 @@ module tb_hub21;
   int     seed;
 
   `include "ddb_tree_steps.svh"
+  `include "tb_hub21_link_tests.svh"
   `include "tb_hub21_tests.svh"
 
   initial begin

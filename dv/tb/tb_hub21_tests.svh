@@ -1,7 +1,7 @@
 localparam logic [NUM_HUBS-1:0] ALL_HUBS = '1;
 localparam logic [NUM_HUBS-1:0] LEAF_HUBS = ALL_HUBS << FIRST_LEAF;
 
-localparam int SAVED_EPISODES = 200;
+localparam int SAVED_EPISODES = 1500;
 
 int latencies[$];
 int delay[NUM_HUBS][NUM_MEMBERS];
@@ -10,10 +10,16 @@ int saved_delay[SAVED_EPISODES][NUM_HUBS][NUM_MEMBERS];
 // episode counts in variables, so that the loops calling timed_episode are not unrolled
 int random_episodes = 12;
 int burst_episodes = 4;
-int saved_episodes = SAVED_EPISODES;
+int corrupt_target = 200;
+int corrupt_episodes_max = SAVED_EPISODES;
+real corrupt_tolerance = 0.10;
+
+// worst figures, printed at the end of a latency test
+string worst_names[$];
+int    worst_values[$];
 
 // one episode: every member of g arrives and waits after its own delay; returns the latency
-task automatic timed_episode(int g, output int latency);
+task automatic timed_episode(int g, output int latency, input bit fixed_operands = 0);
   longint last_accept = 0;
   longint last_wake = 0;
   int todo[$];
@@ -22,7 +28,8 @@ task automatic timed_episode(int g, output int latency);
   foreach (todo[i]) begin
     int h = todo[i] / NUM_MEMBERS;
     int m = todo[i] % NUM_MEMBERS;
-    env.spawn_member(h, m, g, 1, delay[h][m], delay[h][m], 1);
+    if (fixed_operands) spawn_timed_arrival(h, m, g, {32'h0, fadd_operand[h][m]}, delay[h][m]);
+    else env.spawn_member(h, m, g, 1, delay[h][m], delay[h][m], 1);
   end
   wait_workers();
   for (int h = FIRST_LEAF; h < hub_count; h++)
@@ -34,9 +41,31 @@ task automatic timed_episode(int g, output int latency);
   latency = int'(last_wake - last_accept);
 endtask
 
+// one arrival and wait with a given operand after a fixed delay
+task automatic spawn_timed_arrival(int h, int m, int g, logic [DATA_W-1:0] operand, int wait_cycles);
+  env.active_workers++;
+  fork
+    begin
+      logic [1:0] resp;
+      env.workers.push_back(process::self());
+      repeat (wait_cycles) @(posedge clk);
+      env.arrive(h, m, g, operand, 1'b1, resp, env.model.grp[h][g].tenant);
+      env.check(resp == AXI_OKAY, $sformatf("hub %0d member %0d: timed arrival refused", h, m));
+      if (resp == AXI_OKAY) env.await_outcome(h, m, 1'b1, 50000);
+      env.active_workers--;
+    end
+  join_none
+  #0;
+endtask
+
 function automatic void random_delays(int g, int spread);
   for (int h = 0; h < hub_count; h++)
     for (int m = 0; m < member_count; m++) delay[h][m] = tree_members[g][h][m] ? $urandom_range(spread, 0) : 0;
+endfunction
+
+function automatic void same_delays(int g, int wait_cycles);
+  for (int h = 0; h < hub_count; h++)
+    for (int m = 0; m < member_count; m++) delay[h][m] = tree_members[g][h][m] ? wait_cycles : 0;
 endfunction
 
 function automatic void report(string what, ref int values[$]);
@@ -49,6 +78,14 @@ function automatic void report(string what, ref int values[$]);
   if (values.size() > 0) mean /= real'(values.size());
   $display("latency %s: %0d episodes, mean %0.1f, worst %0d cycles (bound %0d)", what, values.size(), mean, worst,
            LATENCY_MAX);
+  worst_names.push_back(what);
+  worst_values.push_back(worst);
+endfunction
+
+function automatic void report_worst();
+  $display("worst latency, bound %0d cycles:", LATENCY_MAX);
+  foreach (worst_names[i])
+    $display("  %-28s %4d %s", worst_names[i], worst_values[i], (worst_values[i] > LATENCY_MAX) ? "MISS" : "");
 endfunction
 
 function automatic real mean_of(ref int values[$]);
@@ -61,6 +98,11 @@ task automatic check_latency(string what, int latency);
   latencies.push_back(latency);
   env.check(latency <= LATENCY_MAX, $sformatf("%s: %0d cycles from the last leaf arrival to the last wake", what,
                                               latency));
+endtask
+
+// a group over the whole tree with one member at every leaf and none elsewhere
+task automatic single_group(int g, op_e op, logic [TENANT_W-1:0] tenant);
+  tree_group(g, op, tenant, ALL_HUBS, 1, 0, LEAF_HUBS);
 endtask
 
 // leaf members only, at most four a leaf, and one leaf with sixteen for the burst
@@ -84,24 +126,40 @@ task automatic latency_groups(output int g_none, output int g_add, output int bu
   end
 endtask
 
+task automatic random_episodes_of(string what, int g);
+  int latency;
+  latencies.delete();
+  for (int e = 0; e < random_episodes; e++) begin
+    random_delays(g, 60);
+    timed_episode(g, latency);
+    check_latency($sformatf("%s episode %0d", what, e), latency);
+  end
+  report(what, latencies);
+endtask
+
+task automatic simultaneous_episodes_of(string what, int g);
+  int latency;
+  latencies.delete();
+  for (int e = 0; e < burst_episodes; e++) begin
+    same_delays(g, 20);
+    timed_episode(g, latency);
+    check_latency(what, latency);
+  end
+  report(what, latencies);
+endtask
+
 task automatic test_latency();
-  int g_none, g_add, g_single, burst_leaf, latency;
+  int g_none, g_add, g_none_single, g_add_single, burst_leaf, latency;
   boot_tree();
   for (int h = 0; h < hub_count; h++) env.axi[h].quiet_timing();
   latency_groups(g_none, g_add, burst_leaf);
-  g_single = pick_group();
-  tree_group(g_single, OP_ADD, 4'h2, ALL_HUBS, 1, 0, LEAF_HUBS);
+  g_none_single = pick_group();
+  single_group(g_none_single, OP_NONE, 4'h2);
+  g_add_single = pick_group();
+  single_group(g_add_single, OP_ADD, 4'h2);
 
-  // random arrivals
-  foreach (tree_groups[i]) begin
-    int g = tree_groups[i];
-    for (int e = 0; e < random_episodes; e++) begin
-      random_delays(g, 60);
-      timed_episode(g, latency);
-      check_latency($sformatf("group %0d episode %0d", g, e), latency);
-    end
-  end
-  report("random arrivals", latencies);
+  random_episodes_of("NONE random arrivals", g_none);
+  random_episodes_of("ADD random arrivals", g_add);
 
   // a burst of sixteen members of one leaf arriving last
   latencies.delete();
@@ -109,48 +167,241 @@ task automatic test_latency();
     random_delays(g_add, 30);
     for (int m = 0; m < member_count; m++) if (tree_members[g_add][burst_leaf][m]) delay[burst_leaf][m] = 200;
     timed_episode(g_add, latency);
-    check_latency("burst", latency);
+    check_latency("ADD leaf burst", latency);
   end
-  report("leaf burst", latencies);
+  report("ADD leaf burst of 16", latencies);
 
-  // every leaf completes in the same cycle
-  latencies.delete();
-  for (int e = 0; e < burst_episodes; e++) begin
-    for (int h = 0; h < hub_count; h++) for (int m = 0; m < member_count; m++) delay[h][m] = 20;
-    timed_episode(g_single, latency);
-    check_latency("simultaneous leaves", latency);
+  simultaneous_episodes_of("NONE every leaf together", g_none_single);
+  simultaneous_episodes_of("ADD every leaf together", g_add_single);
+  report_worst();
+  check_tree();
+endtask
+
+// FP32 sum episodes of the 21-hub tree, from the generated file
+typedef enum int {
+  FADD_RANDOM,
+  FADD_SINGLE,
+  FADD_BURST,
+  FADD_KINDS
+} fadd_kind_e;
+
+localparam int FADD_EPISODES_MAX = 40;
+
+logic [NUM_MEMBERS-1:0] fadd_mask[FADD_KINDS][NUM_HUBS];
+logic [FP_W-1:0]        fadd_value[FADD_KINDS][FADD_EPISODES_MAX][NUM_HUBS];
+logic [FP_W-1:0]        fadd_operands[FADD_KINDS][FADD_EPISODES_MAX][NUM_HUBS][NUM_MEMBERS];
+int                     fadd_count[FADD_KINDS];
+logic [FP_W-1:0]        fadd_operand[NUM_HUBS][NUM_MEMBERS];
+
+task automatic read_fadd_tree(string path);
+  int fd = $fopen(path, "r");
+  string line;
+  int kind = -1;
+  int episode = 0;
+  int hub_line = 0;
+  if (fd == 0) $fatal(1, "FAIL %s: cannot open %s", test_name, path);
+  while ($fgets(line, fd)) begin
+    string word;
+    int count;
+    int h;
+    if (line.len() < 2 || line[0] == "#") continue;
+    if ($sscanf(line, "group %s %d", word, count) == 2) begin
+      kind++;
+      fadd_count[kind] = count;
+      episode = -1;
+      hub_line = 0;
+      continue;
+    end
+    if (episode < 0) begin
+      logic [63:0] mask;
+      void'($sscanf(line, "%d %h", h, mask));
+      fadd_mask[kind][h] = mask;
+      if (++hub_line == NUM_HUBS) begin
+        episode = 0;
+        hub_line = 0;
+      end
+      continue;
+    end
+    begin
+      int offset;
+      int members;
+      logic [FP_W-1:0] value;
+      string rest;
+      void'($sscanf(line, "%d %h %d", h, value, members));
+      fadd_value[kind][episode][h] = value;
+      for (int m = 0; m < NUM_MEMBERS; m++) fadd_operands[kind][episode][h][m] = '0;
+      rest = line;
+      for (int k = 0; k < 3; k++) rest = after_word(rest);
+      for (int k = 0; k < members; k++) begin
+        int m;
+        logic [FP_W-1:0] operand;
+        void'($sscanf(rest, "%d %h", m, operand));
+        fadd_operands[kind][episode][h][m] = operand;
+        rest = after_word(after_word(rest));
+      end
+      if (++hub_line == NUM_HUBS) begin
+        episode++;
+        hub_line = 0;
+      end
+    end
   end
-  report("simultaneous leaves", latencies);
+  $fclose(fd);
+  if (kind != FADD_KINDS - 1) $fatal(1, "FAIL %s: %s holds %0d groups", test_name, path, kind + 1);
+endtask
+
+function automatic string after_word(string text);
+  int i = 0;
+  while (i < text.len() && text[i] == " ") i++;
+  while (i < text.len() && text[i] != " ") i++;
+  return text.substr(i, text.len() - 1);
+endfunction
+
+// program a file group over the whole tree, its members taken as given
+task automatic fadd_group(int g, fadd_kind_e kind, logic [TENANT_W-1:0] tenant);
+  tree_groups.push_back(g);
+  tree_hubs[g] = ALL_HUBS;
+  for (int h = 0; h < hub_count; h++) begin
+    gcfg_t cfg = '0;
+    tree_members[g][h] = fadd_mask[kind][h];
+    cfg.member_mask = fadd_mask[kind][h];
+    cfg.child_mask = child_mask_of(h, ALL_HUBS);
+    cfg.root = (h == 0);
+    cfg.op = OP_FADD;
+    cfg.tenant = tenant;
+    env.configure(h, g, cfg);
+  end
+endtask
+
+function automatic void fadd_episode(int g, fadd_kind_e kind, int episode);
+  for (int h = 0; h < hub_count; h++) begin
+    env.model.fadd_expected[h][g] = fadd_value[kind][episode][h];
+    for (int m = 0; m < member_count; m++) fadd_operand[h][m] = fadd_operands[kind][episode][h][m];
+  end
+endfunction
+
+task automatic test_latency_fadd();
+  int g_random, g_single, g_burst, burst_leaf, latency;
+  string path;
+  if (!FP32_EN) $fatal(1, "FAIL %s: the build has no FP32 operators", test_name);
+  if (!$value$plusargs("FADD_TREE=%s", path)) path = "dv/tests/cases/fadd_tree_episodes.txt";
+  read_fadd_tree(path);
+  boot_tree();
+  for (int h = 0; h < hub_count; h++) env.axi[h].quiet_timing();
+  g_random = pick_group();
+  fadd_group(g_random, FADD_RANDOM, 4'h3);
+  g_single = pick_group();
+  fadd_group(g_single, FADD_SINGLE, 4'h3);
+  g_burst = pick_group();
+  fadd_group(g_burst, FADD_BURST, 4'h3);
+  for (int h = FIRST_LEAF; h < hub_count; h++) if (fadd_mask[FADD_BURST][h] == '1) burst_leaf = h;
+
+  latencies.delete();
+  for (int e = 0; e < random_episodes && e < fadd_count[FADD_RANDOM]; e++) begin
+    fadd_episode(g_random, FADD_RANDOM, e);
+    random_delays(g_random, 60);
+    timed_episode(g_random, latency, 1'b1);
+    check_latency($sformatf("FADD random arrivals episode %0d", e), latency);
+  end
+  report("FADD random arrivals", latencies);
+
+  latencies.delete();
+  for (int e = 0; e < burst_episodes && e < fadd_count[FADD_SINGLE]; e++) begin
+    fadd_episode(g_single, FADD_SINGLE, e);
+    same_delays(g_single, 20);
+    timed_episode(g_single, latency, 1'b1);
+    check_latency("FADD every leaf together", latency);
+  end
+  report("FADD every leaf together", latencies);
+
+  // the adder's worst burst: the last eight arrivals at the full leaf each close a block of eight
+  latencies.delete();
+  for (int e = 0; e < burst_episodes && e < fadd_count[FADD_BURST]; e++) begin
+    fadd_episode(g_burst, FADD_BURST, e);
+    random_delays(g_burst, 60);
+    for (int block = 0; block < NUM_MEMBERS / 8; block++) delay[burst_leaf][8 * block + $urandom_range(7, 0)] = 300;
+    timed_episode(g_burst, latency, 1'b1);
+    check_latency("FADD burst at a full leaf", latency);
+  end
+  report("FADD burst of 8 at a 64-member leaf", latencies);
+  report_worst();
   check_tree();
 endtask
 
 // mean latency with one flit in 1000 corrupted against the same arrivals without corruption
 task automatic test_latency_corrupt();
+  int rate = 1000;
   int clean[$];
   int noisy[$];
-  int g, latency;
+  int g, latency, episodes;
+  int unsigned flits_before[2][NUM_LINKS];
+  int unsigned hits_before[2][NUM_LINKS];
   real clean_mean, noisy_mean;
+  longint flits_total[2];
+  longint hits_total[2];
+  string direction[2] = '{"down", "up"};
   boot_tree();
   for (int h = 0; h < hub_count; h++) env.axi[h].quiet_timing();
   g = pick_group();
   tree_group(g, OP_ADD, 4'h3, ALL_HUBS, 4, 0, LEAF_HUBS);
-  for (int e = 0; e < saved_episodes; e++) begin
-    random_delays(g, 60);
-    saved_delay[e] = delay;
-  end
 
-  for (int e = 0; e < saved_episodes; e++) begin
+  // corrupted episodes until enough flits are hit, each one's arrivals kept for the clean run
+  for (int l = 0; l < NUM_LINKS; l++) begin
+    flits_before[0][l] = u_tree.flits_ab[l];
+    flits_before[1][l] = u_tree.flits_ba[l];
+    hits_before[0][l] = u_tree.hits_ab[l];
+    hits_before[1][l] = u_tree.hits_ba[l];
+  end
+  set_corruption(rate);
+  episodes = 0;
+  do begin
+    int hits = 0;
+    random_delays(g, 60);
+    saved_delay[episodes] = delay;
+    timed_episode(g, latency);
+    noisy.push_back(latency);
+    episodes++;
+    for (int l = 0; l < NUM_LINKS; l++) hits += (u_tree.hits_ab[l] - hits_before[0][l]) + (u_tree.hits_ba[l] - hits_before[1][l]);
+    if (hits >= corrupt_target) break;
+  end while (episodes < corrupt_episodes_max);
+  set_corruption(0);
+
+  flits_total = '{0, 0};
+  hits_total = '{0, 0};
+  for (int l = 0; l < NUM_LINKS; l++) begin
+    int unsigned flits[2];
+    int unsigned hits[2];
+    flits[0] = u_tree.flits_ab[l] - flits_before[0][l];
+    flits[1] = u_tree.flits_ba[l] - flits_before[1][l];
+    hits[0] = u_tree.hits_ab[l] - hits_before[0][l];
+    hits[1] = u_tree.hits_ba[l] - hits_before[1][l];
+    $display("link %0d (hub %0d port %0d to hub %0d): down %0d flits, %0d corrupted; up %0d flits, %0d corrupted", l,
+             LINK_PARENT[l], LINK_PARENT_PORT[l], LINK_CHILD[l], flits[0], hits[0], flits[1], hits[1]);
+    for (int d = 0; d < 2; d++) begin
+      flits_total[d] += flits[d];
+      hits_total[d] += hits[d];
+    end
+  end
+  for (int d = 0; d < 2; d++) begin
+    real expected = real'(flits_total[d]) / rate;
+    $display("%s: %0d flits sent, %0d corrupted, 1 in %0.0f (expected %0.1f, tolerance %0.0f %%)", direction[d],
+             flits_total[d], hits_total[d], real'(flits_total[d]) / real'((hits_total[d] > 0) ? hits_total[d] : 1),
+             expected, 100.0 * corrupt_tolerance);
+    env.check(flits_total[d] > 0, $sformatf("%s: no flit recognized", direction[d]));
+    env.check(real'(hits_total[d]) >= (1.0 - corrupt_tolerance) * expected &&
+              real'(hits_total[d]) <= (1.0 + corrupt_tolerance) * expected,
+              $sformatf("%s: %0d flits corrupted of %0d sent", direction[d], hits_total[d], flits_total[d]));
+  end
+  env.check(hits_total[0] + hits_total[1] >= corrupt_target,
+            $sformatf("%0d flits corrupted in %0d episodes, fewer than %0d", hits_total[0] + hits_total[1], episodes,
+                      corrupt_target));
+
+  // the same arrivals again on clean links
+  for (int e = 0; e < episodes; e++) begin
     delay = saved_delay[e];
     timed_episode(g, latency);
     clean.push_back(latency);
   end
-  set_corruption(1000);
-  for (int e = 0; e < saved_episodes; e++) begin
-    delay = saved_delay[e];
-    timed_episode(g, latency);
-    noisy.push_back(latency);
-  end
-  set_corruption(0);
+
   report("without corruption", clean);
   report("corruption 1 in 1000", noisy);
   report_links();
@@ -159,14 +410,43 @@ task automatic test_latency_corrupt();
   $display("mean latency rise %0.1f %% (limit 15 %%)", 100.0 * (noisy_mean - clean_mean) / clean_mean);
   env.check(noisy_mean <= 1.15 * clean_mean, $sformatf("mean latency %0.1f with corruption against %0.1f without",
                                                         noisy_mean, clean_mean));
+
+  // exactly once: every hub released every episode, and no link went down
   env.wait_cycles(500);
+  for (int h = 0; h < hub_count; h++) begin
+    env.check(env.model.grp[h][g].releases == 2 * episodes && env.model.grp[h][g].aborts == 0, $sformatf(
+              "hub %0d: %0d releases and %0d aborts in %0d episodes", h, env.model.grp[h][g].releases,
+              env.model.grp[h][g].aborts, 2 * episodes));
+    env.reg_expect(h, REG_FAULT, 32'h0);
+  end
   check_tree();
 endtask
 
 task automatic run_test(string name);
   case (name)
     "latency": test_latency();
+    "latency_short": begin
+      random_episodes = 4;
+      burst_episodes = 2;
+      test_latency();
+    end
+    "latency_fadd": begin
+      random_episodes = 40;
+      burst_episodes = 8;
+      test_latency_fadd();
+    end
+    "latency_fadd_short": begin
+      random_episodes = 6;
+      burst_episodes = 2;
+      test_latency_fadd();
+    end
     "latency_corrupt": test_latency_corrupt();
+    "latency_corrupt_short": begin
+      corrupt_target = 40;
+      corrupt_tolerance = 0.25;
+      test_latency_corrupt();
+    end
+    "link_drop": test_link_drop();
     default: $fatal(1, "FAIL %s: no such test in tb_hub21", name);
   endcase
 endtask

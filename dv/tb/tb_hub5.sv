@@ -33,6 +33,7 @@ module tb_hub5;
   int     seed;
 
   `include "ddb_tree_steps.svh"
+  `include "tb_hub5_link_tests.svh"
   `include "tb_hub5_tests.svh"
 
   initial begin

@@ -324,6 +324,7 @@ task automatic run_test(string name);
     "link_retrain_mid_traffic": test_link_retrain_mid_traffic();
     "reconfig_tree": test_reconfig_tree();
     "reconfig_link_loss": test_reconfig_link_loss();
+    "link_lost_ack": test_link_lost_ack();
     default: $fatal(1, "FAIL %s: no such test in tb_hub5", name);
   endcase
 endtask
