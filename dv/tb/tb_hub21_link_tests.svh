@@ -7,12 +7,14 @@ task automatic drop_link_mid_episode(int g, int link);
   int last_member = -1;
   logic [1:0] resp;
 
-  // everyone but one root member arrives and waits
+  // everyone but one root member arrives and waits; the outcomes are read once the model has the loss
   for (int m = 0; m < member_count; m++) if (tree_members[g][0][m]) last_member = m;
   for (int h = 0; h < hub_count; h++)
     for (int m = 0; m < member_count; m++)
-      if (tree_members[g][h][m] && !(h == 0 && m == last_member))
-        env.spawn_arrival(h, m, g, 64'(h * 64 + m), 0, 1'b1);
+      if (tree_members[g][h][m] && !(h == 0 && m == last_member)) begin
+        env.arrive(h, m, g, 64'(h * 64 + m), 1'b1, resp, env.model.grp[h][g].tenant);
+        env.check(resp == AXI_OKAY, $sformatf("hub %0d member %0d: arrival refused", h, m));
+      end
   env.wait_cycles(400);
 
   // the PHY drops the link at both ends, and the model applies the loss once both ends have swept
@@ -27,6 +29,10 @@ task automatic drop_link_mid_episode(int g, int link);
   tolerate_aborts(g, 1'b0);
   env.check(env.model.grp[0][g].state == GS_ABORTED && env.model.grp[child][g].state == GS_ABORTED,
             "the model did not abort the group at both ends");
+
+  for (int h = 0; h < hub_count; h++)
+    for (int m = 0; m < member_count; m++)
+      if (tree_members[g][h][m] && !(h == 0 && m == last_member)) env.await_outcome(h, m, 1'b1);
 
   // the last root member finds the group aborted
   env.arrive(0, last_member, g, 64'h1, 1'b0, resp, env.model.grp[0][g].tenant);

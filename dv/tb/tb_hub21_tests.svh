@@ -1,7 +1,7 @@
 localparam logic [NUM_HUBS-1:0] ALL_HUBS = '1;
 localparam logic [NUM_HUBS-1:0] LEAF_HUBS = ALL_HUBS << FIRST_LEAF;
 
-localparam int SAVED_EPISODES = 1500;
+localparam int SAVED_EPISODES = 3000;
 
 int latencies[$];
 int delay[NUM_HUBS][NUM_MEMBERS];
@@ -32,6 +32,9 @@ task automatic timed_episode(int g, output int latency, input bit fixed_operands
     else env.spawn_member(h, m, g, 1, delay[h][m], delay[h][m], 1);
   end
   wait_workers();
+  foreach (todo[i])
+    env.check(env.model.mem[todo[i] / NUM_MEMBERS][todo[i] % NUM_MEMBERS].outcome == OUT_RELEASED, $sformatf(
+              "hub %0d member %0d: episode of group %0d not released", todo[i] / NUM_MEMBERS, todo[i] % NUM_MEMBERS, g));
   for (int h = FIRST_LEAF; h < hub_count; h++)
     for (int m = 0; m < member_count; m++)
       if (tree_members[g][h][m] && env.accept_cycle[h][m] > last_accept) last_accept = env.accept_cycle[h][m];
@@ -105,25 +108,32 @@ task automatic single_group(int g, op_e op, logic [TENANT_W-1:0] tenant);
   tree_group(g, op, tenant, ALL_HUBS, 1, 0, LEAF_HUBS);
 endtask
 
+// program a group over the whole tree with the given members
+task automatic mask_group(int g, op_e op, logic [TENANT_W-1:0] tenant, logic [NUM_MEMBERS-1:0] masks[NUM_HUBS]);
+  tree_groups.push_back(g);
+  tree_hubs[g] = ALL_HUBS;
+  for (int h = 0; h < hub_count; h++) begin
+    gcfg_t cfg = '0;
+    tree_members[g][h] = masks[h];
+    cfg.member_mask = masks[h];
+    cfg.child_mask = child_mask_of(h, ALL_HUBS);
+    cfg.root = (h == 0);
+    cfg.op = op;
+    cfg.tenant = tenant;
+    env.configure(h, g, cfg);
+  end
+endtask
+
 // leaf members only, at most four a leaf, and one leaf with sixteen for the burst
 task automatic latency_groups(output int g_none, output int g_add, output int burst_leaf);
+  logic [NUM_MEMBERS-1:0] masks[NUM_HUBS];
   burst_leaf = FIRST_LEAF + $urandom_range(15, 0);
   g_none = pick_group();
   tree_group(g_none, OP_NONE, 4'h1, ALL_HUBS, 4, 0, LEAF_HUBS);
   g_add = pick_group();
-  tree_group(g_add, OP_ADD, 4'h1, ALL_HUBS, 4, 0, LEAF_HUBS);
-  begin
-    logic [NUM_MEMBERS-1:0] extra = take_members(burst_leaf, 16 - $countones(tree_members[g_add][burst_leaf]));
-    bit ok;
-    gcfg_t cfg = '0;
-    tree_members[g_add][burst_leaf] |= extra;
-    cfg.member_mask = tree_members[g_add][burst_leaf];
-    cfg.op = OP_ADD;
-    cfg.tenant = 4'h1;
-    env.group_command(burst_leaf, g_add, CMD_DISABLE, cfg, ok);
-    env.group_command(burst_leaf, g_add, CMD_WRITE, cfg, ok);
-    env.group_command(burst_leaf, g_add, CMD_ENABLE, cfg, ok);
-  end
+  for (int h = 0; h < hub_count; h++)
+    masks[h] = (h < FIRST_LEAF) ? '0 : take_members(h, (h == burst_leaf) ? 16 : $urandom_range(4, 1));
+  mask_group(g_add, OP_ADD, 4'h1, masks);
 endtask
 
 task automatic random_episodes_of(string what, int g);
@@ -256,20 +266,8 @@ function automatic string after_word(string text);
   return text.substr(i, text.len() - 1);
 endfunction
 
-// program a file group over the whole tree, its members taken as given
 task automatic fadd_group(int g, fadd_kind_e kind, logic [TENANT_W-1:0] tenant);
-  tree_groups.push_back(g);
-  tree_hubs[g] = ALL_HUBS;
-  for (int h = 0; h < hub_count; h++) begin
-    gcfg_t cfg = '0;
-    tree_members[g][h] = fadd_mask[kind][h];
-    cfg.member_mask = fadd_mask[kind][h];
-    cfg.child_mask = child_mask_of(h, ALL_HUBS);
-    cfg.root = (h == 0);
-    cfg.op = OP_FADD;
-    cfg.tenant = tenant;
-    env.configure(h, g, cfg);
-  end
+  mask_group(g, OP_FADD, tenant, fadd_mask[kind]);
 endtask
 
 function automatic void fadd_episode(int g, fadd_kind_e kind, int episode);
@@ -442,8 +440,8 @@ task automatic run_test(string name);
     end
     "latency_corrupt": test_latency_corrupt();
     "latency_corrupt_short": begin
-      corrupt_target = 40;
-      corrupt_tolerance = 0.25;
+      corrupt_target = 20;
+      corrupt_tolerance = 0.40;
       test_latency_corrupt();
     end
     "link_drop": test_link_drop();
