@@ -308,6 +308,15 @@ Five hubs
        cycles after the link is ACTIVE again is refused, and after
        realignment it completes.
      - passing
+   * - link_lost_ack
+     - Every flit from hub 1 to hub 4 that acknowledges hub 4's ARRIVE is
+       dropped by the PHY model until hub 4 has replayed it, so hub 1
+       receives that sequence number twice. The PHY model must see the
+       ARRIVE delivered twice and hub 4 must count a replay. The duplicate
+       must change nothing: the episode is released once with the right
+       result, REG_PROTO_COUNT and REG_STALE_COUNT stay 0, REG_FAULT stays
+       clear at both ends, and the group completes further episodes.
+     - passing
 
 21 hubs
 -------
@@ -322,18 +331,41 @@ Five hubs
    * - latency
      - NONE and ADD over the whole tree with members at the leaves only.
        Every episode must take at most 120 cycles from the last accepted
-       leaf arrival to the last wake line: random arrivals, a burst of the
-       sixteen members of one leaf arriving last, and one member per leaf
-       with every leaf completing in the same cycle. Mean and worst are
-       printed.
-     - passing (random arrivals: mean 83.6, worst 88 cycles; leaf burst:
-       worst 76; simultaneous leaves: worst 95)
+       leaf arrival to the last wake line, and every member must be
+       released: 12 episodes of random arrivals per operator, a burst of
+       the sixteen members of one leaf arriving last, and one member per
+       leaf with every leaf completing in the same cycle. Mean and worst
+       of each case are printed. latency_short runs 4 and 2 episodes.
+     - LATENCY_NONE_ADD
+   * - latency_fadd
+     - The same bound for FADD, with operands and every hub's expected sum
+       from dv/tests/cases/fadd_tree_episodes.txt, which
+       dv/scripts/gen_fadd_tree.py writes with softfloatpy in the fixed
+       order: 40 episodes of random arrivals with up to four members a
+       leaf, 8 with every leaf completing in the same cycle, and 8 with all
+       64 members at one leaf, whose last eight arrivals are each the last
+       of their block of eight. latency_fadd_short runs 6, 2 and 2.
+     - LATENCY_FADD
    * - latency_corrupt
-     - The same 200 episodes without corruption and with one flit in 1000
-       corrupted on every link. The mean latency may rise by at most 15 %,
-       and every episode must complete exactly once.
-     - passing at 40 episodes (mean 83.9 without and 83.8 with corruption,
-       two flits hit); 200 episodes not yet run
+     - One group over the tree with up to four members a leaf. Episodes of
+       random arrivals run with every link corrupting one flit in 1000 in
+       both directions until at least 200 flits are corrupted, and then
+       again with the same arrivals on clean links. The corrupted flits of
+       each direction must be within 10 % of one in 1000 of the flits sent,
+       the mean latency may rise by at most 15 %, and every hub must have
+       released every episode exactly once, with no abort and REG_FAULT
+       clear. latency_corrupt_short stops at 20 corrupted flits and allows
+       40 %.
+     - LATENCY_CORRUPT
+   * - link_drop
+     - A group over the whole tree is open, with every member but one root
+       member waiting, when the PHY model drops a link under a mid hub, and
+       later one under the root. Both ends abort with cause LINK, the rest
+       of the tree with REMOTE, every waiting member sees exactly one
+       outcome, and the last root member is refused. After the link is back,
+       SET_EPOCH and REARM, the group completes three episodes. A group on
+       other links runs throughout and is never aborted.
+     - passing
 
 Corner cases of the requirements
 ================================
@@ -353,9 +385,8 @@ Corner cases of the requirements
      - passing
    * - A lost acknowledgment that makes the receiver see a duplicate
        sequence number
-     - link_corrupt (corrupted NULLs and flits that carry the ack force
-       replays of flits already received)
-     - passing, not counted
+     - link_lost_ack
+     - passing
    * - A timeout on the cycle the completing arrival lands
      - timeout_race. The expiry cycle cannot be seen from the ports, so the
        arrival is swept in steps of five cycles across it.
@@ -410,9 +441,9 @@ Design-review findings
      - tb_hub5
      - not built yet
    * - DR-08
-     - latency (FADD episodes)
+     - latency_fadd
      - tb_hub21
-     - not built yet (FADD)
+     - LATENCY_FADD_SHORT
    * - DR-09
      - latency (leaf burst)
      - tb_hub21
@@ -463,9 +494,9 @@ Design-review findings
      - tb_hub5
      - not built yet
    * - DR-21
-     - latency_fadd_simultaneous
+     - latency_fadd (every leaf together)
      - tb_hub21
-     - not built yet (FADD); latency passes the simultaneous case for ADD
+     - LATENCY_FADD_SHORT
    * - DR-22
      - wake_read_race
      - tb_hub1
