@@ -1,5 +1,5 @@
 // lost acknowledgment: every flit from hub 1 to hub 4 that acknowledges hub 4's ARRIVE is lost, so hub 4
-// replays it and hub 1 receives the same sequence number twice
+// replays it and hub 1 receives the same sequence number twice, and then the same for a RELEASE
 task automatic test_link_lost_ack();
   int link = 3;
   int g;
@@ -44,6 +44,23 @@ task automatic test_link_lost_ack();
   // the duplicate changed nothing: the group runs on
   env.wait_cycles(200);
   for (int h = 0; h < hub_count; h++) if (tree_hubs[g][h]) env.check_group(h, g);
+
+  // the other way: hub 4's acknowledgment of the next RELEASE is lost, so hub 4 sees the RELEASE twice
+  seq = (u_tree.last_seq_ab[link] + 1) % 16;
+  env.reg_read(mid, env.link_reg(LINK_PARENT_PORT[link], REG_LINK_REPLAYS), replays_before);
+  u_tree.drop_ack_ba[link] = seq;
+  spawn_group(g, 1, 10);
+  wait_workers();
+  env.wait_cycles(400);
+  u_tree.drop_ack_ba[link] = -1;
+  env.reg_read(mid, env.link_reg(LINK_PARENT_PORT[link], REG_LINK_REPLAYS), replays_after);
+  $display("lost ack %0d: %0d flits dropped, RELEASE delivered %0d times, mid hub replays %0d", seq,
+           u_tree.dropped_ba[link], u_tree.copies_ba[link], replays_after - replays_before);
+  env.check(u_tree.dropped_ba[link] > 0, "no flit carried the acknowledgment of the RELEASE");
+  env.check(u_tree.copies_ba[link] >= 2, "hub 4 never saw the duplicate RELEASE");
+  env.check(replays_after > replays_before, "hub 1 did not replay its RELEASE");
+  for (int h = 0; h < hub_count; h++) if (tree_hubs[g][h]) env.check_group(h, g);
+
   spawn_group(g, 3, 10);
   wait_workers();
   check_tree();
