@@ -336,7 +336,8 @@ Five hubs
        the sixteen members of one leaf arriving last, and one member per
        leaf with every leaf completing in the same cycle. Mean and worst
        of each case are printed. latency_short runs 4 and 2 episodes.
-     - LATENCY_NONE_ADD
+     - passing (worst 86 cycles for NONE and 87 for ADD over random
+       arrivals, 86 for the leaf burst, 95 with every leaf together)
    * - latency_fadd
      - The same bound for FADD, with operands and every hub's expected sum
        from dv/tests/cases/fadd_tree_episodes.txt, which
@@ -345,7 +346,8 @@ Five hubs
        leaf, 8 with every leaf completing in the same cycle, and 8 with all
        64 members at one leaf, whose last eight arrivals are each the last
        of their block of eight. latency_fadd_short runs 6, 2 and 2.
-     - LATENCY_FADD
+     - failing, known issue (worst 113 cycles over random arrivals, 118
+       for the burst at a full leaf, 121 with every leaf together)
    * - latency_corrupt
      - One group over the tree with up to four members a leaf. Episodes of
        random arrivals run with every link corrupting one flit in 1000 in
@@ -443,7 +445,7 @@ Design-review findings
    * - DR-08
      - latency_fadd
      - tb_hub21
-     - LATENCY_FADD_SHORT
+     - failing, known issue (121 cycles with every leaf together)
    * - DR-09
      - latency (leaf burst)
      - tb_hub21
@@ -496,7 +498,7 @@ Design-review findings
    * - DR-21
      - latency_fadd (every leaf together)
      - tb_hub21
-     - LATENCY_FADD_SHORT
+     - failing, known issue (121 cycles with every leaf together)
    * - DR-22
      - wake_read_race
      - tb_hub1

@@ -65,7 +65,8 @@ make lint elab test mutants
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
-| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 88 cycles over random episodes, 76 for a burst of all members of a leaf, 95 when every leaf completes in the same cycle | at most 120 | `make latency` |
+| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 87 cycles over random episodes, 86 for a burst of sixteen members of one leaf, 95 when every leaf completes in the same cycle | at most 120 | `make latency` |
+| The same for FADD | worst 113 cycles over random episodes, 118 for the adder's worst burst at a 64-member leaf, 121 when every leaf completes in the same cycle | at most 120 | `make latency` |
 | Mean latency rise with one flit in 1,000 corrupted, 200 episodes each way, every episode completed once | 1.3 % (mean 85.4 against 84.3 cycles, 22 of about 40,900 flits corrupted) | at most 15 % | `make corruption` |
 | Standard cells of the default build, SRAM excluded | 117,680 | at most 60,000 | `make synth` |
 | Worst setup slack at the slow corner, after synthesis, without wires | +584 ps | at least 0 ps at 3,000 ps | `make synth` |
@@ -80,7 +81,7 @@ The synthesis slack leaves out the paths from the reset synchronizer, because th
 Each line is a missed target, a feature not yet built or a failing test, with its reason.
 
 - Area: the default build synthesizes to 117,680 standard cells against a target of 60,000 (`make synth`). Two rounds of rework brought the member registers from 43,000 to 25,000 cells and each link from 9,500 to 7,500. The fold sequencer with its four contexts is 22,000 cells. Every stored bit needs a flop and a select cell in this library, and the read multiplexers and fan-out buffering come on top, so the target needs fewer stored bits (fewer fold contexts, narrower link stores) rather than cheaper logic.
-- FADD latency: the fold sequencer takes 14 cycles after the last member at a 64-member hub and 7 after the last child (`make unit`, fold testbench), against the plan's six and three adder latencies (12 and 6 cycles). The 120-cycle tree bound has not been measured with FADD, and the latency test runs NONE and ADD only.
+- FADD latency: with one member at every leaf and every leaf completing in the same cycle, the 21-hub tree takes 121 cycles against 120 (`make latency`, latency_fadd, and latency_fadd_short in `make test`). Random arrivals and the adder's worst burst at a 64-member leaf stay within the bound. The fold sequencer takes 14 cycles after the last member at a 64-member hub and 7 after the last child (`make unit`, fold testbench), against the plan's six and three adder latencies (12 and 6 cycles).
 - At most three FADD episodes can be open at one hub. A local arrival that would open a fourth is refused with OUT_REF_FOLD, and software must retry it.
 - A quiesce of a non-root group whose subtree is complete is refused, and software must retry it after the release. Only one group drains at a time, and the drain waits for every job and flit queued when it starts, those of other groups included.
 - The link replay model (`make model`, model link) fails: a flit left over from an abandoned bring-up can bring the peer up and be accepted with a stale sequence number and credit. The TRAIN flit needs a training-run field to close it. The tree and engine models pass.
