@@ -126,7 +126,7 @@ module ddb_phy_model #(
     return $urandom_range(rate + rate / 2, (rate > 1) ? rate - rate / 2 : 1);
   endfunction
 
-  // one direction for one cycle; returns the flags of the flit that ended in this cycle
+  // one direction for one cycle, flagging a flit whose last beat was sent in it
   function automatic void lane_step(inout lane_t lane, input logic send, input logic [31:0] data,
                                     input int unsigned rate, input int drop_ack, input int reverse_seq,
                                     input bit reverse_new, output bit flit, output bit hit, output bit drop,
