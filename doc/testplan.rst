@@ -56,15 +56,27 @@ Every link between two hubs passes through a PHY model (``ddb_phy_model``).
    * - skew_a, skew_b
      - Cycles from link_en to link-up at each end
    * - corrupt_ab, corrupt_ba
-     - One flit in N corrupted in that direction (0 never, 1 every beat).
-       A beat is hit with probability 1 / (4 N) and one random bit of it is
-       flipped.
+     - One flit in N corrupted in that direction (0 never, 1 every flit).
+       The gap between two corrupted flits is drawn uniformly from N/2 to
+       3N/2 flits, and one random bit of one beat of the flit is flipped.
+   * - drop_ack_ab, drop_ack_ba
+     - When 0 to 15, every flit of that direction except TRAIN whose ack
+       field has that value is removed whole, until the other direction has
+       delivered the sequenced flit with that number twice (the original and
+       its replay). -1 drops nothing.
    * - toggle_ready
      - PHY-ready low in about one cycle in four instead of held high
 
 ``ddb_tb_tree`` also has a reset of its own for each hub (``hub_rst_n``),
 which is combined with the common reset so that a test can reset one hub
 while the others run.
+The model recognizes a flit in each direction as four transmitted beats
+whose last beat is the CRC of the first three, and reads the header from
+beat 2. It counts transmitted beats and flits, corrupted flits, dropped
+flits and flits that were to be dropped but had partly left the delay line
+(which only ready toggling can cause). It also reports the last sequence
+number sent in each direction. A corrupted or dropped flit is chosen when
+its last beat is sent, while its other beats are still in the delay line.
 
 Components
 ----------
@@ -489,6 +501,14 @@ Five hubs
        results are checked throughout, and their releases during 5,000
        cycles from the quiesce must be at least 85 % of those in the 5,000
        cycles before.
+   * - link_lost_ack
+     - Every flit from hub 1 to hub 4 that acknowledges hub 4's ARRIVE is
+       dropped by the PHY model until hub 4 has replayed it, so hub 1
+       receives that sequence number twice. The PHY model must see the
+       ARRIVE delivered twice and hub 4 must count a replay. The duplicate
+       must change nothing: the episode is released once with the right
+       result, REG_PROTO_COUNT and REG_STALE_COUNT stay 0, REG_FAULT stays
+       clear at both ends, and the group completes further episodes.
      - passing
 
 21 hubs
@@ -504,12 +524,23 @@ Five hubs
    * - latency
      - NONE and ADD over the whole tree with members at the leaves only.
        Every episode must take at most 120 cycles from the last accepted
-       leaf arrival to the last wake line: random arrivals, a burst of the
-       sixteen members of one leaf arriving last, and one member per leaf
-       with every leaf completing in the same cycle. Mean and worst are
-       printed.
-     - passing (random arrivals: mean 83.6, worst 88 cycles; leaf burst:
-       worst 76; simultaneous leaves: worst 95)
+       leaf arrival to the last wake line, and every member must be
+       released: 12 episodes of random arrivals per operator, a burst of
+       the sixteen members of one leaf arriving last, and one member per
+       leaf with every leaf completing in the same cycle. Mean and worst
+       of each case are printed. latency_short runs 4 and 2 episodes.
+     - passing (worst 86 cycles for NONE and 87 for ADD over random
+       arrivals, 86 for the leaf burst, 95 with every leaf together)
+   * - latency_fadd
+     - The same bound for FADD, with operands and every hub's expected sum
+       from dv/tests/cases/fadd_tree_episodes.txt, which
+       dv/scripts/gen_fadd_tree.py writes with softfloatpy in the fixed
+       order: 40 episodes of random arrivals with up to four members a
+       leaf, 8 with every leaf completing in the same cycle, and 8 with all
+       64 members at one leaf, whose last eight arrivals are each the last
+       of their block of eight. latency_fadd_short runs 6, 2 and 2.
+     - failing, known issue (worst 113 cycles over random arrivals, 118
+       for the burst at a full leaf, 121 with every leaf together)
    * - latency_corrupt
      - The same 200 episodes without corruption and with one flit in 1000
        corrupted on every link. The mean latency may rise by at most 15 %,
@@ -532,6 +563,24 @@ Five hubs
    * - timeout_positions
      - As in the five-hub tree, with the deadline at the root, at mid
        hub 2 and at leaf 13
+     - One group over the tree with up to four members a leaf. Episodes of
+       random arrivals run with every link corrupting one flit in 1000 in
+       both directions until at least 200 flits are corrupted, and then
+       again with the same arrivals on clean links. The corrupted flits of
+       each direction must be within 10 % of one in 1000 of the flits sent,
+       the mean latency may rise by at most 15 %, and every hub must have
+       released every episode exactly once, with no abort and REG_FAULT
+       clear. latency_corrupt_short stops at 20 corrupted flits and allows
+       40 %.
+     - LATENCY_CORRUPT
+   * - link_drop
+     - A group over the whole tree is open, with every member but one root
+       member waiting, when the PHY model drops a link under a mid hub, and
+       later one under the root. Both ends abort with cause LINK, the rest
+       of the tree with REMOTE, every waiting member sees exactly one
+       outcome, and the last root member is refused. After the link is back,
+       SET_EPOCH and REARM, the group completes three episodes. A group on
+       other links runs throughout and is never aborted.
      - passing
 
 Corner cases of the requirements
@@ -552,9 +601,8 @@ Corner cases of the requirements
      - passing
    * - A lost acknowledgment that makes the receiver see a duplicate
        sequence number
-     - link_corrupt (corrupted NULLs and flits that carry the ack force
-       replays of flits already received)
-     - passing, not counted
+     - link_lost_ack
+     - passing
    * - A timeout on the cycle the completing arrival lands
      - timeout_race. The expiry cycle cannot be seen from the ports, so the
        arrival is swept in steps of five cycles across it.
@@ -608,9 +656,9 @@ Design-review findings
      - tb_hub5
      - not built yet
    * - DR-08
-     - latency (FADD episodes)
+     - latency_fadd
      - tb_hub21
-     - not built yet (FADD)
+     - failing, known issue (121 cycles with every leaf together)
    * - DR-09
      - latency (leaf burst)
      - tb_hub21
@@ -661,9 +709,9 @@ Design-review findings
      - tb_hub5
      - passing
    * - DR-21
-     - latency_fadd_simultaneous
+     - latency_fadd (every leaf together)
      - tb_hub21
-     - not built yet (FADD); latency passes the simultaneous case for ADD
+     - failing, known issue (121 cycles with every leaf together)
    * - DR-22
      - wake_read_race
      - tb_hub1

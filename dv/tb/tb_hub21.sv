@@ -53,6 +53,7 @@ module tb_hub21;
   int     seed;
 
   `include "ddb_tree_steps.svh"
+  `include "tb_hub21_link_tests.svh"
   `include "tb_hub21_tests.svh"
   `include "tb_tree_fadd_tests.svh"
   `include "tb_hub21_proto_tests.svh"

@@ -339,6 +339,7 @@ task automatic run_test(string name);
     "failover": test_failover();
     "reconfig_release_in_flight": test_reconfig_release_in_flight();
     "reconfig_under_traffic": test_reconfig_under_traffic();
+    "link_lost_ack": test_link_lost_ack();
     default: $fatal(1, "FAIL %s: no such test in tb_hub5", name);
   endcase
 endtask
