@@ -1,4 +1,4 @@
-# Downdraft-BRN hub: lint, elab, test, model, synth
+# Downdraft-BRN hub: lint, elab, test, model, synth, pnr
 
 SHELL := /bin/bash
 BUILD ?= build
@@ -15,7 +15,7 @@ DEFS_pnr := DDB_SIZE_PNR
 VERILATOR_LINT := verilator --lint-only -Wall +incdir+rtl rtl/lint.vlt
 SLANG := slang --quiet -Irtl
 
-.PHONY: all lint elab test test-full unit throughput latency corruption mutants formal model synth clean
+.PHONY: all lint elab test test-full unit throughput latency corruption mutants formal model synth pnr clean
 
 all: lint elab test
 
@@ -87,6 +87,10 @@ model:
 
 synth:
 	@bash syn/run_synth.sh
+
+# the pnr build through the OpenROAD flow, PNR_STAGE=cts stops after clock-tree synthesis
+pnr:
+	@bash syn/run_pnr.sh
 
 clean:
 	rm -rf $(BUILD)

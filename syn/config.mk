@@ -1,17 +1,20 @@
+# DDB_TOP selects a unit to lay out on its own, for example ddb_result_table
+DDB_TOP ?= ddb_hub
 export PLATFORM = asap7
-export DESIGN_NAME = ddb_hub
-export DESIGN_NICKNAME = ddb_hub
+export DESIGN_NAME = $(DDB_TOP)
+export DESIGN_NICKNAME = $(DDB_TOP)
 
 DDB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# the full build by default; DDB_SIZE=pnr selects 64 groups and 16 members
+# full build by default, DDB_SIZE=pnr selects 64 groups and 16 members
+# the pnr build keeps its 32x64 result and fold table in flops
 DDB_SIZE ?= full
 ifeq ($(DDB_SIZE),pnr)
 export VERILOG_DEFINES = -D DDB_ASAP7 -D DDB_SIZE_PNR
-DDB_RAM = fakeram7_64x256
+DDB_MACROS = fakeram7_64x256
 else
 export VERILOG_DEFINES = -D DDB_ASAP7
-DDB_RAM = fakeram7_256x256
+DDB_MACROS = fakeram7_256x256 fakeregfile_128x64
 endif
 
 export VERILOG_FILES = $(addprefix $(DDB_ROOT)/,$(shell grep -v '^\s*\(#\|$$\)' $(DDB_ROOT)/rtl/ddb_hub.f))
@@ -21,10 +24,13 @@ export SDC_FILE = $(DDB_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
+# keep every unit above a clock gate in size, so that make synth can count cells per unit
+export SYNTH_MINIMUM_KEEP_SIZE = 50
 export ADDER_MAP_FILE :=
 
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/$(DDB_RAM).lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/$(DDB_RAM).lib
+# each macro has one Liberty file, used at both corners
+export ADDITIONAL_LEFS = $(foreach macro,$(DDB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(DDB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
 export CORNER = WC
@@ -32,6 +38,16 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# ddb_clock_gate instantiates ICGx1_ASAP7_75t_R, which the platform lists as do-not-use.
+# The list is restated here without ICG* and held with override, because the platform
+# config.mk is read after this file and would otherwise put ICG* back.
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
+
+# the 33.6 um tall register file needs a larger core than its unit alone would get
+ifeq ($(DDB_TOP),ddb_result_table)
+export CORE_UTILIZATION = 20
+else
 export CORE_UTILIZATION = 45
+endif
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
