@@ -17,7 +17,7 @@ foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]
   if { [$master isBlock] } {
     lappend macros [$master getName]
-  } elseif { [$master isCore] && ![$master isFiller] && [$master getType] != "CORE_WELLTAP" } {
+  } elseif { [$master isCore] && ![$master isFiller] && ![string match TAPCELL* [$master getName]] } {
     incr standard_cells
     if { [string match ICG* [$master getName]] } {
       incr clock_gates
@@ -38,7 +38,7 @@ foreach corner $::env(CORNERS) {
       puts "pnr $corner $min_max has no timed path"
       exit 1
     }
-    set slack [expr {min([join [lmap end $ends { $end slack }] ,]) * 1e12}]
+    set slack [expr {[tcl::mathfunc::min {*}[lmap end $ends { $end slack }]] * 1e12}]
     set tns [expr {[sta::total_negative_slack_scene_cmd $corner $min_max] * 1e12}]
     puts [format "pnr %s %s worst_slack %.1f ps tns %.1f ps" $corner $min_max $slack $tns]
     if { $slack < 0 } {
@@ -48,7 +48,7 @@ foreach corner $::env(CORNERS) {
 }
 
 # placement legality and, once routed, router violations
-if { [catch { check_placement -verbose } message] } {
+if { [catch { check_placement } message] } {
   puts "pnr check_placement failed: $message"
   set failed 1
 }
