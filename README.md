@@ -58,7 +58,7 @@ The test command, which CI runs, is
 make lint elab test mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on every shipped build: the default, without FP32 (`DDB_NO_FP32`), without the backup parent (`DDB_NO_BACKUP`), with both left out, and the layout size of 64 groups and 16 members (`DDB_SIZE_PNR`). `make elab` reads every build with Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net. `make test` builds and runs the unit testbenches and the top-level runs marked `ci` in dv/tests.txt, with assertions on and Verilator's random initial state. `make test-full` runs every listed run. `make model` runs the protocol models (needs rumur). `make formal` runs the SymbiYosys proofs of doc/formal.rst, about 19 minutes. `make mutants` applies each deliberate test bug of dv/mutants/mutants.tsv to a copy of the tree and runs the test named for it. `make synth` synthesizes the full default build with the OpenROAD flow for ASAP7 and reports cells and slow-corner slack.
+`make lint` runs Verilator `-Wall` and slang on every shipped build: the default, without FP32 (`DDB_NO_FP32`), without the backup parent (`DDB_NO_BACKUP`), with both left out, and the layout size of 64 groups and 16 members (`DDB_SIZE_PNR`). `make elab` reads every build with Yosys and fails on a latch, a combinational loop, an undriven or a multiply driven net. `make test` builds and runs the unit testbenches and the top-level runs marked `ci` in dv/tests.txt, with assertions on and Verilator's random initial state. `make test-full` runs every listed run. `make model` runs the protocol models (needs rumur). `make formal` runs the SymbiYosys proofs of doc/formal.rst, about 19 minutes. `make mutants` applies each deliberate test bug of dv/mutants/mutants.tsv to a copy of the tree and runs the test named for it. `make synth` synthesizes the full default build with the OpenROAD flow for ASAP7, prints the cells of every unit against its budget, names the macros it leaves out and reports the slow-corner slack. It fails when the total is over 60,000 cells, the slack is negative, or a report or an expected macro is missing. `make pnr` takes the pnr build through the OpenROAD flow at the slow and fast corners and fails on negative slack, an illegal placement or a router violation. `PNR_STAGE=cts` stops it after clock-tree synthesis, and `DDB_TOP=ddb_result_table` lays out the result and fold table alone, at `DDB_SIZE=full` with its register-file macro.
 
 ## Measured results
 
@@ -67,11 +67,28 @@ make lint elab test mutants
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
 | Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 88 cycles over random episodes, 76 for a burst of all members of a leaf, 95 when every leaf completes in the same cycle | at most 120 | `make latency` |
 | Mean latency rise with one flit in 1,000 corrupted, 200 episodes each way, every episode completed once | 1.3 % (mean 85.4 against 84.3 cycles, 22 of about 40,900 flits corrupted) | at most 15 % | `make corruption` |
-| Standard cells of the default build, SRAM excluded | 117,680 | at most 60,000 | `make synth` |
+| Standard cells of the default build, SRAM excluded | 117,435 | at most 60,000 | `make synth` |
 | Worst setup slack at the slow corner, after synthesis, without wires | +584 ps | at least 0 ps at 3,000 ps | `make synth` |
+| Worst setup and hold slack of the pnr build after clock-tree synthesis, slow corner | +68.7 ps, +49.9 ps | at least 0 ps | `make pnr PNR_STAGE=cts` |
+| Worst setup and hold slack of the pnr build after clock-tree synthesis, fast corner | +1,393 ps, +0.6 ps | at least 0 ps | `make pnr PNR_STAGE=cts` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 
-The synthesis slack leaves out the paths from the reset synchronizer, because that net is unbuffered before placement. No layout has been run.
+The synthesis slack leaves out the paths from the reset synchronizer, because that net is unbuffered before placement. The table below gives the cells of each unit from the same run. The group table macro (fakeram7_256x256) is left out of the count. The result and fold table was not yet part of the hub in this run, so its macro (fakeregfile_128x64) was missing and `make synth` failed on that check.
+
+| Unit | Cells | Budget |
+| --- | --- | --- |
+| Each child link (4) | 7,703 to 7,764 | 5,200 |
+| Parent and backup links | 11,371 | 7,800 |
+| Arrival port with the member state | 29,478 | 6,000 |
+| Fold sequencer with the FP32 adder | 22,349 | 5,000 |
+| Engine with ALU, update and port map | 8,241 | 6,500 |
+| Event scheduler | 6,705 | 3,500 |
+| Configuration registers | 4,045 | 3,500 |
+| Release fan-out | 2,257 | 2,000 |
+| Timeout, failover and reconfiguration | 1,669 | 2,500 |
+| Top level | 447 | 1,000 |
+
+The layout runs stopped after clock-tree synthesis, and nothing has been routed. The hub was taken through floorplan, placement and clock-tree synthesis at the pnr size before the result and fold table was wired into it, so that run contains the group table macro (fakeram7_64x256) but no clock gate. It ran before the 10 ps hold repair margin was added to the configuration. It has 96,184 standard cells after clock-tree synthesis, 10,505 of them hold buffers. The worst hold violations before repair (-445 ps) were on paths from input ports, whose minimum delay of 60 ps does not include the clock insertion delay. The result and fold table was laid out alone to the same stage at both sizes, and both runs passed every check of `make pnr` at both corners. At the pnr size it contains 32 row clock gates (ICGx1_ASAP7_75t_R) and 7,695 standard cells, and at the full size the fakeregfile_128x64 macro and 1,123 standard cells.
 
 `make mutants` tries the 30 deliberate test bugs of dv/mutants/mutants.tsv, drawn across the units with half in control logic. 24 are caught by the test named for them, 4 are proved equivalent to the design by eqy, and 2 are waived with their reasons in the table.
 
@@ -79,11 +96,11 @@ The synthesis slack leaves out the paths from the reset synchronizer, because th
 
 Each line is a missed target, a feature not yet built or a failing test, with its reason.
 
-- Area: the default build synthesizes to 117,680 standard cells against a target of 60,000 (`make synth`). Two rounds of rework brought the member registers from 43,000 to 25,000 cells and each link from 9,500 to 7,500. The fold sequencer with its four contexts is 22,000 cells. Every stored bit needs a flop and a select cell in this library, and the read multiplexers and fan-out buffering come on top, so the target needs fewer stored bits (fewer fold contexts, narrower link stores) rather than cheaper logic.
+- Area: the default build synthesizes to 117,435 standard cells against a target of 60,000 (`make synth`). Two rounds of rework brought the member registers from 43,000 to 25,000 cells and each link from 9,500 to 7,500. The fold sequencer with its four contexts is 22,000 cells. Every stored bit needs a flop and a select cell in this library, and the read multiplexers and fan-out buffering come on top, so the target needs fewer stored bits (fewer fold contexts, narrower link stores) rather than cheaper logic.
 - FADD latency: the fold sequencer takes 14 cycles after the last member at a 64-member hub and 7 after the last child (`make unit`, fold testbench), against the plan's six and three adder latencies (12 and 6 cycles). The 120-cycle tree bound has not been measured with FADD, and the latency test runs NONE and ADD only.
 - At most three FADD episodes can be open at one hub. A local arrival that would open a fourth is refused with OUT_REF_FOLD, and software must retry it.
 - A quiesce of a non-root group whose subtree is complete is refused, and software must retry it after the release. Only one group drains at a time, and the drain waits for every job and flit queued when it starts, those of other groups included.
 - The link replay model (`make model`, model link) fails: a flit left over from an abandoned bring-up can bring the peer up and be accepted with a stale sequence number and credit. The TRAIN flit needs a training-run field to close it. The tree and engine models pass.
 - In the parent pair, a sequenced flit that arrives on the unrouted port across a route change can be delivered with body words it never received. The unrouted port is not held down, so this can happen at a failover or a software route change.
 - The formal proofs are bounded, at depths of 16 to 40 cycles, except the CRC lemma, and they cover neither bring-up under corruption nor FADD episodes. `make formal` runs all six in about 19 minutes and is not run in CI. The same properties run as bound SVA in the engine and link testbenches.
-- No layout has been run (`make pnr` does not exist yet), and there is no coverage target yet.
+- The layout has been taken to clock-tree synthesis only, at the pnr size, and has not been routed. The full build has not been laid out, and there is no coverage target yet.
