@@ -50,8 +50,9 @@ else
 export CORE_UTILIZATION = 45
 endif
 
-# repair hold to 10 ps, because the placement estimate used for repair and the one used for
-# sign-off differ by a few femtoseconds on the input-port paths that set the worst hold slack
+# Hold is repaired to a 10 ps margin, because with no margin the report after repair found
+# the worst input-port hold paths a few tens of femtoseconds short.
 export HOLD_SLACK_MARGIN = 10
+
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2

@@ -54,7 +54,13 @@ if { [catch { check_placement } message] } {
 }
 if { $stage == "6_final" } {
   set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
-  set violations [expr {[file exists $drc_report] ? [exec grep -c violation $drc_report] : 0}]
+  if { ![file exists $drc_report] } {
+    puts "pnr no router report $drc_report"
+    exit 1
+  }
+  set handle [open $drc_report]
+  set violations [regexp -all {violation type} [read $handle]]
+  close $handle
   puts "pnr router_violations $violations"
   if { $violations > 0 } {
     set failed 1
