@@ -73,7 +73,7 @@ make lint elab test mutants
 
 The synthesis slack leaves out the paths from the reset synchronizer, because that net is unbuffered before placement. No layout has been run.
 
-`make mutants` tries the 30 deliberate test bugs of dv/mutants/mutants.tsv, drawn across the units with half in control logic. 24 are caught by the test named for them, 4 are proved equivalent to the design by eqy, and 2 are waived with their reasons in the table.
+`make mutants` tries the 30 deliberate test bugs of dv/mutants/mutants.tsv, drawn across the units with half in control logic. 26 are caught by the test named for them, 3 are proved equivalent to the design by eqy, and 1 is waived with its reason in the table.
 
 ## Known issues
 
