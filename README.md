@@ -91,7 +91,7 @@ The synthesis slack leaves out the paths from the reset synchronizer, because th
 
 The layout runs stopped after clock-tree synthesis, and nothing has been routed. The hub was taken through floorplan, placement and clock-tree synthesis at the pnr size before the result and fold table was wired into it, so that run contains the group table macro (fakeram7_64x256) but no clock gate. It ran before the 10 ps hold repair margin was added to the configuration. It has 96,184 standard cells after clock-tree synthesis, 10,505 of them hold buffers. The worst hold violations before repair (-445 ps) were on paths from input ports, whose minimum delay of 60 ps does not include the clock insertion delay. The result and fold table was laid out alone to the same stage at both sizes, and both runs passed every check of `make pnr` at both corners. At the pnr size it contains 32 row clock gates (ICGx1_ASAP7_75t_R) and 7,695 standard cells, and at the full size the fakeregfile_128x64 macro and 1,123 standard cells.
 
-`make mutants` tries the 30 deliberate test bugs of dv/mutants/mutants.tsv, drawn across the units with half in control logic. 24 are caught by the test named for them, 4 are proved equivalent to the design by eqy, and 2 are waived with their reasons in the table.
+`make mutants` tries the 30 deliberate test bugs of dv/mutants/mutants.tsv, drawn across the units with half in control logic. 26 are caught by the test named for them, 3 are proved equivalent to the design by eqy, and 1 is waived with its reason in the table.
 
 ## Known issues
 
