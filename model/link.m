@@ -7,21 +7,24 @@ const
   OLD_DR07: false;  -- one TRAIN flag, ACTIVE on the peer's aligned flag
   OLD_DR10: false;  -- no NULL while flits are unacknowledged, replays keep old ack and credit
   OLD_DR16: false;  -- last in-order number 0 at ACTIVE
+  OLD_STALE: false; -- any good non-TRAIN flit brings an aligned end up
 
   SEQS: 4;
   REPLAY: 2;
   RX: 2;
   DEPTH: 2;
   LIMIT: 1;
-  PAYLOADS: 4;
+  MESSAGES: 5;  -- per session, enough to wrap the sequence numbers
   ALIGN: 3;  -- good TRAIN flits in a row, more than the wire holds
+  FAULTS: 3;  -- lost or corrupted flits and free link-downs before faults stop
 
 type
   end_t: 0..1;
   seq_t: 0..SEQS-1;
   slot_t: 0..REPLAY;
   occ_t: 0..RX;
-  payload_t: 0..PAYLOADS-1;
+  payload_t: 0..MESSAGES-1;
+  count_t: 0..MESSAGES;
 
   lstate_t: enum { TRAIN, ACTIVE };
   fkind_t: enum { F_TRAIN, F_NULL, F_NAK, F_DATA };
@@ -51,6 +54,7 @@ type
     seen: boolean;
     peer_run: boolean;
     acked: boolean;
+    peer_up: boolean;
     -- transmit side
     next_seq: seq_t;
     ack_seen: seq_t;
@@ -60,7 +64,7 @@ type
     buffer: array [0..REPLAY-1] of payload_t;
     buffer_ack: array [0..REPLAY-1] of seq_t;
     buffer_credit: array [0..REPLAY-1] of seq_t;
-    next_payload: payload_t;
+    next_payload: count_t;
     -- receive side
     last: seq_t;
     occupancy: occ_t;
@@ -68,13 +72,14 @@ type
     owed: boolean;
     nak_owed: boolean;
     nak_sent: boolean;
-    expect: payload_t;
+    expect: count_t;
   end;
 
 var
   link: array [end_t] of end_rec_t;
   wire: array [end_t] of channel_t;  -- wire[x] carries flits from x
   calm: boolean;
+  faults: 0..FAULTS;
   downs: array [end_t] of 0..1;
   -- an end that went down sends TRAIN for at least eight flit times before it
   -- can be aligned again, and not all of those flits are lost, so the peer
@@ -139,13 +144,13 @@ begin
   end;
 end;
 
-procedure go_active(x: end_t);
+procedure go_active(x: end_t; up: boolean);
 begin
   alias e: link[x] do
     e.state := ACTIVE;
+    e.peer_up := up | OLD_STALE;
     undefine e.train_run;
     undefine e.trained;
-    undefine e.peer_run;
     undefine e.acked;
     e.next_seq := 0;
     e.ack_seen := SEQS - 1;
@@ -173,6 +178,13 @@ begin
   f.ack := link[x].last;
   f.credit := link[x].freed;
   link[x].owed := false;
+end;
+
+-- NULL and NAK name the peer's training run that this end came up against
+procedure stamp_run(x: end_t; var f: flit_t);
+begin
+  stamp(x, f);
+  if !OLD_STALE then f.echo := link[x].peer_run; end;
 end;
 
 procedure take_ack(x: end_t; a: seq_t);
@@ -233,7 +245,12 @@ begin
       -- a TRAIN that saw this run aligned is a straggler from the bring-up,
       -- so only another TRAIN takes an ACTIVE end down
       if e.state = ACTIVE then
-        if !OLD_DR01 & !(f.aligned & f.seen & f.echo = run[x]) then go_train(x); end;
+        if f.aligned & f.seen & f.echo = run[x] then
+          -- the peer is still training, so it is owed a NULL
+          if !OLD_STALE then e.owed := true; end;
+        elsif !OLD_DR01 then
+          go_train(x);
+        end;
       else
         -- alignment counts only after this end has sent a TRAIN of its own,
         -- and the peer's flag is taken from its latest TRAIN
@@ -243,7 +260,7 @@ begin
         if f.aligned then e.peer_run := f.run; else undefine e.peer_run; end;
         e.acked := f.seen & f.echo = run[x];
         if e.aligned & heard[x] & (OLD_DR07 ? f.aligned : (f.aligned & e.acked)) then
-          go_active(x);
+          go_active(x, false);
         end;
       end;
       return;
@@ -252,8 +269,12 @@ begin
     if e.state = TRAIN then
       if !e.aligned then e.train_run := 0; end;
       if !e.aligned | !e.seen | !heard[x] | OLD_DR07 then return; end;
-      go_active(x);
+      -- a flit left over from an abandoned bring-up must not bring the end up, so only a
+      -- NULL or NAK that names this run does
+      if !OLD_STALE & (f.kind = F_DATA | f.echo != run[x]) then return; end;
+      go_active(x, true);
     end;
+    e.peer_up := true;
 
     take_ack(x, f.ack);
     if e.state != ACTIVE then return; end;
@@ -268,7 +289,7 @@ begin
         if f.payload != e.expect then error "flit delivered out of order, lost or twice"; end;
         e.occupancy := e.occupancy + 1;
         e.last := f.seq;
-        e.expect := (e.expect + 1) % PAYLOADS;
+        e.expect := e.expect + 1;
         e.nak_sent := false;
         e.owed := true;
       elsif modsub(e.last, f.seq) < REPLAY then
@@ -284,6 +305,7 @@ end;
 startstate
 begin
   calm := false;
+  faults := 0;
   for x: end_t do
     undefine link[x];
     link[x].state := TRAIN;
@@ -318,14 +340,17 @@ ruleset x: end_t do
   begin
     undefine f;
     f.kind := F_NAK;
-    stamp(x, f);
+    stamp_run(x, f);
     link[x].nak_owed := false;
     link[x].nak_sent := true;
     push(x, f);
   end;
 
+  -- an end that came up on a TRAIN holds new flits until the peer is heard to be up, because
+  -- the peer drops them while it trains
   rule "send new flit"
-    link[x].state = ACTIVE & link[x].resend = unacked(x)
+    link[x].state = ACTIVE & link[x].peer_up & link[x].next_payload < MESSAGES
+    & link[x].resend = unacked(x)
     & unacked(x) < REPLAY & outstanding(x) < RX & room(x)
   ==>
   var f: flit_t;
@@ -341,7 +366,7 @@ ruleset x: end_t do
         e.buffer_ack[unacked(x)] := f.ack;
         e.buffer_credit[unacked(x)] := f.credit;
       end;
-      e.next_payload := (e.next_payload + 1) % PAYLOADS;
+      e.next_payload := e.next_payload + 1;
       e.next_seq := (e.next_seq + 1) % SEQS;
       e.resend := unacked(x);
       push(x, f);
@@ -376,18 +401,30 @@ ruleset x: end_t do
   begin
     undefine f;
     f.kind := F_NULL;
-    stamp(x, f);
+    stamp_run(x, f);
     push(x, f);
   end;
 
-  -- once faults stop, the timer is longer than any round trip
+  -- before faults stop, an early expiry counts as a fault, and after that the timer is longer
+  -- than any round trip
   rule "replay timer expires"
     link[x].state = ACTIVE & unacked(x) > 0 & link[x].resend = unacked(x)
     & (calm -> (wire[0].count = 0 & wire[1].count = 0
                 & (link[1-x].state = ACTIVE -> !link[1-x].owed & !link[1-x].nak_owed)))
+    & (!calm -> faults < FAULTS)
   ==>
   begin
+    if !calm then faults := faults + 1; end;
     replay(x);
+  end;
+
+  -- a lost NULL can strand a credit or the first word after bring-up, and only the keep-alive
+  -- recovers it
+  rule "keep-alive interval ends"
+    calm & link[x].state = ACTIVE & !link[x].owed & wire[0].count = 0 & wire[1].count = 0
+  ==>
+  begin
+    link[x].owed := true;
   end;
 
   rule "receiver frees an entry"
@@ -410,25 +447,28 @@ ruleset x: end_t do
   end;
 
   rule "flit is lost"
-    !calm & wire[1-x].count > 0
+    !calm & wire[1-x].count > 0 & faults < FAULTS
   ==>
   begin
+    faults := faults + 1;
     pop(1-x);
   end;
 
   rule "flit arrives corrupted"
-    !calm & wire[1-x].count > 0
+    !calm & wire[1-x].count > 0 & faults < FAULTS
   ==>
   begin
+    faults := faults + 1;
     pop(1-x);
     if link[x].state = ACTIVE & !link[x].nak_sent then link[x].nak_owed := true; end;
     if link[x].state = TRAIN & !link[x].aligned then link[x].train_run := 0; end;
   end;
 
   rule "silence or retrain takes the end down"
-    !calm & link[x].state = ACTIVE
+    !calm & link[x].state = ACTIVE & faults < FAULTS
   ==>
   begin
+    faults := faults + 1;
     go_train(x);
   end;
 end;
@@ -454,5 +494,11 @@ invariant "credits are conserved"
            = link[1-x].occupancy + modsub(link[x].next_seq, (link[1-x].last + 1) % SEQS))
   end;
 
-liveness "bring-up completes once faults stop"
-  calm & link[0].state = ACTIVE & link[1].state = ACTIVE;
+function finished(x: end_t): boolean;
+begin
+  if link[x].state != ACTIVE | link[1-x].state != ACTIVE then return false; end;
+  return link[x].next_payload = MESSAGES & unacked(x) = 0 & link[1-x].expect = MESSAGES;
+end;
+
+liveness "bring-up and traffic complete once faults stop"
+  calm & forall x: end_t do finished(x) end;

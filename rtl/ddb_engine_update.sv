@@ -273,14 +273,20 @@ module ddb_engine_update
           end
           CMD_QUIESCE: begin
             // a subtree that is complete waits for its release, so the command is refused and
-            // software retries; an empty group never completes and is aborted like an open one
+            // the reconfiguration unit retries; an empty group never completes and is aborted
+            // like an open one
             if ((entry_i.state == GS_ACTIVE) && ((entry_i.counter != '0) || (reload_i == '0))) begin
               cmd_ok_o = 1'b1;
               quiesce = 1'b1;
               abort = 1'b1;
               abort_cause = CAUSE_RECONFIG;
+            end else if (entry_i.state == GS_ABORTED) begin
+              cmd_ok_o = 1'b1;
+              write_o = 1'b1;
+              entry_o.state = GS_QUIESCING;
             end else if (entry_i.state == GS_QUIESCING) begin
-              // only the drain sends this, because software's quiesce is refused while one runs
+              // only the drain sends this, because the reconfiguration unit answers software's
+              // quiesce of a group that it holds
               cmd_ok_o = 1'b1;
               write_o = 1'b1;
               entry_o.state = GS_QUIESCED;

@@ -36,6 +36,9 @@ module ddb_link
   logic activate;
   logic aligned;
   logic seen_aligned;
+  logic session;
+  logic peer_session;
+  logic peer_up;
   logic retry_exceeded;
   logic peer_valid;
   logic [SEQ_W-1:0] peer_ack;
@@ -83,6 +86,9 @@ module ddb_link
       .activate_o      (activate),
       .aligned_o       (aligned),
       .seen_aligned_o  (seen_aligned),
+      .session_o       (session),
+      .peer_session_o  (peer_session),
+      .peer_up_o       (peer_up),
       .down_o          (down_o),
       .peer_valid_o    (peer_valid),
       .peer_ack_o      (peer_ack),
@@ -105,6 +111,9 @@ module ddb_link
       .link_up_i       (phy_link_up_i),
       .aligned_i       (aligned),
       .seen_aligned_i  (seen_aligned),
+      .session_i       (session),
+      .peer_session_i  (peer_session),
+      .peer_up_i       (peer_up),
       .tx_valid_i      (tx_valid_i),
       .tx_msg_i        (tx_msg_i),
       .tx_ready_o      (tx_ready_o),

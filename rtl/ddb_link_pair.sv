@@ -56,6 +56,9 @@ module ddb_link_pair
   logic [PAIR-1:0] activate;
   logic [PAIR-1:0] aligned;
   logic [PAIR-1:0] seen_aligned;
+  logic [PAIR-1:0] session;
+  logic [PAIR-1:0] peer_session;
+  logic [PAIR-1:0] peer_up;
   logic [PAIR-1:0] retry_exceeded;
   logic [PAIR-1:0] peer_valid;
   logic [PAIR-1:0][SEQ_W-1:0] peer_ack;
@@ -104,6 +107,9 @@ module ddb_link_pair
         .activate_o      (activate[port]),
         .aligned_o       (aligned[port]),
         .seen_aligned_o  (seen_aligned[port]),
+        .session_o       (session[port]),
+        .peer_session_o  (peer_session[port]),
+        .peer_up_o       (peer_up[port]),
         .down_o          (down_o[port]),
         .peer_valid_o    (peer_valid[port]),
         .peer_ack_o      (peer_ack[port]),
@@ -126,6 +132,9 @@ module ddb_link_pair
         .link_up_i       (phy_link_up_i[port]),
         .aligned_i       (aligned[port]),
         .seen_aligned_i  (seen_aligned[port]),
+        .session_i       (session[port]),
+        .peer_session_i  (peer_session[port]),
+        .peer_up_i       (peer_up[port]),
         .tx_valid_i      (tx_valid_i[port]),
         .tx_msg_i        (tx_msg_i[port]),
         .tx_ready_o      (tx_ready_o[port]),

@@ -32,6 +32,9 @@ module ddb_link_rx
     output logic                           activate_o,
     output logic                           aligned_o,
     output logic                           seen_aligned_o,
+    output logic                           session_o,
+    output logic                           peer_session_o,
+    output logic                           peer_up_o,
     output logic                           down_o,
     output logic                           peer_valid_o,
     output logic        [       SEQ_W-1:0] peer_ack_o,
@@ -60,12 +63,15 @@ module ddb_link_rx
   logic [BEAT_W-1:0] position_d, position_q;
   logic marker_d, marker_q;
   logic room_d, room_q;
-  logic [1:0] flags_d, flags_q;
+  logic [TRAIN_FLAGS-1:0] flags_d, flags_q;
   flit_hdr_t header_d, header_q;
   logic [RUN_W-1:0] run_d, run_q;
   logic [MISS_W-1:0] miss_d, miss_q;
   logic aligned_d, aligned_q;
   logic seen_d, seen_q;
+  logic session_q;
+  logic peer_session_d, peer_session_q;
+  logic peer_up_d, peer_up_q;
   logic [SEQ_W-1:0] write_d, write_q;
   logic [SEQ_W-1:0] read_d, read_q;
   logic [RX_DEPTH-1:0] read_row_d, read_row_q;
@@ -133,8 +139,7 @@ module ddb_link_rx
   assign position_d = beat ? position + BEAT_W'(1) : position;
   assign marker_d = (beat && (position == BEAT_LOW)) ? is_marker : marker_q;
   assign room_d = (beat && (position == BEAT_LOW)) ? !full : room_q;
-  assign flags_d = (beat && (position == BEAT_HIGH)) ?
-      {phy_rx_data_i[TRAIN_SEEN_ALIGNED], phy_rx_data_i[TRAIN_ALIGNED]} : flags_q;
+  assign flags_d = (beat && (position == BEAT_HIGH)) ? phy_rx_data_i[TRAIN_FLAGS-1:0] : flags_q;
   assign header_d = (beat && (position == BEAT_HEADER)) ? header_beat : header_q;
 
   // flit decode on the crc beat
@@ -152,7 +157,7 @@ module ddb_link_rx
   assign resync = beat && hunting && is_marker && (position_q != BEAT_LOW);
   assign good = flit_end && (crc == phy_rx_data_i) && (header_q.ftype <= FLIT_ABORT);
   assign good_train = good && (header_q.ftype == FLIT_TRAIN) && marker_q;
-  assign train_both = flags_q == 2'b11;
+  assign train_both = flags_q[TRAIN_ALIGNED] && flags_q[TRAIN_SEEN_ALIGNED];
   assign sequenced = (header_q.ftype == FLIT_ARRIVE) || (header_q.ftype == FLIT_RELEASE) ||
       (header_q.ftype == FLIT_ABORT);
   assign seq_distance = header_q.seq - write_q;
@@ -161,18 +166,25 @@ module ddb_link_rx
 
   // bring-up
   logic good_other;
+  logic echoed;
+  logic straggler;
   logic hold;
   logic activate;
   logic [RUN_W-1:0] run_next;
 
   assign good_other = good && (header_q.ftype != FLIT_TRAIN);
+  assign echoed = flags_q[TRAIN_ECHO] == session_q;
+  // the far end keeps sending this TRAIN until it hears a NULL or NAK of ours
+  assign straggler = good_train && train_both && echoed;
   assign run_next = (run_q == ALIGN_RUN) ? run_q : run_q + RUN_W'(1);
   // a hold wins over activation, because the state goes down and a flit committed in that
   // cycle would leave an entry in the buffer of a link that is down
   assign hold = !phy_link_up_i || !cfg_i.enable || cfg_i.hold_down || retrain_i;
+  // a sequenced flit never brings the port up, and a NULL or NAK does only if it echoes this
+  // session, because flits of an abandoned bring-up can still be on the wire
   assign activate = (state_q == LINK_TRAIN) && !hold &&
-      ((good_train && train_both && (aligned_q || (run_next == ALIGN_RUN))) ||
-       (good_other && aligned_q));
+      ((straggler && (aligned_q || (run_next == ALIGN_RUN))) ||
+       (good_other && !sequenced && echoed && aligned_q && seen_q));
 
   // once aligned, only a run of bad flits restarts the search, so that corruption alone does
   // not undo training
@@ -181,6 +193,7 @@ module ddb_link_rx
     miss_d = miss_q;
     aligned_d = aligned_q;
     seen_d = seen_q;
+    peer_session_d = peer_session_q;
     if (state_q == LINK_TRAIN) begin
       if (resync || (flit_end && !good_train && !good_other)) begin
         run_d  = '0;
@@ -193,6 +206,9 @@ module ddb_link_rx
         miss_d = '0;
         aligned_d = aligned_q || (run_next == ALIGN_RUN);
         seen_d = flags_q[TRAIN_ALIGNED];
+        if (flags_q[TRAIN_ALIGNED]) begin
+          peer_session_d = flags_q[TRAIN_SESSION];
+        end
       end else if (good_other && !aligned_q) begin
         run_d = '0;
       end
@@ -223,7 +239,7 @@ module ddb_link_rx
   assign peer_nak_o = header_q.ftype == FLIT_NAK;
   assign local_ack_o = write_q - SEQ_W'(1);
   assign local_credit_o = read_q;
-  assign ack_again_o = activate || (active && good_train && train_both) ||
+  assign ack_again_o = activate || (active && straggler) ||
       (handle && good_other && sequenced && duplicate);
 
   // link state
@@ -232,7 +248,7 @@ module ddb_link_rx
   logic fall;
 
   assign idle_expired = (cfg_i.idle_down != '0) && (idle_q >= cfg_i.idle_down);
-  assign peer_restart = good_train && !train_both;
+  assign peer_restart = good_train && !straggler;
   assign fall = hold || retry_exceeded_i || peer_restart || idle_expired;
 
   always_comb begin
@@ -259,6 +275,22 @@ module ddb_link_rx
   end
 
   assign down_d = active && fall;
+
+  // sequenced flits wait until the far end is known to be active
+  assign peer_up_d = (activate || active) && (peer_up_q || good_other);
+
+  // the session bit changes at every fall, so the far end can tell this bring-up from the last
+  logic session_next;
+
+  assign session_next = ((state_q != LINK_DOWN) && (state_d == LINK_DOWN)) ? !session_q : session_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      session_q <= 1'b0;
+    end else begin
+      session_q <= session_next;
+    end
+  end
 
   always_comb begin
     idle_d = '0;
@@ -298,6 +330,8 @@ module ddb_link_rx
       miss_q <= '0;
       aligned_q <= 1'b0;
       seen_q <= 1'b0;
+      peer_session_q <= 1'b0;
+      peer_up_q <= 1'b0;
       write_q <= '0;
       read_q <= '0;
       read_row_q <= RX_DEPTH'(1);
@@ -309,6 +343,8 @@ module ddb_link_rx
       miss_q <= '0;
       aligned_q <= 1'b0;
       seen_q <= 1'b0;
+      peer_session_q <= 1'b0;
+      peer_up_q <= 1'b0;
       write_q <= '0;
       read_q <= '0;
       read_row_q <= RX_DEPTH'(1);
@@ -320,6 +356,8 @@ module ddb_link_rx
       miss_q <= miss_d;
       aligned_q <= aligned_d;
       seen_q <= seen_d;
+      peer_session_q <= peer_session_d;
+      peer_up_q <= peer_up_d;
       write_q <= write_d;
       read_q <= read_d;
       read_row_q <= read_row_d;
@@ -337,6 +375,9 @@ module ddb_link_rx
   assign activate_o = activate;
   assign aligned_o = aligned_q;
   assign seen_aligned_o = seen_q;
+  assign session_o = session_q;
+  assign peer_session_o = peer_session_q;
+  assign peer_up_o = peer_up_q;
   assign down_o = down_q;
   assign crc_errors_o = crc_errors_q;
 
@@ -354,6 +395,8 @@ module ddb_link_rx
   `DDB_ASSERT(rx_down_after_active, down_o |-> (state_q == LINK_DOWN) && $past(active))
   `DDB_ASSERT(rx_down_one_cycle, down_o |=> !down_o)
   `DDB_ASSERT(rx_active_needs_alignment, activate |-> aligned_d)
+  `DDB_ASSERT(rx_active_on_own_session, activate |-> echoed && !sequenced)
+  `DDB_ASSERT(rx_peer_up_only_active, peer_up_q |-> active)
   `DDB_ASSERT_KNOWN(rx_state_known, state_q)
   `DDB_ASSERT_KNOWN(rx_valid_known, rx_valid_o)
   `DDB_ASSERT(rx_msg_known, rx_valid_o |-> !$isunknown(rx_msg_o))

@@ -19,6 +19,9 @@ module ddb_link_tx
     input  logic                         link_up_i,
     input  logic                         aligned_i,
     input  logic                         seen_aligned_i,
+    input  logic                         session_i,
+    input  logic                         peer_session_i,
+    input  logic                         peer_up_i,
     input  logic                         tx_valid_i,
     input  msg_t                         tx_msg_i,
     output logic                         tx_ready_o,
@@ -100,7 +103,8 @@ module ddb_link_tx
   assign credit_used = high_q - credit_q;
   assign full = used == SEQ_W'(REPLAY_DEPTH);
   assign blocked = credit_used == SEQ_W'(RX_DEPTH);
-  assign seq_eligible = carry && (send_q != tail_q) && ((send_q != high_q) || !blocked);
+  assign seq_eligible = carry && peer_up_i && (send_q != tail_q) &&
+      ((send_q != high_q) || !blocked);
 
   // admission into the replay store
   assign accept = tx_valid_i && carry && !full;
@@ -175,6 +179,7 @@ module ddb_link_tx
   logic [PHY_W-1:0] crc;
   flit_hdr_t header;
   logic [PHY_W-1:0] train_flags;
+  logic [PHY_W-1:0] echo_flags;
   logic header_load;
 
   always_comb begin
@@ -202,6 +207,13 @@ module ddb_link_tx
     train_flags = '0;
     train_flags[TRAIN_ALIGNED] = aligned_i;
     train_flags[TRAIN_SEEN_ALIGNED] = seen_aligned_i;
+    train_flags[TRAIN_SESSION] = session_i;
+    train_flags[TRAIN_ECHO] = seen_aligned_i && peer_session_i;
+  end
+
+  always_comb begin
+    echo_flags = '0;
+    echo_flags[TRAIN_ECHO] = peer_session_i;
   end
 
   always_comb begin
@@ -219,7 +231,7 @@ module ddb_link_tx
           unique case (next_kind)
             KIND_TRAIN: beat_d = train_flags;
             KIND_SEQ: beat_d = store_rd_msg_i.operand[DATA_W-1:PHY_W];
-            default: beat_d = '0;
+            default: beat_d = echo_flags;
           endcase
         end
         BEAT_HEADER: beat_d = header;

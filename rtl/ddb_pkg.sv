@@ -293,9 +293,12 @@ package ddb_pkg;
     logic [DATA_W-1:0] operand;
   } flit_body_t;
 
-  // TRAIN flags in beat 1
+  // TRAIN flags in beat 1; NULL and NAK carry only the echo
   localparam int unsigned TRAIN_ALIGNED = 0;
   localparam int unsigned TRAIN_SEEN_ALIGNED = 1;
+  localparam int unsigned TRAIN_SESSION = 2;
+  localparam int unsigned TRAIN_ECHO = 3;
+  localparam int unsigned TRAIN_FLAGS = 4;
 
   // a sequenced message as units hand it to and take it from a link
   typedef struct packed {

@@ -38,11 +38,16 @@ module ddb_reconfig
     output logic busy_o
 );
 
-  typedef enum logic [1:0] {
-    PATH_IDLE   = 2'd0,
-    PATH_ENGINE = 2'd1,
-    PATH_DRAIN  = 2'd2,
-    PATH_REFUSE = 2'd3
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS);
+  localparam int unsigned RETRY_W = 5;
+
+  typedef enum logic [2:0] {
+    PATH_IDLE   = 3'd0,
+    PATH_ENGINE = 3'd1,
+    PATH_DRAIN  = 3'd2,
+    PATH_KNOWN  = 3'd3,
+    PATH_RETRY  = 3'd4
   } path_e;
 
   typedef enum logic [2:0] {
@@ -54,64 +59,141 @@ module ddb_reconfig
     DRAIN_WAIT  = 3'd5
   } drain_e;
 
+  // a quiesce stays in its slot from acceptance until the group is QUIESCED
+  typedef enum logic [1:0] {
+    SLOT_FREE  = 2'd0,
+    SLOT_WAIT  = 2'd1,
+    SLOT_READY = 2'd2,
+    SLOT_DRAIN = 2'd3
+  } slot_state_e;
+
+  typedef struct packed {
+    slot_state_e             state;
+    logic [GROUP_W-1:0]      group;
+    logic [NUM_CHILDREN-1:0] child_mask;
+    logic                    root;
+  } slot_t;
+
   // command path
-  path_e                              path_q;
-  path_e                              path_d;
-  logic                               issued_quiesce_q;
-  logic   [  GROUP_W-1:0]             issued_group_q;
-  logic                               present_drain;
-  logic                               present_csr;
-  logic                               refuse;
-  logic                               start;
-  logic                               finish;
-  event_t                             drain_event;
+  path_e                                 path_q;
+  path_e                                 path_d;
+  logic                                  issued_quiesce_q;
+  logic   [     GROUP_W-1:0]             issued_group_q;
+  logic                                  present_drain;
+  logic                                  present_retry;
+  logic                                  present_known;
+  logic                                  present_csr;
+  logic                                  csr_quiesce;
+  logic                                  hold_csr;
+  logic                                  accepted;
+  logic                                  waiting;
+  logic                                  start;
+  logic                                  finish;
+  event_t                                drain_event;
+  event_t                                retry_event;
+
+  // quiesce slots
+  slot_t  [       SLOTS-1:0]             slot_q;
+  slot_t  [       SLOTS-1:0]             slot_d;
+  logic   [       SLOTS-1:0]             slot_free;
+  logic   [       SLOTS-1:0]             slot_ready;
+  logic   [       SLOTS-1:0]             slot_known;
+  logic   [SLOT_INDEX_W-1:0]             free_index;
+  logic   [SLOT_INDEX_W-1:0]             ready_index;
+  logic   [SLOT_INDEX_W-1:0]             retry_index_q;
+  logic   [SLOT_INDEX_W-1:0]             issued_slot_q;
+  logic   [SLOT_INDEX_W-1:0]             drain_slot_q;
+  logic   [     RETRY_W-1:0]             retry_timer_q;
+  logic                                  retry_due;
 
   // drain
-  drain_e                             drain_q;
-  drain_e                             drain_d;
-  logic   [  GROUP_W-1:0]             group_q;
-  logic   [   PORT_W-1:0]             parent_port;
-  logic   [NUM_PORTS-1:0]             map_q;
-  logic   [NUM_PORTS-1:0]             map_d;
-  logic   [NUM_PORTS-1:0]             lost_q;
-  logic   [NUM_PORTS-1:0]             ports_left_q;
-  logic   [NUM_PORTS-1:0]             ports_left_d;
-  logic   [ FOLD_CTX-1:0]             fold_left_q;
-  logic   [ FOLD_CTX-1:0]             fold_left_d;
-  logic   [ FOLD_CTX-1:0]             fold_group_match;
-  logic   [ FOLD_CTX-1:0]             fold_start_match;
-  logic   [DJ_FREE_W-1:0]             jobs_used;
-  logic   [DJ_FREE_W-1:0]             jobs_after_q;
-  logic   [DJ_FREE_W-1:0]             jobs_after_d;
-  logic                               jobs_done;
-  logic   [NUM_PORTS-1:0][SLOT_W-1:0] flits_used;
-  logic   [NUM_PORTS-1:0][SLOT_W-1:0] flits_after_q;
-  logic   [NUM_PORTS-1:0][SLOT_W-1:0] flits_after_d;
-  logic   [NUM_PORTS-1:0]             port_done;
+  drain_e                                drain_q;
+  drain_e                                drain_d;
+  logic   [     GROUP_W-1:0]             group_q;
+  logic   [      PORT_W-1:0]             parent_port;
+  logic   [   NUM_PORTS-1:0]             map_q;
+  logic   [   NUM_PORTS-1:0]             map_d;
+  logic   [   NUM_PORTS-1:0]             lost_q;
+  logic   [   NUM_PORTS-1:0]             ports_left_q;
+  logic   [   NUM_PORTS-1:0]             ports_left_d;
+  logic   [    FOLD_CTX-1:0]             fold_left_q;
+  logic   [    FOLD_CTX-1:0]             fold_left_d;
+  logic   [    FOLD_CTX-1:0]             fold_group_match;
+  logic   [    FOLD_CTX-1:0]             fold_start_match;
+  logic   [   DJ_FREE_W-1:0]             jobs_used;
+  logic   [   DJ_FREE_W-1:0]             jobs_after_q;
+  logic   [   DJ_FREE_W-1:0]             jobs_after_d;
+  logic                                  jobs_done;
+  logic   [   NUM_PORTS-1:0][SLOT_W-1:0] flits_used;
+  logic   [   NUM_PORTS-1:0][SLOT_W-1:0] flits_after_q;
+  logic   [   NUM_PORTS-1:0][SLOT_W-1:0] flits_after_d;
+  logic   [   NUM_PORTS-1:0]             port_done;
 
-  // command path: one command at the engine at a time, from software or from the drain
-  assign present_drain = (path_q == PATH_IDLE) && (drain_q == DRAIN_ISSUE);
-  assign refuse = (path_q == PATH_IDLE) && !present_drain && csr_cmd_valid_i &&
-      (csr_cmd_event_i.cmd == CMD_QUIESCE) && busy_o;
-  assign present_csr = (path_q == PATH_IDLE) && !present_drain && csr_cmd_valid_i && !refuse;
+  // slot lookup
+  always_comb begin
+    free_index  = '0;
+    ready_index = '0;
+    for (int i = SLOTS - 1; i >= 0; i--) begin
+      slot_free[i]  = slot_q[i].state == SLOT_FREE;
+      slot_ready[i] = slot_q[i].state == SLOT_READY;
+      slot_known[i] = !slot_free[i] && (slot_q[i].group == csr_cmd_event_i.group);
+      if (slot_free[i]) begin
+        free_index = SLOT_INDEX_W'(i);
+      end
+      if (slot_ready[i]) begin
+        ready_index = SLOT_INDEX_W'(i);
+      end
+    end
+  end
+
+  // command path: one command at the engine at a time. Software goes first, the drain's final
+  // command next, and a retry of a quiesce that waits for its release goes last.
+  assign csr_quiesce = csr_cmd_valid_i && (csr_cmd_event_i.cmd == CMD_QUIESCE);
+  // a quiesce of a group already in a slot is answered here, because the engine would take
+  // a second quiesce of a QUIESCING group for the drain's final command
+  assign present_known = (path_q == PATH_IDLE) && csr_quiesce && |slot_known;
+  // with every slot taken, a new quiesce waits for one to free instead of being refused
+  assign hold_csr = csr_quiesce && !(|slot_free);
+  assign present_csr = (path_q == PATH_IDLE) && csr_cmd_valid_i && !present_known && !hold_csr;
+  assign present_drain = (path_q == PATH_IDLE) && !present_csr && !present_known &&
+      (drain_q == DRAIN_ISSUE);
+  assign retry_due = retry_timer_q == '1;
+  assign present_retry = (path_q == PATH_IDLE) && !present_csr && !present_known &&
+      !present_drain && retry_due && (slot_q[retry_index_q].state == SLOT_WAIT);
 
   always_comb begin
     drain_event = '0;
     drain_event.kind = EV_CMD;
     drain_event.group = group_q;
     drain_event.cmd = CMD_QUIESCE;
+    retry_event = drain_event;
+    retry_event.group = slot_q[retry_index_q].group;
   end
 
-  assign cmd_valid_o = present_drain || present_csr;
-  assign cmd_event_o = present_drain ? drain_event : csr_cmd_event_i;
-  assign csr_cmd_pop_o = refuse || (present_csr && cmd_pop_i);
+  assign cmd_valid_o = present_csr || present_drain || present_retry;
+  always_comb begin
+    cmd_event_o = csr_cmd_event_i;
+    if (present_drain) begin
+      cmd_event_o = drain_event;
+    end else if (present_retry) begin
+      cmd_event_o = retry_event;
+    end
+  end
+  assign csr_cmd_pop_o = present_known || (present_csr && cmd_pop_i);
 
-  assign csr_resp_valid_o = ((path_q == PATH_ENGINE) && cmd_resp_valid_i) ||
-      (path_q == PATH_REFUSE);
+  // a refused quiesce of an ACTIVE group means that its subtree is complete and waits for its
+  // release, so software is told OKAY and the slot retries until the release or an abort
+  assign waiting = !cmd_resp_i.ok && (cmd_resp_i.entry.state == GS_ACTIVE);
+  assign accepted = cmd_resp_i.ok && (cmd_resp_i.entry.state == GS_QUIESCING);
+
+  assign csr_resp_valid_o = ((path_q == PATH_ENGINE) && cmd_resp_valid_i) || (path_q == PATH_KNOWN);
   always_comb begin
     csr_resp_o = cmd_resp_i;
-    if (path_q == PATH_REFUSE) begin
+    if (path_q == PATH_KNOWN) begin
       csr_resp_o = '0;
+      csr_resp_o.ok = 1'b1;
+    end else if (issued_quiesce_q && waiting) begin
+      csr_resp_o.ok = 1'b1;
     end
   end
 
@@ -119,15 +201,17 @@ module ddb_reconfig
     path_d = path_q;
     unique case (path_q)
       PATH_IDLE: begin
-        if (present_drain && cmd_pop_i) begin
-          path_d = PATH_DRAIN;
+        if (present_known) begin
+          path_d = PATH_KNOWN;
         end else if (present_csr && cmd_pop_i) begin
           path_d = PATH_ENGINE;
-        end else if (refuse) begin
-          path_d = PATH_REFUSE;
+        end else if (present_drain && cmd_pop_i) begin
+          path_d = PATH_DRAIN;
+        end else if (present_retry && cmd_pop_i) begin
+          path_d = PATH_RETRY;
         end
       end
-      PATH_ENGINE, PATH_DRAIN: begin
+      PATH_ENGINE, PATH_DRAIN, PATH_RETRY: begin
         if (cmd_resp_valid_i) begin
           path_d = PATH_IDLE;
         end
@@ -136,7 +220,6 @@ module ddb_reconfig
     endcase
   end
 
-  assign start  = (path_q == PATH_ENGINE) && cmd_resp_valid_i && cmd_resp_i.ok && issued_quiesce_q;
   assign finish = (path_q == PATH_DRAIN) && cmd_resp_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -144,11 +227,74 @@ module ddb_reconfig
       path_q <= PATH_IDLE;
       issued_quiesce_q <= 1'b0;
       issued_group_q <= '0;
+      issued_slot_q <= '0;
     end else begin
       path_q <= path_d;
       if (present_csr && cmd_pop_i) begin
         issued_quiesce_q <= csr_cmd_event_i.cmd == CMD_QUIESCE;
         issued_group_q   <= csr_cmd_event_i.group;
+        issued_slot_q    <= free_index;
+      end else if (present_retry && cmd_pop_i) begin
+        issued_quiesce_q <= 1'b0;
+        issued_group_q   <= slot_q[retry_index_q].group;
+        issued_slot_q    <= retry_index_q;
+      end
+    end
+  end
+
+  // quiesce slots
+  logic                    answer;
+  logic                    drain_pick;
+  logic [SLOT_INDEX_W-1:0] answer_slot;
+
+  assign answer = cmd_resp_valid_i && (((path_q == PATH_ENGINE) && issued_quiesce_q) ||
+      (path_q == PATH_RETRY));
+  assign answer_slot = issued_slot_q;
+  assign drain_pick = (drain_q == DRAIN_IDLE) && |slot_ready;
+  assign start = drain_pick;
+
+  always_comb begin
+    slot_d = slot_q;
+    if (answer) begin
+      slot_d[answer_slot].group = issued_group_q;
+      slot_d[answer_slot].child_mask = cmd_resp_i.entry.child_mask;
+      slot_d[answer_slot].root = cmd_resp_i.entry.root;
+      if (accepted) begin
+        slot_d[answer_slot].state = SLOT_READY;
+      end else if (waiting) begin
+        slot_d[answer_slot].state = SLOT_WAIT;
+      end else begin
+        slot_d[answer_slot].state = SLOT_FREE;
+      end
+    end
+    if (drain_pick) begin
+      slot_d[ready_index].state = SLOT_DRAIN;
+    end
+    if (finish) begin
+      slot_d[drain_slot_q].state = SLOT_FREE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q <= '0;
+      retry_index_q <= '0;
+      retry_timer_q <= '0;
+      drain_slot_q <= '0;
+    end else begin
+      slot_q <= slot_d;
+      if (drain_pick) begin
+        drain_slot_q <= ready_index;
+      end
+
+      // retries are paced, so that a waiting quiesce takes few engine slots
+      if (present_retry && cmd_pop_i) begin
+        retry_timer_q <= '0;
+        retry_index_q <= retry_index_q + SLOT_INDEX_W'(1);
+      end else if (!retry_due) begin
+        retry_timer_q <= retry_timer_q + RETRY_W'(1);
+      end else if (slot_q[retry_index_q].state != SLOT_WAIT) begin
+        retry_index_q <= retry_index_q + SLOT_INDEX_W'(1);
       end
     end
   end
@@ -158,8 +304,8 @@ module ddb_reconfig
 
   always_comb begin
     map_d = '0;
-    map_d[NUM_CHILDREN-1:0] = cmd_resp_i.entry.child_mask;
-    if (!cmd_resp_i.entry.root) begin
+    map_d[NUM_CHILDREN-1:0] = slot_q[ready_index].child_mask;
+    if (!slot_q[ready_index].root) begin
       map_d[parent_port] = 1'b1;
     end
   end
@@ -168,7 +314,7 @@ module ddb_reconfig
   always_comb begin
     for (int c = 0; c < FOLD_CTX; c++) begin
       fold_group_match[c] = fold_ctx_valid_i[c] && (fold_ctx_group_i[c] == group_q);
-      fold_start_match[c] = fold_ctx_valid_i[c] && (fold_ctx_group_i[c] == issued_group_q);
+      fold_start_match[c] = fold_ctx_valid_i[c] && (fold_ctx_group_i[c] == slot_q[ready_index].group);
     end
   end
 
@@ -248,14 +394,14 @@ module ddb_reconfig
       fold_left_q <= fold_left_d;
       ports_left_q <= ports_left_d;
       if (start) begin
-        group_q <= issued_group_q;
+        group_q <= slot_q[ready_index].group;
         map_q   <= map_d;
       end
 
       // a port that goes down or retrains has dropped its flits, so it counts as drained
       if (start) begin
         lost_q <= '0;
-      end else if (busy_o) begin
+      end else if (drain_q != DRAIN_IDLE) begin
         lost_q <= lost_q | ~link_active_i | link_down_i;
       end
 
@@ -265,21 +411,25 @@ module ddb_reconfig
     end
   end
 
-  assign busy_o = drain_q != DRAIN_IDLE;
+  assign busy_o = (drain_q != DRAIN_IDLE) || !(&slot_free);
 
   // checks
   `DDB_ASSERT(a_pop_valid, cmd_pop_i |-> cmd_valid_o)
   `DDB_ASSERT(a_cmd_kind, cmd_valid_o |-> (cmd_event_o.kind == EV_CMD))
   `DDB_ASSERT(a_resp_expected, cmd_resp_valid_i |-> (path_q inside {PATH_ENGINE, PATH_DRAIN}))
-  `DDB_ASSERT(a_refuse_quiesce, refuse |-> (csr_cmd_event_i.cmd == CMD_QUIESCE))
   `DDB_ASSERT(a_one_drain, start |-> (drain_q == DRAIN_IDLE))
-  `DDB_ASSERT(a_start_quiescing, start |-> (cmd_resp_i.entry.state == GS_QUIESCING))
+  `DDB_ASSERT(a_slot_for_quiesce, (present_csr && csr_quiesce) |-> |slot_free)
+  `DDB_ASSERT(
+      a_answer_slot_free,
+      (present_csr && csr_quiesce && cmd_pop_i) |=> (slot_q[issued_slot_q].state == SLOT_FREE))
+  `DDB_ASSERT(a_drain_slot, (drain_q != DRAIN_IDLE) |-> (slot_q[drain_slot_q].state == SLOT_DRAIN))
   `DDB_ASSERT(a_finish_quiesced,
               finish |-> (cmd_resp_i.ok && (cmd_resp_i.entry.state == GS_QUIESCED)))
   `DDB_ASSERT(a_finish_waited, finish |-> (drain_q == DRAIN_WAIT))
   `DDB_ASSERT(a_drain_issue_held, (drain_q == DRAIN_ISSUE) |-> (path_q != PATH_DRAIN))
   `DDB_ASSERT_KNOWN(a_known_outputs, {cmd_valid_o, csr_cmd_pop_o, csr_resp_valid_o, busy_o})
-  `DDB_COVER(c_refused, refuse)
+  `DDB_COVER(c_waits_for_release, answer && waiting)
+  `DDB_COVER(c_two_quiesced, $countones(~slot_free) > 1)
   `DDB_COVER(c_port_lost, (drain_q == DRAIN_LINKS) && |(ports_left_q & lost_q))
   `DDB_COVER(c_wait_acks, (drain_q == DRAIN_LINKS) && |(ports_left_q & ~port_done))
 
