@@ -9,6 +9,7 @@ import zlib
 MAX_WORDS = 4
 TRAIN_MARKER = 0xD0B57A1E
 FLIT_TRAIN = 1
+TRAIN_FLAGS = 4  # aligned, seen aligned, session, echo
 RANDOM_VECTORS = 200
 
 
@@ -31,7 +32,7 @@ def main():
         [0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF],
         [0x04030201, 0x08070605, 0x0C0B0A09],
     ]
-    for flags in range(4):
+    for flags in range(1 << TRAIN_FLAGS):
         vectors.append([TRAIN_MARKER, flags, FLIT_TRAIN << 28])
     for _ in range(RANDOM_VECTORS):
         count = rng.choice([1, 2, 3, 3, 3, 4])
