@@ -857,6 +857,92 @@ module tb_link;
     report_traffic();
   endtask
 
+  // sessions: a message accepted before its sender went down must not be delivered in a
+  // session that the receiver started after that link-down
+  longint unsigned active_since[ENDS];
+  longint unsigned accept_cycle[ENDS][int unsigned];
+  longint unsigned down_cycles[ENDS][$];
+  bit check_sessions = 1'b0;
+  int unsigned stale_checked = 0;
+
+  always @(posedge clk) begin
+    for (int e = 0; e < ENDS; e++) begin
+      if (status[e].state == LINK_ACTIVE && status_seen[e].state != LINK_ACTIVE) begin
+        active_since[e] = cycle;
+      end
+      if (down[e] && rst_n[e]) begin
+        down_cycles[e].push_back(cycle);
+      end
+      if (tx_valid[e] && tx_ready[e] && status[e].state == LINK_ACTIVE) begin
+        accept_cycle[e][board[e].id_of(tx_msg[e])] = cycle;
+      end
+      if (check_sessions && rx_valid[e] && rx_pop[e]) begin
+        int unsigned id;
+        int unsigned sender;
+        sender = PARTNER[e];
+        id = board[sender].id_of(rx_msg[e]);
+        stale_checked++;
+        foreach (down_cycles[sender][index]) begin
+          if (down_cycles[sender][index] > accept_cycle[sender][id] &&
+              down_cycles[sender][index] < active_since[e]) begin
+            $fatal(1, "%s: message %0d of a session that ended at cycle %0d delivered in a session from cycle %0d",
+                   test_name, id, down_cycles[sender][index], active_since[e]);
+          end
+        end
+      end
+    end
+  end
+
+  // B comes up first, because its receive wire is short, and sends into a long wire to A.
+  // B then retrains before A has heard anything but B's TRAINs, so the flits of B's abandoned
+  // session reach A while A, aligned, still trains.
+  task automatic test_stale_session();
+    int unsigned waited;
+    start_test("link_stale_session", 40000);
+    for (int e = 0; e < ENDS; e++) begin
+      down_cycles[e].delete();
+      accept_cycle[e].delete();
+      active_since[e] = 0;
+    end
+    check_sessions = 1'b1;
+    stale_checked = 0;
+    g_end[END_B].u_phy.delay = 60;
+    source_mode[END_B] = MODE_SATURATE;
+    link_up[END_A] = 1'b1;
+    link_up[END_B] = 1'b1;
+    waited = 0;
+    while (status[END_B].state != LINK_ACTIVE) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 2000) begin
+        $fatal(1, "%s: end B not active", test_name);
+      end
+    end
+    if (status[END_A].state == LINK_ACTIVE) begin
+      $fatal(1, "%s: end A came up first, so the case is not reached", test_name);
+    end
+    wait_cycles(12);
+    retrain[END_B] = 1'b1;
+    wait_cycles(2);
+    retrain[END_B] = 1'b0;
+    source_mode[END_B] = MODE_OFF;
+    wait_cycles(300);
+    wait_active(3000);
+    source_mode[END_A] = MODE_RANDOM;
+    source_mode[END_B] = MODE_RANDOM;
+    source_percent[END_A] = 30;
+    source_percent[END_B] = 30;
+    wait_cycles(600);
+    drain(2000);
+    if (!both_active() || board[END_A].delivered == 0 || board[END_B].delivered == 0) begin
+      $fatal(1, "%s: no traffic after the second bring-up", test_name);
+    end
+    check_sessions = 1'b0;
+    $display("  %0d deliveries checked against the sessions, downs %0d %0d", stale_checked,
+             down_count[END_A], down_count[END_B]);
+    report_traffic();
+  endtask
+
   // offer one message and time its first beat on the wire and its arrival at the far end
   task automatic time_message(output int unsigned first_beat, output int unsigned arrival);
     longint unsigned offered;
@@ -1057,7 +1143,8 @@ module tb_link;
           "link_one_way_down",
           "link_retrain",
           "link_latency",
-          "link_pair_failover"
+          "link_pair_failover",
+          "link_stale_session"
       };
     end else begin
       list = '{test_name};
@@ -1075,6 +1162,7 @@ module tb_link;
         "link_retrain": test_retrain();
         "link_latency": test_latency();
         "link_pair_failover": test_pair_failover();
+        "link_stale_session": test_stale_session();
         default: $fatal(1, "unknown test %s", list[index]);
       endcase
       $display("PASS %s", list[index]);
