@@ -976,8 +976,8 @@ Identification and status
        left the engine (four cycles after the last visit is granted).
    * -
      - [3]
-     - Reconfiguration drain running. Set from an accepted CMD_QUIESCE until
-       the group is QUIESCED.
+     - Quiesce in progress. Set from an accepted CMD_QUIESCE until every
+       group accepted so far is QUIESCED, including the wait for a release.
    * - REG_ROUTE
      - [0]
      - Parent route. Reads 0 and ignores writes when BACKUP_EN is 0.
@@ -1221,8 +1221,7 @@ the operator's identity. A reload keeps the epoch and the sense.
      - DISABLED
    * - CMD_QUIESCE
      - 5
-     - State other than ACTIVE, a non-root group whose subtree is complete,
-       or a drain running on any group
+     - State DISABLED or QUIESCED
      - QUIESCING, then QUIESCED. See `Reconfiguration`_
    * - CMD_REENABLE
      - 6
@@ -1314,14 +1313,19 @@ RECONFIG as in rule 5 of the `Tree protocol`_. Counted members get
 OUT_ABORT_RECONFIG, the epoch advances by one, the sense becomes 0 and ABORT
 is sent to every neighbour of the group. The group enters QUIESCING instead
 of ABORTED, and the B response of the REG_GCMD write is OKAY. A group with
-member_mask and child_mask both 0 is treated as incomplete.
+member_mask and child_mask both 0 is treated as incomplete. An ABORTED group
+enters QUIESCING at once, with no further abort.
 
 A non-root group whose subtree is complete is waiting for its release. Its
-quiesce is refused with SLVERR and changes nothing, so the release still
-reaches every child. Software retries, and the retry finds the next episode
-incomplete once the release or an abort has arrived. Only one group drains
-at a time. A CMD_QUIESCE written while REG_STATUS bit 3 is set is refused
-with SLVERR, whatever its group.
+quiesce is accepted with OKAY and changes nothing yet, so the release still
+reaches every child. The hub repeats the quiesce on the group every 32
+cycles at most, in an engine slot that no other command wants. The first
+repeat after the release finds the next episode incomplete and aborts it as
+above, and the first repeat after an abort finds the group ABORTED. Either
+way the group then enters QUIESCING. A local arrival counted between the
+release and that repeat gets OUT_ABORT_RECONFIG. If software moves the
+group out of ACTIVE and ABORTED before then (CMD_DISABLE after an abort),
+the quiesce is dropped.
 
 While the group is QUIESCING, local arrivals are refused with
 OUT_REF_QUIESCED. The hub then drains the group. It waits until its fold
@@ -1329,10 +1333,19 @@ work has ended, the fan-out jobs queued at that point have left, and the
 flits queued on the ports of the group's map (the child ports of child_mask
 and, for a non-root group, the parent port of the current route) have been
 acknowledged. A port that goes down or retrains during the drain counts as
-drained. The group is then QUIESCED and REG_STATUS bit 3 clears. CMD_WRITE
-and CMD_SET_EPOCH may rewrite it, and CMD_REENABLE reloads the episode and
-returns it to ACTIVE. The drain itself takes one engine slot, for the event
-that writes QUIESCED, so the other groups run at full rate throughout.
+drained. The group is then QUIESCED. CMD_WRITE and CMD_SET_EPOCH may
+rewrite it, and CMD_REENABLE reloads the episode and returns it to ACTIVE.
+The drain itself takes one engine slot, for the event that writes QUIESCED,
+so the other groups run at full rate throughout.
+
+Up to four quiesces can be in progress at once, each waiting for its
+release, waiting to drain or draining. One group drains at a time, in the
+order in which the groups entered QUIESCING, and the others stay QUIESCING
+until their turn. A quiesce is never refused because another one is in
+progress. A CMD_QUIESCE of a group that is already in progress is answered
+OKAY and changes nothing. When four are in progress, the REG_GCMD write of a
+fifth quiesce is held, with no B response, until one of them is QUIESCED.
+REG_STATUS bit 3 is set while any quiesce is in progress.
 
 The neighbours of a quiesced hub receive ABORT and end in ABORTED with cause
 REMOTE. To change a tree, software quiesces one hub of the group, rewrites
@@ -1504,13 +1517,13 @@ A flit is four 32-bit beats, sent beat 0 first.
      - Content
    * - NULL
      - 0
-     - seq 0, current ack and credit. Every other field and the operand are
-       0.
+     - seq 0, current ack and credit. Beat 1 bit 3 is the echo (see
+       `Bring-up`_). Every other field and bit of the operand is 0.
    * - TRAIN
      - 1
-     - Beat 0 is TRAIN_MARKER (0xD0B57A1E). Beat 1 bit 0 is "I am aligned"
-       and bit 1 is "I have seen you aligned", other bits 0. Every header
-       field but ftype is 0, ack and credit included.
+     - Beat 0 is TRAIN_MARKER (0xD0B57A1E). Beat 1 carries the flags below,
+       other bits 0. Every header field but ftype is 0, ack and credit
+       included.
    * - NAK
      - 2
      - As NULL. ack carries the last sequence number received in order.
@@ -1529,6 +1542,27 @@ A flit is four 32-bit beats, sent beat 0 first.
 
 Codes 6 to 15 are not used. A flit with an unused code is handled as a flit
 with a bad CRC. The receiver does not check the op field.
+
+.. list-table:: TRAIN beat 1
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Bit
+     - Name
+     - Meaning
+   * - 0
+     - aligned
+     - The sender's receiver is aligned.
+   * - 1
+     - seen aligned
+     - The sender has received a good TRAIN with bit 0 set in this session.
+   * - 2
+     - session
+     - The sender's session bit. It toggles every time the port goes DOWN.
+   * - 3
+     - echo
+     - The session bit of the far end's latest TRAIN with bit 0 set. It is 0
+       while bit 1 is 0.
 
 CRC
 ---
@@ -1562,8 +1596,8 @@ credit 2, operand 0x0123456789ABCDEF.
      - 0x73445AF2
      - CRC over bytes EF CD AB 89 67 45 23 01 F2 15 AB 32
 
-A TRAIN flit with both flags set has beat 3 at 0x6D91E439, and one with both
-flags clear at 0xE31EE3DA.
+A TRAIN flit with both flags set and session and echo 0 has beat 3 at
+0x6D91E439, and one with every flag clear at 0xE31EE3DA.
 
 Link protocol
 =============
@@ -1597,14 +1631,31 @@ Bring-up starts when the port is enabled, not held down and
    flit.
 2. The port sends "I am aligned" once its receiver is aligned, and "I have
    seen you aligned" once it has received a good TRAIN with "I am aligned"
-   set.
-3. The port goes ACTIVE when it receives a good TRAIN with both flags set,
-   or, once aligned, any good NULL or sequenced flit. Its next sequence
-   number is 0, its last in-order number is 15 (none), it holds eight
-   credits and its freed count is 0. The flit that completes bring-up is
-   then handled as in ACTIVE.
-4. The first flit sent in ACTIVE is a NULL unless a sequenced flit is ready.
-   It takes the far end to ACTIVE if it is still in TRAIN.
+   set. Each TRAIN also carries the port's session bit and echoes the
+   session bit of the far end's latest aligned TRAIN.
+3. The port goes ACTIVE when it receives a good TRAIN with both flags set
+   whose echo equals its own session bit, or, once aligned and having seen
+   the far end aligned, a good NULL or NAK whose echo equals its own
+   session bit. A sequenced flit never completes bring-up. Its next
+   sequence number is 0, its last in-order number is 15 (none), it holds
+   eight credits and its freed count is 0. The flit that completes bring-up
+   is then handled as in ACTIVE.
+4. A NULL is owed at ACTIVE. Every NULL and NAK carries, as its echo, the
+   session bit of the far end against which the port came up. The NULL
+   takes the far end to ACTIVE if it is still in TRAIN.
+5. A port that came up on a TRAIN sends no new sequenced flit until it has
+   received a good non-TRAIN flit, because the far end may still be in
+   TRAIN and would drop it. Until then it sends only NULL and NAK, and a
+   TRAIN with both flags set and its own session echoed, received while
+   ACTIVE, makes another NULL owed.
+
+A session ends when either port goes DOWN, and the session bit tells the far
+end that it has. Flits of an abandoned session can still be on the wire
+when the next bring-up starts. A TRAIN of the old session echoes the wrong
+bit, and a sequenced flit cannot bring the port up, so none of them is
+accepted into the new session. REG_KEEPALIVE must not be 0 on a link that
+can lose flits, because a lost NULL can hold both the first sequenced flit
+of a session and a returned credit until the next keep-alive NULL.
 
 Sequencing and acknowledgment
 -----------------------------
@@ -1674,9 +1725,9 @@ A link leaves ACTIVE or TRAIN and goes DOWN on any of these causes:
 * REG_RETRY_LIMIT replays without progress, as above,
 * a retrain written to REG_LINK_CTRL,
 * enable cleared or the port held down,
-* a good TRAIN that does not have both flags set, received while ACTIVE (a
-  TRAIN with both flags set is dropped, because the far end sends it until
-  it sees the first non-TRAIN flit),
+* a good TRAIN received while ACTIVE, unless it has both flags set and
+  echoes the port's session bit (such a TRAIN is dropped, because the far
+  end sends it until it sees the first non-TRAIN flit),
 * no good flit received for REG_IDLE_DOWN cycles while ACTIVE.
 
 Because a port that is down sends only TRAIN with cleared flags, a fault at
@@ -1878,11 +1929,11 @@ register or port.
      - The member is untouched, because the abort matches only the aborted
        epoch.
    * - Quiesce and a release travelling down
-     - A quiesce of a group whose subtree is complete is refused with SLVERR.
-       The release reaches every child, and a quiesce after it aborts the
-       next episode.
+     - A quiesce of a group whose subtree is complete is accepted and waits.
+       The release reaches every child, and the group is then quiesced,
+       aborting the next episode.
    * - Quiesce while another group drains
-     - Refused with SLVERR. Commands other than CMD_QUIESCE are executed.
+     - Accepted. The group enters QUIESCING and drains after the first.
    * - Link loss during a reconfiguration drain
      - The port counts as drained.
    * - Two arrivals of one member
