@@ -1149,6 +1149,85 @@ task automatic test_reconfig_incomplete();
   check_all_groups();
 endtask
 
+// Two quiesces written back to back. The second one reaches the hub while the first group
+// drains, which busy traffic on a third group keeps long enough, and must be accepted and
+// drained after it.
+task automatic test_reconfig_two_groups();
+  localparam int ROUNDS = 12;
+  bit used[NUM_GROUPS];
+  int members[$];
+  int busy_members[$];
+  logic [NUM_MEMBERS-1:0] first_mask;
+  logic [NUM_MEMBERS-1:0] second_mask;
+  logic [NUM_MEMBERS-1:0] busy_mask = '0;
+  int quiet[4];
+  int first;
+  int second;
+  int g_busy;
+  int overlaps = 0;
+  bit watch = 1;
+  bit ok;
+  logic [1:0] resp_first;
+  logic [1:0] resp_second;
+  gcfg_t cfg;
+  boot();
+  shuffle_members(members);
+  for (int k = 0; k < NUM_MEMBERS / 2; k++) busy_members.push_back(members.pop_front());
+  foreach (busy_members[k]) busy_mask[busy_members[k]] = 1'b1;
+  g_busy = random_group(used);
+  env.configure(0, g_busy, root_cfg(busy_mask, OP_ADD, 4'h3));
+  foreach (busy_members[k]) spawn_member(busy_members[k], g_busy, 200, 4, 2);
+  foreach (quiet[k]) quiet[k] = members.pop_front();
+  first_mask = '0;
+  second_mask = '0;
+  first_mask[quiet[0]] = 1'b1;
+  first_mask[quiet[1]] = 1'b1;
+  second_mask[quiet[2]] = 1'b1;
+  second_mask[quiet[3]] = 1'b1;
+
+  fork
+    while (watch) begin
+      @(posedge clk);
+      if (u_hub0.u_hub.u_reconfig.csr_cmd_pop_o &&
+          (u_hub0.u_hub.u_reconfig.csr_cmd_event_i.group == GROUP_W'(second)) &&
+          (u_hub0.u_hub.u_reconfig.drain_q != '0)) begin
+        overlaps++;
+      end
+    end
+  join_none
+
+  for (int round = 0; round < ROUNDS; round++) begin
+    first  = random_group(used);
+    second = random_group(used);
+    cfg = root_cfg(first_mask, OP_XOR, 4'h4);
+    env.configure(0, first, cfg);
+    cfg = root_cfg(second_mask, OP_XOR, 4'h4);
+    env.configure(0, second, cfg);
+    env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(first)}, resp_first);
+    env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(second)}, resp_second);
+    env.check(resp_first == AXI_OKAY, $sformatf("round %0d: first quiesce refused", round));
+    env.check(resp_second == AXI_OKAY, $sformatf("round %0d: second quiesce refused", round));
+    ok = env.model.command(0, first, CMD_QUIESCE, cfg, env.cycle);
+    env.check(ok, "model refuses the first quiesce");
+    ok = env.model.command(0, second, CMD_QUIESCE, cfg, env.cycle);
+    env.check(ok, "model refuses the second quiesce");
+    env.wait_drain(0);
+    env.check_group(0, first);
+    env.check_group(0, second);
+
+    env.group_cmd(0, first, CMD_REENABLE);
+    env.group_cmd(0, second, CMD_REENABLE);
+  end
+
+  // the last pair completes an episode after the re-enable
+  foreach (quiet[k]) spawn_member(quiet[k], (k < 2) ? first : second, 1, 4, 2);
+  wait_workers();
+  watch = 0;
+  env.check(overlaps > 0, "no second quiesce arrived while the first group drained");
+  $display("  %0d of %0d second quiesces arrived during the first drain", overlaps, ROUNDS);
+  check_all_groups();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "reset_and_init": test_reset_and_init();
@@ -1169,6 +1248,7 @@ task automatic run_test(string name);
     "abort_queued_arrivals": test_abort_queued_arrivals();
     "hub_reset_mid_traffic": test_hub_reset_mid_traffic();
     "reconfig_incomplete": test_reconfig_incomplete();
+    "reconfig_two_groups": test_reconfig_two_groups();
     default: $fatal(1, "FAIL %s: no such test in tb_hub1", name);
   endcase
 endtask
