@@ -35,10 +35,11 @@ obtained with ``rumur --threads 1``, which is how the times below were taken.
      - 128 s (82 s on 8 threads)
      - no error
    * - ``link.m``
-     - 2 ends, 2-bit sequence numbers, 2 replay entries, 2 credits
-     - 1,192,560 when the error is found
-     - 22 s to the error
-     - fails (open finding)
+     - 2 ends, 2-bit sequence numbers, 2 replay entries, 2 credits, wires of
+       2 flits, 3 messages per session, 1 fault
+     - 3,886,281
+     - 177 s on 8 threads (see below)
+     - no error
    * - ``engine.m``
      - 2 groups, 3 members, 1 child, root hub
      - 2,248
@@ -229,16 +230,28 @@ Link replay
 ratio that makes go-back-N correct: 2-bit sequence numbers over a 2-entry
 replay buffer and 2 receive credits, the same ratio as 4 bits over 8 entries.
 Credits are a cumulative count modulo 4 and ack is the last in-order number,
-which is 3 (none) at ACTIVE. Each wire holds two flits in order. At delivery a
-flit can be lost or corrupted in either direction, which covers a loss at any
-place in the wire. The replay timer may expire at any step while flits are
-unacknowledged, and an ACTIVE end may go down at any step (silence, retrain).
-Once a step named "faults stop" has fired, flits are no longer lost or
-corrupted, no end goes down on its own and the replay timer expires only when
-both wires are empty and the peer owes nothing. A ghost payload counter modulo
-4 checks delivery order independently of the sequence numbers. Keep-alive and
-the idle-down timer are covered by the free link-down step and are not
-modelled separately.
+which is 3 (none) at ACTIVE. Each wire holds two flits in order. Each end
+sends three sequenced flits per session, numbered by a ghost payload that
+checks delivery order independently of the sequence numbers. Before the step
+named "faults stop", one fault may occur: a flit lost or corrupted at
+delivery in either direction, an early expiry of the replay timer, or an
+ACTIVE end going down on its own (silence, retrain). Other link-downs (the
+retry limit, a TRAIN received while ACTIVE) are not counted. After faults
+stop, the replay timer and the keep-alive interval expire only when both
+wires are empty and the peer owes nothing. The idle-down timer is covered by
+the free link-down step.
+
+Sequence numbers do not wrap within a session of three flits, so the wrap is
+left to the link testbench. The link time above was taken by ``make model``
+on a shared 8-core machine with a load average near 25, so it is not a
+one-core figure. The fault budget and the message count
+are what keep the run short. With an
+unlimited number of faults or messages the state count grows past 40 million
+without converging. A second configuration, with wires of one flit, an
+alignment run of 2 and two faults, has also been run to completion with no
+error (6,001,588 states). It does not reach the stale-session case, which
+needs a wire that holds a sequenced flit and a TRAIN at once, so the shipped
+configuration is the one above.
 
 .. list-table:: Checks of link.m
    :header-rows: 1
@@ -257,9 +270,10 @@ modelled separately.
        accepted, and never exceed the receive buffer.
    * - link went down twice after faults stopped
      - After faults stop each end goes down at most once.
-   * - bring-up completes once faults stop (liveness)
-     - From every state a state with faults stopped and both ends ACTIVE can be
-       reached.
+   * - bring-up and traffic complete once faults stop (liveness)
+     - From every state a state can be reached in which faults have stopped,
+       both ends are ACTIVE, and each end has sent its three flits, had them
+       acknowledged and received the peer's three.
 
 The model states one assumption: an end that went down does not go ACTIVE
 again before its peer has taken one of its TRAIN flits of the new training
@@ -270,8 +284,10 @@ rates of the two ends, so this is held in a ghost variable.
 Rules added by the model
 ------------------------
 
-The literal bring-up rules failed, and the model now uses these rules. The
-specification must adopt them or replace them.
+The literal bring-up rules failed, and the model uses the rules below
+instead. The specification has adopted them, and the hub calls the run bit
+the session bit. Each ``OLD_`` constant of the model restores the rule that
+failed.
 
 * An end counts good TRAIN flits toward alignment only after it has sent a
   TRAIN of its own in this training run, and it needs more of them in a row
@@ -290,30 +306,22 @@ specification must adopt them or replace them.
   because the peer sent it before it saw this end ACTIVE. Any other TRAIN takes
   the ACTIVE end down. Without this, the TRAIN flits behind the one that
   brought an end up take it down again, and the link flaps with no fault.
-
-Open finding
-------------
-
-The model still fails, after 28 steps and with no flit lost, with ``credit
-returned for a flit that was never sent``. End A goes ACTIVE, sends a DATA flit
-and then goes down (silence or retrain) while end B, aligned, is still
-training. A sends a TRAIN and aligns again on B's TRAIN flits that were already
-on the way, which show B aligned. A's old DATA flit reaches B first and brings
-it up, because B is aligned, and B sends a DATA flit of its own. B then takes
-A's TRAIN and goes down, but its flit is already in the wire. A takes that flit,
-goes ACTIVE on it and accepts it, with a sequence number and a credit count
-from a session that B has abandoned. Data can be lost or duplicated this way.
-The rule "ACTIVE on a good non-TRAIN flit once aligned" cannot tell which
-session a flit belongs to, and the sequenced header has no spare bit for a run
-number. Requiring instead that an end go ACTIVE only after its peer echoed the
-end's own run stalls the bring-up (tried, not kept), because the end that goes
-ACTIVE first sends no more TRAIN flits. This needs a decision before the link
-RTL is signed off.
-
-Until it is made, the ``OLD_DR01``, ``OLD_DR07``, ``OLD_DR10`` and ``OLD_DR16``
-constants all fail (credits not conserved, a second link-down after faults
-stop, a deadlock, and credits not conserved) but show nothing on their own,
-since the base model fails too.
+* NULL and NAK carry, as an echo, the run bit of the peer against which the
+  end came up. A sequenced flit never brings an end up, and a NULL or NAK
+  does only if its echo equals the end's own run bit. Without this, a
+  flit of an abandoned session brings up a peer that is aligned and still
+  training, and is accepted with a sequence number and a credit count from
+  that session (``credit returned for a flit that was never sent``, found
+  with ``OLD_STALE`` set after 35 steps and 255,689 states).
+* An end that came up on a TRAIN sends no new sequenced flit until it has
+  received a good non-TRAIN flit. A TRAIN with both flags set and its own
+  session echoed, received while ACTIVE, makes a NULL owed. Without the hold,
+  the first flits of a session are dropped by a peer that still trains, and
+  each costs a replay against the retry limit, so the link goes down again
+  after faults have stopped.
+* A lost NULL can hold a credit or the first NULL of a session, and only the
+  keep-alive NULL recovers it. Without the keep-alive the model deadlocks
+  with both ends credit-blocked, so REG_KEEPALIVE must not be 0.
 
 Group engine pipeline
 =====================
@@ -402,12 +410,12 @@ Tests from the counterexamples
      - One end goes down while the other is still training
      - the two ends start one new session together
      - the end comes back up on old flags (model, literal rules)
-   * - open link finding
-     - One end goes ACTIVE, sends DATA and goes down while the peer is aligned
-       and still training
+   * - stale session (``link_stale_session``)
+     - One end comes up and retrains while the peer is aligned and still
+       training, with its TRAIN flits and NULL still on a long wire
      - no flit of an abandoned session is accepted
-     - the peer's flit from an abandoned session accepted (model, current
-       rules)
+     - the peer's flit from an abandoned session accepted (model with
+       ``OLD_STALE``, and the hub before the session bit)
    * - forwarding
      - Two members of one group granted on consecutive engine slots
      - counter decremented twice

@@ -14,9 +14,9 @@ const
   RX: 2;
   DEPTH: 2;
   LIMIT: 1;
-  MESSAGES: 5;  -- per session, enough to wrap the sequence numbers
+  MESSAGES: 3;  -- sequenced flits per session
   ALIGN: 3;  -- good TRAIN flits in a row, more than the wire holds
-  FAULTS: 3;  -- lost or corrupted flits and free link-downs before faults stop
+  FAULTS: 1;  -- lost or corrupted flits, early replay timers and free link-downs
 
 type
   end_t: 0..1;
