@@ -1318,8 +1318,9 @@ enters QUIESCING at once, with no further abort.
 
 A non-root group whose subtree is complete is waiting for its release. Its
 quiesce is accepted with OKAY and changes nothing yet, so the release still
-reaches every child. The hub repeats the quiesce on the group every 32
-cycles at most, in an engine slot that no other command wants. The first
+reaches every child. The hub repeats the quiesce on the group, with at
+least 32 cycles between repeats and only when no other group command is
+waiting. The first
 repeat after the release finds the next episode incomplete and aborts it as
 above, and the first repeat after an abort finds the group ABORTED. Either
 way the group then enters QUIESCING. A local arrival counted between the
