@@ -288,9 +288,10 @@ task automatic test_reconfig_link_loss();
   ok = env.model.command(leaf, g, CMD_QUIESCE, cfg, env.cycle);
   env.check(ok && resp == AXI_OKAY, "quiesce at the leaf refused");
 
-  // one drain at a time: a second quiesce is refused and changes nothing
+  // a second quiesce during the drain is accepted and drains after the first
   env.lite[leaf].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g_idle)}, resp);
-  env.check(resp == AXI_SLVERR, "second quiesce accepted during a drain");
+  ok = env.model.command(leaf, g_idle, CMD_QUIESCE, cfg, env.cycle);
+  env.check(ok && resp == AXI_OKAY, "second quiesce refused during a drain");
   env.reg_read(leaf, REG_STATUS, status);
   env.check(status[3], "REG_STATUS drain bit clear during the drain");
   env.wait_drain(leaf);
