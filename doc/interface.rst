@@ -1340,9 +1340,8 @@ The drain itself takes one engine slot, for the event that writes QUIESCED,
 so the other groups run at full rate throughout.
 
 Up to four quiesces can be in progress at once, each waiting for its
-release, waiting to drain or draining. One group drains at a time, in the
-order in which the groups entered QUIESCING, and the others stay QUIESCING
-until their turn. A quiesce is never refused because another one is in
+release, waiting to drain or draining. One group drains at a time, and the
+others stay QUIESCING until their turn. A quiesce is never refused because another one is in
 progress. A CMD_QUIESCE of a group that is already in progress is answered
 OKAY and changes nothing. When four are in progress, the REG_GCMD write of a
 fifth quiesce is held, with no B response, until one of them is QUIESCED.
