@@ -217,8 +217,13 @@ class ddb_model;
         grp[h][g].state = GS_DISABLED;
         return 1;
       end
-      // an open episode is aborted, a complete subtree refuses until its release or abort
+      // an open episode is aborted and an aborted group is taken as it is; a complete subtree
+      // waits for its release or abort, which this model does not follow
       CMD_QUIESCE: begin
+        if (state == GS_ABORTED) begin
+          grp[h][g].state = GS_QUIESCED;
+          return 1;
+        end
         if (state != GS_ACTIVE || grp[h][g].complete) return 0;
         abort_group(h, g, CAUSE_RECONFIG, -1, now);
         // the environment waits for the end of the drain before it goes on
