@@ -414,18 +414,29 @@ Reconfiguration
 ddb_reconfig sits on the command path between ddb_csr and the scheduler's
 command source, which it shares with the drain. It passes one command at a
 time to the engine and routes the answer back to the register block, except
-for its own drain event, whose answer it keeps. A CMD_QUIESCE from software
-while a drain runs is refused by the unit itself, without an engine slot, so
-one group drains at a time.
+for its own drain event and its repeats, whose answers it keeps. Every
+quiesce in progress holds one of four slots, with its group, child_mask and
+root bit and one of the states WAIT (for a release), READY (QUIESCING, not
+yet draining) and DRAIN. A software CMD_QUIESCE takes a free slot and is
+held on the command path while none is free. A CMD_QUIESCE of a group that
+already holds a slot is answered OKAY by the unit without an engine slot,
+because the engine takes a quiesce of a QUIESCING group as the end of its
+drain.
 
 The engine executes CMD_QUIESCE on an ACTIVE group. An episode whose counter
 is not zero, or a group with no sources at all, is aborted with cause
-RECONFIG as for any other abort, and the group is written QUIESCING. A
-non-root group whose counter is zero waits for its release, so the command
-is refused and the entry is left as it is. When the answer of an accepted
-quiesce comes back, the unit takes the group's map from the entry in the
-answer (child_mask, and the parent port of the current route for a non-root
-group) and drains in these steps.
+RECONFIG as for any other abort, and the group is written QUIESCING. An
+ABORTED group is written QUIESCING with no abort. A non-root group whose
+counter is zero waits for its release, so the engine refuses the command and
+leaves the entry as it is. The unit answers software OKAY for such a refusal
+of an ACTIVE group and keeps the slot in WAIT. Once the retry timer has run
+32 cycles, and no software command or drain event wants the command path,
+the unit repeats the quiesce of the next slot in WAIT. A repeat that the
+engine accepts moves the slot to READY, and one refused with the group
+neither ACTIVE nor ABORTED frees it. When no drain runs, the lowest READY
+slot starts one. The unit takes the group's map from the slot (child_mask,
+and the parent port of the current route for a non-root group) and drains
+in these steps.
 
 .. list-table::
    :header-rows: 1
@@ -454,8 +465,9 @@ group) and drains in these steps.
 The steps run one after another so that the links are sampled only after
 the group's last jobs have handed their flits to the child links. The drain
 costs about one link round trip, 32 cycles on a link with 8-cycle PHY
-models. REG_STATUS bit 3 is set from the accepted quiesce until QUIESCED is
-written.
+models. REG_STATUS bit 3 is set while any slot is in use. The fold step
+reads fold_ctx_valid and fold_ctx_group only, so it can follow a change of
+the fold sequencer's context outputs without touching the other steps.
 
 Timeout and sweep
 =================

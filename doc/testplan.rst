@@ -470,6 +470,9 @@ Known issues
   unit testbench only.
 * Failover is built and has its own unit testbench, but the backup link of
   tb_hub5 is not used by any top-level test yet.
-* The reconfiguration tests reconfig_incomplete, reconfig_tree and
-  reconfig_link_loss pass, but a quiesce while a release travels down has no
-  top-level test.
+* The reconfiguration tests reconfig_incomplete, reconfig_two_groups,
+  reconfig_tree and reconfig_link_loss pass, but a quiesce while a release
+  travels down has no top-level test. One hub cannot reach that case,
+  because a non-root group needs a live parent link to complete its subtree
+  and wait, so it belongs to tb_hub5. The reference model of the testbench
+  does not yet follow a quiesce that waits for its release.

@@ -348,6 +348,10 @@ package engine_tb_pkg;
               ok = 1;
               do_abort(e, group, CAUSE_RECONFIG, -1, up_ok, x);
               e.state = GS_QUIESCING;
+            end else if (e.state == GS_ABORTED) begin
+              // an aborted group drains as it is
+              ok = 1;
+              e.state = GS_QUIESCING;
             end else if (e.state == GS_QUIESCING) begin
               // the end of the drain, which only the reconfiguration unit sends
               ok = 1;
