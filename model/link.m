@@ -7,7 +7,7 @@ const
   OLD_DR07: false;  -- one TRAIN flag, ACTIVE on the peer's aligned flag
   OLD_DR10: false;  -- no NULL while flits are unacknowledged, replays keep old ack and credit
   OLD_DR16: false;  -- last in-order number 0 at ACTIVE
-  OLD_STALE: false; -- any good non-TRAIN flit brings an aligned end up
+  OLD_STALE: false; -- any good non-TRAIN flit brings an aligned end up, new flits go at once
 
   SEQS: 4;
   REPLAY: 2;
@@ -418,7 +418,7 @@ ruleset x: end_t do
     replay(x);
   end;
 
-  -- a lost NULL can strand a credit or the first word after bring-up, and only the keep-alive
+  -- a lost NULL can strand a credit or the first NULL of a session, and only the keep-alive
   -- recovers it
   rule "keep-alive interval ends"
     calm & link[x].state = ACTIVE & !link[x].owed & wire[0].count = 0 & wire[1].count = 0
