@@ -983,7 +983,8 @@ task automatic test_quiesce();
                   seen_dj[0].child_ports == 4'b0100 && seen_dj[0].outcome == OUT_ABORT_RECONFIG,
       "abort to the child");
 
-  // refusals in the other states, and an empty group that can never complete
+  // an aborted group is taken as it is, a disabled one refused, and an empty group that can
+  // never complete is aborted
   send_msg(0, FLIT_ABORT, open_group, 4, 0);
   wait_idle();
   clear_seen();
@@ -993,7 +994,9 @@ task automatic test_quiesce();
   send_cmd(empty_group, CMD_READ);
   wait_idle();
   expect_true(seen_cmd.size() == 4, "command count");
-  expect_true(!seen_cmd[0].ok && !seen_cmd[1].ok, "quiesce of an aborted or disabled group");
+  expect_true(seen_cmd[0].ok && seen_cmd[0].entry.state == GS_QUIESCING,
+              "quiesce of an aborted group");
+  expect_true(!seen_cmd[1].ok, "quiesce of a disabled group");
   expect_true(
       seen_cmd[2].ok && seen_cmd[3].entry.state == GS_QUIESCING &&
                   seen_cmd[3].entry.epoch == 6 && !seen_cmd[3].entry.sense,
