@@ -804,3 +804,9 @@ Known issues
 * reconfig_release_in_flight fails. A quiesce of a non-root group whose
   subtree is complete is refused with SLVERR, where it must wait for the
   release and then drain.
+* The reconfiguration tests reconfig_incomplete, reconfig_two_groups,
+  reconfig_tree and reconfig_link_loss pass, but a quiesce while a release
+  travels down has no top-level test. One hub cannot reach that case,
+  because a non-root group needs a live parent link to complete its subtree
+  and wait, so it belongs to tb_hub5. The reference model of the testbench
+  does not yet follow a quiesce that waits for its release.

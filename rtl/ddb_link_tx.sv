@@ -13,37 +13,40 @@ module ddb_link_tx
     /* verilator lint_off UNUSEDSIGNAL */
     input  link_timing_t                    timing_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            active_i,
-    input  logic                            activate_i,
-    input  logic                            route_i,
-    input  logic                            link_up_i,
-    input  logic                            aligned_i,
-    input  logic                            seen_aligned_i,
-    input  logic                            tx_valid_i,
-    input  msg_t                            tx_msg_i,
-    output logic                            tx_ready_o,
-    output logic         [      SLOT_W-1:0] tx_free_o,
-    output logic         [  BODY_BEATS-1:0] store_wr_lane_o,
-    output logic         [     INDEX_W-1:0] store_wr_index_o,
-    output msg_t                            store_wr_msg_o,
-    output logic         [REPLAY_DEPTH-1:0] store_rd_row_o,
+    input  logic                         active_i,
+    input  logic                         activate_i,
+    input  logic                         route_i,
+    input  logic                         link_up_i,
+    input  logic                         aligned_i,
+    input  logic                         seen_aligned_i,
+    input  logic                         session_i,
+    input  logic                         peer_session_i,
+    input  logic                         peer_up_i,
+    input  logic                         tx_valid_i,
+    input  msg_t                         tx_msg_i,
+    output logic                         tx_ready_o,
+    output logic      [      SLOT_W-1:0] tx_free_o,
+    output logic      [  BODY_BEATS-1:0] store_wr_lane_o,
+    output logic      [     INDEX_W-1:0] store_wr_index_o,
+    output msg_t                         store_wr_msg_o,
+    output logic      [REPLAY_DEPTH-1:0] store_rd_row_o,
     // the store keeps no operator
     /* verilator lint_off UNUSEDSIGNAL */
-    input  msg_t                            store_rd_msg_i,
+    input  msg_t                         store_rd_msg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            peer_valid_i,
-    input  logic         [       SEQ_W-1:0] peer_ack_i,
-    input  logic         [    CREDIT_W-1:0] peer_credit_i,
-    input  logic                            peer_nak_i,
-    input  logic         [       SEQ_W-1:0] local_ack_i,
-    input  logic         [    CREDIT_W-1:0] local_credit_i,
-    input  logic                            ack_again_i,
-    input  logic                            nak_request_i,
-    output logic                            retry_exceeded_o,
-    output logic         [LINK_COUNT_W-1:0] replays_o,
-    output logic         [       PHY_W-1:0] phy_tx_data_o,
-    output logic                            phy_tx_valid_o,
-    input  logic                            phy_tx_ready_i
+    input  logic                         peer_valid_i,
+    input  logic      [       SEQ_W-1:0] peer_ack_i,
+    input  logic      [    CREDIT_W-1:0] peer_credit_i,
+    input  logic                         peer_nak_i,
+    input  logic      [       SEQ_W-1:0] local_ack_i,
+    input  logic      [    CREDIT_W-1:0] local_credit_i,
+    input  logic                         ack_again_i,
+    input  logic                         nak_request_i,
+    output logic                         retry_exceeded_o,
+    output logic      [LINK_COUNT_W-1:0] replays_o,
+    output logic      [       PHY_W-1:0] phy_tx_data_o,
+    output logic                         phy_tx_valid_o,
+    input  logic                         phy_tx_ready_i
 );
 
   `include "ddb_assert.svh"
@@ -103,7 +106,8 @@ module ddb_link_tx
   assign credit_used = high_q - credit_q;
   assign full = used == SEQ_W'(REPLAY_DEPTH);
   assign blocked = credit_used == SEQ_W'(RX_DEPTH);
-  assign seq_eligible = carry && (send_q != tail_q) && ((send_q != high_q) || !blocked);
+  assign seq_eligible = carry && peer_up_i && (send_q != tail_q) &&
+      ((send_q != high_q) || !blocked);
 
   // admission into the replay store
   assign accept = tx_valid_i && carry && !full;
@@ -178,6 +182,7 @@ module ddb_link_tx
   logic [PHY_W-1:0] crc;
   flit_hdr_t header;
   logic [PHY_W-1:0] train_flags;
+  logic [PHY_W-1:0] echo_flags;
   logic header_load;
 
   always_comb begin
@@ -204,6 +209,13 @@ module ddb_link_tx
     train_flags = '0;
     train_flags[TRAIN_ALIGNED] = aligned_i;
     train_flags[TRAIN_SEEN_ALIGNED] = seen_aligned_i;
+    train_flags[TRAIN_SESSION] = session_i;
+    train_flags[TRAIN_ECHO] = seen_aligned_i && peer_session_i;
+  end
+
+  always_comb begin
+    echo_flags = '0;
+    echo_flags[TRAIN_ECHO] = peer_session_i;
   end
 
   always_comb begin
@@ -221,7 +233,7 @@ module ddb_link_tx
           unique case (next_kind)
             KIND_TRAIN: beat_d = train_flags;
             KIND_SEQ: beat_d = store_rd_msg_i.operand[DATA_W-1:PHY_W];
-            default: beat_d = '0;
+            default: beat_d = echo_flags;
           endcase
         end
         BEAT_HEADER: beat_d = header;
