@@ -276,7 +276,7 @@ class ddb_env;
     string who = $sformatf("hub %0d member %0d result", h, m);
     longint first = req.accept_cycle - lag_window;
     if (!model.mem[h][m].pending && settled_read[h][m] > first) first = settled_read[h][m];
-    check(model.row_read_ok(h, m, seen, first, req.accept_cycle), $sformatf(
+    check(model.row_read_ok(h, m, seen, first, cycle), $sformatf(
           "%s: %h, expected %h", who, seen, model.row_value(h, m)));
     if (model.mem[h][m].pending) return;
     if (in_lag(h, m) || (model.mem[h][m].settle_cycle >= read_accept_cycle[h][m] - lag_window)) begin
