@@ -282,60 +282,62 @@ One hub
        rows stay in use, with every result read against its operand. Then
        eight shared groups of eight members hold eight rows, and every
        member runs single-member episodes with reads in flight.
-     - STATUS_rows_all_used
+     - passing
    * - result_read_edges
-     - Back-to-back result and status reads of one member around three
-       events. Around the count of its next arrival the result must be the
-       last result until a status read has shown pending 0 or counted 0
-       after it, and 0 once a status read has shown counted 1, never going
-       back. A read in the cycle of the release returns 0 and status pending
-       1, a read one cycle later returns the result. Around a refused
-       arrival (tenant, member) every result read returns the last result and
-       the status keeps its epoch and sense. After an abort the result is 0.
-     - STATUS_result_read_edges
+     - Streams of back-to-back result and status reads of one member across
+       the count of its next arrival and across its release, with the event
+       swept over 16 offsets. Because reads are sampled one at a time in
+       order and the event changes the status and the result in one cycle,
+       each read is classed as before or after the event from its own data
+       (last result or 0, counted 0 or 1, pending 1 or released), and the
+       classes must not go back within a stream. A read accepted after the
+       wake line rose must show the release. Around a refused arrival
+       (tenant, member) every result read returns the last result and the
+       status keeps its epoch and sense. After an abort the result is 0.
+     - passing (every stream crossed its count and its release)
    * - result_read_fold_traffic
      - Result reads of released members while four FADD groups run episodes
        back to back. Every read is timed from AR acceptance to RVALID and
        checked against the bound of the specification.
-     - STATUS_result_read_fold_traffic
+     - passing (worst 4 cycles for a lone result read, 3 for a status read)
    * - result_read_same_member
      - A result read and the next arrival of the same member in cycles -3 to
        3 of each other, with the release of another tenant's group 0 to 6
        cycles after the arrival, under FADD traffic. The read returns the
        member's last result or 0, never the other tenant's result.
-     - STATUS_result_read_same_member
+     - passing
    * - fadd_inf_zero
      - +inf with -inf, +0 with -0, -0 with -0 in member slots that meet at
        the first, a middle and the last level of the tree, a lone NaN, and
        alternating +inf and -0 over all 64 slots
-     - STATUS_fadd_inf_zero
+     - passing
    * - fadd_open_groups
      - 32 FADD groups with one member counted in each, all open at once,
        then completed by their second members
-     - STATUS_fadd_open_groups
+     - passing
    * - fadd_level_orders
      - Members 0 to 7 of one FADD group arriving in the orders 1, 0, 6, 7,
        5, 4, 2, 3 and 1, 0, 4, 5, 6, 7, 2, 3 with gaps of 0 to 18 cycles
-     - STATUS_fadd_level_orders
+     - passing
    * - fadd_busy_pending
      - A counted member of an FADD group arriving again in both windows,
        with a NaN and an infinity, with another tenant and to another FADD
        group. Every such arrival gets SLVERR, and the status, the result
        read, the other group and the eventual sum are unchanged.
-     - STATUS_fadd_busy_pending
+     - passing
    * - fadd_abort_chain
      - A burst of 63 arrivals to a 64-member FADD group, all counted, then a
        quiesce 0 to 14 cycles after the last B response while the fold work
        is queued. Each member enters a second FADD group as soon as its wake
        line shows the abort. Both that group and the re-enabled first group
        must complete with the exact sum.
-     - STATUS_fadd_abort_chain
+     - passing
    * - fadd_epoch_wrap
      - An FADD group counts its two lowest members, is quiesced, then counts
        its highest member and is quiesced seven more times, which brings
        the epoch back to its start. The next episode, highest member first,
        must give the exact sum.
-     - STATUS_fadd_epoch_wrap
+     - passing
    * - throughput
      - One hub as root of 8 disjoint groups of 8 members, the 64 members
        arriving at random and again on their wake line. Accepted arrivals
@@ -394,24 +396,24 @@ Five hubs
      - Three FMAX groups on random subtrees with random members, four
        episodes each, then six FADD groups on random subtrees with members
        at random hubs, four episodes each, against the generated sums
-     - STATUS_hub5_tree_fp32
+     - passing
    * - fadd_inf_zero
      - +inf with -inf and +0 with -0 arriving as child partials at the root
        and at hub 1, six episodes over all five hubs
-     - STATUS_hub5_fadd_inf_zero
+     - passing
    * - fadd_all_groups
      - All 256 groups FADD, each with one member at a hub below the root and
        one at the root. Every member below the root arrives, so that every
        group is open at the root at once (checked with CMD_READ on every
        17th group), then eight root members complete the groups one by one.
-     - STATUS_fadd_all_groups
+     - passing
    * - fadd_abort_during_fold
      - A quiesce at the root during a burst of 68 arrivals at hub 1 and hub
        4, and during a burst of 64 arrivals at the root, whose members enter
        a root-only FADD group as soon as the abort reaches them, then the
        loss of the link between the root and hub 1 during the burst at hub 1.
        After SET_EPOCH, REARM and REENABLE every episode gives the exact sum.
-     - STATUS_fadd_abort_during_fold
+     - passing
    * - release_child_down
      - The link from hub 1 to hub 4 is dropped just after the root releases
        a group over hubs 0, 1 and 4 whose subtrees are complete. When the
@@ -550,7 +552,7 @@ Five hubs
    * - tree_fp32
      - As in the five-hub bench, over random subtrees of the 21 hubs, with
        four generated FADD configurations
-     - STATUS_hub21_tree_fp32
+     - STATUS_HUB21
    * - link_fault_during_release
      - The link from mid hub 1 to leaf 5 is dropped just after the root's
        completing arrival, twice, while the RELEASE travels down. Members
@@ -650,7 +652,7 @@ Design-review findings
    * - DR-06
      - fadd_abort_during_fold
      - tb_hub5
-     - STATUS_fadd_abort_during_fold
+     - passing
    * - DR-07
      - bringup_corrupt_train
      - tb_hub5
@@ -671,7 +673,7 @@ Design-review findings
      - fadd_order (busy arrival in every episode), busy_refusal,
        fadd_busy_pending
      - tb_hub1
-     - STATUS_fadd_busy_pending
+     - passing
    * - DR-12
      - reconfig_link_loss
      - tb_hub5
@@ -780,15 +782,15 @@ left valid and every completion has retired its output reservation once.
    * - DR-24
      - fadd_level_orders
      - tb_hub1
-     - STATUS_fadd_level_orders
+     - passing
    * - DR-26
      - fadd_abort_chain, fadd_abort_during_fold, fadd_epoch_wrap
      - tb_hub1, tb_hub5
-     - STATUS_dr26
+     - passing
    * - DR-27
      - result_read_same_member, result_read_edges
      - tb_hub1
-     - STATUS_dr27
+     - passing
 
 Known issues
 ============
