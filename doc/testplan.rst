@@ -374,7 +374,7 @@ Five hubs
        moves the route to port 4 and later back to the healthy backup. In
        the nobackup build the loss aborts the same groups, the route stays
        at port 4, bits 10 and 11 stay 0 and REG_ROUTE ignores writes.
-     - passing in the default build
+     - passing in the default and nobackup builds
    * - reconfig_release_in_flight
      - CMD_QUIESCE written at the mid hub and at the leaf 0 to 32 cycles
        after the root's completing arrival, while the RELEASE travels down.
