@@ -56,15 +56,27 @@ Every link between two hubs passes through a PHY model (``ddb_phy_model``).
    * - skew_a, skew_b
      - Cycles from link_en to link-up at each end
    * - corrupt_ab, corrupt_ba
-     - One flit in N corrupted in that direction (0 never, 1 every beat).
-       A beat is hit with probability 1 / (4 N) and one random bit of it is
-       flipped.
+     - One flit in N corrupted in that direction (0 never, 1 every flit).
+       The gap between two corrupted flits is drawn uniformly from N/2 to
+       3N/2 flits, and one random bit of one beat of the flit is flipped.
+   * - drop_ack_ab, drop_ack_ba
+     - When 0 to 15, every flit of that direction except TRAIN whose ack
+       field has that value is removed whole, until the other direction has
+       delivered the sequenced flit with that number twice (the original and
+       its replay). -1 drops nothing.
    * - toggle_ready
      - PHY-ready low in about one cycle in four instead of held high
 
 ``ddb_tb_tree`` also has a reset of its own for each hub (``hub_rst_n``),
 which is combined with the common reset so that a test can reset one hub
 while the others run.
+The model recognizes a flit in each direction as four transmitted beats
+whose last beat is the CRC of the first three, and reads the header from
+beat 2. It counts transmitted beats and flits, corrupted flits, dropped
+flits and flits that were to be dropped but had partly left the delay line
+(which only ready toggling can cause). It also reports the last sequence
+number sent in each direction. A corrupted or dropped flit is chosen when
+its last beat is sent, while its other beats are still in the delay line.
 
 Components
 ----------
@@ -82,6 +94,15 @@ Components
        status per member, wakes, aborts with their causes, epochs and sense.
        It is zero-delay: an ARRIVE, RELEASE or ABORT crosses the tree in the
        call that causes it.
+   * - FP32 sums
+     - The model does not add FP32 values. A test sets the expected value of
+       each hub for each FADD episode from a generated file.
+       dv/scripts/gen_fadd_episodes.py writes fadd_episodes.txt, and
+       dv/scripts/gen_fadd_cases.py writes fadd_hub1_cases.txt (named
+       one-hub cases) and fadd_tree_cases.txt (group configurations of the
+       five-hub and 21-hub benches with the value of every hub), all with
+       softfloatpy in the fixed order. dv/scripts/check_generated.sh
+       regenerates them and compares.
    * - ddb_axi_master
      - AXI4 master of one hub. Members submit arrivals and reads, and the
        five channels run independently with random valid delays and
@@ -111,8 +132,17 @@ Checking rules
   pending 1 is accepted while the model has the member pending or settled it
   within a lag window (64 cycles at one hub, 400 in the 5-hub tree and 600
   in the 21-hub tree). A read that returns pending 0 must match the model in
-  every field. A result read inside the window may return the parked operand
-  or the result, and after it only the result.
+  every field. A result read inside the window may return the result before
+  the model's last change of the member (the count of an arrival or the
+  release) or the result after it, and after the window only the latter.
+  every field.
+* The model keeps, for each member, what a result read returns from each
+  cycle on: the result of its last release, or 0 from the count of its next
+  arrival until that episode is released. An abort leaves 0 and a refusal
+  leaves the value unchanged. A result read must return a value that the
+  model held between the lag window before its AR acceptance and the
+  acceptance itself. After a status read has shown the member settled, the
+  window starts at that read.
 * Every rising wake line must match a release or abort of a waiting member
   in the model. Every falling wake line must follow an accepted arrival of
   that member or a read that the member has in flight. A status read that
@@ -246,6 +276,66 @@ One hub
        the directed sums +inf + -inf and +0 + -0 and a busy arrival with
        another operand from a pending member in every episode
      - passing
+   * - rows_all_used
+     - 64 single-member groups released once and left unread, so that every
+       result row is held, then every member releasing twice more while all
+       rows stay in use, with every result read against its operand. Then
+       eight shared groups of eight members hold eight rows, and every
+       member runs single-member episodes with reads in flight.
+     - STATUS_rows_all_used
+   * - result_read_edges
+     - Back-to-back result and status reads of one member around three
+       events. Around the count of its next arrival the result must be the
+       last result until a status read has shown pending 0 or counted 0
+       after it, and 0 once a status read has shown counted 1, never going
+       back. A read in the cycle of the release returns 0 and status pending
+       1, a read one cycle later returns the result. Around a refused
+       arrival (tenant, member) every result read returns the last result and
+       the status keeps its epoch and sense. After an abort the result is 0.
+     - STATUS_result_read_edges
+   * - result_read_fold_traffic
+     - Result reads of released members while four FADD groups run episodes
+       back to back. Every read is timed from AR acceptance to RVALID and
+       checked against the bound of the specification.
+     - STATUS_result_read_fold_traffic
+   * - result_read_same_member
+     - A result read and the next arrival of the same member in cycles -3 to
+       3 of each other, with the release of another tenant's group 0 to 6
+       cycles after the arrival, under FADD traffic. The read returns the
+       member's last result or 0, never the other tenant's result.
+     - STATUS_result_read_same_member
+   * - fadd_inf_zero
+     - +inf with -inf, +0 with -0, -0 with -0 in member slots that meet at
+       the first, a middle and the last level of the tree, a lone NaN, and
+       alternating +inf and -0 over all 64 slots
+     - STATUS_fadd_inf_zero
+   * - fadd_open_groups
+     - 32 FADD groups with one member counted in each, all open at once,
+       then completed by their second members
+     - STATUS_fadd_open_groups
+   * - fadd_level_orders
+     - Members 0 to 7 of one FADD group arriving in the orders 1, 0, 6, 7,
+       5, 4, 2, 3 and 1, 0, 4, 5, 6, 7, 2, 3 with gaps of 0 to 18 cycles
+     - STATUS_fadd_level_orders
+   * - fadd_busy_pending
+     - A counted member of an FADD group arriving again in both windows,
+       with a NaN and an infinity, with another tenant and to another FADD
+       group. Every such arrival gets SLVERR, and the status, the result
+       read, the other group and the eventual sum are unchanged.
+     - STATUS_fadd_busy_pending
+   * - fadd_abort_chain
+     - A burst of 63 arrivals to a 64-member FADD group, all counted, then a
+       quiesce 0 to 14 cycles after the last B response while the fold work
+       is queued. Each member enters a second FADD group as soon as its wake
+       line shows the abort. Both that group and the re-enabled first group
+       must complete with the exact sum.
+     - STATUS_fadd_abort_chain
+   * - fadd_epoch_wrap
+     - An FADD group counts its two lowest members, is quiesced, then counts
+       its highest member and is quiesced seven more times, which brings
+       the epoch back to its start. The next episode, highest member first,
+       must give the exact sum.
+     - STATUS_fadd_epoch_wrap
    * - throughput
      - One hub as root of 8 disjoint groups of 8 members, the 64 members
        arriving at random and again on their wake line. Accepted arrivals
@@ -300,6 +390,28 @@ Five hubs
        cycles after the link is ACTIVE again is refused, and after
        realignment it completes.
      - passing
+   * - tree_fp32
+     - Three FMAX groups on random subtrees with random members, four
+       episodes each, then six FADD groups on random subtrees with members
+       at random hubs, four episodes each, against the generated sums
+     - STATUS_hub5_tree_fp32
+   * - fadd_inf_zero
+     - +inf with -inf and +0 with -0 arriving as child partials at the root
+       and at hub 1, six episodes over all five hubs
+     - STATUS_hub5_fadd_inf_zero
+   * - fadd_all_groups
+     - All 256 groups FADD, each with one member at a hub below the root and
+       one at the root. Every member below the root arrives, so that every
+       group is open at the root at once (checked with CMD_READ on every
+       17th group), then eight root members complete the groups one by one.
+     - STATUS_fadd_all_groups
+   * - fadd_abort_during_fold
+     - A quiesce at the root during a burst of 68 arrivals at hub 1 and hub
+       4, and during a burst of 64 arrivals at the root, whose members enter
+       a root-only FADD group as soon as the abort reaches them, then the
+       loss of the link between the root and hub 1 during the burst at hub 1.
+       After SET_EPOCH, REARM and REENABLE every episode gives the exact sum.
+     - STATUS_fadd_abort_during_fold
    * - release_child_down
      - The link from hub 1 to hub 4 is dropped just after the root releases
        a group over hubs 0, 1 and 4 whose subtrees are complete. When the
@@ -389,6 +501,14 @@ Five hubs
        results are checked throughout, and their releases during 5,000
        cycles from the quiesce must be at least 85 % of those in the 5,000
        cycles before.
+   * - link_lost_ack
+     - Every flit from hub 1 to hub 4 that acknowledges hub 4's ARRIVE is
+       dropped by the PHY model until hub 4 has replayed it, so hub 1
+       receives that sequence number twice. The PHY model must see the
+       ARRIVE delivered twice and hub 4 must count a replay. The duplicate
+       must change nothing: the episode is released once with the right
+       result, REG_PROTO_COUNT and REG_STALE_COUNT stay 0, REG_FAULT stays
+       clear at both ends, and the group completes further episodes.
      - passing
 
 21 hubs
@@ -404,18 +524,33 @@ Five hubs
    * - latency
      - NONE and ADD over the whole tree with members at the leaves only.
        Every episode must take at most 120 cycles from the last accepted
-       leaf arrival to the last wake line: random arrivals, a burst of the
-       sixteen members of one leaf arriving last, and one member per leaf
-       with every leaf completing in the same cycle. Mean and worst are
-       printed.
-     - passing (random arrivals: mean 83.6, worst 88 cycles; leaf burst:
-       worst 76; simultaneous leaves: worst 95)
+       leaf arrival to the last wake line, and every member must be
+       released: 12 episodes of random arrivals per operator, a burst of
+       the sixteen members of one leaf arriving last, and one member per
+       leaf with every leaf completing in the same cycle. Mean and worst
+       of each case are printed. latency_short runs 4 and 2 episodes.
+     - passing (worst 86 cycles for NONE and 87 for ADD over random
+       arrivals, 86 for the leaf burst, 95 with every leaf together)
+   * - latency_fadd
+     - The same bound for FADD, with operands and every hub's expected sum
+       from dv/tests/cases/fadd_tree_episodes.txt, which
+       dv/scripts/gen_fadd_tree.py writes with softfloatpy in the fixed
+       order: 40 episodes of random arrivals with up to four members a
+       leaf, 8 with every leaf completing in the same cycle, and 8 with all
+       64 members at one leaf, whose last eight arrivals are each the last
+       of their block of eight. latency_fadd_short runs 6, 2 and 2.
+     - failing, known issue (worst 113 cycles over random arrivals, 118
+       for the burst at a full leaf, 121 with every leaf together)
    * - latency_corrupt
      - The same 200 episodes without corruption and with one flit in 1000
        corrupted on every link. The mean latency may rise by at most 15 %,
        and every episode must complete exactly once.
      - passing at 40 episodes (mean 83.9 without and 83.8 with corruption,
        two flits hit); 200 episodes not yet run
+   * - tree_fp32
+     - As in the five-hub bench, over random subtrees of the 21 hubs, with
+       four generated FADD configurations
+     - STATUS_hub21_tree_fp32
    * - link_fault_during_release
      - The link from mid hub 1 to leaf 5 is dropped just after the root's
        completing arrival, twice, while the RELEASE travels down. Members
@@ -428,6 +563,24 @@ Five hubs
    * - timeout_positions
      - As in the five-hub tree, with the deadline at the root, at mid
        hub 2 and at leaf 13
+     - One group over the tree with up to four members a leaf. Episodes of
+       random arrivals run with every link corrupting one flit in 1000 in
+       both directions until at least 200 flits are corrupted, and then
+       again with the same arrivals on clean links. The corrupted flits of
+       each direction must be within 10 % of one in 1000 of the flits sent,
+       the mean latency may rise by at most 15 %, and every hub must have
+       released every episode exactly once, with no abort and REG_FAULT
+       clear. latency_corrupt_short stops at 20 corrupted flits and allows
+       40 %.
+     - LATENCY_CORRUPT
+   * - link_drop
+     - A group over the whole tree is open, with every member but one root
+       member waiting, when the PHY model drops a link under a mid hub, and
+       later one under the root. Both ends abort with cause LINK, the rest
+       of the tree with REMOTE, every waiting member sees exactly one
+       outcome, and the last root member is refused. After the link is back,
+       SET_EPOCH and REARM, the group completes three episodes. A group on
+       other links runs throughout and is never aborted.
      - passing
 
 Corner cases of the requirements
@@ -448,9 +601,8 @@ Corner cases of the requirements
      - passing
    * - A lost acknowledgment that makes the receiver see a duplicate
        sequence number
-     - link_corrupt (corrupted NULLs and flits that carry the ack force
-       replays of flits already received)
-     - passing, not counted
+     - link_lost_ack
+     - passing
    * - A timeout on the cycle the completing arrival lands
      - timeout_race. The expiry cycle cannot be seen from the ports, so the
        arrival is swept in steps of five cycles across it.
@@ -460,7 +612,8 @@ Corner cases of the requirements
      - reconfig_release_in_flight, at the mid hub and at the leaf
      - failing, known issue (the quiesce is refused with SLVERR)
    * - FP32 members summing +inf with -inf, or +0 with -0
-     - fadd_order (the first episodes of the generated file)
+     - fadd_order (the first episodes of the generated file), fadd_inf_zero
+       at one hub and in the five-hub tree
      - passing
 
 Design-review findings
@@ -497,15 +650,15 @@ Design-review findings
    * - DR-06
      - fadd_abort_during_fold
      - tb_hub5
-     - not built yet (FADD)
+     - STATUS_fadd_abort_during_fold
    * - DR-07
      - bringup_corrupt_train
      - tb_hub5
      - not built yet
    * - DR-08
-     - latency (FADD episodes)
+     - latency_fadd
      - tb_hub21
-     - not built yet (FADD)
+     - failing, known issue (121 cycles with every leaf together)
    * - DR-09
      - latency (leaf burst)
      - tb_hub21
@@ -515,9 +668,10 @@ Design-review findings
      - tb_hub5
      - not built yet
    * - DR-11
-     - fadd_order (busy arrival in every episode), busy_refusal
+     - fadd_order (busy arrival in every episode), busy_refusal,
+       fadd_busy_pending
      - tb_hub1
-     - passing
+     - STATUS_fadd_busy_pending
    * - DR-12
      - reconfig_link_loss
      - tb_hub5
@@ -555,9 +709,9 @@ Design-review findings
      - tb_hub5
      - passing
    * - DR-21
-     - latency_fadd_simultaneous
+     - latency_fadd (every leaf together)
      - tb_hub21
-     - not built yet (FADD); latency passes the simultaneous case for ADD
+     - failing, known issue (121 cycles with every leaf together)
    * - DR-22
      - wake_read_race
      - tb_hub1
@@ -565,11 +719,85 @@ Design-review findings
    * - DR-23
      - arrive_unmapped_child
      - tb_hub5
+     - not built yet
+   * - DR-27
+     - read_race and read_events of unit/arrival
+     - tb_arrival
      - passing
+   * - DR-24
+     - dr24
+     - fold unit testbench
+     - passing
+   * - DR-25
+     - burst
+     - fold unit testbench
+     - failing (listed as known): up to 27 cycles against 18 (23 without
+       table refusals), and 7 against 6 with five top-tree leaves
+   * - DR-26
+     - cancel
+     - fold unit testbench
+     - passing
+
+Fold unit testbench
+============
+dv/unit/fold drives ddb_fold_seq as the engine would, one fold job at most
+every second cycle unless a test asks for more, with the real
+ddb_result_table behind it. Random result-side traffic takes the table ports
+away from the fold, so fold reads and writes are refused. The expected sums
+are the episodes of dv/tests/cases/fold_vectors.txt, which
+dv/scripts/gen_fold_vectors.py writes with softfloatpy in the fixed order.
+Every output is checked against its vector, every row write against the tag
+of an open episode that counted the row's member, and at the end no row is
+left valid and every completion has retired its output reservation once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Stimulus
+   * - orders_small
+     - Every member order of 24 masks of two to four members, children
+       interleaved at random, jobs one to three cycles apart
+   * - dr24
+     - Members 0 to 7 in the orders 1, 0, 6, 7, 5, 4, 2, 3 and 1, 0, 4, 5, 6,
+       7, 2, 3, with and without table refusals
+   * - siblings
+     - Two sibling nodes whose last members come zero to five cycles apart,
+       at levels 1 and 3
+   * - burst
+     - The worst burst at 64 members, and a last child with four and with
+       five top-tree leaves, checked against 18 and 6 cycles
+   * - random
+     - Every vector in a random order, with random job spacing, table
+       refusals and output back-pressure
+   * - cancel
+     - A 64-member group cancelled in mid-chain, then at once a group that
+       shares its members
+   * - many
+     - Up to 16 groups open at once on disjoint members, one in ten
+       cancelled
+   * - DR-24
+     - fadd_level_orders
+     - tb_hub1
+     - STATUS_fadd_level_orders
+   * - DR-26
+     - fadd_abort_chain, fadd_abort_during_fold, fadd_epoch_wrap
+     - tb_hub1, tb_hub5
+     - STATUS_dr26
+   * - DR-27
+     - result_read_same_member, result_read_edges
+     - tb_hub1
+     - STATUS_dr27
 
 Known issues
 ============
 
+* Failover is built and has its own unit testbench, but the backup link of
+  tb_hub5 is not used by any top-level test yet.
+* The reconfiguration tests reconfig_incomplete, reconfig_tree and
+  reconfig_link_loss pass, but a quiesce while a release travels down has no
+  top-level test.
 * The tree order of FADD with child partials (the episodes with a child
   mask) is not used by any top-level test yet. It is checked in the fold
   unit testbench only.

@@ -59,6 +59,7 @@ package ddb_pkg;
   localparam int unsigned SLOT_W = $clog2(REPLAY_DEPTH + 1);
   localparam int unsigned LINK_TIMER_W = 16;
   localparam int unsigned LINK_COUNT_W = 16;
+  localparam int unsigned RETRY_LIMIT_W = 8;
   localparam logic [PHY_W-1:0] TRAIN_MARKER = 32'hD0B5_7A1E;
 
   // arrival port
@@ -75,9 +76,15 @@ package ddb_pkg;
   localparam int unsigned TABLE_ROWS = 2 * NUM_MEMBERS;
   localparam int unsigned TABLE_WAIT_MAX = 4;
 
-  // fold sequencer contexts, one per FADD group with fold work
-  localparam int unsigned FOLD_CTX = 4;
-  localparam int unsigned FOLD_FREE_W = $clog2(FOLD_CTX + 1);
+  // fold sequencer: work items in flight and finished episodes on their top tree
+  localparam int unsigned FOLD_ITEMS = 4;
+  localparam int unsigned FOLD_ITEM_FREE_W = $clog2(FOLD_ITEMS + 1);
+  localparam int unsigned FOLD_DONE = 2;
+  localparam int unsigned FOLD_DONE_FREE_W = $clog2(FOLD_DONE + 1);
+  localparam int unsigned FOLD_LEVELS = (NUM_MEMBERS > 1) ? $clog2(NUM_MEMBERS) : 1;
+  localparam int unsigned FOLD_LEVEL_W = $clog2(FOLD_LEVELS + 1);
+  // low bits of the sibling representative at every level, j bits at level j
+  localparam int unsigned FOLD_REPS_W = (FOLD_LEVELS > 1) ? FOLD_LEVELS * (FOLD_LEVELS - 1) / 2 : 1;
 
   // timeout scan
   localparam int unsigned SCAN_FORCE_CYCLES = 64;
@@ -153,7 +160,7 @@ package ddb_pkg;
   localparam logic [PRESCALE_W-1:0] PRESCALE_RESET = 24'd256;
   localparam logic [TICK_W-1:0] TIMEOUT_RESET = 12'd1000;
   localparam logic [LINK_TIMER_W-1:0] REPLAY_TIMER_RESET = 16'd96;
-  localparam logic [7:0] RETRY_LIMIT_RESET = 8'd4;
+  localparam logic [RETRY_LIMIT_W-1:0] RETRY_LIMIT_RESET = 8'd4;
   localparam logic [LINK_TIMER_W-1:0] KEEPALIVE_RESET = 16'd128;
   localparam logic [LINK_TIMER_W-1:0] IDLE_DOWN_RESET = 16'd1024;
 
@@ -313,19 +320,25 @@ package ddb_pkg;
     LINK_ACTIVE = 2'd2
   } link_state_e;
 
+  // per port
   typedef struct packed {
-    logic                    enable;
-    logic                    hold_down;
-    logic [LINK_TIMER_W-1:0] replay_timer;
-    logic [7:0]              retry_limit;
-    logic [LINK_TIMER_W-1:0] keepalive;
-    logic [LINK_TIMER_W-1:0] idle_down;
+    logic enable;
+    logic hold_down;
   } link_cfg_t;
+
+  // one set for the hub
+  typedef struct packed {
+    logic [LINK_TIMER_W-1:0]  replay_timer;
+    logic [RETRY_LIMIT_W-1:0] retry_limit;
+    logic [LINK_TIMER_W-1:0]  keepalive;
+    logic [LINK_TIMER_W-1:0]  idle_down;
+  } link_timing_t;
 
   typedef struct packed {
     link_state_e             state;
     logic                    aligned;
     logic                    link_up;
+    logic                    held;
     logic [LINK_COUNT_W-1:0] crc_errors;
     logic [LINK_COUNT_W-1:0] replays;
   } link_status_t;
@@ -343,8 +356,7 @@ package ddb_pkg;
     OUT_REF_DISABLED   = 4'd10,
     OUT_REF_ABORTED    = 4'd11,
     OUT_REF_QUIESCED   = 4'd12,
-    OUT_REF_MARKED     = 4'd13,
-    OUT_REF_FOLD       = 4'd14
+    OUT_REF_MARKED     = 4'd13
   } outcome_e;
 
   function automatic outcome_e abort_outcome(cause_e cause);
@@ -450,6 +462,31 @@ package ddb_pkg;
     logic [DATA_W-1:0]       park;
   } fold_job_t;
 
+  // episode of a fold row or work item
+  typedef struct packed {
+    logic [GROUP_W-1:0] group;
+    logic [EPOCH_W-1:0] epoch;
+    logic               sense;
+  } fold_tag_t;
+
+  // a complete tree node on its way to the root, with the member's sibling path
+  typedef struct packed {
+    fold_tag_t               tag;
+    logic [MEMBER_W-1:0]     member;
+    logic [FOLD_LEVEL_W-1:0] level;
+    logic [MEMBER_W-1:0]     home;
+    logic [FOLD_LEVELS-1:0]  present;
+    logic [FOLD_REPS_W-1:0]  reps;
+    logic [FP_W-1:0]         value;
+  } fold_item_t;
+
+  // fold row of the result and fold table
+  typedef struct packed {
+    logic [DATA_W-FP_W-$bits(fold_tag_t)-1:0] unused;
+    fold_tag_t                                tag;
+    logic [FP_W-1:0]                          value;
+  } fold_row_t;
+
   // one-cycle write of the results of an episode into the member registers
   typedef struct packed {
     logic [GROUP_W-1:0] group;
@@ -459,5 +496,36 @@ package ddb_pkg;
     outcome_e           outcome;
     logic [DATA_W-1:0]  result;
   } member_release_t;
+
+  // per-member state of the arrival port, stored as separately gated fields
+  localparam int unsigned RESULT_ROW_W = MEMBER_W;
+
+  typedef struct packed {
+    logic     pending;
+    logic     counted;
+    logic     wake;
+    logic     row_valid;
+    outcome_e outcome;
+  } member_flags_t;
+
+  // written when an arrival is accepted; the tenant is kept for the status word
+  typedef struct packed {
+    logic                waiting;
+    logic [TENANT_W-1:0] tenant;
+    logic [GROUP_W-1:0]  group;
+  } member_entry_t;
+
+  // written when the engine counts the arrival
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic               sense;
+  } member_episode_t;
+
+  typedef struct packed {
+    member_flags_t           flags;
+    member_entry_t           entry;
+    member_episode_t         episode;
+    logic [RESULT_ROW_W-1:0] row;
+  } member_state_t;
 
 endpackage
