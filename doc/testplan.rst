@@ -480,8 +480,9 @@ Five hubs
    * - failover
      - Hub 4 loses its primary parent in mid-episode. Hubs 1 and 4 abort
        with cause LINK, the route moves to port 5 and REG_FAULT bit 10 is
-       set. With the root counting port 3, later episodes go through the
-       backup. The backup is then lost in mid-episode (bit 11, route
+       set. The route change retrains port 5, so the root reports a loss of
+       its port 3, and software waits for port 5 to be ACTIVE again. With
+       the root counting port 3, later episodes go through the backup. The backup is then lost in mid-episode (bit 11, route
        stays), the primary comes back without being used, and software
        moves the route to port 4 and later back to the healthy backup. In
        the nobackup build the loss aborts the same groups, the route stays

@@ -539,10 +539,12 @@ task automatic test_failover();
     return;
   end
 
-  // later episodes over the backup
+  // later episodes over the backup, once its retrain for the route change is over
   expect_route(4, 1'b1);
   expect_fault(4, 32'hc30, 32'h410);
-  expect_fault(0, 32'h8, 32'h0);
+  wait_link_active(LINK_BACKUP, 20000);
+  wait_sweep_done(0);
+  expect_fault(0, 32'h8, 32'h8);
   env.model.connect(0, 3, 4);
   rewrite_children(0, g_chain, 4'b1001);
   rewrite_children(1, g_chain, 4'b0000);
@@ -589,9 +591,14 @@ task automatic test_failover();
 
   // software route change to the primary
   clear_faults(4);
+  clear_faults(1);
   env.reg_write(4, REG_ROUTE, 32'h0);
   env.model.connect(1, 0, 4);
   expect_route(4, 1'b0);
+  env.wait_cycles(100);
+  wait_link_active(LINK_HUB1_HUB4, 20000);
+  wait_sweep_done(1);
+  expect_fault(1, 32'h1, 32'h1);
   rewrite_children(0, g_chain, 4'b0001);
   rewrite_children(1, g_chain, 4'b0001);
   rewrite_children(0, g_idle, 4'b0001);
@@ -615,11 +622,13 @@ task automatic test_failover();
   env.model.link_down(1, 0, env.cycle);
   env.model.connect(0, 3, 4);
   expect_route(4, 1'b1);
-  env.wait_link_lost(1, 0);
+  env.wait_cycles(100);
+  wait_link_active(LINK_HUB1_HUB4, 20000);
+  wait_link_active(LINK_BACKUP, 20000);
+  wait_sweep_done(0);
   wait_sweep_done(1);
   wait_sweep_done(4);
   expect_fault(4, 32'hc30, 32'h010);
-  wait_link_active(LINK_HUB1_HUB4, 20000);
   model_cut(LINK_HUB1_HUB4, 1'b0);
   rewrite_children(0, g_chain, 4'b1001);
   rewrite_children(1, g_chain, 4'b0000);
