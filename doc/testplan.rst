@@ -482,13 +482,14 @@ Five hubs
    * - failover
      - Hub 4 loses its primary parent in mid-episode. Hubs 1 and 4 abort
        with cause LINK, the route moves to port 5 and REG_FAULT bit 10 is
-       set. With the root counting port 3, later episodes go through the
-       backup. The backup is then lost in mid-episode (bit 11, route
+       set. The route change retrains port 5, so the root reports a loss of
+       its port 3, and software waits for port 5 to be ACTIVE again. With
+       the root counting port 3, later episodes go through the backup. The backup is then lost in mid-episode (bit 11, route
        stays), the primary comes back without being used, and software
        moves the route to port 4 and later back to the healthy backup. In
        the nobackup build the loss aborts the same groups, the route stays
        at port 4, bits 10 and 11 stay 0 and REG_ROUTE ignores writes.
-     - passing in the default build
+     - passing in the default and nobackup builds
    * - reconfig_release_in_flight
      - CMD_QUIESCE written at the mid hub and at the leaf 0 to 32 cycles
        after the root's completing arrival, while the RELEASE travels down.
