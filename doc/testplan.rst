@@ -358,7 +358,9 @@ Five hubs
        released every episode exactly once, with no abort and REG_FAULT
        clear. latency_corrupt_short stops at 20 corrupted flits and allows
        40 %.
-     - LATENCY_CORRUPT
+     - passing (2,221 episodes each way, 109 of 102,274 flits corrupted
+       down and 91 of 89,372 up, mean 84.8 against 84.1 cycles, a rise of
+       0.9 %)
    * - link_drop
      - A group over the whole tree is open, with every member but one root
        member waiting, when the PHY model drops a link under a mid hub, and

@@ -67,7 +67,7 @@ make lint elab test mutants
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
 | Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 87 cycles over random episodes, 86 for a burst of sixteen members of one leaf, 95 when every leaf completes in the same cycle | at most 120 | `make latency` |
 | The same for FADD | worst 113 cycles over random episodes, 118 for the adder's worst burst at a 64-member leaf, 121 when every leaf completes in the same cycle | at most 120 | `make latency` |
-| Mean latency rise with one flit in 1,000 corrupted, 200 episodes each way, every episode completed once | 1.3 % (mean 85.4 against 84.3 cycles, 22 of about 40,900 flits corrupted) | at most 15 % | `make corruption` |
+| Mean latency rise with one flit in 1,000 corrupted, the same 2,221 episodes each way, every episode completed once | 0.9 % (mean 84.8 against 84.1 cycles, 200 of 191,646 flits corrupted) | at most 15 % | `make corruption` |
 | Standard cells of the default build, SRAM excluded | 117,680 | at most 60,000 | `make synth` |
 | Worst setup slack at the slow corner, after synthesis, without wires | +584 ps | at least 0 ps at 3,000 ps | `make synth` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
