@@ -5,7 +5,7 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it. Each row is a failing case that they showed, the fix that was made, and
 the test or run that covers it. DR-18 to DR-23 come from a second review of
-the fixed plan. Tests are top-level tests unless a make target is named. The
+the fixed plan, and DR-24 onwards from the review of the storage revision. Tests are top-level tests unless a make target is named. The
 status column says whether the covering test is in the suite yet.
 
 .. list-table::
@@ -38,7 +38,7 @@ status column says whether the covering test is in the suite yet.
        idle. Software can set the epoch and sense of a group that is not
        ACTIVE.
      - link_loss_idle_groups, hub_reset_realign
-     - link_loss_idle_groups passes, hub_reset_realign planned
+     - both pass (five-hub tree)
    * - DR-03
      - After a timeout, a leaf that is re-armed before the root completes and
        sends ARRIVE. The root aborts again but skips the port of that ARRIVE,
@@ -57,7 +57,7 @@ status column says whether the covering test is in the suite yet.
      - An abort sets the sense to 0 at every hub. REARM keeps epoch and
        sense.
      - link_fault_during_release
-     - planned
+     - passes (21-hub tree, full set)
    * - DR-05
      - An abort cleared a member whose arrival was still queued. After a
        re-arm, both the queued arrival and the member's retry could be
@@ -138,7 +138,7 @@ status column says whether the covering test is in the suite yet.
      - Expiry is a half-range compare. REG_PRESCALE and the timeout registers
        refuse values outside the limits derived from the forced scan rate.
      - timeout_saturated, reg_limits
-     - reg_limits passes, timeout_saturated planned
+     - both pass (timeout_saturated in the five-hub tree)
    * - DR-14
      - At about two cells per stored bit, six links came to about 28,600
        cells and the arrival port to about 17,800, over their shares.
@@ -183,7 +183,7 @@ status column says whether the covering test is in the suite yet.
        SET_EPOCH at every hub of each affected tree before re-arming. A port
        is held down until its fault sweep has finished.
      - link_loss_realign
-     - planned
+     - passes
    * - DR-19
      - An abort job waits in the fan-out behind a slow child link while the
        group is re-armed and a member is counted in the new episode. The job
@@ -192,7 +192,8 @@ status column says whether the covering test is in the suite yet.
      - The fan-out applies an abort only to members counted at the aborted
        epoch and a release only to members counted in its epoch and sense.
      - abort_delayed_rearm
-     - fan-out matching passes in the arrival testbench, top-level test planned
+     - passes (the abort reached the members after the re-armed arrival in
+       every trial)
    * - DR-20
      - A RELEASE from the parent meets a down child port. Aborting for that
        port needs an up slot, which events from the parent ports do not
@@ -202,7 +203,7 @@ status column says whether the covering test is in the suite yet.
        RELEASE is applied, nothing is sent on the down port, and the
        link-fault sweep aborts for it.
      - release_child_down
-     - planned
+     - passes (the RELEASE met the down port at seeds 1 to 6)
    * - DR-21
      - Every leaf completes in the same cycle. Engine queueing at the mid hubs
        and the root brings an FADD episode to 124 cycles, over the 120-cycle
@@ -229,4 +230,32 @@ status column says whether the covering test is in the suite yet.
      - The parent answers with ABORT of that epoch to that port only and
        leaves the group unchanged.
      - arrive_unmapped_child
-     - engine testbench passes (child_errors), top-level test planned
+     - passes, and in the engine testbench (child_errors)
+   * - DR-24
+     - A fold row did not say which level its partial belonged to. Members 0
+       to 7 arriving as 1, 0, 6, 7, 5, 4, 2, 3 add {0,1} where {0..3} belongs,
+       and in the order 1, 0, 4, 5, 6, 7, 2, 3 a stale {4,5} is read.
+     - serious
+     - A level beside each row valid bit. A sibling counts only with valid,
+       the episode's tag and exactly the sibling node's level.
+     - fold testbench dr24 (make unit), fadd_order
+     - passes
+   * - DR-25
+     - One adder cannot finish the worst burst at a 64-member leaf in 12
+       cycles. The last eight arrivals, each the last of its block of eight,
+       complete 31 nodes.
+     - serious
+     - Nearest-the-root-first service, the leaf budgeted at 18 cycles, and a
+       beat layout that lets a receiving hub read the entry early.
+     - fold testbench burst (make unit)
+     - fails, up to 27 cycles after the last member (23 without table
+       refusals) and 7 after a last child with five top-tree leaves
+   * - DR-26
+     - An abort overtook fold work in flight, whose late write landed in a
+       row that another episode was using.
+     - serious
+     - The fan-out applies an abort to the members only once the fold
+       sequencer holds no work of the group. The abort's mark cancels that
+       work, its queued row writes included.
+     - fold testbench cancel (make unit)
+     - passes

@@ -35,7 +35,7 @@ define at compile time.
    * - NUM_MEMBERS
      - 64
      - 16
-     - Local member cores, each with its own result register and wake line
+     - Local member cores, each with its own status, result and wake line
    * - FP32_EN
      - 1
      - 1
@@ -406,9 +406,8 @@ synchronizer. It resets all of the hub.
 
 Everything held by the hub is lost: group configuration and episode state,
 member status and pending arrivals, register values (back to their reset
-values), link state with all queued flits, and counters. Result registers
-are not reset and read as undefined until the member's first accepted
-arrival. Transactions that are outstanding when ``rst_ni`` falls get no
+values), link state with all queued flits, and counters. No member holds a
+result after reset, so a result read returns 0. Transactions that are outstanding when ``rst_ni`` falls get no
 response, so the AXI masters must be reset with the hub. Every link comes
 up disabled, and software must program the groups, align their epochs with
 the rest of each tree (SET_EPOCH) and enable the links again. The
@@ -465,7 +464,7 @@ Address map
      - Arrive at group *g* and wait for the wake line
    * - 0x1000
      - read
-     - Result register of the member
+     - Result of the member
    * - 0x1008
      - read
      - Status word of the member (member_status_t)
@@ -508,7 +507,6 @@ When the last W beat of an arrival is accepted and the member has no arrival
 pending, the arrival is accepted and the member registers change as follows.
 
 * pending is set, counted is cleared and the outcome becomes OUT_NONE.
-* The result register takes the operand. It is parked there for the engine.
 * waiting is set for the arrive-and-wait window and cleared otherwise.
 * The group and the tenant of the arrival are recorded.
 * The member's wake line is cleared.
@@ -542,17 +540,14 @@ arrival that is not refused is counted in the group's open episode.
    * - Group QUIESCING or QUIESCED
      - OUT_REF_QUIESCED
      - as above
-   * - FADD group without an open episode at this hub, while three FADD
-       episodes are open (see `FADD episodes`_)
-     - OUT_REF_FOLD
-     - as above
    * - None of these
      - counted
      - counted set with the episode's epoch and sense, pending stays set,
-       B OKAY
+       the result is dropped, B OKAY
 
-A refused arrival leaves its operand in the result register. The status
-word keeps the epoch and sense of the member's last counted arrival.
+A refused arrival leaves the result as it was, so the last released result
+stays readable. The status word keeps the epoch and sense of the member's
+last counted arrival.
 
 Two further cases are answered without the engine, and neither changes any
 state of the member (result, status, waiting or wake).
@@ -577,10 +572,28 @@ Reads
 -----
 
 A read with ARLEN 0, ARSIZE 3, address 0x1000 or 0x1008 and a member below
-NUM_MEMBERS returns the member's result register or status word with OKAY.
-It needs no engine access and checks no tenant. ARBURST is not checked. The
-value returned is the one held in the cycle in which the read address is
-accepted, which is the cycle in which the read is sampled.
+NUM_MEMBERS returns the member's result or status word with OKAY. It needs
+no engine access and checks no tenant. ARBURST is not checked.
+
+Reads are sampled one at a time in address order, and the value returned is
+the one held in the cycle in which the read is sampled. A status read is
+sampled as soon as it is the oldest read and the port has room for its beat.
+A result read is sampled in the cycle in which the result and fold table
+grants it the read port, so the row and the status it uses are those of that
+cycle (see `Result`_). With RREADY held high and no earlier read outstanding,
+RVALID follows AR acceptance as below. Every earlier read that is still
+outstanding adds at most 5 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Read
+     - AR acceptance to RVALID
+   * - Status read, or result read with the table's read port free
+     - 3 cycles
+   * - Result read while fold reads hold the table's read port
+     - At most 7 cycles (3 plus TABLE_WAIT_MAX = 4 refusals)
 
 .. list-table::
    :header-rows: 1
@@ -651,7 +664,7 @@ field is 0 after reset.
      - No outcome yet
    * - OUT_RELEASED
      - 1
-     - The episode was released and the result register holds the result
+     - The episode was released and a result read returns its result
    * - OUT_ABORT_TIMEOUT
      - 2
      - Aborted by a timeout
@@ -683,37 +696,60 @@ field is 0 after reset.
    * - OUT_REF_MARKED
      - 13
      - Refused, the arrival was queued when the group was aborted
-   * - OUT_REF_FOLD
-     - 14
-     - Refused, the hub already has three FADD episodes open
 
-Result register
----------------
+Result
+------
 
-The read at 0x1000 returns the member's 64-bit result register. It takes the
-operand when an arrival is accepted and the episode result when the episode
-is released. An abort or a refusal leaves it holding the operand. A busy
-refusal or a decode error does not change it. For FP32 operators the result
-is in bits [31:0] and bits [63:32] are 0.
+Results are stored once per release, in the result rows of the result and
+fold table (one row per member slot). A release with local members writes
+the episode result into one free row, and every released member records
+that row. A member holds at most one row and drops it when the engine counts
+its next arrival. The read at 0x1000 returns the data of the member's row,
+or 0 while the member holds none.
 
-FADD is an exception, because the hub folds the local sum in the result
-registers of the counted members. While an FADD member is pending, and after
-an abort, its result register holds an intermediate value of the local tree,
-which need not be its own operand. After a release it holds the group's sum.
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Member
+     - Result read
+   * - After reset, before its first release
+     - 0
+   * - Released, until the engine counts its next arrival
+     - The episode result
+   * - Arrival accepted and not yet decided
+     - The result before the arrival
+   * - Counted, until the episode is released
+     - 0
+   * - Aborted
+     - 0
+   * - Arrival refused by the engine, as busy or on a decode error
+     - Unchanged, so the last released result stays readable
+
+For FP32 operators the result is in bits [31:0] and bits [63:32] are 0.
+
+The table has one read port, shared by result reads and the fold sequencer,
+and one write port, shared by release writes and the fold sequencer. The
+fold goes first, but the table refuses a result read or a release write for
+at most TABLE_WAIT_MAX (4) cycles in a row and grants it in the next cycle.
+The release of the members waits with its write, so fold writes delay a
+release and its wake lines by at most 4 cycles. An abort writes no row and
+never waits.
 
 Release and abort of members
 ----------------------------
 
 The release of an episode (group *g*, epoch *e*, sense *s*) applies in one
 cycle to every member that is counted with exactly that group, epoch and
-sense. Each one gets the result in its result register, outcome
-OUT_RELEASED, pending and counted cleared, and its wake line set if waiting
-is set.
+sense. The result is written into one free row, and each member records
+that row, with outcome OUT_RELEASED, pending and counted cleared, and its
+wake line set if waiting is set.
 
 An abort of group *g* at epoch *e* applies to every member counted with
 group *g* and epoch *e*, whatever its sense. Each one gets the outcome
 OUT_ABORT\_ of the cause, pending and counted cleared, and its wake line set
-if waiting is set. Its result register is unchanged. When the engine writes
+if waiting is set. No row is written, so a result read of the member still
+returns 0. When the engine writes
 the abort it also marks every arrival to *g* that is accepted but not yet
 granted, including one accepted in that same cycle. The engine refuses a
 marked arrival with OUT_REF_MARKED in whatever state the group is by then.
@@ -1079,6 +1115,9 @@ Link registers
    * -
      - [3]
      - ``phy_link_up_i`` of the port
+   * -
+     - [4]
+     - Held down until the port's link-fault sweep has finished
    * - REG_LINK_CRC_ERR
      - [15:0]
      - Flits received with a bad CRC while aligned, saturating
@@ -1087,8 +1126,9 @@ Link registers
      - Replays started, saturating
 
 A write to REG_LINK_CTRL sets enable from bit 0 and, when bit 1 is 1, also
-retrains the link. REG_REPLAY_TIMER, REG_RETRY_LIMIT, REG_KEEPALIVE and
-REG_IDLE_DOWN apply to every port and accept every value. Note that
+retrains the link. Enable and the hold-down are the only per-port settings.
+REG_REPLAY_TIMER, REG_RETRY_LIMIT, REG_KEEPALIVE and REG_IDLE_DOWN are one
+set for the hub, apply to every port and accept every value. Note that
 REG_KEEPALIVE must be well below the far end's REG_IDLE_DOWN, and
 REG_REPLAY_TIMER above the 32-cycle acknowledgment loop, or healthy links
 will go down or replay.
@@ -1429,19 +1469,50 @@ FP_QNAN. The sum of +0 and -0 is +0.
 -0 is an exact identity of this addition, so an absent input may be skipped.
 A root hub releases its value. A non-root hub sends it up as its ARRIVE.
 
-FADD episodes
--------------
+FADD latency
+------------
 
-An FADD episode is open at a hub from its first counted local arrival or
-child ARRIVE until its sum is finished. At most three FADD episodes can be
-open at once on a hub. A local arrival that would open a fourth is refused
-with OUT_REF_FOLD (SLVERR), after every other refusal reason has been
-checked, and software retries it later. A child ARRIVE is never refused for
-this reason. The hub keeps a fourth fold context for child ARRIVEs that
-complete an FADD group without local members, and a child ARRIVE that finds
-no free context waits in its receive buffer until one is free. Groups of
-every other operator never wait for a context and are never refused with
-OUT_REF_FOLD.
+Every FADD group can have an episode open at once, and no arrival is
+refused or held for lack of fold resources. An FADD arrival may wait in the
+arrival queue for a few cycles while the fold sequencer's work items or
+completion entries are taken, and the arrivals behind it in the queue wait
+with it.
+
+The fold runs as members are counted. The table below gives the number of
+cycles from the engine's fold job for the last input of an episode (S3 of
+its event) to the cycle in which the finished sum is offered as an ARRIVE or
+a release. The figures include refusals of the fold ports of the result and
+fold table, which are at most one cycle in five and never two in a row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Case
+     - Target
+     - Bound
+     - Measured
+   * - 64 members, no children, the last eight arrivals each the last of its
+       block of eight, one every second cycle
+     - 18
+     - not met
+     - 27 (23)
+   * - Last input a child, at most four of the five top-tree leaves present
+     - 6
+     - 6
+     - 6
+   * - Last input a child, local members and all four children present
+     - 6
+     - 7
+     - 7
+
+The measured figures are the worst over the burst cases of the fold unit
+testbench (dv/unit/fold, test burst, seeds 1 to 6). The figure in parentheses
+is the worst of the cases without table refusals. Five top-tree leaves need
+four adds, three of them in sequence, so 7 cycles is the least that one
+two-cycle adder allows. The member burst completes 31 tree nodes on the one
+adder, so the figure after the last arrival depends on how densely the adds
+before it were packed.
 
 Flit format
 ===========
@@ -1484,7 +1555,7 @@ A flit is four 32-bit beats, sent beat 0 first.
      - Epoch of the group
    * - [15:12]
      - op
-     - Operator of the group
+     - Reserved. Sent as 0 and ignored by the receiver
    * - [11:8]
      - seq
      - Sequence number, modulo 16
@@ -1516,19 +1587,20 @@ A flit is four 32-bit beats, sent beat 0 first.
      - As NULL. ack carries the last sequence number received in order.
    * - ARRIVE
      - 3
-     - Sequenced. group, sense, epoch and op of the episode. The operand is
+     - Sequenced. group, sense and epoch of the episode. The operand is
        the subtree value.
    * - RELEASE
      - 4
-     - Sequenced. group, epoch and op, sense of the episode being released.
+     - Sequenced. group and epoch, sense of the episode being released.
        The operand is the episode result.
    * - ABORT
      - 5
-     - Sequenced. group and op, epoch before the abort. Sense and operand
-       are not defined and are ignored by the receiver.
+     - Sequenced. group, epoch before the abort. Sense and operand are not
+       defined and are ignored by the receiver.
 
 Codes 6 to 15 are not used. A flit with an unused code is handled as a flit
-with a bad CRC. The receiver does not check the op field.
+with a bad CRC. A message delivered by a link has op OP_NONE, whatever the
+sender's unit put in it.
 
 CRC
 ---
@@ -1539,7 +1611,7 @@ first, each beat least significant byte first. In Python this is
 ``zlib.crc32(b0.to_bytes(4, 'little') + b1.to_bytes(4, 'little') +
 b2.to_bytes(4, 'little'))``.
 
-Example: ARRIVE for group 0x2A, sense 1, epoch 3, op ADD, seq 5, ack 15,
+Example: ARRIVE for group 0x2A, sense 1, epoch 3, seq 5, ack 15,
 credit 2, operand 0x0123456789ABCDEF.
 
 .. list-table::
@@ -1556,11 +1628,11 @@ credit 2, operand 0x0123456789ABCDEF.
      - 0x01234567
      - operand [63:32]
    * - 2
-     - 0x32AB15F2
+     - 0x32AB05F2
      - header
    * - 3
-     - 0x73445AF2
-     - CRC over bytes EF CD AB 89 67 45 23 01 F2 15 AB 32
+     - 0x6F62F982
+     - CRC over bytes EF CD AB 89 67 45 23 01 F2 05 AB 32
 
 A TRAIN flit with both flags set has beat 3 at 0x6D91E439, and one with both
 flags clear at 0xE31EE3DA.
@@ -1640,9 +1712,10 @@ after *n*, oldest first, with their original sequence numbers and bodies.
 The replay and receive buffers hold ARRIVE, RELEASE and ABORT flits only.
 
 A flit that is being replayed when an acknowledgment frees its entry is
-still sent to the end. If the entry is refilled at once, beat 1 of that flit
-can carry the new flit's operand [63:32]. The CRC covers the beats as sent,
-and the far end drops the flit as a duplicate either way.
+still sent to the end. If the entry is refilled at once, the beats of that
+flit that follow the refill can carry the new message's operand [63:32] and
+header fields, with the old sequence number. The CRC covers the beats as
+sent, and the far end drops the flit as a duplicate either way.
 
 The replay timer covers a lost NAK or acknowledgment. It runs while flits
 are unacknowledged, restarts when an acknowledgment frees an entry or a
@@ -1673,6 +1746,7 @@ A link leaves ACTIVE or TRAIN and goes DOWN on any of these causes:
 * ``phy_link_up_i`` low,
 * REG_RETRY_LIMIT replays without progress, as above,
 * a retrain written to REG_LINK_CTRL,
+* a change of the parent route, on both parent ports,
 * enable cleared or the port held down,
 * a good TRAIN that does not have both flags set, received while ACTIVE (a
   TRAIN with both flags set is dropped, because the far end sends it until
@@ -1685,7 +1759,8 @@ and receive buffers and, when the link was ACTIVE, sets REG_FAULT bit *p* and
 starts the link-fault sweep (see `Link retrain`_). A port is held down while
 its fault sweep has not finished, so it cannot retrain before its own end has
 aborted every group that uses it. The parent port that is not the current
-route is not held down (see `Parent route and failover`_).
+route is not held down, and a route change retrains both parent ports (see
+`Parent route and failover`_).
 
 Tree protocol
 =============
@@ -1788,11 +1863,31 @@ by failover. With BACKUP_EN at 0, REG_ROUTE reads 0, a write to it gets OKAY
 and is ignored, and REG_FAULT bits 10 and 11 stay 0.
 
 The parent port that is not the route is not held down. It trains and can be
-ACTIVE, but it carries only TRAIN, NULL and NAK flits. It drops sequenced
-flits offered to it and answers a received sequenced flit with NAK. The two
-parent ports share one replay store and one receive store, so a port that
-loses the route is retrained. Moving the route away from an ACTIVE port
-therefore sets its REG_FAULT link bit.
+ACTIVE, but it sends only TRAIN and NULL flits and never delivers a
+sequenced flit. Messages offered to it are dropped. A good ARRIVE, RELEASE or
+ABORT that it receives is dropped without a NAK or an acknowledgment, and a
+bad flit is dropped without a NAK. A far end that sends sequenced flits to
+this port therefore replays them until its retry limit takes the link down.
+
+The two parent ports share one replay store and one receive store. A route
+change, by REG_ROUTE or by failover, therefore retrains both parent ports in
+the cycle in which the route changes.
+
+* The port that loses the route discards its queued, unacknowledged and
+  received flits. If it was ACTIVE, its REG_FAULT link bit is set and a link-fault
+  sweep starts, as for any link loss.
+* The port that gains the route carried no sequenced flit, so its retrain
+  loses nothing. No REG_FAULT bit is set and no sweep starts for it.
+* A far end that was ACTIVE sees TRAIN and goes down, and its hub reports a
+  link loss.
+* The new route carries traffic once its bring-up has completed, with
+  sequence numbers from 0. No flit that either far end sent before the change
+  is delivered after it.
+
+A non-root group sends its ARRIVE only while the route port is ACTIVE (see
+`Link retrain`_), so software must see the new route port ACTIVE in
+REG_LINK_STATUS before it enables or re-arms a non-root group after a route
+change.
 
 Failover follows these rules.
 
@@ -1819,16 +1914,12 @@ Failover follows these rules.
    The write aborts nothing, and events already granted hold up-message
    reservations taken against the old link.
 
-After a failover, software recovers each tree in this order. It writes the
-group at the backup parent with the new child port (CMD_WRITE), sets that
-group's epoch to the leaf's with CMD_SET_EPOCH, enables or re-arms it, and
-then re-arms the group at the leaf. Port 4 may retrain, but it is not used
-until software writes REG_ROUTE back to 0.
-
-Note that the parent pair has a known issue. If the port that is not the
-route is ACTIVE and a sequenced flit reaches it across a route change, the
-flit can be committed with lanes it never wrote, and the hub then handles a
-message that no neighbour sent.
+After a failover, software recovers each tree in this order. It waits until
+port 5 is ACTIVE again after its retrain, writes the group at the backup
+parent with the new child port (CMD_WRITE), sets that group's epoch to the
+leaf's with CMD_SET_EPOCH, enables or re-arms it, and then re-arms the group
+at the leaf. Port 4 may retrain, but it is not used until software writes
+REG_ROUTE back to 0.
 
 Requests that meet
 ==================
@@ -1867,6 +1958,13 @@ register or port.
    * - Result or status read sampled in the cycle in which the member's
        arrival is accepted
      - The read returns the value before the arrival.
+   * - Result read sampled in the cycle in which the engine counts or
+       refuses the member's arrival
+     - The read returns the result before the decision.
+   * - Result read waiting for the table's read port while the member's
+       arrival is counted and another release takes the row it dropped
+     - The read is sampled when it is granted and returns 0. A row freed and
+       reused while a read waits is never returned.
    * - Abort of a group and arrivals to it
      - Counted members get the abort outcome. Arrivals accepted but not yet
        granted, including one accepted in the cycle the abort is written, are

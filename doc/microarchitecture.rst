@@ -32,7 +32,7 @@ Units
    * - Arrival port
      - ddb_arrival_port, ddb_member_regs
      - AXI4 decode, outstanding writes, the queue of arrivals waiting for a
-       grant, member status, result registers and wake lines
+       grant, member state, result rows and wake lines
    * - Group engine
      - ddb_group_engine, ddb_engine_update, ddb_port_map
      - Read-modify-write pipeline on the group table with forwarding,
@@ -43,7 +43,8 @@ Units
        adder
    * - Fold sequencer
      - ddb_fold_seq
-     - FADD local and top trees in four contexts on the shared adder
+     - FADD member tree folded in the fold rows of the result and fold table,
+       and the top tree, on the shared adder
    * - Event scheduler
      - ddb_event_sched
      - Merges the event sources, holds output reservations and keeps the
@@ -170,15 +171,18 @@ everything it can produce, so the units after the engine never stall it.
        commands
      - One free replay entry of the parent route link and one fan-out job
        slot
-   * - FADD local arrivals and child ARRIVEs to a group without a fold
-       context
-     - One fold context as well, from the grant until the job reaches the
-       fold sequencer at S3
+   * - FADD local arrivals
+     - One fold work item and one completion entry as well
+   * - FADD child ARRIVEs
+     - One completion entry as well
 
 An up job is written straight into the replay buffer of the current parent
 route, which is also that link's transmit queue. A link that is not ACTIVE
 takes and drops whatever it is given, so the up reservation must not hold an
-event back while the parent route is down. When an FADD episode completes,
+event back while the parent route is down. The fold reservations last from
+the grant until the job reaches the fold sequencer at S3. In S3 a job that
+does not complete its episode gives its completion entry back at once. When
+an FADD episode completes,
 its up or down reservation stays taken until the fold sequencer hands its
 output on, and is then returned.
 
@@ -226,107 +230,241 @@ sets FADD counts as FADD while it is in flight, so that an older response to
 the same group cannot clear the bit for one slot. With FP32_EN set, the
 scheduler holds an event in these cases:
 
-* its group has a fold context with a finished sum, or a completing fold job
+* its group has a completion in the fold sequencer, or a completing fold job
   at S3, so that nothing overtakes the fold's output,
-* the event granted two cycles earlier is on the same group, and that group
-  has a fold context or that event reserved one, because a context it opens
-  is not visible yet,
-* the event is a check or a sweep visit behind an event on its own group
-  granted two cycles earlier, because that event can be the only source of
-  its episode and complete it before the fold holds a context.
+* the event is a parent message, a check, a sweep visit or a group command
+  behind an event on its own group granted two cycles earlier, because that
+  event may complete the episode before the sequencer shows the completion.
+
+Work items never hold a group, so the arrivals of one FADD group are not
+serialized. Local arrivals and child ARRIVEs need no hold behind an earlier
+event, because every member of a completed episode is still pending and the
+children wait for the release.
 
 Because of the last hold a forced check can wait one more slot, so
 SCAN_GAP_MAX is SCAN_FORCE_CYCLES + 4 (68 cycles) and PRESCALE_MIN is taken
 from it.
 
-The scheduler also counts the open FADD episodes, which are the contexts
-without a finished sum plus the local arrivals on their way to open one. At
-FOLD_CTX - 1 (3), a local FADD arrival to a group without a context is still
-granted, with a flag that makes the engine refuse it with OUT_REF_FOLD after
-every other refusal reason. The arrival queue is therefore never held up by
-the limit. A child ARRIVE needs only a free context, so the fourth context
-remains for child ARRIVEs that complete a group without local members.
-
 Release fan-out
 ===============
 
 The fan-out keeps DJ_DEPTH (4) jobs in order. A job's member write
-(member_release_t) is issued once, in the first cycle the job is at the head
-of the queue. Its child flits go out on every port of the job in the same
+(member_release_t) is offered from the first cycle the job is at the head of
+the queue and is taken once, when the arrival port can write the result row.
+Its child flits go out on every port of the job in the same
 cycle, once all of those links have a free replay entry. A link that is not
 ACTIVE accepts and drops its flit, so a down port never holds a job. The member
 write matches the epoch, and for a release also the sense, of the counted
 members, so a job that waits behind a slow child link cannot touch a member
-that was counted after a re-arm.
+that was counted after a re-arm. An ABORT job at the head waits, member
+write and flits alike, while the fold sequencer holds work of its group
+(DR-26). The abort's mark cancels that work in the cycle it leaves the
+engine, so the wait is at most a cycle.
 
 Arrival port
 ============
 
 The arrival port keeps 16 write slots in acceptance order for the B channel
-and a queue of at most two arrivals waiting for an engine grant. An abort mark
-sets the marked bit of every queued arrival to the group, the one entering
-the queue in that cycle included. The member registers hold the status and
-result of each member. The result registers are 4,096 flops at full size and
-have no reset.
+and a queue of at most two arrivals waiting for an engine grant. The operand
+of an accepted arrival waits only in that queue. An abort mark sets the
+marked bit of every queued arrival to the group, the one entering the queue
+in that cycle included.
 
-Result writes go through one write stage, and every write lands in the
-result register one cycle after the park or release that makes it. There are
-two write buses, because a park and a release can meet in one cycle.
+Member state
+------------
+
+ddb_member_regs holds the fields below for each member. Each group of fields
+is written through its own clock gate, so no field has a hold multiplexer
+except the flags, which several events share. Every field is reset, and the
+gates are open during reset so that the gated flops see a clock edge while
+reset is asserted. The tenant is kept only because the status word shows it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 40 15 45
 
-   * - Bus
-     - Writes
-   * - Single-member bus
-     - The parked operand of an accepted arrival
-   * - Episode bus
-     - Episode results from the fan-out, to every matching member at once,
-       and fold node values, one member at a time
+   * - Fields
+     - Bits
+     - Written when
+   * - pending, counted, wake, row valid, outcome
+     - 8
+     - An arrival is accepted or decided, a release or abort applies, or a
+       read clears the wake line
+   * - waiting, tenant, group
+     - 13
+     - An arrival is accepted
+   * - epoch, sense
+     - 4
+     - The engine counts the arrival
+   * - row
+     - 6
+     - A release applies
 
-Each result bit selects one of the two buses or keeps its value. A read in
-the cycle after a write takes the staged value, so the stage is not visible
-at the AXI port. A park cannot wait, because the W beat is already accepted,
-and the fold adder cannot stall. Fold writes therefore take the episode bus
-and the fan-out waits a cycle while the fold writes.
+That is 31 bits and four clock gates per member in the default build. The 16
+write slots and the DJ_DEPTH entries of the fan-out's job queue also have one
+clock gate each.
 
-Fold reads use the result-read multiplexer. In a cycle in which the fold
-reads, the AXI read address is not accepted, so an AXI read is still sampled
-in the cycle in which its address is accepted.
+Result rows
+-----------
+
+A free mask of NUM_MEMBERS bits, all set at reset, tracks the result rows of
+the table. A release with local members takes the lowest free row, writes
+the result through the table's release write port and records the row in
+every released member in the same cycle. When the engine counts the arrival
+of a member that holds a row, that row is compared with the row of every
+other member, and it returns to the free mask if no other member holds it.
+The engine counts at most one arrival per cycle, so one comparator bank
+serves every member. A counted member holds no row, so when k members
+release together at most NUM_MEMBERS - k rows are held and a free row always
+exists. Assertions check this and that every row is either free or held,
+never both.
+
+Reads
+-----
+
+Read addresses enter a two-entry request queue. The oldest request is
+sampled when the sample stage and the two-entry R buffer have room, and a
+result read only in the cycle in which the table grants it the read port.
+The sample stage holds the member's status and row-valid bit for the cycle
+in which the table returns the row, and the beat then enters the R buffer.
+Room is counted from registers only, so RREADY never reaches the table's
+arbitration.
 
 Fold sequencer
 ==============
 
-ddb_fold_seq has FOLD_CTX (4) contexts, one per FADD group with fold work,
-and one two-stage FP32 adder (ddb_fp32_add) shared by all of them. The engine
-hands it a fold_job_t at S3 for every counted FADD member operand and for the
-completion of an episode. The first job of a group takes a free context,
-which is released when the context's output leaves or when an abort of the
-group cancels it.
+ddb_fold_seq keeps no per-group state. The partial sums of open FADD
+episodes live in the fold rows of the result and fold table, one 64-bit row
+per member slot, and every FADD group can have an episode open at once. One
+two-stage FP32 adder (ddb_fp32_add) serves all groups.
 
-The member tree is folded as members are counted. Each context keeps one
-toggle bit per tree node. The first input of a node sets the toggle and
-stays in the result register where it already is. The second input reads
-that value through the result-read multiplexer, is added to it, and the sum
-is written to the result register of the node's lowest present member. The
-sum then becomes the input of the next node up, and levels whose other half
-has no member in member_mask are passed without an add. Leaves that cannot
-get the read port or the adder at once wait in a four-entry leaf queue.
-Member adds have a fixed adder slot, and the top trees of all contexts share
-the others.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
 
-Child partials are parked in the entry, children 0 and 1 in acc[31:0] and
-acc[63:32], children 2 and 3 in park[31:0] and park[63:32]. At completion
-the context finishes the local sum L and evaluates ((L + C0) + (C1 + C2)) +
-C3, skipping absent inputs because -0 is an exact identity. A lone NaN that
-reaches the output without an add is replaced by FP_QNAN there. Finished
-sums leave in completion order, as an ARRIVE to the parent route or as a
-down job, on the reservations taken by the completing event. An ARRIVE whose
-parent link was down at completion is dropped, as the engine drops its own.
+   * - Storage
+     - Size
+     - Contents
+   * - Fold row (table)
+     - 64 bits
+     - FP32 partial in bits 31:0, episode tag (group, epoch, sense) above it
+   * - Row valid
+     - 1 bit per slot
+     - The row holds a partial that waits for its sibling
+   * - Row level
+     - 3 bits per slot
+     - Tree level of the node in the row, 6 for a finished local sum
+   * - Work items
+     - FOLD_ITEMS (4)
+     - Finished nodes waiting for the decision stage
+   * - Completion entries
+     - FOLD_DONE (2)
+     - Tag, root, send, child mask, and the five top-tree leaves
+   * - Row writes
+     - 4
+     - Partials on their way to the table
 
-After the last input, 14 cycles remain at a 64-member hub without children
-when a member is last, and 7 when the last input is a child.
+The valid and level flops sit on one ddb_clock_gate per slot. A node is
+represented by the lowest member of the group inside it (its home), so the
+rows of different groups never collide.
+
+When the engine counts an FADD member operand it hands the sequencer a
+fold_job_t with the group's member mask. The sequencer computes the member's
+sibling path once, from a tree of the mask: for every level, whether the
+sibling subtree holds a member and which member is its lowest. The work item
+carries that path (21 bits at 64 members), and the mask is not kept. The
+arrival also clears the member's own row valid bit, because a row can only
+hold a node that contains its member.
+
+A work item is a finished node. Its next level is the lowest level at or
+above its own whose sibling subtree holds a member, so levels with an empty
+sibling subtree pass the value up unchanged (-0 is an exact identity). One
+item per cycle goes through the decision stage, nearest the root first, then
+the node leaving the adder, the queue and the new job:
+
+* The sibling's row is valid at exactly the sibling node's level (DR-24).
+  The row is read, and in the next cycle the check stage compares the tag.
+  On a match it issues the add, with the lower node on the left, and clears
+  the sibling's valid bit. On a mismatch the row belongs to another group,
+  and the item writes its own row instead.
+* The sibling is not finished. The item writes its partial to its home row,
+  sets the row's valid bit and level, and ends.
+* No level is left. The value is the local sum, which goes to the group's
+  completion entry, or to the home row at level 6 when the completion has
+  not come yet.
+
+A result from the adder that can chain is checked while the add is in
+flight: the check stage looks up the next sibling's row in the cycle it
+issues the add, and the decision stage reads that row in the next cycle, so
+the sum and the sibling's partial meet at the adder input two cycles after
+the previous add. A node whose sibling is not finished claims its row from
+the check stage and its sum is written when it leaves the adder, which keeps
+these claims off the decision stage.
+
+Decisions are serial and take effect on the valid and level flops at once.
+A claim in the check stage is forwarded to the decision stage in the same
+cycle, and a partial still in the write queue is forwarded to the check
+stage, so two siblings that finish within the adder latency always meet:
+exactly one of them writes and the other adds. A read or write that the
+table refuses is retried. A node from the adder that finds the decision
+stage taken goes to the work queue.
+
+At completion the engine hands the sequencer the parked child partials
+(children 0 and 1 in acc, 2 and 3 in park). The completion entry holds the
+leaves L, C0 to C3 with -0 for absent ones and evaluates ((L + C0) + (C1 +
+C2)) + C3. A local sum found in the home row at level 6 is read in the cycle
+the completion comes. Top-tree adds use the adder in cycles that member adds
+leave free. A top add that finds the adder taken stops new row checks for a
+cycle, so it waits at most one cycle. The finished sum is offered on the
+engine's free output cycles, as an ARRIVE to the parent route or as a down
+job, on the reservations of the completing event. A lone NaN that reaches
+the output without an add is replaced by FP_QNAN.
+
+An abort's mark cancels the group's work items, queued row writes and
+completion entry in the same cycle. A cancelled completion returns its
+output reservation. The sequencer answers two queries, from the release
+fan-out and from the reconfiguration drain, with whether it holds any work
+of a group.
+
+The row valid bits are cleared by consumption, by a member's next counted
+arrival, and by the clear_members_i input, which is meant to carry the
+members that a release or an abort applies to. The member state does not
+provide that set yet, so the hub ties the input off. A row left valid by an
+aborted episode is then rejected by its tag until the group's 3-bit epoch
+comes round again with the same sense, which takes eight aborts of the group
+without that member arriving anywhere.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Latency after the fold job of the last input
+     - Target
+     - Bound
+     - Measured
+   * - 64 members, no children, last eight arrivals each the last of its
+       block of eight
+     - 18
+     - not met
+     - 27 (23)
+   * - Last input a child, at most four top-tree leaves
+     - 6
+     - 6
+     - 6
+   * - Last input a child, five top-tree leaves
+     - 6
+     - 7
+     - 7
+
+The figures come from the burst test of the fold unit testbench with table
+refusals, seeds 1 to 6. The figure in parentheses is the worst of the cases
+without table refusals. The burst completes 31 nodes. The adder, the table
+read port and the decision stage each take one node per cycle, so the burst
+cannot finish before the 31st add after the first of the eight arrivals.
+Nearest-the-root-first service lets nodes of the earlier blocks pass the
+lower nodes of the last block, which are on the critical path, and the
+dependent chain at the end leaves the adder idle every other cycle. The five-leaf top tree needs four adds, three of them in
+sequence, so 7 cycles is the least one adder allows.
 
 Link datapath
 =============
@@ -345,41 +483,87 @@ sends one flit every four cycles. The receiver hunts for the TRAIN marker
 until it is aligned, checks the CRC a beat per cycle, checks the sequence
 number and writes good in-order flits to the receive buffer.
 
+Each link takes two configuration inputs from ddb_csr. link_cfg_t is per
+port and holds only enable and hold_down, the latter driven in ddb_hub from
+the port's fault sweep. link_timing_t holds the replay timer, retry limit,
+keep-alive and idle-down times, and one copy of it is wired to every link.
+
 Link stores
 ===========
 
-The replay and receive buffers are built from ddb_link_store. An entry is
-82 bits wide (operand [31:0], operand [63:32] and an 18-bit header of
-type, group, sense, epoch and op) in three lanes. Sequence number, ack and
-credit stay with the link. Only ARRIVE, RELEASE and ABORT are stored, so the
-type takes two bits.
+The replay and receive buffers are built from ddb_link_store. An entry holds
+78 bits in three lanes: operand [31:0], operand [63:32] and a 14-bit header
+of type, group, sense and epoch. Only ARRIVE, RELEASE and ABORT are stored,
+so the type takes two bits. Sequence number, ack and credit are never
+stored. The transmitter takes the sequence number from the slot index and
+fills ack and credit from the link state as the header beat is built. The
+operator is not stored either, because no receiver checks it, and the op
+field of a sequenced flit is sent as 0.
 
-The write selects are one-hot per row and lane and are registered, each with
-its own inverted copy, so that every stored bit costs one and-or cell. A
-write therefore lands one cycle after it is requested. The read row is
-one-hot and comes from the caller's registers, which keeps the read
-multiplexer an and-or tree as well. The receive store is written a lane per
-received beat. A new flit can start from its entry in the cycle after the
-entry is written, and it reads only operand [31:0] then.
+Every row is written through ddb_clock_gate, so a stored bit costs one flop
+and its share of the read multiplexer, with no write-enable multiplexer. The
+replay store writes a whole message in the cycle it is accepted and has one
+gate per row. The receive store writes one lane per received beat, straight
+from ``phy_rx_data_i``, and has one gate per lane of each row (24 gates). An
+entry can be read in the cycle after it is written. The read row is one-hot
+and comes from the caller's registers, which keeps the read multiplexer an
+and-or tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Store
+     - Flops
+     - Clock gates
+   * - Replay (8 entries)
+     - 624
+     - 8
+   * - Receive (8 entries)
+     - 624
+     - 24
 
 One consequence is visible on the wire. When an acknowledgment frees the
 entry of a flit that is still being replayed and the source refills the
-entry at once, beat 1 of that flit can carry the new operand. The far end
-drops the flit as a duplicate either way.
+entry at once, the beats of that flit that are built after the refill carry
+the new message. The far end drops the flit as a duplicate either way.
 
 Parent pair
 ===========
 
 ddb_link_pair holds the link state of the parent and backup parent ports and
 one replay store and one receive store, which only the port on the route
-uses. This saves about 3,600 cells. The other port keeps training and can be
-ACTIVE, but it sends only TRAIN, NULL and NAK and answers a sequenced flit
-with NAK. A port that loses the route is retrained, because its entries in
-the shared stores now belong to the other port.
+uses. This saves about 3,600 cells. The ports and the stores follow the
+registered route (route_q), so the port that loses the route keeps it for the
+cycle in which the route changes, and its retrain at the end of that cycle
+discards whatever it took in it. Its delivery is masked in that cycle,
+because the hub already uses the new route.
 
-Note that the pair has an open finding. If the port off the route is ACTIVE
-and a sequenced flit reaches it across a route change, the flit can be
-committed with lanes it never wrote. This is listed as a known issue.
+The port off the route keeps training and can be ACTIVE, but its transmitter
+holds no sequenced flit and its receiver commits none. Its receiver owes no
+NAK and no repeated acknowledgment, so the port sends only TRAIN and NULL.
+Its NULL flits carry ack 15 and credit 0, because it never commits or frees a
+receive entry.
+
+A route change retrains both ports for one cycle. Without the retrain of the
+port that gains the route, a sequenced flit whose body beats arrived while
+the port was off the route, and were therefore not written, could be
+committed after the change with the body of an older flit. The retrain
+resets the port's framing and sequence state, and its TRAIN flits take the
+far end down, which discards the far end's replay buffer. The port aligns
+only on eight TRAIN flits in a row, which the far end sends after it has gone
+down, so every sequenced flit sent before the change has left the wire by
+then. The rule is checked by model/pair.m and by the link_pair_route_failover
+and link_pair_route_software tests of the link testbench. The down pulse of the
+port that gains the route is masked for one cycle (gained_q), because that
+port held no sequenced flit and its loss would otherwise start a fault sweep
+of the groups on the new route and a failover decision.
+
+The pair keeps four CRC units. The transmit CRC of the port off the route
+could be replaced by a table of the few TRAIN and NULL check words it sends,
+which would save roughly one CRC unit. It is not done, because the table
+would have to follow every change of the TRAIN layout, and the receive CRC of
+that port must still check whatever its far end sends.
 
 Failover
 ========
@@ -434,9 +618,9 @@ group) and drains in these steps.
    * - Step
      - Waits until
    * - Fold
-     - No fold context still holds the group. The abort's mark cancels them,
-       and the scheduler holds a quiesce while the group has a finished sum
-       on its way out.
+     - The fold sequencer holds no work item, row write or completion of the
+       group. The abort's mark cancels them, and the scheduler holds a
+       quiesce while the group has a completion in the sequencer.
    * - Jobs
      - Every job in the fan-out queue at the start of the step has left. The
        queue is in order, so these jobs are gone once the queue holds no
@@ -508,12 +692,11 @@ and the four at the root queue for the engine, and the last of each waits
 three slots (6 cycles). That gives 94 cycles for the operators other than
 FADD.
 
-The budget allowed FADD 12 cycles at the leaf and 6 at each of the mid hub
-and the root on the way up, which gave 106, and 118 when every leaf completes
-in the same cycle. As built, the fold takes longer than that (see `Fold
-sequencer`_). The margin of FADD under the bound of
-120 is therefore smaller than budgeted. A 10-cycle turnaround
-would cut it further (DR-21).
+The budget allows FADD 18 cycles at the leaf and 6 at each of the mid hub
+and the root on the way up. As built, the leaf's worst burst takes up to 27
+cycles and a hub with local members and four children 7 (see `Fold
+sequencer`_), so the margin of FADD under the bound of 120 is smaller than
+budgeted. A 10-cycle turnaround would cut it further (DR-21).
 
 Throughput
 ----------

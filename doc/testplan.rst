@@ -33,7 +33,8 @@ test is chosen at run time with ``+TEST=<name>`` and ``+SEED=<n>``.
      - Root hub 0 with children 1, 2 and 3 on its ports 0 to 2, and hub 4
        below hub 1 on port 0, so the chain 0-1-4 passes a mid hub. Port 5 of
        hub 4 (backup parent) is wired to port 3 of the root for failover
-       tests. It is held down while the route is primary.
+       tests. It trains and is ACTIVE while the route is port 4, but
+       carries no sequenced flit.
    * - tb_hub21
      - dv/tb/hub21.f
      - Root hub 0, mid hubs 1 to 4 on its ports 0 to 3, and leaves 5 to 20,
@@ -66,6 +67,9 @@ Every link between two hubs passes through a PHY model (``ddb_phy_model``).
    * - toggle_ready
      - PHY-ready low in about one cycle in four instead of held high
 
+``ddb_tb_tree`` also has a reset of its own for each hub (``hub_rst_n``),
+which is combined with the common reset so that a test can reset one hub
+while the others run.
 The model recognizes a flit in each direction as four transmitted beats
 whose last beat is the CRC of the first three, and reads the header from
 beat 2. It counts transmitted beats and flits, corrupted flits, dropped
@@ -90,6 +94,15 @@ Components
        status per member, wakes, aborts with their causes, epochs and sense.
        It is zero-delay: an ARRIVE, RELEASE or ABORT crosses the tree in the
        call that causes it.
+   * - FP32 sums
+     - The model does not add FP32 values. A test sets the expected value of
+       each hub for each FADD episode from a generated file.
+       dv/scripts/gen_fadd_episodes.py writes fadd_episodes.txt, and
+       dv/scripts/gen_fadd_cases.py writes fadd_hub1_cases.txt (named
+       one-hub cases) and fadd_tree_cases.txt (group configurations of the
+       five-hub and 21-hub benches with the value of every hub), all with
+       softfloatpy in the fixed order. dv/scripts/check_generated.sh
+       regenerates them and compares.
    * - ddb_axi_master
      - AXI4 master of one hub. Members submit arrivals and reads, and the
        five channels run independently with random valid delays and
@@ -119,8 +132,17 @@ Checking rules
   pending 1 is accepted while the model has the member pending or settled it
   within a lag window (64 cycles at one hub, 400 in the 5-hub tree and 600
   in the 21-hub tree). A read that returns pending 0 must match the model in
-  every field. A result read inside the window may return the parked operand
-  or the result, and after it only the result.
+  every field. A result read inside the window may return the result before
+  the model's last change of the member (the count of an arrival or the
+  release) or the result after it, and after the window only the latter.
+  every field.
+* The model keeps, for each member, what a result read returns from each
+  cycle on: the result of its last release, or 0 from the count of its next
+  arrival until that episode is released. An abort leaves 0 and a refusal
+  leaves the value unchanged. A result read must return a value that the
+  model held between the lag window before its AR acceptance and the
+  acceptance itself. After a status read has shown the member settled, the
+  window starts at that read.
 * Every rising wake line must match a release or abort of a waiting member
   in the model. Every falling wake line must follow an accepted arrival of
   that member or a read that the member has in flight. A status read that
@@ -254,6 +276,66 @@ One hub
        the directed sums +inf + -inf and +0 + -0 and a busy arrival with
        another operand from a pending member in every episode
      - passing
+   * - rows_all_used
+     - 64 single-member groups released once and left unread, so that every
+       result row is held, then every member releasing twice more while all
+       rows stay in use, with every result read against its operand. Then
+       eight shared groups of eight members hold eight rows, and every
+       member runs single-member episodes with reads in flight.
+     - STATUS_rows_all_used
+   * - result_read_edges
+     - Back-to-back result and status reads of one member around three
+       events. Around the count of its next arrival the result must be the
+       last result until a status read has shown pending 0 or counted 0
+       after it, and 0 once a status read has shown counted 1, never going
+       back. A read in the cycle of the release returns 0 and status pending
+       1, a read one cycle later returns the result. Around a refused
+       arrival (tenant, member) every result read returns the last result and
+       the status keeps its epoch and sense. After an abort the result is 0.
+     - STATUS_result_read_edges
+   * - result_read_fold_traffic
+     - Result reads of released members while four FADD groups run episodes
+       back to back. Every read is timed from AR acceptance to RVALID and
+       checked against the bound of the specification.
+     - STATUS_result_read_fold_traffic
+   * - result_read_same_member
+     - A result read and the next arrival of the same member in cycles -3 to
+       3 of each other, with the release of another tenant's group 0 to 6
+       cycles after the arrival, under FADD traffic. The read returns the
+       member's last result or 0, never the other tenant's result.
+     - STATUS_result_read_same_member
+   * - fadd_inf_zero
+     - +inf with -inf, +0 with -0, -0 with -0 in member slots that meet at
+       the first, a middle and the last level of the tree, a lone NaN, and
+       alternating +inf and -0 over all 64 slots
+     - STATUS_fadd_inf_zero
+   * - fadd_open_groups
+     - 32 FADD groups with one member counted in each, all open at once,
+       then completed by their second members
+     - STATUS_fadd_open_groups
+   * - fadd_level_orders
+     - Members 0 to 7 of one FADD group arriving in the orders 1, 0, 6, 7,
+       5, 4, 2, 3 and 1, 0, 4, 5, 6, 7, 2, 3 with gaps of 0 to 18 cycles
+     - STATUS_fadd_level_orders
+   * - fadd_busy_pending
+     - A counted member of an FADD group arriving again in both windows,
+       with a NaN and an infinity, with another tenant and to another FADD
+       group. Every such arrival gets SLVERR, and the status, the result
+       read, the other group and the eventual sum are unchanged.
+     - STATUS_fadd_busy_pending
+   * - fadd_abort_chain
+     - A burst of 63 arrivals to a 64-member FADD group, all counted, then a
+       quiesce 0 to 14 cycles after the last B response while the fold work
+       is queued. Each member enters a second FADD group as soon as its wake
+       line shows the abort. Both that group and the re-enabled first group
+       must complete with the exact sum.
+     - STATUS_fadd_abort_chain
+   * - fadd_epoch_wrap
+     - An FADD group counts its two lowest members, is quiesced, then counts
+       its highest member and is quiesced seven more times, which brings
+       the epoch back to its start. The next episode, highest member first,
+       must give the exact sum.
+     - STATUS_fadd_epoch_wrap
    * - throughput
      - One hub as root of 8 disjoint groups of 8 members, the 64 members
        arriving at random and again on their wake line. Accepted arrivals
@@ -308,6 +390,117 @@ Five hubs
        cycles after the link is ACTIVE again is refused, and after
        realignment it completes.
      - passing
+   * - tree_fp32
+     - Three FMAX groups on random subtrees with random members, four
+       episodes each, then six FADD groups on random subtrees with members
+       at random hubs, four episodes each, against the generated sums
+     - STATUS_hub5_tree_fp32
+   * - fadd_inf_zero
+     - +inf with -inf and +0 with -0 arriving as child partials at the root
+       and at hub 1, six episodes over all five hubs
+     - STATUS_hub5_fadd_inf_zero
+   * - fadd_all_groups
+     - All 256 groups FADD, each with one member at a hub below the root and
+       one at the root. Every member below the root arrives, so that every
+       group is open at the root at once (checked with CMD_READ on every
+       17th group), then eight root members complete the groups one by one.
+     - STATUS_fadd_all_groups
+   * - fadd_abort_during_fold
+     - A quiesce at the root during a burst of 68 arrivals at hub 1 and hub
+       4, and during a burst of 64 arrivals at the root, whose members enter
+       a root-only FADD group as soon as the abort reaches them, then the
+       loss of the link between the root and hub 1 during the burst at hub 1.
+       After SET_EPOCH, REARM and REENABLE every episode gives the exact sum.
+     - STATUS_fadd_abort_during_fold
+   * - release_child_down
+     - The link from hub 1 to hub 4 is dropped just after the root releases
+       a group over hubs 0, 1 and 4 whose subtrees are complete. When the
+       RELEASE reaches hub 1 before its sweep, hub 1 releases its members
+       with nothing sent down and the sweep then aborts the next episode.
+       Otherwise hub 1's members see OUT_ABORT_LINK and the RELEASE is
+       stale. Either way hub 4 aborts with cause LINK, the root is aborted
+       by hub 1 and every hub ends one epoch further. After the link is
+       back, a realignment and three episodes.
+     - passing (the RELEASE came first at seeds 1 to 6)
+   * - arrive_unmapped_child
+     - Hub 2 keeps a group that the root does not map to port 1. Each time
+       hub 2's members complete, the root answers with ABORT to port 1
+       alone. Hub 2's members see OUT_ABORT_REMOTE, while the root's own
+       episodes with hub 1 run on untouched, and REG_STALE_COUNT and
+       REG_PROTO_COUNT stay 0. Three rounds, with hub 2 set back to the
+       root's epoch each time.
+     - passing
+   * - abort_delayed_rearm
+     - Ten RELEASEs towards hub 2 wait on a link that loses every flit, so
+       the root's abort job for a group that hub 1 quiesced queues behind
+       them. Software re-arms the root and a member that was not in the
+       aborted episode arrives. That member must stay counted when the late
+       job passes, and the next episode must include it. The test reports
+       in how many of three trials the abort reached the members after the
+       re-armed arrival, and fails if it never did.
+     - passing (case reached in 3 of 3 trials)
+   * - link_loss_realign
+     - Link 0 is dropped with a group idle over hubs 0, 1, 2 and 4. While
+       it is down, the root side is re-armed and quiesced, so the root and
+       hub 2 end one epoch ahead of hubs 1 and 4. After the link is back,
+       the epochs are read back, written to the furthest one with SET_EPOCH
+       and re-armed from the root down, and the group completes.
+     - passing
+   * - hub_reset_realign
+     - Hub 1 alone is reset at a random point of a cycle with episodes open
+       through it, pending arrivals on a group of its own and traffic on
+       hubs 0, 2 and 3. The root and hub 4 take their links down and abort
+       with cause LINK. A register read, an arrival and a status read are
+       presented in the first cycle after the reset. Software reprograms
+       hub 1, enables its links, realigns and the groups complete.
+     - passing
+   * - port_retrain_access
+     - A retrain of root port 1 alone while another group runs, with an
+       arrival on a group that uses the port, an arrival on a root-only
+       group and a link status read presented in the first cycle after the
+       retrain write. The first is refused with OUT_REF_ABORTED, the second
+       is counted, and the port is not ACTIVE.
+     - passing
+   * - timeout_saturated
+     - 56 root members arrive back to back on 8 groups while the smallest
+       legal prescaler runs. A deadline of 40 ticks is armed on groups 0,
+       NUM_GROUPS / 2 and NUM_GROUPS - 1 in turn. Each must abort no
+       earlier than 39 ticks and no later than 41 ticks plus
+       NUM_GROUPS × 68 cycles plus 200 after arming. A prescaler below the
+       minimum is refused.
+     - passing (aborts 6,066 to 8,348 cycles after
+       arming at 0.49 arrivals per cycle)
+   * - timeout_positions
+     - A deadline armed only at the root, the mid hub, a leaf of the root
+       and the leaf below the mid hub in turn. Each timeout aborts the
+       whole tree with cause TIMEOUT at its hub and REMOTE elsewhere, sets
+       REG_FAULT bit 8 and REG_TIMEOUT_COUNT there, and the group completes
+       after realignment.
+     - passing
+   * - failover
+     - Hub 4 loses its primary parent in mid-episode. Hubs 1 and 4 abort
+       with cause LINK, the route moves to port 5 and REG_FAULT bit 10 is
+       set. With the root counting port 3, later episodes go through the
+       backup. The backup is then lost in mid-episode (bit 11, route
+       stays), the primary comes back without being used, and software
+       moves the route to port 4 and later back to the healthy backup. In
+       the nobackup build the loss aborts the same groups, the route stays
+       at port 4, bits 10 and 11 stay 0 and REG_ROUTE ignores writes.
+     - passing in the default build
+   * - reconfig_release_in_flight
+     - CMD_QUIESCE written at the mid hub and at the leaf 0 to 32 cycles
+       after the root's completing arrival, while the RELEASE travels down.
+       The quiesce is accepted, the release reaches every member, and the
+       next episode is aborted with cause RECONFIG at the quiesced hub and
+       REMOTE elsewhere.
+     - failing, known issue (the quiesce is refused
+       with SLVERR)
+   * - reconfig_under_traffic
+     - One group over all five hubs is quiesced at hub 4, given new members
+       and re-enabled while seven other groups over all hubs run. Their
+       results are checked throughout, and their releases during 5,000
+       cycles from the quiesce must be at least 85 % of those in the 5,000
+       cycles before.
    * - link_lost_ack
      - Every flit from hub 1 to hub 4 that acknowledges hub 4's ARRIVE is
        dropped by the PHY model until hub 4 has replayed it, so hub 1
@@ -349,6 +542,27 @@ Five hubs
      - failing, known issue (worst 113 cycles over random arrivals, 118
        for the burst at a full leaf, 121 with every leaf together)
    * - latency_corrupt
+     - The same 200 episodes without corruption and with one flit in 1000
+       corrupted on every link. The mean latency may rise by at most 15 %,
+       and every episode must complete exactly once.
+     - passing at 40 episodes (mean 83.9 without and 83.8 with corruption,
+       two flits hit); 200 episodes not yet run
+   * - tree_fp32
+     - As in the five-hub bench, over random subtrees of the 21 hubs, with
+       four generated FADD configurations
+     - STATUS_hub21_tree_fp32
+   * - link_fault_during_release
+     - The link from mid hub 1 to leaf 5 is dropped just after the root's
+       completing arrival, twice, while the RELEASE travels down. Members
+       under hub 1 see the release or an abort, depending on whether the
+       RELEASE or hub 1's sweep comes first, and leaf 5 aborts with cause
+       LINK. Every hub must end on the same epoch with sense 0, and the
+       group completes after realignment.
+     - passing (the RELEASE reached hub 1 before its
+       sweep in both trials)
+   * - timeout_positions
+     - As in the five-hub tree, with the deadline at the root, at mid
+       hub 2 and at leaf 13
      - One group over the tree with up to four members a leaf. Episodes of
        random arrivals run with every link corrupting one flit in 1000 in
        both directions until at least 200 flits are corrupted, and then
@@ -397,12 +611,11 @@ Corner cases of the requirements
      - passing
    * - A reconfiguration requested while a release is still travelling
        down
-     - reconfig_release_in_flight
-     - not built yet (reconfiguration is built and tested by
-       reconfig_incomplete, reconfig_tree and reconfig_link_loss, but this
-       case has no top-level test)
+     - reconfig_release_in_flight, at the mid hub and at the leaf
+     - failing, known issue (the quiesce is refused with SLVERR)
    * - FP32 members summing +inf with -inf, or +0 with -0
-     - fadd_order (the first episodes of the generated file)
+     - fadd_order (the first episodes of the generated file), fadd_inf_zero
+       at one hub and in the five-hub tree
      - passing
 
 Design-review findings
@@ -423,7 +636,7 @@ Design-review findings
    * - DR-02
      - link_loss_idle_groups, hub_reset_realign
      - tb_hub5
-     - passing, hub_reset_realign not built yet
+     - passing
    * - DR-03
      - rearm_leaves_first
      - tb_hub5
@@ -431,7 +644,7 @@ Design-review findings
    * - DR-04
      - link_fault_during_release
      - tb_hub21
-     - not built yet
+     - passing
    * - DR-05
      - abort_queued_arrivals
      - tb_hub1
@@ -439,7 +652,7 @@ Design-review findings
    * - DR-06
      - fadd_abort_during_fold
      - tb_hub5
-     - not built yet (FADD)
+     - STATUS_fadd_abort_during_fold
    * - DR-07
      - bringup_corrupt_train
      - tb_hub5
@@ -457,17 +670,18 @@ Design-review findings
      - tb_hub5
      - not built yet
    * - DR-11
-     - fadd_order (busy arrival in every episode), busy_refusal
+     - fadd_order (busy arrival in every episode), busy_refusal,
+       fadd_busy_pending
      - tb_hub1
-     - passing
+     - STATUS_fadd_busy_pending
    * - DR-12
      - reconfig_link_loss
      - tb_hub5
      - passing
    * - DR-13
      - timeout_saturated, reg_limits
-     - tb_hub1
-     - reg_limits passing, timeout_saturated not built yet
+     - tb_hub5, tb_hub1
+     - passing
    * - DR-14
      - make synth
      - none
@@ -487,16 +701,15 @@ Design-review findings
    * - DR-18
      - link_loss_realign
      - tb_hub5
-     - covered in part by link_one_way_down and link_loss_idle_groups, which
-       realign with SET_EPOCH; not built as its own test
+     - passing
    * - DR-19
      - abort_delayed_rearm
      - tb_hub5
-     - not built yet
+     - passing
    * - DR-20
      - release_child_down
      - tb_hub5
-     - not built yet
+     - passing
    * - DR-21
      - latency_fadd (every leaf together)
      - tb_hub21
@@ -509,15 +722,87 @@ Design-review findings
      - arrive_unmapped_child
      - tb_hub5
      - not built yet
+   * - DR-27
+     - read_race and read_events of unit/arrival
+     - tb_arrival
+     - passing
+   * - DR-24
+     - dr24
+     - fold unit testbench
+     - passing
+   * - DR-25
+     - burst
+     - fold unit testbench
+     - failing (listed as known): up to 27 cycles against 18 (23 without
+       table refusals), and 7 against 6 with five top-tree leaves
+   * - DR-26
+     - cancel
+     - fold unit testbench
+     - passing
+
+Fold unit testbench
+============
+dv/unit/fold drives ddb_fold_seq as the engine would, one fold job at most
+every second cycle unless a test asks for more, with the real
+ddb_result_table behind it. Random result-side traffic takes the table ports
+away from the fold, so fold reads and writes are refused. The expected sums
+are the episodes of dv/tests/cases/fold_vectors.txt, which
+dv/scripts/gen_fold_vectors.py writes with softfloatpy in the fixed order.
+Every output is checked against its vector, every row write against the tag
+of an open episode that counted the row's member, and at the end no row is
+left valid and every completion has retired its output reservation once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Stimulus
+   * - orders_small
+     - Every member order of 24 masks of two to four members, children
+       interleaved at random, jobs one to three cycles apart
+   * - dr24
+     - Members 0 to 7 in the orders 1, 0, 6, 7, 5, 4, 2, 3 and 1, 0, 4, 5, 6,
+       7, 2, 3, with and without table refusals
+   * - siblings
+     - Two sibling nodes whose last members come zero to five cycles apart,
+       at levels 1 and 3
+   * - burst
+     - The worst burst at 64 members, and a last child with four and with
+       five top-tree leaves, checked against 18 and 6 cycles
+   * - random
+     - Every vector in a random order, with random job spacing, table
+       refusals and output back-pressure
+   * - cancel
+     - A 64-member group cancelled in mid-chain, then at once a group that
+       shares its members
+   * - many
+     - Up to 16 groups open at once on disjoint members, one in ten
+       cancelled
+   * - DR-24
+     - fadd_level_orders
+     - tb_hub1
+     - STATUS_fadd_level_orders
+   * - DR-26
+     - fadd_abort_chain, fadd_abort_during_fold, fadd_epoch_wrap
+     - tb_hub1, tb_hub5
+     - STATUS_dr26
+   * - DR-27
+     - result_read_same_member, result_read_edges
+     - tb_hub1
+     - STATUS_dr27
 
 Known issues
 ============
 
-* The tree order of FADD with child partials (the episodes with a child
-  mask) is not used by any top-level test yet. It is checked in the fold
-  unit testbench only.
 * Failover is built and has its own unit testbench, but the backup link of
   tb_hub5 is not used by any top-level test yet.
 * The reconfiguration tests reconfig_incomplete, reconfig_tree and
   reconfig_link_loss pass, but a quiesce while a release travels down has no
   top-level test.
+* The tree order of FADD with child partials (the episodes with a child
+  mask) is not used by any top-level test yet. It is checked in the fold
+  unit testbench only.
+* reconfig_release_in_flight fails. A quiesce of a non-root group whose
+  subtree is complete is refused with SLVERR, where it must wait for the
+  release and then drain.

@@ -10,6 +10,7 @@ module ddb_link_pair
     /* verilator lint_on SYNCASYNCNET */
     input  logic                                route_i,
     input  link_cfg_t    [PAIR-1:0]             cfg_i,
+    input  link_timing_t                        timing_i,
     input  logic         [PAIR-1:0]             retrain_i,
     input  logic         [PAIR-1:0]             tx_valid_i,
     input  msg_t         [PAIR-1:0]             tx_msg_i,
@@ -34,22 +35,37 @@ module ddb_link_pair
   localparam int unsigned REPLAY_INDEX_W = $clog2(REPLAY_DEPTH);
   localparam int unsigned RX_INDEX_W = $clog2(RX_DEPTH);
 
-  // the port that loses the route is retrained, because its entries in the shared stores now
-  // belong to the other port
+  // a route change retrains both ports, which keeps every flit and acknowledgment from before the
+  // change out of the new route
+  // the port that loses the route keeps it for the cycle of the change, and its retrain discards
+  // what it takes in that cycle
   logic route_q;
+  logic change;
   logic [PAIR-1:0] routed;
-  logic [PAIR-1:0] takedown;
+  logic [PAIR-1:0] gained_d, gained_q;
+  logic [PAIR-1:0] rx_down;
+
+  assign change   = route_i != route_q;
+  assign routed   = route_q ? 2'b10 : 2'b01;
+  assign gained_d = change ? (route_i ? 2'b10 : 2'b01) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      route_q <= 1'b0;
+      route_q  <= 1'b0;
+      gained_q <= '0;
     end else begin
-      route_q <= route_i;
+      route_q  <= route_i;
+      gained_q <= gained_d;
     end
   end
 
-  assign routed   = route_i ? 2'b10 : 2'b01;
-  assign takedown = (route_i != route_q) ? (route_q ? 2'b10 : 2'b01) : 2'b00;
+  // the port that gains the route held no sequenced flit, and its retrain is not a link loss
+  assign down_o = rx_down & ~gained_q;
+
+  logic [PAIR-1:0] rx_valid;
+
+  // the hub already uses the new route in the cycle of the change
+  assign rx_valid_o = change ? '0 : rx_valid;
 
   link_state_e [PAIR-1:0] state;
   logic [PAIR-1:0] active;
@@ -85,7 +101,8 @@ module ddb_link_pair
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
         .cfg_i           (cfg_i[port]),
-        .retrain_i       (retrain_i[port] || takedown[port]),
+        .timing_i        (timing_i),
+        .retrain_i       (retrain_i[port] || change),
         .route_i         (routed[port]),
         .retry_exceeded_i(retry_exceeded[port]),
         .phy_rx_data_i   (phy_rx_data_i[port]),
@@ -96,7 +113,7 @@ module ddb_link_pair
         .store_wr_msg_o  (receive_wr_msg[port]),
         .store_rd_row_o  (receive_rd_row[port]),
         .store_rd_msg_i  (receive_rd_msg),
-        .rx_valid_o      (rx_valid_o[port]),
+        .rx_valid_o      (rx_valid[port]),
         .rx_msg_o        (rx_msg_o[port]),
         .rx_pop_i        (rx_pop_i[port]),
         .state_o         (state[port]),
@@ -104,7 +121,7 @@ module ddb_link_pair
         .activate_o      (activate[port]),
         .aligned_o       (aligned[port]),
         .seen_aligned_o  (seen_aligned[port]),
-        .down_o          (down_o[port]),
+        .down_o          (rx_down[port]),
         .peer_valid_o    (peer_valid[port]),
         .peer_ack_o      (peer_ack[port]),
         .peer_credit_o   (peer_credit[port]),
@@ -119,7 +136,7 @@ module ddb_link_pair
     ddb_link_tx u_tx (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
-        .cfg_i           (cfg_i[port]),
+        .timing_i        (timing_i),
         .active_i        (active[port]),
         .activate_i      (activate[port]),
         .route_i         (routed[port]),
@@ -155,46 +172,50 @@ module ddb_link_pair
       status_o[port].state = state[port];
       status_o[port].aligned = aligned[port];
       status_o[port].link_up = phy_link_up_i[port];
+      status_o[port].held = cfg_i[port].hold_down;
       status_o[port].crc_errors = crc_errors[port];
       status_o[port].replays = replays[port];
     end
   end
 
   // shared stores, driven by the routed port
-  // a new flit can start from its entry in the cycle after the entry is written, and it reads
-  // only the low operand word then
   ddb_link_store #(
-      .DEPTH  (REPLAY_DEPTH),
-      .FORWARD(3'b001)
+      .DEPTH     (REPLAY_DEPTH),
+      .BEAT_WRITE(1'b0)
   ) u_replay_store (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .wr_lane_i (replay_wr_lane[route_i]),
-      .wr_index_i(replay_wr_index[route_i]),
-      .wr_msg_i  (replay_wr_msg[route_i]),
-      .rd_row_i  (replay_rd_row[route_i]),
+      .wr_lane_i (replay_wr_lane[route_q]),
+      .wr_index_i(replay_wr_index[route_q]),
+      .wr_msg_i  (replay_wr_msg[route_q]),
+      .rd_row_i  (replay_rd_row[route_q]),
       .rd_msg_o  (replay_rd_msg)
   );
 
   ddb_link_store #(
-      .DEPTH  (RX_DEPTH),
-      .FORWARD   (3'b000),
+      .DEPTH     (RX_DEPTH),
       .BEAT_WRITE(1'b1)
   ) u_receive_store (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .wr_lane_i (receive_wr_lane[route_i]),
-      .wr_index_i(receive_wr_index[route_i]),
-      .wr_msg_i  (receive_wr_msg[route_i]),
-      .rd_row_i  (receive_rd_row[route_i]),
+      .wr_lane_i (receive_wr_lane[route_q]),
+      .wr_index_i(receive_wr_index[route_q]),
+      .wr_msg_i  (receive_wr_msg[route_q]),
+      .rd_row_i  (receive_rd_row[route_q]),
       .rd_msg_o  (receive_rd_msg)
   );
 
-  // only the routed port touches the stores
-  `DDB_ASSERT(pair_replay_writes_routed, replay_wr_lane[!route_i] == '0)
-  `DDB_ASSERT(pair_receive_writes_routed, receive_wr_lane[!route_i] == '0)
-  `DDB_ASSERT(pair_unrouted_quiet, !rx_valid_o[!route_i] && (tx_free_o[!route_i] == '0))
-  `DDB_ASSERT(pair_unrouted_accepts, tx_ready_o[!route_i])
+  // only the routed port touches the stores, and the other one delivers nothing
+  for (genvar port = 0; port < PAIR; port++) begin : g_check
+    `DDB_ASSERT(pair_replay_writes_routed, !routed[port] |-> (replay_wr_lane[port] == '0))
+    `DDB_ASSERT(pair_receive_writes_routed, !routed[port] |-> (receive_wr_lane[port] == '0))
+    `DDB_ASSERT(pair_unrouted_quiet, !routed[port] |-> !rx_valid_o[port] && (tx_free_o[port] == '0))
+    `DDB_ASSERT(pair_no_delivery_off_route, rx_valid_o[port] |-> (route_i == port[0]))
+    `DDB_ASSERT(pair_unrouted_accepts, !routed[port] |-> tx_ready_o[port])
+    `DDB_ASSERT(pair_unrouted_owes_no_nak, !routed[port] |-> !nak_request[port])
+  end
+
+  `DDB_ASSERT(pair_change_retrains, change |=> (state == {LINK_DOWN, LINK_DOWN}))
   `DDB_ASSERT(pair_phy_rx_known, phy_rx_valid_i[route_i] |-> !$isunknown(phy_rx_data_i[route_i]))
 
 endmodule

@@ -439,6 +439,9 @@ task automatic run_test(string name);
       test_latency_fadd();
     end
     "latency_corrupt": test_latency_corrupt();
+    "tree_fp32": test_tree_fp32("hub21");
+    "link_fault_during_release": test_link_fault_during_release();
+    "timeout_positions": test_timeout_positions();
     "latency_corrupt_short": begin
       corrupt_target = 20;
       corrupt_tolerance = 0.40;

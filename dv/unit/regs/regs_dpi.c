@@ -114,6 +114,8 @@ static const struct ddb_regs_entry ddb_regs_table[] = {
     ENTRY(DDB_LINK_STATUS_ALIGNED_MASK),
     ENTRY(DDB_LINK_STATUS_LINK_UP_SHIFT),
     ENTRY(DDB_LINK_STATUS_LINK_UP_MASK),
+    ENTRY(DDB_LINK_STATUS_HELD_SHIFT),
+    ENTRY(DDB_LINK_STATUS_HELD_MASK),
     ENTRY(DDB_LINK_COUNT_SHIFT),
     ENTRY(DDB_LINK_COUNT_MASK),
     ENTRY(DDB_LINK_DOWN),
@@ -217,7 +219,6 @@ static const struct ddb_regs_entry ddb_regs_table[] = {
     ENTRY(DDB_OUT_REF_ABORTED),
     ENTRY(DDB_OUT_REF_QUIESCED),
     ENTRY(DDB_OUT_REF_MARKED),
-    ENTRY(DDB_OUT_REF_FOLD),
     /* function-like macros at sample arguments */
     ENTRY(DDB_REG_TIMEOUT(1)),
     ENTRY(DDB_REG_TIMEOUT(2)),
