@@ -98,12 +98,10 @@ The layout runs stopped after clock-tree synthesis, and nothing has been routed.
 Each line is a missed target, a feature not yet built or a failing test, with its reason.
 
 - Area: the default build synthesizes to 117,680 standard cells against a target of 60,000 (`make synth`). Two rounds of rework brought the member registers from 43,000 to 25,000 cells and each link from 9,500 to 7,500. The fold sequencer with its four contexts was 22,000 cells. It now keeps its partials in the fold rows of the result and fold table and has not been synthesized since, against its budget of 5,000 cells. Every stored bit needs a flop and a select cell in this library, and the read multiplexers and fan-out buffering come on top, so the target needs fewer stored bits (narrower link stores) rather than cheaper logic.
-- FADD latency: in the worst burst at a 64-member hub (the last eight arrivals each the last of its block of eight) the fold finishes up to 27 cycles after the last member (23 without table refusals), against 18, and a hub with local members and four children takes 7 cycles after a last child, against 6 (fold testbench, test burst, listed as known). Five top-tree leaves need four adds, so 7 is the least one adder allows. The 120-cycle tree bound has not been measured with FADD, and the latency test runs NONE and ADD only.
+- FADD latency: in the worst burst at a 64-member hub (the last eight arrivals each the last of its block of eight) the fold finishes up to 27 cycles after the last member (23 without table refusals), against 18, and a hub with local members and four children takes 7 cycles after a last child, against 6 (fold testbench, test burst, listed as known). Five top-tree leaves need four adds, so 7 is the least one adder allows. In the 21-hub tree, with one member at every leaf and every leaf completing in the same cycle, FADD takes 121 cycles against 120 (`make latency`, latency_fadd, and latency_fadd_short in `make test`). Random arrivals and the worst burst at a 64-member leaf stay within the bound.
 - The fold rows of an aborted FADD episode are cleared only by their members' next arrivals, because the member state does not yet tell the fold sequencer which members an abort applies to. A stale row is rejected by its episode tag until the group's 3-bit epoch wraps with the same sense.
 - Area: the default build synthesizes to 117,680 standard cells against a target of 60,000 (`make synth`). Two rounds of rework brought the member registers from 43,000 to 25,000 cells and each link from 9,500 to 7,500. The fold sequencer with its four contexts is 22,000 cells. Every stored bit needs a flop and a select cell in this library, and the read multiplexers and fan-out buffering come on top, so the target needs fewer stored bits (fewer fold contexts, narrower link stores) rather than cheaper logic.
-- FADD latency: with one member at every leaf and every leaf completing in the same cycle, the 21-hub tree takes 121 cycles against 120 (`make latency`, latency_fadd, and latency_fadd_short in `make test`). Random arrivals and the adder's worst burst at a 64-member leaf stay within the bound. The fold sequencer takes 14 cycles after the last member at a 64-member hub and 7 after the last child (`make unit`, fold testbench), against the plan's six and three adder latencies (12 and 6 cycles).
 - Area: the default build synthesizes to 117,435 standard cells against a target of 60,000 (`make synth`). Two rounds of rework brought the member registers from 43,000 to 25,000 cells and each link from 9,500 to 7,500. The fold sequencer with its four contexts is 22,000 cells. Every stored bit needs a flop and a select cell in this library, and the read multiplexers and fan-out buffering come on top, so the target needs fewer stored bits (fewer fold contexts, narrower link stores) rather than cheaper logic.
-- FADD latency: the fold sequencer takes 14 cycles after the last member at a 64-member hub and 7 after the last child (`make unit`, fold testbench), against the plan's six and three adder latencies (12 and 6 cycles). The 120-cycle tree bound has not been measured with FADD, and the latency test runs NONE and ADD only.
 - At most three FADD episodes can be open at one hub. A local arrival that would open a fourth is refused with OUT_REF_FOLD, and software must retry it.
 - A quiesce of a non-root group whose subtree is complete is refused, and software must retry it after the release. Only one group drains at a time, and the drain waits for every job and flit queued when it starts, those of other groups included.
 - The link replay model (`make model`, model link) fails: a flit left over from an abandoned bring-up can bring the peer up and be accepted with a stale sequence number and credit. The TRAIN flit needs a training-run field to close it. The tree, engine and pair models pass.
