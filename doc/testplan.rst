@@ -542,11 +542,18 @@ Five hubs
      - failing, known issue (worst 113 cycles over random arrivals, 118
        for the burst at a full leaf, 121 with every leaf together)
    * - latency_corrupt
-     - The same 200 episodes without corruption and with one flit in 1000
-       corrupted on every link. The mean latency may rise by at most 15 %,
-       and every episode must complete exactly once.
-     - passing at 40 episodes (mean 83.9 without and 83.8 with corruption,
-       two flits hit); 200 episodes not yet run
+     - One group over the tree with up to four members a leaf. Episodes of
+       random arrivals run with every link corrupting one flit in 1000 in
+       both directions until at least 200 flits are corrupted, and then
+       again with the same arrivals on clean links. The corrupted flits of
+       each direction must be within 10 % of one in 1000 of the flits sent,
+       the mean latency may rise by at most 15 %, and every hub must have
+       released every episode exactly once, with no abort and REG_FAULT
+       clear. latency_corrupt_short stops at 20 corrupted flits and allows
+       40 %.
+     - passing (2,221 episodes each way, 109 of 102,274 flits corrupted
+       down and 91 of 89,372 up, mean 84.8 against 84.1 cycles, a rise of
+       0.9 %)
    * - tree_fp32
      - As in the five-hub bench, over random subtrees of the 21 hubs, with
        four generated FADD configurations
@@ -563,18 +570,7 @@ Five hubs
    * - timeout_positions
      - As in the five-hub tree, with the deadline at the root, at mid
        hub 2 and at leaf 13
-     - One group over the tree with up to four members a leaf. Episodes of
-       random arrivals run with every link corrupting one flit in 1000 in
-       both directions until at least 200 flits are corrupted, and then
-       again with the same arrivals on clean links. The corrupted flits of
-       each direction must be within 10 % of one in 1000 of the flits sent,
-       the mean latency may rise by at most 15 %, and every hub must have
-       released every episode exactly once, with no abort and REG_FAULT
-       clear. latency_corrupt_short stops at 20 corrupted flits and allows
-       40 %.
-     - passing (2,221 episodes each way, 109 of 102,274 flits corrupted
-       down and 91 of 89,372 up, mean 84.8 against 84.1 cycles, a rise of
-       0.9 %)
+     - passing
    * - link_drop
      - A group over the whole tree is open, with every member but one root
        member waiting, when the PHY model drops a link under a mid hub, and
