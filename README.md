@@ -68,26 +68,26 @@ make lint elab test mutants
 | Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 87 cycles over random episodes, 86 for a burst of sixteen members of one leaf, 95 when every leaf completes in the same cycle | at most 120 | `make latency` |
 | The same for FADD | worst 113 cycles over random episodes, 118 for the adder's worst burst at a 64-member leaf, 121 when every leaf completes in the same cycle | at most 120 | `make latency` |
 | Mean latency rise with one flit in 1,000 corrupted, 200 episodes each way, every episode completed once | 1.3 % (mean 85.4 against 84.3 cycles, 22 of about 40,900 flits corrupted) | at most 15 % | `make corruption` |
-| Standard cells of the default build, SRAM excluded | 117,435 | at most 60,000 | `make synth` |
-| Worst setup slack at the slow corner, after synthesis, without wires | +584 ps | at least 0 ps at 3,000 ps | `make synth` |
+| Standard cells of the default build, SRAM excluded | 88,685 | at most 60,000 | `make synth` |
+| Worst setup slack at the slow corner, after synthesis, without wires | +456 ps | at least 0 ps at 3,000 ps | `make synth` |
 | Worst setup and hold slack of the pnr build after clock-tree synthesis, slow corner | +68.7 ps, +49.9 ps | at least 0 ps | `make pnr PNR_STAGE=cts` |
 | Worst setup and hold slack of the pnr build after clock-tree synthesis, fast corner | +1,393 ps, +0.6 ps | at least 0 ps | `make pnr PNR_STAGE=cts` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 
-The synthesis slack leaves out the paths from the reset synchronizer, because that net is unbuffered before placement. The table below gives the cells of each unit from the same run. The group table macro (fakeram7_256x256) is left out of the count. The result and fold table was not yet part of the hub in this run, so its macro (fakeregfile_128x64) was missing and `make synth` failed on that check.
+The synthesis slack leaves out the paths from the reset synchronizer, because that net is unbuffered before placement. The table below gives the cells of each unit from the same run. The group table macro (fakeram7_256x256) and the result and fold table macro (fakeregfile_128x64) are left out of the count. The failover unit is below the synthesis size at which a module keeps its hierarchy, so its cells are counted in the top level.
 
 | Unit | Cells | Budget |
 | --- | --- | --- |
-| Each child link (4) | 7,703 to 7,764 | 5,200 |
-| Parent and backup links | 11,371 | 7,800 |
-| Arrival port with the member state | 29,478 | 6,000 |
-| Fold sequencer with the FP32 adder | 22,349 | 5,000 |
-| Engine with ALU, update and port map | 8,241 | 6,500 |
-| Event scheduler | 6,705 | 3,500 |
-| Configuration registers | 4,045 | 3,500 |
-| Release fan-out | 2,257 | 2,000 |
-| Timeout, failover and reconfiguration | 1,669 | 2,500 |
-| Top level | 447 | 1,000 |
+| Each child link (4) | 5,489 to 5,519 | 5,200 |
+| Parent and backup links | 9,227 | 7,800 |
+| Arrival port with the member state and the table's arbitration | 16,441 | 6,000 |
+| Fold sequencer with the FP32 adder | 16,635 | 5,000 |
+| Engine with ALU, update and port map | 8,279 | 6,500 |
+| Event scheduler | 8,866 | 3,500 |
+| Configuration registers | 3,714 | 3,500 |
+| Release fan-out | 1,466 | 2,000 |
+| Timeout, failover and reconfiguration | 1,548 | 2,500 |
+| Top level | 463 | 1,000 |
 
 The layout runs stopped after clock-tree synthesis, and nothing has been routed. The hub was taken through floorplan, placement and clock-tree synthesis at the pnr size before the result and fold table was wired into it, so that run contains the group table macro (fakeram7_64x256) but no clock gate. It ran before the 10 ps hold repair margin was added to the configuration. It has 96,184 standard cells after clock-tree synthesis, 10,505 of them hold buffers. The worst hold violations before repair (-445 ps) were on paths from input ports, whose minimum delay of 60 ps does not include the clock insertion delay. The result and fold table was laid out alone to the same stage at both sizes, and both runs passed every check of `make pnr` at both corners. At the pnr size it contains 32 row clock gates (ICGx1_ASAP7_75t_R) and 7,695 standard cells, and at the full size the fakeregfile_128x64 macro and 1,123 standard cells.
 
@@ -102,7 +102,7 @@ Each line is a missed target, a feature not yet built or a failing test, with it
 - The fold rows of an aborted FADD episode are cleared only by their members' next arrivals, because the member state does not yet tell the fold sequencer which members an abort applies to. A stale row is rejected by its episode tag until the group's 3-bit epoch wraps with the same sense.
 - Area: the default build synthesizes to 117,680 standard cells against a target of 60,000 (`make synth`). Two rounds of rework brought the member registers from 43,000 to 25,000 cells and each link from 9,500 to 7,500. The fold sequencer with its four contexts is 22,000 cells. Every stored bit needs a flop and a select cell in this library, and the read multiplexers and fan-out buffering come on top, so the target needs fewer stored bits (fewer fold contexts, narrower link stores) rather than cheaper logic.
 - FADD latency: with one member at every leaf and every leaf completing in the same cycle, the 21-hub tree takes 121 cycles against 120 (`make latency`, latency_fadd, and latency_fadd_short in `make test`). Random arrivals and the adder's worst burst at a 64-member leaf stay within the bound. The fold sequencer takes 14 cycles after the last member at a 64-member hub and 7 after the last child (`make unit`, fold testbench), against the plan's six and three adder latencies (12 and 6 cycles).
-- Area: the default build synthesizes to 117,435 standard cells against a target of 60,000 (`make synth`). Two rounds of rework brought the member registers from 43,000 to 25,000 cells and each link from 9,500 to 7,500. The fold sequencer with its four contexts is 22,000 cells. Every stored bit needs a flop and a select cell in this library, and the read multiplexers and fan-out buffering come on top, so the target needs fewer stored bits (fewer fold contexts, narrower link stores) rather than cheaper logic.
+- Area: the default build synthesizes to 88,685 standard cells against a target of 60,000 (`make synth`, which fails on it). Every unit but the release fan-out, the timeout group and the top level is over its budget, most of all the member state (12,002 cells), the fold sequencer (16,635) and the event scheduler (8,866).
 - FADD latency: the fold sequencer takes 14 cycles after the last member at a 64-member hub and 7 after the last child (`make unit`, fold testbench), against the plan's six and three adder latencies (12 and 6 cycles). The 120-cycle tree bound has not been measured with FADD, and the latency test runs NONE and ADD only.
 - At most three FADD episodes can be open at one hub. A local arrival that would open a fourth is refused with OUT_REF_FOLD, and software must retry it.
 - A quiesce of a non-root group whose subtree is complete is refused, and software must retry it after the release. Only one group drains at a time, and the drain waits for every job and flit queued when it starts, those of other groups included.
