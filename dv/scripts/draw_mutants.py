@@ -3,8 +3,8 @@
 Lines are drawn with shuf from a fixed seed, half from control logic and half from datapath
 logic, and each line's fault is the first operator of a fixed list that applies to it. Rows
 already in the table are kept; a later draw only adds rows. With --relocate, a row whose line
-has moved is pointed at the one line that now holds its exact text, and a row whose text is
-gone from its file, or is there more than once, is dropped before the draw.
+has moved is pointed at the nearest line that now holds its exact text, and a row whose text
+is gone from its file is dropped before the draw.
 """
 import argparse
 import os
@@ -39,9 +39,10 @@ UNIT_RUNS = [
     (("ddb_combine_alu", "ddb_fp32_add"), "unit/alu all 1"),
     (("ddb_event_sched", "ddb_group_engine", "ddb_engine_update", "ddb_port_map", "ddb_sram_sp"), "unit/engine all 1"),
     (("ddb_arrival_port", "ddb_member_regs", "ddb_release_fanout"), "unit/arrival all 1"),
+    (("ddb_result_table", "ddb_regfile", "ddb_clock_gate"), "unit/table all 1"),
     (("ddb_crc32", "ddb_link"), "unit/link all 1"),
     (("ddb_csr", "ddb_timeout"), "unit/csr all 1"),
-    (("ddb_fold_seq",), "unit/fold all 1"),
+    (("ddb_fold_seq", "ddb_fold_top"), "unit/fold random 1"),
     (("ddb_failover",), "unit/failover all 1"),
     (("ddb_reconfig",), "hub1 reconfig_incomplete 1"),
     (("ddb_hub", "ddb_reset_sync"), "hub1 arrive_all_ops 1"),
@@ -117,9 +118,10 @@ def relocated(rows):
             kept.append(row)
             continue
         places = [index + 1 for index, line in enumerate(lines) if line == old]
-        if len(places) == 1:
-            print(f"{row[0]} moved from line {number} to {places[0]}")
-            kept.append(row[:2] + [str(places[0])] + row[3:])
+        if places:
+            nearest = min(places, key=lambda place: abs(place - number))
+            print(f"{row[0]} moved from line {number} to {nearest}")
+            kept.append(row[:2] + [str(nearest)] + row[3:])
         else:
             print(f"{row[0]} dropped: its line is gone from {path}")
     return kept
