@@ -75,7 +75,7 @@ status column says whether the covering test is in the suite yet.
      - The scheduler holds every event on a group with fold work
        outstanding, and an abort cancels that work.
      - fadd_abort_during_fold
-     - planned
+     - passes
    * - DR-07
      - A corrupted TRAIN delays one end's alignment, and the other end goes
        ACTIVE before its partner has seen it aligned. The partner never goes
@@ -120,8 +120,8 @@ status column says whether the covering test is in the suite yet.
      - moderate
      - A busy refusal changes nothing for the member and parks nothing. It is
        reported only in the B response.
-     - busy_fadd_pending
-     - planned
+     - fadd_busy_pending
+     - passes
    * - DR-12
      - The reconfiguration drain could wait forever on a link that went down,
        or on one that retrained and restarted its sequence numbers.
@@ -238,7 +238,7 @@ status column says whether the covering test is in the suite yet.
      - serious
      - A level beside each row valid bit. A sibling counts only with valid,
        the episode's tag and exactly the sibling node's level.
-     - fold testbench dr24 (make unit), fadd_order
+     - fold testbench dr24 (make unit), fadd_order, fadd_level_orders
      - passes
    * - DR-25
      - One adder cannot finish the worst burst at a 64-member leaf in 12
@@ -257,5 +257,17 @@ status column says whether the covering test is in the suite yet.
      - The fan-out applies an abort to the members only once the fold
        sequencer holds no work of the group. The abort's mark cancels that
        work, its queued row writes included.
-     - fold testbench cancel (make unit)
+     - fold testbench cancel (make unit), fadd_abort_chain,
+       fadd_abort_during_fold, fadd_epoch_wrap
+     - passes
+   * - DR-27
+     - A result read that waited for the table's read port could return
+       another tenant's result, because the row it had latched was freed by
+       the member's next arrival and taken by another release.
+     - serious
+     - A read takes the member's row and status in the cycle in which the
+       port is granted, and a member drops its row only when the engine
+       counts its next arrival.
+     - result_read_same_member, result_read_edges, arrival testbench
+       (read_race, read_events)
      - passes
