@@ -539,8 +539,8 @@ Five hubs
        leaf, 8 with every leaf completing in the same cycle, and 8 with all
        64 members at one leaf, whose last eight arrivals are each the last
        of their block of eight. latency_fadd_short runs 6, 2 and 2.
-     - failing, known issue (worst 113 cycles over random arrivals, 118
-       for the burst at a full leaf, 121 with every leaf together)
+     - passing (worst 106 cycles over random arrivals, 116 for the burst
+       at a full leaf, 108 with every leaf together)
    * - latency_corrupt
      - One group over the tree with up to four members a leaf. Episodes of
        random arrivals run with every link corrupting one flit in 1000 in
@@ -656,7 +656,7 @@ Design-review findings
    * - DR-08
      - latency_fadd
      - tb_hub21
-     - failing, known issue (121 cycles with every leaf together)
+     - passing
    * - DR-09
      - latency (leaf burst)
      - tb_hub21
@@ -709,7 +709,7 @@ Design-review findings
    * - DR-21
      - latency_fadd (every leaf together)
      - tb_hub21
-     - failing, known issue (121 cycles with every leaf together)
+     - passing
    * - DR-22
      - wake_read_race
      - tb_hub1

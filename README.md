@@ -66,7 +66,7 @@ make lint elab test mutants
 | --- | --- | --- | --- |
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
 | Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 87 cycles over random episodes, 86 for a burst of sixteen members of one leaf, 95 when every leaf completes in the same cycle | at most 120 | `make latency` |
-| The same for FADD | worst 113 cycles over random episodes, 118 for the adder's worst burst at a 64-member leaf, 121 when every leaf completes in the same cycle | at most 120 | `make latency` |
+| The same for FADD | worst 106 cycles over random episodes, 116 for the adder's worst burst at a 64-member leaf, 108 when every leaf completes in the same cycle | at most 120 | `make latency` |
 | Mean latency rise with one flit in 1,000 corrupted, the same 2,221 episodes each way, every episode completed once | 0.9 % (mean 84.8 against 84.1 cycles, 200 of 191,646 flits corrupted) | at most 15 % | `make corruption` |
 | Standard cells of the default build, SRAM excluded | 117,435 | at most 60,000 | `make synth` |
 | Worst setup slack at the slow corner, after synthesis, without wires | +584 ps | at least 0 ps at 3,000 ps | `make synth` |
@@ -98,7 +98,7 @@ The layout runs stopped after clock-tree synthesis, and nothing has been routed.
 Each line is a missed target, a feature not yet built or a failing test, with its reason.
 
 - Area: the default build synthesizes to 117,680 standard cells against a target of 60,000 (`make synth`). Two rounds of rework brought the member registers from 43,000 to 25,000 cells and each link from 9,500 to 7,500. The fold sequencer with its four contexts was 22,000 cells. It now keeps its partials in the fold rows of the result and fold table and has not been synthesized since, against its budget of 5,000 cells. Every stored bit needs a flop and a select cell in this library, and the read multiplexers and fan-out buffering come on top, so the target needs fewer stored bits (narrower link stores) rather than cheaper logic.
-- FADD latency: in the worst burst at a 64-member hub (the last eight arrivals each the last of its block of eight) the fold finishes up to 27 cycles after the last member (23 without table refusals), against 18, and a hub with local members and four children takes 7 cycles after a last child, against 6 (fold testbench, test burst, listed as known). Five top-tree leaves need four adds, so 7 is the least one adder allows. In the 21-hub tree, with one member at every leaf and every leaf completing in the same cycle, FADD takes 121 cycles against 120 (`make latency`, latency_fadd, and latency_fadd_short in `make test`). Random arrivals and the worst burst at a 64-member leaf stay within the bound.
+- FADD latency: in the worst burst at a 64-member hub (the last eight arrivals each the last of its block of eight) the fold finishes up to 27 cycles after the last member (23 without table refusals), against 18, and a hub with local members and four children takes 7 cycles after a last child, against 6 (fold testbench, test burst, listed as known). Five top-tree leaves need four adds, so 7 is the least one adder allows. The 21-hub tree still meets the 120-cycle bound with FADD (`make latency`).
 - The fold rows of an aborted FADD episode are cleared only by their members' next arrivals, because the member state does not yet tell the fold sequencer which members an abort applies to. A stale row is rejected by its episode tag until the group's 3-bit epoch wraps with the same sense.
 - Area: the default build synthesizes to 117,680 standard cells against a target of 60,000 (`make synth`). Two rounds of rework brought the member registers from 43,000 to 25,000 cells and each link from 9,500 to 7,500. The fold sequencer with its four contexts is 22,000 cells. Every stored bit needs a flop and a select cell in this library, and the read multiplexers and fan-out buffering come on top, so the target needs fewer stored bits (fewer fold contexts, narrower link stores) rather than cheaper logic.
 - Area: the default build synthesizes to 117,435 standard cells against a target of 60,000 (`make synth`). Two rounds of rework brought the member registers from 43,000 to 25,000 cells and each link from 9,500 to 7,500. The fold sequencer with its four contexts is 22,000 cells. Every stored bit needs a flop and a select cell in this library, and the read multiplexers and fan-out buffering come on top, so the target needs fewer stored bits (fewer fold contexts, narrower link stores) rather than cheaper logic.
