@@ -529,8 +529,9 @@ Five hubs
        the sixteen members of one leaf arriving last, and one member per
        leaf with every leaf completing in the same cycle. Mean and worst
        of each case are printed. latency_short runs 4 and 2 episodes.
-     - passing (worst 86 cycles for NONE and 87 for ADD over random
-       arrivals, 86 for the leaf burst, 95 with every leaf together)
+     - passing (worst 89 cycles for NONE and 88 for ADD over random
+       arrivals, 86 for the leaf burst, 99 for NONE and 95 for ADD with
+       every leaf together)
    * - latency_fadd
      - The same bound for FADD, with operands and every hub's expected sum
        from dv/tests/cases/fadd_tree_episodes.txt, which

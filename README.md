@@ -65,7 +65,7 @@ make lint elab test mutants
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
-| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 87 cycles over random episodes, 86 for a burst of sixteen members of one leaf, 95 when every leaf completes in the same cycle | at most 120 | `make latency` |
+| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 89 cycles over random episodes, 86 for a burst of sixteen members of one leaf, 99 when every leaf completes in the same cycle | at most 120 | `make latency` |
 | The same for FADD | worst 106 cycles over random episodes, 116 for the adder's worst burst at a 64-member leaf, 108 when every leaf completes in the same cycle | at most 120 | `make latency` |
 | Mean latency rise with one flit in 1,000 corrupted, the same 2,221 episodes each way, every episode completed once | 0.9 % (mean 84.8 against 84.1 cycles, 200 of 191,646 flits corrupted) | at most 15 % | `make corruption` |
 | Standard cells of the default build, SRAM excluded | 117,435 | at most 60,000 | `make synth` |
