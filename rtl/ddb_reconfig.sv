@@ -403,7 +403,8 @@ module ddb_reconfig
   // checks
   `DDB_ASSERT(a_pop_valid, cmd_pop_i |-> cmd_valid_o)
   `DDB_ASSERT(a_cmd_kind, cmd_valid_o |-> (cmd_event_o.kind == EV_CMD))
-  `DDB_ASSERT(a_resp_expected, cmd_resp_valid_i |-> (path_q inside {PATH_ENGINE, PATH_DRAIN}))
+  `DDB_ASSERT(a_resp_expected,
+              cmd_resp_valid_i |-> (path_q inside {PATH_ENGINE, PATH_DRAIN, PATH_RETRY}))
   `DDB_ASSERT(a_one_drain, start |-> (drain_q == DRAIN_IDLE))
   `DDB_ASSERT(a_slot_for_quiesce, (present_csr && csr_quiesce) |-> |slot_free)
   `DDB_ASSERT(

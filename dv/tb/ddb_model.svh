@@ -495,7 +495,8 @@ class ddb_model;
   // a read sampled by a hub that lags the model by up to (last - first) cycles may return any value the
   // model held in that window
   function bit row_read_ok(int h, int m, logic [DATA_W-1:0] seen, longint first, longint last);
-    if (row_log[h][m].size() == 0) return 1;
+    // a member that has never been counted since reset holds no row and reads 0
+    if (row_log[h][m].size() == 0) return seen == '0;
     for (int i = 0; i < row_log[h][m].size(); i++) begin
       longint ends = (i + 1 < row_log[h][m].size()) ? row_log[h][m][i+1].start - 1 : last;
       if (row_log[h][m][i].start > last || ends < first) continue;
