@@ -93,8 +93,8 @@ status column says whether the covering test is in the suite yet.
      - A fixed pairwise tree over the member slots, folded as operands
        arrive, and a fixed tree of at most three levels over the local sum
        and the children.
-     - latency (make latency)
-     - passes for NONE and ADD, FADD planned
+     - latency and latency_fadd (make latency)
+     - passes for NONE, ADD and FADD
    * - DR-09
      - A burst of arrivals queued deep before the engine grant and added
        about 28 cycles after the last accepted arrival. Simultaneous
@@ -102,8 +102,8 @@ status column says whether the covering test is in the suite yet.
      - serious
      - W is accepted only while fewer than two accepted arrivals wait for a
        grant. The simultaneous case is checked against the bound.
-     - latency_leaf_burst
-     - passes, run by the latency test
+     - latency (burst of sixteen members at one leaf, every leaf together)
+     - passes
    * - DR-10
      - Both ends of a link are credit-blocked. NULL went out only when nothing
        else was queued and replays carried stale ack and credit, so credits
@@ -211,8 +211,8 @@ status column says whether the covering test is in the suite yet.
      - moderate
      - The turnaround at a mid hub or the root is budgeted at 8 cycles instead
        of 10, which gives 118 cycles. Checked once FADD is built.
-     - latency_fadd_simultaneous
-     - planned
+     - latency_fadd (every leaf together)
+     - passes
    * - DR-22
      - A status read sampled just before the release returns pending 1, but
        its wake clear lands after the release has set the wake line. The core
@@ -247,9 +247,10 @@ status column says whether the covering test is in the suite yet.
      - serious
      - Nearest-the-root-first service, the leaf budgeted at 18 cycles, and a
        beat layout that lets a receiving hub read the entry early.
-     - fold testbench burst (make unit)
-     - fails, up to 27 cycles after the last member (23 without table
-       refusals) and 7 after a last child with five top-tree leaves
+     - fold testbench burst (make unit), latency_fadd
+     - burst fails, up to 27 cycles after the last member (23 without table
+       refusals) and 7 after a last child with five top-tree leaves. The
+       tree stays within 120 cycles with FADD (latency_fadd).
    * - DR-26
      - An abort overtook fold work in flight, whose late write landed in a
        row that another episode was using.
@@ -271,3 +272,20 @@ status column says whether the covering test is in the suite yet.
      - result_read_same_member, result_read_edges, arrival testbench
        (read_race, read_events)
      - passes
+   * - DR-28
+     - The parent pair's budget was below what the child-link figures imply,
+       and the write-slot array and the fold work queue were missing from
+       the clock-gated arrays.
+     - moderate
+     - The pair's budget is 7,800 cells (58,600 in all), and both arrays are
+       written through clock gates.
+     - make synth
+     - runs, total and most units over budget (listed in the README)
+   * - DR-29
+     - The clock gate's latch model puts latches into the formal proofs,
+       which then need SymbiYosys's multiclock mode.
+     - minor
+     - The proofs run in multiclock mode and state their depths in its
+       steps.
+     - make formal
+     - not rerun in full since the clock gates were added

@@ -650,8 +650,8 @@ The steps run one after another so that the links are sampled only after
 the group's last jobs have handed their flits to the child links. The drain
 costs about one link round trip, 32 cycles on a link with 8-cycle PHY
 models. REG_STATUS bit 3 is set while any slot is in use. The fold step
-reads fold_ctx_valid and fold_ctx_group only, so it can follow a change of
-the fold sequencer's context outputs without touching the other steps.
+asks the fold sequencer whether it holds work of the drained group
+(fold_group_o and fold_busy_i).
 
 Timeout and sweep
 =================

@@ -496,8 +496,7 @@ Five hubs
        The quiesce is accepted, the release reaches every member, and the
        next episode is aborted with cause RECONFIG at the quiesced hub and
        REMOTE elsewhere.
-     - failing, known issue (the quiesce is refused
-       with SLVERR)
+     - passing
    * - reconfig_under_traffic
      - One group over all five hubs is quiesced at hub 4, given new members
        and re-enabled while seven other groups over all hubs run. Their
@@ -561,7 +560,7 @@ Five hubs
    * - tree_fp32
      - As in the five-hub bench, over random subtrees of the 21 hubs, with
        four generated FADD configurations
-     - STATUS_HUB21
+     - passing
    * - link_fault_during_release
      - The link from mid hub 1 to leaf 5 is dropped just after the root's
        completing arrival, twice, while the RELEASE travels down. Members
@@ -612,7 +611,7 @@ Corner cases of the requirements
    * - A reconfiguration requested while a release is still travelling
        down
      - reconfig_release_in_flight, at the mid hub and at the leaf
-     - failing, known issue (the quiesce is refused with SLVERR)
+     - passing
    * - FP32 members summing +inf with -inf, or +0 with -0
      - fadd_order (the first episodes of the generated file), fadd_inf_zero
        at one hub and in the five-hub tree
@@ -655,8 +654,8 @@ Design-review findings
      - passing
    * - DR-07
      - bringup_corrupt_train
-     - tb_hub5
-     - not built yet
+     - link unit testbench
+     - passing
    * - DR-08
      - latency_fadd
      - tb_hub21
@@ -667,8 +666,8 @@ Design-review findings
      - passing
    * - DR-10
      - link_both_saturated
-     - tb_hub5
-     - not built yet
+     - link unit testbench
+     - passing
    * - DR-11
      - fadd_order (busy arrival in every episode), busy_refusal,
        fadd_busy_pending
@@ -692,12 +691,12 @@ Design-review findings
      - passing
    * - DR-16
      - link_first_flit_corrupt
-     - tb_hub5
-     - not built yet
+     - link unit testbench
+     - passing
    * - DR-17
      - link_streaming
-     - tb_hub5
-     - not built yet
+     - link unit testbench
+     - passing
    * - DR-18
      - link_loss_realign
      - tb_hub5
@@ -721,27 +720,39 @@ Design-review findings
    * - DR-23
      - arrive_unmapped_child
      - tb_hub5
-     - not built yet
-   * - DR-27
-     - read_race and read_events of unit/arrival
-     - tb_arrival
      - passing
    * - DR-24
-     - dr24
-     - fold unit testbench
+     - dr24 (fold unit testbench), fadd_level_orders
+     - tb_hub1
      - passing
    * - DR-25
-     - burst
-     - fold unit testbench
-     - failing (listed as known): up to 27 cycles against 18 (23 without
-       table refusals), and 7 against 6 with five top-tree leaves
+     - burst (fold unit testbench), latency_fadd
+     - tb_hub21
+     - burst failing (listed as known): up to 27 cycles against 18 (23
+       without table refusals), and 7 against 6 with five top-tree leaves.
+       latency_fadd passes the 120-cycle tree bound.
    * - DR-26
-     - cancel
-     - fold unit testbench
+     - cancel (fold unit testbench), fadd_abort_chain,
+       fadd_abort_during_fold, fadd_epoch_wrap
+     - tb_hub1, tb_hub5
      - passing
+   * - DR-27
+     - read_race and read_events (arrival unit testbench),
+       result_read_same_member, result_read_edges
+     - tb_hub1
+     - passing
+   * - DR-28
+     - make synth
+     - none
+     - outside this plan
+   * - DR-29
+     - make formal
+     - none
+     - not run since the clock gates were added
 
 Fold unit testbench
-============
+===================
+
 dv/unit/fold drives ddb_fold_seq as the engine would, one fold job at most
 every second cycle unless a test asks for more, with the real
 ddb_result_table behind it. Random result-side traffic takes the table ports
@@ -779,36 +790,17 @@ left valid and every completion has retired its output reservation once.
    * - many
      - Up to 16 groups open at once on disjoint members, one in ten
        cancelled
-   * - DR-24
-     - fadd_level_orders
-     - tb_hub1
-     - passing
-   * - DR-26
-     - fadd_abort_chain, fadd_abort_during_fold, fadd_epoch_wrap
-     - tb_hub1, tb_hub5
-     - passing
-   * - DR-27
-     - result_read_same_member, result_read_edges
-     - tb_hub1
-     - passing
 
 Known issues
 ============
 
-* Failover is built and has its own unit testbench, but the backup link of
-  tb_hub5 is not used by any top-level test yet.
-* The reconfiguration tests reconfig_incomplete, reconfig_tree and
-  reconfig_link_loss pass, but a quiesce while a release travels down has no
-  top-level test.
-* The tree order of FADD with child partials (the episodes with a child
-  mask) is not used by any top-level test yet. It is checked in the fold
-  unit testbench only.
-* reconfig_release_in_flight fails. A quiesce of a non-root group whose
-  subtree is complete is refused with SLVERR, where it must wait for the
-  release and then drain.
-* The reconfiguration tests reconfig_incomplete, reconfig_two_groups,
-  reconfig_tree and reconfig_link_loss pass, but a quiesce while a release
-  travels down has no top-level test. One hub cannot reach that case,
-  because a non-root group needs a live parent link to complete its subtree
-  and wait, so it belongs to tb_hub5. The reference model of the testbench
-  does not yet follow a quiesce that waits for its release.
+* The fold unit testbench's burst test fails: the worst burst at a 64-member
+  hub finishes up to 27 cycles after the last member against 18, and a hub
+  with local members and four children takes 7 cycles after a last child
+  against 6. The 21-hub tree still meets its 120-cycle bound with FADD
+  (latency_fadd).
+* A result read is checked against any value that the model held during the
+  lag window before its AR beat up to its R beat, because a read is sampled
+  when the table grants it. The exact cycle of a read against a release or
+  count is therefore not checked at the top level. The arrival unit
+  testbench checks it cycle by cycle.
