@@ -106,4 +106,5 @@ Each line is a missed target, a feature not yet built or a failing test, with it
 - The parent pair keeps two CRC units. The unrouted port's TRAIN flits carry alignment flags and a session bit, so its content is not fixed and the units are not shared.
 - The link replay model (`make model`, model link) runs at a bounded size: one fault before faults stop and three messages per session, without sequence-number wrap within a session. The pair model allows one flit per wire and one route change. doc/models.rst says what each leaves out.
 - The formal proofs are bounded and have not been rerun in full since the clock gates were added. The link proofs now run in multiclock mode at doubled depths, and link_order_any has been checked to 12 steps only. `make formal` is not run in CI. The same properties run as bound SVA in the engine and link testbenches.
+- CI time: `.ci/run` (`make lint elab test mutants`) took 42.5 minutes on a clean clone on an 8-core machine, over the half hour it aims at. The 21-hub bench, built for the short latency and corruption runs in `make test`, takes about a quarter of it, and a 2-core machine will take longer.
 - The layout has been taken to clock-tree synthesis only, at the pnr size, and has not been routed. The full build has not been laid out, and there is no coverage target yet.
