@@ -69,7 +69,7 @@ make lint elab test mutants
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
 | Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 89 cycles over random episodes, 86 for a burst of sixteen members of one leaf, 99 when every leaf completes in the same cycle | at most 120 | `make latency` |
 | The same for FADD | worst 106 cycles over random episodes, 116 for the adder's worst burst at a 64-member leaf, 108 when every leaf completes in the same cycle | at most 120 | `make latency` |
-| Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.3 % in the CI-sized run (mean 85.5 against 84.4 cycles over the same 252 episodes, 20 of about 21,900 flits corrupted). The full run, with at least 200 corrupted flits, last measured 0.9 % (mean 84.8 against 84.1 cycles, 200 of 191,646 flits) on the design before this release's storage, fold and link changes | at most 15 % | `make test` (latency_corrupt_short), `make corruption` (full run) |
+| Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 0.9 % over the same 2,233 episodes each way (mean 85.1 against 84.4 cycles), 200 of 193,026 flits corrupted (109 of 102,991 down, 91 of 90,035 up) | at most 15 % | `make corruption` |
 | Standard cells of the default build, SRAM excluded | 89,635 | at most 60,000 | `make synth` |
 | Worst setup slack at the slow corner, after synthesis, without wires | +456 ps | at least 0 ps at 3,000 ps | `make synth` |
 | Worst setup and hold slack of the pnr build after clock-tree synthesis, slow corner | +91.9 ps, +35.0 ps | at least 0 ps | `make pnr PNR_STAGE=cts` |
