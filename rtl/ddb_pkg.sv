@@ -274,7 +274,7 @@ package ddb_pkg;
     CMD_SET_EPOCH = 4'd8
   } cmd_e;
 
-  // flits: beat 0 is operand[31:0], beat 1 operand[63:32], beat 2 the header, beat 3 the CRC
+  // flits: beat 0 the header, beats 1 and 2 the rest of the operand with ack and credit last, beat 3 the CRC
   typedef enum logic [3:0] {
     FLIT_NULL    = 4'd0,
     FLIT_TRAIN   = 4'd1,
@@ -284,6 +284,33 @@ package ddb_pkg;
     FLIT_ABORT   = 4'd5
   } flit_type_e;
 
+  localparam int unsigned FLIT_OPERAND_LO_W = 8;
+  localparam int unsigned FLIT_OPERAND_MID_W = PHY_W;
+  localparam int unsigned FLIT_OPERAND_HI_W = DATA_W - FLIT_OPERAND_LO_W - FLIT_OPERAND_MID_W;
+
+  typedef struct packed {
+    flit_type_e                   ftype;
+    logic [FLIT_GROUP_W-1:0]      group;
+    logic                         sense;
+    logic [EPOCH_W-1:0]           epoch;
+    op_e                          op;
+    logic [SEQ_W-1:0]             seq;
+    logic [FLIT_OPERAND_LO_W-1:0] operand_lo;
+  } flit_beat0_t;
+
+  typedef struct packed {
+    logic [FLIT_OPERAND_HI_W-1:0] operand_hi;
+    logic [SEQ_W-1:0]             ack;
+    logic [CREDIT_W-1:0]          credit;
+  } flit_beat2_t;
+
+  // beat 1 carries operand[39:8]
+  localparam int unsigned FLIT_HEADER_BEAT = 0;
+  localparam int unsigned FLIT_MID_BEAT = 1;
+  localparam int unsigned FLIT_TAIL_BEAT = 2;
+  localparam int unsigned FLIT_CRC_BEAT = 3;
+
+  // layout before the header moved to beat 0, kept until the link moves over
   typedef struct packed {
     flit_type_e              ftype;
     logic [FLIT_GROUP_W-1:0] group;
@@ -295,10 +322,9 @@ package ddb_pkg;
     logic [CREDIT_W-1:0]     credit;
   } flit_hdr_t;
 
-  typedef struct packed {
-    flit_hdr_t         hdr;
-    logic [DATA_W-1:0] operand;
-  } flit_body_t;
+  // a receiving hub may take a message on its header; the link decides the message in the
+  // RX_EARLY_LAG-th cycle after the pop, when the engine also takes the operand
+  localparam int unsigned RX_EARLY_LAG = 3;
 
   // TRAIN flags in beat 1; NULL and NAK carry only the echo
   localparam int unsigned TRAIN_ALIGNED = 0;
