@@ -182,8 +182,10 @@ module ddb_hub
   logic [NUM_PORTS-1:0] tx_ready;
   logic [NUM_PORTS-1:0][SLOT_W-1:0] tx_free;
   logic [NUM_PORTS-1:0] rx_valid;
+  logic [NUM_PORTS-1:0] rx_early;
   msg_t [NUM_PORTS-1:0] rx_msg;
   logic [NUM_PORTS-1:0] rx_pop;
+  logic [NUM_PORTS-1:0] rx_commit;
   logic [NUM_CHILDREN-1:0] child_tx_valid;
   msg_t [NUM_CHILDREN-1:0] child_tx_msg;
 
@@ -362,6 +364,13 @@ module ddb_hub
   logic   retire_up;
   logic   retire_dj;
 
+  // the scheduler takes whole heads only, so early heads wait until they are complete
+  logic [NUM_PORTS-1:0] rx_whole;
+  logic unused_commit;
+
+  assign rx_whole = rx_valid & ~rx_early;
+  assign unused_commit = ^rx_commit;
+
   ddb_event_sched u_sched (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
@@ -369,7 +378,7 @@ module ddb_hub
       .arr_valid_i        (arr_ev_valid),
       .arr_event_i        (arr_ev),
       .arr_pop_o          (arr_ev_pop),
-      .rx_valid_i         (rx_valid),
+      .rx_valid_i         (rx_whole),
       .rx_msg_i           (rx_msg),
       .rx_pop_o           (rx_pop),
       .check_valid_i      (check_valid),
@@ -579,8 +588,10 @@ module ddb_hub
         .tx_ready_o    (tx_ready[port]),
         .tx_free_o     (tx_free[port]),
         .rx_valid_o    (rx_valid[port]),
+        .rx_early_o    (rx_early[port]),
         .rx_msg_o      (rx_msg[port]),
         .rx_pop_i      (rx_pop[port]),
+        .rx_commit_o   (rx_commit[port]),
         .status_o      (link_status[port]),
         .down_o        (link_down[port]),
         .phy_tx_data_o (phy_tx_data_o[port]),
@@ -606,8 +617,10 @@ module ddb_hub
         .tx_ready_o    (tx_ready[PORT_BACKUP:PORT_PARENT]),
         .tx_free_o     (tx_free[PORT_BACKUP:PORT_PARENT]),
         .rx_valid_o    (rx_valid[PORT_BACKUP:PORT_PARENT]),
+        .rx_early_o    (rx_early[PORT_BACKUP:PORT_PARENT]),
         .rx_msg_o      (rx_msg[PORT_BACKUP:PORT_PARENT]),
         .rx_pop_i      (rx_pop[PORT_BACKUP:PORT_PARENT]),
+        .rx_commit_o   (rx_commit[PORT_BACKUP:PORT_PARENT]),
         .status_o      (link_status[PORT_BACKUP:PORT_PARENT]),
         .down_o        (link_down[PORT_BACKUP:PORT_PARENT]),
         .phy_tx_data_o (phy_tx_data_o[PORT_BACKUP:PORT_PARENT]),
@@ -629,8 +642,10 @@ module ddb_hub
         .tx_ready_o    (tx_ready[PORT_PARENT]),
         .tx_free_o     (tx_free[PORT_PARENT]),
         .rx_valid_o    (rx_valid[PORT_PARENT]),
+        .rx_early_o    (rx_early[PORT_PARENT]),
         .rx_msg_o      (rx_msg[PORT_PARENT]),
         .rx_pop_i      (rx_pop[PORT_PARENT]),
+        .rx_commit_o   (rx_commit[PORT_PARENT]),
         .status_o      (link_status[PORT_PARENT]),
         .down_o        (link_down[PORT_PARENT]),
         .phy_tx_data_o (phy_tx_data_o[PORT_PARENT]),
@@ -650,7 +665,9 @@ module ddb_hub
     assign tx_ready[PORT_BACKUP] = 1'b1;
     assign tx_free[PORT_BACKUP] = '0;
     assign rx_valid[PORT_BACKUP] = 1'b0;
+    assign rx_early[PORT_BACKUP] = 1'b0;
     assign rx_msg[PORT_BACKUP] = '0;
+    assign rx_commit[PORT_BACKUP] = 1'b0;
     assign link_status[PORT_BACKUP] = '0;
     assign link_down[PORT_BACKUP] = 1'b0;
     assign phy_tx_data_o[PORT_BACKUP] = '0;

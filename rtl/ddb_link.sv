@@ -14,8 +14,10 @@ module ddb_link
     output logic                      tx_ready_o,
     output logic         [SLOT_W-1:0] tx_free_o,
     output logic                      rx_valid_o,
+    output logic                      rx_early_o,
     output msg_t                      rx_msg_o,
     input  logic                      rx_pop_i,
+    output logic                      rx_commit_o,
     output link_status_t              status_o,
     output logic                      down_o,
     output logic         [ PHY_W-1:0] phy_tx_data_o,
@@ -81,8 +83,10 @@ module ddb_link
       .store_rd_row_o  (receive_rd_row),
       .store_rd_msg_i  (receive_rd_msg),
       .rx_valid_o      (rx_valid_o),
+      .rx_early_o      (rx_early_o),
       .rx_msg_o        (rx_msg_o),
       .rx_pop_i        (rx_pop_i),
+      .rx_commit_o     (rx_commit_o),
       .state_o         (state),
       .active_o        (active),
       .activate_o      (activate),
@@ -179,6 +183,7 @@ module ddb_link
   `DDB_ASSERT(link_tx_handshake_known, tx_valid_i |-> !$isunknown(tx_msg_i))
   `DDB_ASSERT(link_free_only_active, (state != LINK_ACTIVE) |-> (tx_free_o == '0) && tx_ready_o)
   `DDB_ASSERT(link_rx_quiet_unless_active, (state != LINK_ACTIVE) |-> !rx_valid_o)
+  `DDB_ASSERT(link_early_is_valid, rx_early_o |-> rx_valid_o)
   `DDB_ASSERT(link_phy_rx_known, phy_rx_valid_i |-> !$isunknown(phy_rx_data_i))
 
 endmodule

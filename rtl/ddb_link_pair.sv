@@ -17,8 +17,10 @@ module ddb_link_pair
     output logic         [PAIR-1:0]             tx_ready_o,
     output logic         [PAIR-1:0][SLOT_W-1:0] tx_free_o,
     output logic         [PAIR-1:0]             rx_valid_o,
+    output logic         [PAIR-1:0]             rx_early_o,
     output msg_t         [PAIR-1:0]             rx_msg_o,
     input  logic         [PAIR-1:0]             rx_pop_i,
+    output logic         [PAIR-1:0]             rx_commit_o,
     output link_status_t [PAIR-1:0]             status_o,
     output logic         [PAIR-1:0]             down_o,
     output logic         [PAIR-1:0][ PHY_W-1:0] phy_tx_data_o,
@@ -63,9 +65,14 @@ module ddb_link_pair
   assign down_o = rx_down & ~gained_q;
 
   logic [PAIR-1:0] rx_valid;
+  logic [PAIR-1:0] rx_early;
+  logic [PAIR-1:0] rx_commit;
 
-  // the hub already uses the new route in the cycle of the change
-  assign rx_valid_o = change ? '0 : rx_valid;
+  // the hub already uses the new route in the cycle of the change, and a claim decided in that
+  // cycle lapses because the retrain discards its flit
+  assign rx_valid_o  = change ? '0 : rx_valid;
+  assign rx_early_o  = change ? '0 : rx_early;
+  assign rx_commit_o = change ? '0 : rx_commit;
 
   link_state_e [PAIR-1:0] state;
   logic [PAIR-1:0] active;
@@ -117,8 +124,10 @@ module ddb_link_pair
         .store_rd_row_o  (receive_rd_row[port]),
         .store_rd_msg_i  (receive_rd_msg),
         .rx_valid_o      (rx_valid[port]),
+        .rx_early_o      (rx_early[port]),
         .rx_msg_o        (rx_msg_o[port]),
         .rx_pop_i        (rx_pop_i[port]),
+        .rx_commit_o     (rx_commit[port]),
         .state_o         (state[port]),
         .active_o        (active[port]),
         .activate_o      (activate[port]),
@@ -220,6 +229,7 @@ module ddb_link_pair
     `DDB_ASSERT(pair_receive_writes_routed, !routed[port] |-> (receive_wr_lane[port] == '0))
     `DDB_ASSERT(pair_unrouted_quiet, !routed[port] |-> !rx_valid_o[port] && (tx_free_o[port] == '0))
     `DDB_ASSERT(pair_no_delivery_off_route, rx_valid_o[port] |-> (route_i == port[0]))
+    `DDB_ASSERT(pair_no_commit_off_route, rx_commit_o[port] |-> (route_i == port[0]))
     `DDB_ASSERT(pair_unrouted_accepts, !routed[port] |-> tx_ready_o[port])
     `DDB_ASSERT(pair_unrouted_owes_no_nak, !routed[port] |-> !nak_request[port])
   end

@@ -26,8 +26,10 @@ module ddb_link_rx
     output logic        [    RX_DEPTH-1:0] store_rd_row_o,
     input  msg_t                           store_rd_msg_i,
     output logic                           rx_valid_o,
+    output logic                           rx_early_o,
     output msg_t                           rx_msg_o,
     input  logic                           rx_pop_i,
+    output logic                           rx_commit_o,
     output link_state_e                    state_o,
     output logic                           active_o,
     output logic                           activate_o,
@@ -54,18 +56,28 @@ module ddb_link_rx
   localparam int unsigned RUN_W = 4;
   localparam logic [RUN_W-1:0] ALIGN_RUN = RUN_W'(8);
   localparam int unsigned MISS_W = 2;
-  localparam logic [BEAT_W-1:0] BEAT_LOW = BEAT_W'(0);
-  localparam logic [BEAT_W-1:0] BEAT_HIGH = BEAT_W'(1);
-  localparam logic [BEAT_W-1:0] BEAT_HEADER = BEAT_W'(2);
-  localparam logic [BEAT_W-1:0] BEAT_CRC = BEAT_W'(FLIT_BEATS - 1);
+  localparam logic [BEAT_W-1:0] BEAT_HEADER = BEAT_W'(FLIT_HEADER_BEAT);
+  localparam logic [BEAT_W-1:0] BEAT_MID = BEAT_W'(FLIT_MID_BEAT);
+  localparam logic [BEAT_W-1:0] BEAT_TAIL = BEAT_W'(FLIT_TAIL_BEAT);
+  localparam logic [BEAT_W-1:0] BEAT_CRC = BEAT_W'(FLIT_CRC_BEAT);
   localparam logic [SEQ_W-1:0] DUPLICATE_FROM = SEQ_W'(REPLAY_DEPTH);
+  localparam int unsigned LAG_W = $clog2(RX_EARLY_LAG + 1);
 
   link_state_e state_d, state_q;
   logic [BEAT_W-1:0] position_d, position_q;
   logic marker_d, marker_q;
   logic room_d, room_q;
   logic [TRAIN_FLAGS-1:0] flags_d, flags_q;
-  flit_hdr_t header_d, header_q;
+  flit_type_e ftype_d, ftype_q;
+  logic sequenced_d, sequenced_q;
+  logic in_order_d, in_order_q;
+  logic duplicate_d, duplicate_q;
+  logic [SEQ_W-1:0] seq_d, seq_q;
+  logic [SEQ_W-1:0] ack_d, ack_q;
+  logic [CREDIT_W-1:0] credit_d, credit_q;
+  logic early_d, early_q;
+  logic [LAG_W-1:0] claim_d, claim_q;
+  logic claim_live_d, claim_live_q;
   logic [RUN_W-1:0] run_d, run_q;
   logic [MISS_W-1:0] miss_d, miss_q;
   logic aligned_d, aligned_q;
@@ -95,20 +107,25 @@ module ddb_link_rx
   assign hunting = !aligned_q && !active;
   assign is_marker = phy_rx_data_i == TRAIN_MARKER;
   assign beat = receiving && phy_rx_valid_i;
-  assign position = (beat && hunting && is_marker) ? BEAT_LOW : position_q;
+  assign position = (beat && hunting && is_marker) ? BEAT_HEADER : position_q;
   assign count = write_q - read_q;
   assign full = count == SEQ_W'(RX_DEPTH);
 
   // body beats go straight into the slot at the write pointer and are kept only if the flit is good
   logic [PHY_W-1:0] crc;
-  flit_hdr_t header_beat;
+  // the operator is not kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  flit_beat0_t header_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  flit_beat2_t tail_beat;
 
-  assign header_beat = flit_hdr_t'(phy_rx_data_i);
+  assign header_beat = flit_beat0_t'(phy_rx_data_i);
+  assign tail_beat = flit_beat2_t'(phy_rx_data_i);
 
   always_comb begin
     store_wr_lane_o = '0;
     if (beat && route_i && (position != BEAT_CRC)) begin
-      if (position == BEAT_LOW) begin
+      if (position == BEAT_HEADER) begin
         store_wr_lane_o[position] = !full;
       end else begin
         store_wr_lane_o[position] = room_q;
@@ -116,9 +133,10 @@ module ddb_link_rx
     end
   end
 
+  // every lane sees the beat at its own place in the operand
   always_comb begin
     store_wr_msg_o = '0;
-    store_wr_msg_o.operand = {phy_rx_data_i, phy_rx_data_i};
+    store_wr_msg_o.operand = {tail_beat.operand_hi, phy_rx_data_i, header_beat.operand_lo};
     store_wr_msg_o.ftype = header_beat.ftype;
     store_wr_msg_o.group = header_beat.group;
     store_wr_msg_o.sense = header_beat.sense;
@@ -131,16 +149,31 @@ module ddb_link_rx
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(beat && (position != BEAT_CRC)),
-      .start_i(beat && (position == BEAT_LOW)),
+      .start_i(beat && (position == BEAT_HEADER)),
       .data_i (phy_rx_data_i),
       .crc_o  (crc)
   );
 
   assign position_d = beat ? position + BEAT_W'(1) : position;
-  assign marker_d = (beat && (position == BEAT_LOW)) ? is_marker : marker_q;
-  assign room_d = (beat && (position == BEAT_LOW)) ? !full : room_q;
-  assign flags_d = (beat && (position == BEAT_HIGH)) ? phy_rx_data_i[TRAIN_FLAGS-1:0] : flags_q;
-  assign header_d = (beat && (position == BEAT_HEADER)) ? header_beat : header_q;
+  assign marker_d = (beat && (position == BEAT_HEADER)) ? is_marker : marker_q;
+  assign room_d = (beat && (position == BEAT_HEADER)) ? !full : room_q;
+  assign flags_d = (beat && (position == BEAT_MID)) ? phy_rx_data_i[TRAIN_FLAGS-1:0] : flags_q;
+
+  // type and sequence number are checked on the header beat, ack and credit taken from the tail
+  logic header_take;
+  logic [SEQ_W-1:0] seq_distance;
+
+  assign header_take = beat && (position == BEAT_HEADER);
+  assign seq_distance = header_beat.seq - write_q;
+
+  assign ftype_d = header_take ? header_beat.ftype : ftype_q;
+  assign seq_d = header_take ? header_beat.seq : seq_q;
+  assign sequenced_d = header_take ? (header_beat.ftype inside {FLIT_ARRIVE, FLIT_RELEASE,
+                                                                 FLIT_ABORT}) : sequenced_q;
+  assign in_order_d = header_take ? (seq_distance == '0) : in_order_q;
+  assign duplicate_d = header_take ? (seq_distance >= DUPLICATE_FROM) : duplicate_q;
+  assign ack_d = (beat && (position == BEAT_TAIL)) ? tail_beat.ack : ack_q;
+  assign credit_d = (beat && (position == BEAT_TAIL)) ? tail_beat.credit : credit_q;
 
   // flit decode on the crc beat
   logic flit_end;
@@ -149,20 +182,17 @@ module ddb_link_rx
   logic good_train;
   logic train_both;
   logic sequenced;
-  logic [SEQ_W-1:0] seq_distance;
   logic in_order;
   logic duplicate;
 
   assign flit_end = beat && (position == BEAT_CRC);
-  assign resync = beat && hunting && is_marker && (position_q != BEAT_LOW);
-  assign good = flit_end && (crc == phy_rx_data_i) && (header_q.ftype <= FLIT_ABORT);
-  assign good_train = good && (header_q.ftype == FLIT_TRAIN) && marker_q;
+  assign resync = beat && hunting && is_marker && (position_q != BEAT_HEADER);
+  assign good = flit_end && (crc == phy_rx_data_i) && (ftype_q <= FLIT_ABORT);
+  assign good_train = good && (ftype_q == FLIT_TRAIN) && marker_q;
   assign train_both = flags_q[TRAIN_ALIGNED] && flags_q[TRAIN_SEEN_ALIGNED];
-  assign sequenced = (header_q.ftype == FLIT_ARRIVE) || (header_q.ftype == FLIT_RELEASE) ||
-      (header_q.ftype == FLIT_ABORT);
-  assign seq_distance = header_q.seq - write_q;
-  assign in_order = seq_distance == '0;
-  assign duplicate = seq_distance >= DUPLICATE_FROM;
+  assign sequenced = sequenced_q;
+  assign in_order = in_order_q;
+  assign duplicate = duplicate_q;
 
   // bring-up
   logic good_other;
@@ -172,7 +202,7 @@ module ddb_link_rx
   logic activate;
   logic [RUN_W-1:0] run_next;
 
-  assign good_other = good && (header_q.ftype != FLIT_TRAIN);
+  assign good_other = good && (ftype_q != FLIT_TRAIN);
   assign echoed = flags_q[TRAIN_ECHO] == session_q;
   // the far end keeps sending this TRAIN until it hears a NULL or NAK of ours
   assign straggler = good_train && train_both && echoed;
@@ -228,16 +258,35 @@ module ddb_link_rx
       (!good || (good_other && sequenced && !commit && !duplicate));
   assign pop = rx_pop_i && rx_valid_o;
 
+  // early heads: a flit whose header beat is in, offered while the store is empty
+  logic claim;
+  logic claiming;
+  logic decide;
+  logic early_commit;
+  logic remove;
+
+  assign claiming = claim_q != '0;
+  assign decide = claim_q == LAG_W'(1);
+  assign claim = pop && rx_early_o;
+  assign early_commit = decide && claim_live_q && active && route_i && (count != '0);
+  assign remove = (pop && !rx_early_o) || early_commit;
+
+  // a claimed flit is not offered early again, so after a lapse it comes back as an ordinary head
+  assign early_d = (header_take && active && route_i && !full && sequenced_d && in_order_d) ||
+      (early_q && !flit_end && !claim);
+  assign claim_d = claim ? LAG_W'(RX_EARLY_LAG) : (claiming ? claim_q - LAG_W'(1) : claim_q);
+  assign claim_live_d = claim || (claim_live_q && active && route_i);
+
   assign write_d = commit ? write_q + SEQ_W'(1) : write_q;
-  assign read_d = pop ? read_q + SEQ_W'(1) : read_q;
-  assign read_row_d = pop ? {read_row_q[RX_DEPTH-2:0], read_row_q[RX_DEPTH-1]} : read_row_q;
+  assign read_d = remove ? read_q + SEQ_W'(1) : read_q;
+  assign read_row_d = remove ? {read_row_q[RX_DEPTH-2:0], read_row_q[RX_DEPTH-1]} : read_row_q;
   assign nak_request_o = dropped && !nak_pending_q;
   assign nak_pending_d = commit ? 1'b0 : (nak_pending_q || dropped);
 
   assign peer_valid_o = handle && good_other;
-  assign peer_ack_o = header_q.ack;
-  assign peer_credit_o = header_q.credit;
-  assign peer_nak_o = header_q.ftype == FLIT_NAK;
+  assign peer_ack_o = ack_q;
+  assign peer_credit_o = credit_q;
+  assign peer_nak_o = ftype_q == FLIT_NAK;
   assign local_ack_o = write_q - SEQ_W'(1);
   assign local_credit_o = read_q;
   assign ack_again_o = activate || (active && straggler) ||
@@ -311,7 +360,13 @@ module ddb_link_rx
       marker_q <= 1'b0;
       room_q <= 1'b0;
       flags_q <= '0;
-      header_q <= '0;
+      ftype_q <= FLIT_NULL;
+      seq_q <= '0;
+      sequenced_q <= 1'b0;
+      in_order_q <= 1'b0;
+      duplicate_q <= 1'b0;
+      ack_q <= '0;
+      credit_q <= '0;
     end else begin
       state_q <= state_d;
       down_q <= down_d;
@@ -319,14 +374,20 @@ module ddb_link_rx
       marker_q <= marker_d;
       room_q <= room_d;
       flags_q <= flags_d;
-      header_q <= header_d;
+      ftype_q <= ftype_d;
+      seq_q <= seq_d;
+      sequenced_q <= sequenced_d;
+      in_order_q <= in_order_d;
+      duplicate_q <= duplicate_d;
+      ack_q <= ack_d;
+      credit_q <= credit_d;
     end
   end
 
   // everything the link knows is dropped while it is down
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      position_q <= BEAT_LOW;
+      position_q <= BEAT_HEADER;
       run_q <= '0;
       miss_q <= '0;
       aligned_q <= 1'b0;
@@ -338,8 +399,9 @@ module ddb_link_rx
       read_row_q <= RX_DEPTH'(1);
       nak_pending_q <= 1'b0;
       idle_q <= '0;
+      early_q <= 1'b0;
     end else if (state_q == LINK_DOWN || (state_q == LINK_ACTIVE && fall)) begin
-      position_q <= BEAT_LOW;
+      position_q <= BEAT_HEADER;
       run_q <= '0;
       miss_q <= '0;
       aligned_q <= 1'b0;
@@ -351,6 +413,7 @@ module ddb_link_rx
       read_row_q <= RX_DEPTH'(1);
       nak_pending_q <= 1'b0;
       idle_q <= '0;
+      early_q <= 1'b0;
     end else begin
       position_q <= position_d;
       run_q <= run_d;
@@ -364,11 +427,25 @@ module ddb_link_rx
       read_row_q <= read_row_d;
       nak_pending_q <= nak_pending_d;
       idle_q <= idle_d;
+      early_q <= early_d;
+    end
+  end
+
+  // a claim runs to its decision cycle whatever the link does, and a fall only spoils it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_q <= '0;
+      claim_live_q <= 1'b0;
+    end else begin
+      claim_q <= claim_d;
+      claim_live_q <= claim_live_d;
     end
   end
 
   assign store_rd_row_o = read_row_q;
-  assign rx_valid_o = active && route_i && (count != '0);
+  assign rx_valid_o = active && route_i && !claiming && ((count != '0) || early_q);
+  assign rx_early_o = rx_valid_o && (count == '0);
+  assign rx_commit_o = early_commit;
   assign rx_msg_o = store_rd_msg_i;
 
   assign state_o = state_q;
@@ -385,12 +462,22 @@ module ddb_link_rx
   // receive buffer
   `DDB_ASSERT(rx_count_in_range, count <= SEQ_W'(RX_DEPTH))
   `DDB_ASSERT(rx_no_overflow, commit |-> !full)
-  `DDB_ASSERT(rx_commit_consecutive, commit |-> (header_q.seq == write_q))
+  `DDB_ASSERT(rx_commit_consecutive, commit |-> (seq_q == write_q))
   `DDB_ASSERT(rx_read_row, read_row_q == (RX_DEPTH'(1) << read_q[INDEX_W-1:0]))
   `DDB_ASSERT(rx_pop_when_valid, rx_pop_i |-> rx_valid_o)
   `DDB_ASSERT(rx_empty_unless_active, !active |-> (count == '0))
   `DDB_ASSERT(rx_read_row_not_written,
-              rx_valid_o |-> !(|store_wr_lane_o) || (store_wr_index_o != read_q[INDEX_W-1:0]))
+              (rx_valid_o && !rx_early_o) |-> !(|store_wr_lane_o) ||
+              (store_wr_index_o != read_q[INDEX_W-1:0]))
+
+  // early heads and claims
+  `DDB_ASSERT(rx_early_store_empty, rx_early_o |-> (count == '0) && (write_q == read_q))
+  `DDB_ASSERT(rx_no_pop_while_claimed, claiming |-> !rx_pop_i)
+  `DDB_ASSERT(rx_claim_decided_in_lag, claim |-> ##RX_EARLY_LAG decide)
+  `DDB_ASSERT(rx_commit_in_decision_cycle, rx_commit_o |-> decide && claim_live_q)
+  `DDB_ASSERT(rx_commit_has_head, rx_commit_o |-> (count != '0))
+  `DDB_ASSERT(rx_commit_head_whole, rx_commit_o |-> !(|store_wr_lane_o) ||
+              (store_wr_index_o != read_q[INDEX_W-1:0]))
 
   // link state
   `DDB_ASSERT(rx_down_after_active, down_o |-> (state_q == LINK_DOWN) && $past(active))

@@ -24,9 +24,9 @@ module ddb_link_store
 
   `include "ddb_assert.svh"
 
-  localparam int unsigned LANE_LOW = 0;
-  localparam int unsigned LANE_HIGH = 1;
-  localparam int unsigned LANE_HEADER = 2;
+  localparam int unsigned LANE_HEADER = FLIT_HEADER_BEAT;
+  localparam int unsigned LANE_MID = FLIT_MID_BEAT;
+  localparam int unsigned LANE_TAIL = FLIT_TAIL_BEAT;
   localparam int unsigned KIND_W = 2;
   localparam int unsigned GATES = BEAT_WRITE ? LANES : 1;
 
@@ -39,9 +39,14 @@ module ddb_link_store
   } header_t;
 
   typedef struct packed {
-    header_t          header;
-    logic [PHY_W-1:0] high;
-    logic [PHY_W-1:0] low;
+    header_t                      header;
+    logic [FLIT_OPERAND_LO_W-1:0] low;
+  } head_lane_t;
+
+  typedef struct packed {
+    logic [FLIT_OPERAND_HI_W-1:0]  high;
+    logic [FLIT_OPERAND_MID_W-1:0] mid;
+    head_lane_t                    head;
   } slot_t;
 
   localparam int unsigned STORED_W = $bits(slot_t);
@@ -54,12 +59,11 @@ module ddb_link_store
   slot_t data;
 
   always_comb begin
-    data.low = wr_msg_i.operand[PHY_W-1:0];
-    data.high = wr_msg_i.operand[DATA_W-1:PHY_W];
-    data.header.kind = {wr_msg_i.ftype[2], wr_msg_i.ftype[0]};
-    data.header.group = wr_msg_i.group;
-    data.header.sense = wr_msg_i.sense;
-    data.header.epoch = wr_msg_i.epoch;
+    {data.high, data.mid, data.head.low} = wr_msg_i.operand;
+    data.head.header.kind = {wr_msg_i.ftype[2], wr_msg_i.ftype[0]};
+    data.head.header.group = wr_msg_i.group;
+    data.head.header.sense = wr_msg_i.sense;
+    data.head.header.epoch = wr_msg_i.epoch;
   end
 
   // gate enables
@@ -91,23 +95,23 @@ module ddb_link_store
     end
 
     if (BEAT_WRITE) begin : g_lanes
-      logic [PHY_W-1:0] low_q;
-      logic [PHY_W-1:0] high_q;
-      header_t header_q;
+      head_lane_t head_q;
+      logic [FLIT_OPERAND_MID_W-1:0] mid_q;
+      logic [FLIT_OPERAND_HI_W-1:0] high_q;
 
-      always_ff @(posedge row_clk[LANE_LOW]) begin
-        low_q <= data.low;
+      always_ff @(posedge row_clk[LANE_HEADER]) begin
+        head_q <= data.head;
       end
 
-      always_ff @(posedge row_clk[LANE_HIGH]) begin
+      always_ff @(posedge row_clk[LANE_MID]) begin
+        mid_q <= data.mid;
+      end
+
+      always_ff @(posedge row_clk[LANE_TAIL]) begin
         high_q <= data.high;
       end
 
-      always_ff @(posedge row_clk[LANE_HEADER]) begin
-        header_q <= data.header;
-      end
-
-      assign rows[row] = '{header: header_q, high: high_q, low: low_q};
+      assign rows[row] = '{high: high_q, mid: mid_q, head: head_q};
     end else begin : g_whole
       slot_t slot_q;
 
@@ -131,11 +135,11 @@ module ddb_link_store
 
   always_comb begin
     rd_msg_o = '0;
-    rd_msg_o.operand = {read.high, read.low};
-    rd_msg_o.ftype = unpack_kind(read.header.kind);
-    rd_msg_o.group = read.header.group;
-    rd_msg_o.sense = read.header.sense;
-    rd_msg_o.epoch = read.header.epoch;
+    rd_msg_o.operand = {read.high, read.mid, read.head.low};
+    rd_msg_o.ftype = unpack_kind(read.head.header.kind);
+    rd_msg_o.group = read.head.header.group;
+    rd_msg_o.sense = read.head.header.sense;
+    rd_msg_o.epoch = read.head.header.epoch;
   end
 
   `DDB_ASSERT_KNOWN(store_write_lanes_known, wr_lane_i)

@@ -53,10 +53,10 @@ module ddb_link_tx
 
   localparam int unsigned BEAT_W = $clog2(FLIT_BEATS);
   localparam int unsigned RETRY_W = 9;
-  localparam logic [BEAT_W-1:0] BEAT_LOW = BEAT_W'(0);
-  localparam logic [BEAT_W-1:0] BEAT_HIGH = BEAT_W'(1);
-  localparam logic [BEAT_W-1:0] BEAT_HEADER = BEAT_W'(2);
-  localparam logic [BEAT_W-1:0] BEAT_CRC = BEAT_W'(FLIT_BEATS - 1);
+  localparam logic [BEAT_W-1:0] BEAT_HEADER = BEAT_W'(FLIT_HEADER_BEAT);
+  localparam logic [BEAT_W-1:0] BEAT_MID = BEAT_W'(FLIT_MID_BEAT);
+  localparam logic [BEAT_W-1:0] BEAT_TAIL = BEAT_W'(FLIT_TAIL_BEAT);
+  localparam logic [BEAT_W-1:0] BEAT_CRC = BEAT_W'(FLIT_CRC_BEAT);
   localparam logic [SEQ_W-1:0] SEQ_NONE = '1;
   localparam logic [SEQ_W:0] WINDOW = (SEQ_W + 1)'(REPLAY_DEPTH);
 
@@ -174,21 +174,22 @@ module ddb_link_tx
   end
 
   assign load = start_flit || continue_flit;
-  assign next_index = start_flit ? BEAT_LOW : beat_index_q + BEAT_W'(1);
+  assign next_index = start_flit ? BEAT_HEADER : beat_index_q + BEAT_W'(1);
   assign next_kind = start_flit ? start_kind : kind_q;
   assign read_index = in_flit ? flit_seq_q[INDEX_W-1:0] : send_q[INDEX_W-1:0];
 
-  // beat contents; ack and credit are taken as the header beat is loaded
+  // beat contents; ack and credit are taken as the tail beat is loaded
   logic [PHY_W-1:0] crc;
-  flit_hdr_t header;
+  flit_beat0_t header;
+  flit_beat2_t tail;
   logic [PHY_W-1:0] train_flags;
   logic [PHY_W-1:0] echo_flags;
-  logic header_load;
+  logic tail_load;
 
   always_comb begin
     header = '0;
     unique case (next_kind)
-      KIND_TRAIN: header.ftype = FLIT_TRAIN;
+      KIND_TRAIN: header = flit_beat0_t'(TRAIN_MARKER);
       KIND_NULL:  header.ftype = FLIT_NULL;
       KIND_NAK:   header.ftype = FLIT_NAK;
       default: begin
@@ -196,12 +197,20 @@ module ddb_link_tx
         header.group = store_rd_msg_i.group;
         header.sense = store_rd_msg_i.sense;
         header.epoch = store_rd_msg_i.epoch;
-        header.seq   = flit_seq_q;
+        header.seq = send_q;
+        header.operand_lo = store_rd_msg_i.operand[FLIT_OPERAND_LO_W-1:0];
       end
     endcase
+  end
+
+  always_comb begin
+    tail = '0;
+    if (next_kind == KIND_SEQ) begin
+      tail.operand_hi = store_rd_msg_i.operand[DATA_W-1-:FLIT_OPERAND_HI_W];
+    end
     if (next_kind != KIND_TRAIN) begin
-      header.ack = local_ack_i;
-      header.credit = local_credit_i;
+      tail.ack = local_ack_i;
+      tail.credit = local_credit_i;
     end
   end
 
@@ -222,21 +231,15 @@ module ddb_link_tx
     beat_d = beat_q;
     if (load) begin
       unique case (next_index)
-        BEAT_LOW: begin
-          unique case (next_kind)
-            KIND_TRAIN: beat_d = TRAIN_MARKER;
-            KIND_SEQ: beat_d = store_rd_msg_i.operand[PHY_W-1:0];
-            default: beat_d = '0;
-          endcase
-        end
-        BEAT_HIGH: begin
+        BEAT_HEADER: beat_d = header;
+        BEAT_MID: begin
           unique case (next_kind)
             KIND_TRAIN: beat_d = train_flags;
-            KIND_SEQ: beat_d = store_rd_msg_i.operand[DATA_W-1:PHY_W];
+            KIND_SEQ: beat_d = store_rd_msg_i.operand[FLIT_OPERAND_LO_W+:FLIT_OPERAND_MID_W];
             default: beat_d = echo_flags;
           endcase
         end
-        BEAT_HEADER: beat_d = header;
+        BEAT_TAIL: beat_d = tail;
         default: beat_d = poison_d ? ~crc : crc;
       endcase
     end
@@ -255,7 +258,7 @@ module ddb_link_tx
   assign beat_index_d = load ? next_index : beat_index_q;
   assign kind_d = load ? next_kind : kind_q;
   assign flit_seq_d = (start_flit && (start_kind == KIND_SEQ)) ? send_q : flit_seq_q;
-  assign header_load = load && (next_index == BEAT_HEADER) && (next_kind != KIND_TRAIN);
+  assign tail_load = load && (next_index == BEAT_TAIL) && (next_kind != KIND_TRAIN);
 
   // a sequenced flit that is cut off by link-down or a route change goes out with a bad crc,
   // because its slot may already belong to someone else
@@ -317,9 +320,9 @@ module ddb_link_tx
   assign replays_d = (replay && (replays_q != '1)) ? replays_q + LINK_COUNT_W'(1) : replays_q;
 
   // what the peer is owed
-  assign ack_sent_d = header_load ? local_ack_i : ack_sent_q;
-  assign credit_sent_d = header_load ? local_credit_i : credit_sent_q;
-  assign again_d = ack_again_i || (again_q && !header_load);
+  assign ack_sent_d = tail_load ? local_ack_i : ack_sent_q;
+  assign credit_sent_d = tail_load ? local_credit_i : credit_sent_q;
+  assign again_d = ack_again_i || (again_q && !tail_load);
   assign nak_owed_d = nak_request_i || (nak_owed_q && !(start_flit && (start_kind == KIND_NAK)));
 
   always_comb begin
@@ -438,7 +441,7 @@ module ddb_link_tx
   // a body lane of a flit on the wire is read from a row rewritten in the cycle before only when
   // an acknowledgment has freed that flit's entry, and the peer then drops the flit as a duplicate
   `DDB_ASSERT(tx_read_after_store_write,
-              (load && (next_kind == KIND_SEQ) && (next_index != BEAT_LOW) && $past(accept)
+              (load && (next_kind == KIND_SEQ) && (next_index != BEAT_HEADER) && $past(accept)
               && ($past(tail_q[INDEX_W-1:0])
               == read_index)) |-> ((flit_seq_q - ack_q - SEQ_W'(1)) >= used))
   `DDB_ASSERT(tx_idle_when_down, (!active_i && !$past(active_i)

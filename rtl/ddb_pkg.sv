@@ -60,7 +60,8 @@ package ddb_pkg;
   localparam int unsigned LINK_TIMER_W = 16;
   localparam int unsigned LINK_COUNT_W = 16;
   localparam int unsigned RETRY_LIMIT_W = 8;
-  localparam logic [PHY_W-1:0] TRAIN_MARKER = 32'hD0B5_7A1E;
+  // the type field of the marker reads FLIT_TRAIN
+  localparam logic [PHY_W-1:0] TRAIN_MARKER = 32'h1DB5_7A1E;
 
   // arrival port
   localparam int unsigned ARR_OUTSTANDING = 16;
@@ -309,18 +310,6 @@ package ddb_pkg;
   localparam int unsigned FLIT_MID_BEAT = 1;
   localparam int unsigned FLIT_TAIL_BEAT = 2;
   localparam int unsigned FLIT_CRC_BEAT = 3;
-
-  // layout before the header moved to beat 0, kept until the link moves over
-  typedef struct packed {
-    flit_type_e              ftype;
-    logic [FLIT_GROUP_W-1:0] group;
-    logic                    sense;
-    logic [EPOCH_W-1:0]      epoch;
-    op_e                     op;
-    logic [SEQ_W-1:0]        seq;
-    logic [SEQ_W-1:0]        ack;
-    logic [CREDIT_W-1:0]     credit;
-  } flit_hdr_t;
 
   // a receiving hub may take a message on its header; the link decides the message in the
   // RX_EARLY_LAG-th cycle after the pop, when the engine also takes the operand

@@ -101,8 +101,10 @@ module tb_link;
   logic tx_ready[ENDS];
   logic [SLOT_W-1:0] tx_free[ENDS];
   logic rx_valid[ENDS];
+  logic rx_early[ENDS];
   msg_t rx_msg[ENDS];
   logic rx_pop[ENDS];
+  logic rx_commit[ENDS];
   link_status_t status[ENDS];
   logic down[ENDS];
   logic [PHY_W-1:0] phy_tx_data[ENDS];
@@ -125,8 +127,10 @@ module tb_link;
           .tx_ready_o    (tx_ready[e]),
           .tx_free_o     (tx_free[e]),
           .rx_valid_o    (rx_valid[e]),
+          .rx_early_o    (rx_early[e]),
           .rx_msg_o      (rx_msg[e]),
           .rx_pop_i      (rx_pop[e]),
+          .rx_commit_o   (rx_commit[e]),
           .status_o      (status[e]),
           .down_o        (down[e]),
           .phy_tx_data_o (phy_tx_data[e]),
@@ -161,8 +165,10 @@ module tb_link;
   logic [PAIR-1:0] pair_tx_ready;
   logic [PAIR-1:0][SLOT_W-1:0] pair_tx_free;
   logic [PAIR-1:0] pair_rx_valid;
+  logic [PAIR-1:0] pair_rx_early;
   msg_t [PAIR-1:0] pair_rx_msg;
   logic [PAIR-1:0] pair_rx_pop;
+  logic [PAIR-1:0] pair_rx_commit;
   link_status_t [PAIR-1:0] pair_status;
   logic [PAIR-1:0] pair_down;
   logic [PAIR-1:0][PHY_W-1:0] pair_phy_tx_data;
@@ -180,8 +186,10 @@ module tb_link;
     assign tx_ready[END_PRIMARY+port] = pair_tx_ready[port];
     assign tx_free[END_PRIMARY+port] = pair_tx_free[port];
     assign rx_valid[END_PRIMARY+port] = pair_rx_valid[port];
+    assign rx_early[END_PRIMARY+port] = pair_rx_early[port];
     assign rx_msg[END_PRIMARY+port] = pair_rx_msg[port];
     assign pair_rx_pop[port] = rx_pop[END_PRIMARY+port];
+    assign rx_commit[END_PRIMARY+port] = pair_rx_commit[port];
     assign status[END_PRIMARY+port] = pair_status[port];
     assign down[END_PRIMARY+port] = pair_down[port];
     assign phy_tx_data[END_PRIMARY+port] = pair_phy_tx_data[port];
@@ -204,8 +212,10 @@ module tb_link;
       .tx_ready_o    (pair_tx_ready),
       .tx_free_o     (pair_tx_free),
       .rx_valid_o    (pair_rx_valid),
+      .rx_early_o    (pair_rx_early),
       .rx_msg_o      (pair_rx_msg),
       .rx_pop_i      (pair_rx_pop),
+      .rx_commit_o   (pair_rx_commit),
       .status_o      (pair_status),
       .down_o        (pair_down),
       .phy_tx_data_o (pair_phy_tx_data),
@@ -228,6 +238,17 @@ module tb_link;
   int unsigned source_percent[ENDS];
   int unsigned sink_percent[ENDS];
   bit pop_enable[ENDS];
+  // claims of early heads, decided RX_EARLY_LAG cycles later
+  int unsigned claim_percent[ENDS];
+  bit claim_enable[ENDS];
+  int unsigned claim_wait[ENDS];
+  msg_t claim_header[ENDS];
+  int unsigned claims[ENDS];
+  int unsigned commits[ENDS];
+  int unsigned lapses[ENDS];
+  int unsigned early_heads[ENDS];
+  msg_t last_commit[ENDS];
+  bit delivered_now[ENDS];
   int unsigned accepted[ENDS];
   int unsigned offered_inactive[ENDS];
   int unsigned stale_below[ENDS];
@@ -253,7 +274,8 @@ module tb_link;
   endfunction
 
   for (genvar e = 0; e < ENDS; e++) begin : g_traffic
-    assign rx_pop[e] = rx_valid[e] && pop_enable[e];
+    assign rx_pop[e] = rx_valid[e] && (rx_early[e] ? claim_enable[e] : pop_enable[e]);
+    assign delivered_now[e] = (rx_valid[e] && rx_pop[e] && !rx_early[e]) || rx_commit[e];
 
     always @(posedge clk) begin
       if (down[e] && rst_n[e]) begin
@@ -284,8 +306,42 @@ module tb_link;
         end
       end
 
+      // claim decisions
+      if (claim_wait[e] != 0) begin
+        if (rx_valid[e]) begin
+          $fatal(1, "%s: end %0d offers a head while a claim is undecided", test_name, e);
+        end
+        claim_wait[e]--;
+        if (claim_wait[e] == 0) begin
+          if (rx_commit[e]) begin
+            if (rx_msg[e].ftype != claim_header[e].ftype || rx_msg[e].group != claim_header[e].group
+                || rx_msg[e].sense != claim_header[e].sense ||
+                rx_msg[e].epoch != claim_header[e].epoch) begin
+              $fatal(1, "%s: end %0d committed a flit with another header than it offered",
+                     test_name, e);
+            end
+            commits[e]++;
+            last_commit[e] = rx_msg[e];
+          end else begin
+            lapses[e]++;
+          end
+        end else if (rx_commit[e]) begin
+          $fatal(1, "%s: end %0d commits outside the decision cycle", test_name, e);
+        end
+      end else if (rx_commit[e]) begin
+        $fatal(1, "%s: end %0d commits without a claim", test_name, e);
+      end
+      if (rx_valid[e] && rx_early[e]) begin
+        early_heads[e]++;
+      end
+      if (rx_valid[e] && rx_pop[e] && rx_early[e]) begin
+        claims[e]++;
+        claim_wait[e] = RX_EARLY_LAG;
+        claim_header[e] = rx_msg[e];
+      end
+
       // sink
-      if (rx_valid[e] && rx_pop[e]) begin
+      if (delivered_now[e]) begin
         if (board[PARTNER[e]].id_of(rx_msg[e]) < stale_below[PARTNER[e]]) begin
           $fatal(1, "%s: end %0d delivered message %0d, sent before the route change", test_name,
                  e, board[PARTNER[e]].id_of(rx_msg[e]));
@@ -293,6 +349,7 @@ module tb_link;
         board[PARTNER[e]].check(rx_msg[e], downs[LINK_OF[e]]);
       end
       pop_enable[e] <= $urandom_range(99) < sink_percent[e];
+      claim_enable[e] <= $urandom_range(99) < claim_percent[e];
     end
   end
 
@@ -346,6 +403,13 @@ module tb_link;
       tx_valid[e] = 1'b0;
       tx_msg[e] = '0;
       pop_enable[e] = 1'b0;
+      claim_percent[e] = 0;
+      claim_enable[e] = 1'b0;
+      claim_wait[e] = 0;
+      claims[e] = 0;
+      commits[e] = 0;
+      lapses[e] = 0;
+      early_heads[e] = 0;
       down_count[e] = 0;
       accepted[e] = 0;
       offered_inactive[e] = 0;
@@ -898,7 +962,7 @@ module tb_link;
       if (tx_valid[e] && tx_ready[e] && status[e].state == LINK_ACTIVE) begin
         accept_cycle[e][board[e].id_of(tx_msg[e])] = cycle;
       end
-      if (check_sessions && rx_valid[e] && rx_pop[e]) begin
+      if (check_sessions && delivered_now[e]) begin
         int unsigned id;
         int unsigned sender;
         sender = PARTNER[e];
@@ -965,10 +1029,25 @@ module tb_link;
     report_traffic();
   endtask
 
-  // offer one message and time its first beat on the wire and its arrival at the far end
-  task automatic time_message(output int unsigned first_beat, output int unsigned arrival);
+  // the header beat of a message, with the sequence number left out
+  function automatic flit_beat0_t header_of(msg_t msg);
+    flit_beat0_t header;
+    header = '0;
+    header.ftype = msg.ftype;
+    header.group = msg.group;
+    header.sense = msg.sense;
+    header.epoch = msg.epoch;
+    header.operand_lo = msg.operand[FLIT_OPERAND_LO_W-1:0];
+    return header;
+  endfunction
+
+  // offer one message and time its header beat on the wire, its early head and its whole head at
+  // the far end
+  task automatic time_message(output int unsigned first_beat, output int unsigned early,
+                              output int unsigned arrival);
     longint unsigned offered;
     msg_t msg;
+    flit_beat0_t header;
     msg = random_msg(END_A);
     #1;
     tx_msg[END_A] = msg;
@@ -979,7 +1058,9 @@ module tb_link;
     tx_valid[END_A] = 1'b0;
     first_beat = 0;
     while (first_beat == 0) begin
-      if (phy_tx_valid[END_A] && phy_tx_data[END_A] == msg.operand[PHY_W-1:0]) begin
+      header = flit_beat0_t'(phy_tx_data[END_A]);
+      header.seq = '0;
+      if (phy_tx_valid[END_A] && header == header_of(msg)) begin
         first_beat = 32'(cycle - offered);
       end
       @(posedge clk);
@@ -988,7 +1069,14 @@ module tb_link;
         $fatal(1, "%s: message never sent", test_name);
       end
     end
-    while (!rx_valid[END_B]) begin
+    early = 0;
+    while (!rx_valid[END_B] || rx_early[END_B]) begin
+      if (early == 0 && rx_valid[END_B] && rx_early[END_B]) begin
+        early = 32'(cycle - offered);
+        if (header_of(rx_msg[END_B]) != header_of(msg)) begin
+          $fatal(1, "%s: early head shows another header", test_name);
+        end
+      end
       @(posedge clk);
       #1;
       if (cycle - offered > 200) begin
@@ -1001,6 +1089,7 @@ module tb_link;
 
   task automatic test_latency();
     int unsigned first_beat;
+    int unsigned early;
     int unsigned arrival;
     int unsigned worst;
     start_test("link_latency", 20000);
@@ -1009,15 +1098,16 @@ module tb_link;
     bring_up();
     for (int sample = 0; sample < 8; sample ++) begin
       wait_cycles(60);
-      time_message(first_beat, arrival);
-      // offered in cycle 0: beats in 2..5, crc beat at the far end in 13, rx_valid in 14
-      if (first_beat != 2 || arrival != 2 + FLIT_BEATS - 1 + 8 + 1) begin
-        $fatal(1, "%s: first beat after %0d cycles, rx_valid after %0d", test_name, first_beat,
-               arrival);
+      time_message(first_beat, early, arrival);
+      // offered in cycle 0: beats in 2..5, header beat at the far end in 10 and the crc beat in
+      // 13, so the early head shows in 11 and the whole head in 14
+      if (first_beat != 2 || early != 2 + 8 + 1 || arrival != 2 + FLIT_BEATS - 1 + 8 + 1) begin
+        $fatal(1, "%s: first beat after %0d cycles, early head after %0d, whole head after %0d",
+               test_name, first_beat, early, arrival);
       end
     end
-    $display(
-        "  idle link: first beat 2 cycles after tx_valid, rx_valid 1 cycle after the crc beat");
+    $display("  idle link: first beat 2 cycles after tx_valid, early head 1 cycle after the header",
+             " beat, whole head 1 cycle after the crc beat");
 
     // with keep-alive nulls on the wire a message waits for at most one flit
     timing[END_A].keepalive = 16'd3;
@@ -1025,7 +1115,7 @@ module tb_link;
     for (int sample = 0; sample < 40; sample ++) begin
       wait_cycles($urandom_range(20, 40));
       #1;
-      time_message(first_beat, arrival);
+      time_message(first_beat, early, arrival);
       if (first_beat > worst) begin
         worst = first_beat;
       end

@@ -14,6 +14,8 @@ module tb_link_phy
     input  logic             up_receive_i
 );
 
+  localparam int unsigned GROUP_LSB = FLIT_OPERAND_LO_W + SEQ_W + OP_W + EPOCH_W + 1;
+
   // knobs, set by the test
   int unsigned delay = 8;
   int unsigned ready_percent = 100;
@@ -22,6 +24,8 @@ module tb_link_phy
   int unsigned drop_beat_per_mille = 0;
   bit corrupt_all = 1'b0;
   bit corrupt_next_seq = 1'b0;
+  bit corrupt_next_header = 1'b0;
+  int unsigned stall_next_seq = 0;
 
   // what went over the wire, decoded from the transmitted beats
   int unsigned flits = 0;
@@ -31,9 +35,9 @@ module tb_link_phy
   int unsigned null_flits = 0;
   int unsigned nak_flits = 0;
   int unsigned train_flits = 0;
-  flit_hdr_t last_header;
-  logic [PHY_W-1:0] last_low;
-  logic [PHY_W-1:0] last_high;
+  flit_beat0_t last_header;
+  flit_beat2_t last_tail;
+  logic [PHY_W-1:0] last_mid;
   longint unsigned last_cycle = 0;
 
   function automatic logic [31:0] crc_bytes(logic [31:0] words[3]);
@@ -60,6 +64,11 @@ module tb_link_phy
   int unsigned corrupt_bit = 0;
   logic [PHY_W-1:0] words[3];
   logic ready_q;
+  int unsigned stall = 0;
+  bit header_hit = 1'b0;
+  int unsigned header_bit = 0;
+  bit sequenced_start;
+  flit_beat0_t start_header;
 
   assign tx_ready_o = ready_q;
 
@@ -86,12 +95,25 @@ module tb_link_phy
           corrupt_flit = corrupt_all || ($urandom_range(999) < corrupt_per_mille);
           corrupt_beat = $urandom_range(3);
           corrupt_bit = $urandom_range(31);
+          start_header = flit_beat0_t'(tx_data_i);
+          sequenced_start = start_header.ftype inside {FLIT_ARRIVE, FLIT_RELEASE, FLIT_ABORT};
+          // a flipped group bit keeps the header in order, so only the crc can reject it
+          header_hit = corrupt_next_header && sequenced_start;
+          if (header_hit) begin
+            corrupt_next_header = 1'b0;
+            header_bit = GROUP_LSB + $urandom_range(FLIT_GROUP_W - 1);
+            data[header_bit] = !data[header_bit];
+          end
+          if (sequenced_start && (stall_next_seq != 0)) begin
+            stall = stall_next_seq;
+            stall_next_seq = 0;
+          end
         end
         if (position < 3) begin
           words[position] = tx_data_i;
         end else begin
           // a sequenced flit cut off by link-down carries the inverted crc
-          last_header = flit_hdr_t'(words[2]);
+          last_header = flit_beat0_t'(words[FLIT_HEADER_BEAT]);
           if (crc_bytes(
                   words
               ) == ~tx_data_i &&
@@ -101,8 +123,8 @@ module tb_link_phy
             $fatal(1, "%m: transmitted flit has a bad crc (%08x, expected %08x)", tx_data_i,
                    crc_bytes(words));
           end
-          last_low   = words[0];
-          last_high  = words[1];
+          last_mid   = words[FLIT_MID_BEAT];
+          last_tail  = flit_beat2_t'(words[FLIT_TAIL_BEAT]);
           last_cycle = cycle;
           flits++;
           unique case (last_header.ftype)
@@ -117,9 +139,10 @@ module tb_link_phy
             corrupt_flit = 1'b1;
             corrupt_beat = 3;
           end
-          if (corrupt_flit && !drop_flit) begin
+          if ((corrupt_flit || header_hit) && !drop_flit) begin
             corrupted++;
           end
+          header_hit = 1'b0;
         end
         if (corrupt_flit && (position == corrupt_beat)) begin
           data[corrupt_bit] = !data[corrupt_bit];
@@ -134,7 +157,12 @@ module tb_link_phy
       slot = 32'((cycle + 64'(MAX_DELAY) + 1 - 64'(delay)) % 64'(MAX_DELAY));
       rx_valid_o <= valid_ring[slot] && up_receive_i;
       rx_data_o <= valid_ring[slot] ? data_ring[slot] : $urandom;
-      ready_q <= $urandom_range(99) < ready_percent;
+      if (stall != 0) begin
+        stall--;
+        ready_q <= 1'b0;
+      end else begin
+        ready_q <= $urandom_range(99) < ready_percent;
+      end
     end
   end
 
@@ -158,6 +186,9 @@ module tb_link_phy
     drop_beat_per_mille = 0;
     corrupt_all = 1'b0;
     corrupt_next_seq = 1'b0;
+    corrupt_next_header = 1'b0;
+    stall_next_seq = 0;
+    stall = 0;
     clear_counts();
   endtask
 
