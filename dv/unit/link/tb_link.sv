@@ -1029,6 +1029,197 @@ module tb_link;
     report_traffic();
   endtask
 
+  // early heads: end A sends, end B claims every early head it is offered
+  task automatic early_start(string name, int unsigned budget);
+    start_test(name, budget);
+    timing[END_A].keepalive = '0;
+    timing[END_B].keepalive = '0;
+    bring_up();
+    claim_percent[END_B] = 100;
+    wait_cycles(20);
+  endtask
+
+  task automatic send_one(int unsigned sender, output msg_t msg);
+    msg = random_msg(sender);
+    #1;
+    tx_msg[sender]   = msg;
+    tx_valid[sender] = 1'b1;
+    @(posedge clk);
+    while (!tx_ready[sender]) @(posedge clk);
+    #1;
+    tx_valid[sender] = 1'b0;
+  endtask
+
+  task automatic expect_claims(int unsigned claimed, int unsigned committed, int unsigned lapsed,
+                               int unsigned delivered);
+    if (claims[END_B] != claimed || commits[END_B] != committed || lapses[END_B] != lapsed ||
+        board[END_A].delivered != delivered) begin
+      $fatal(1, "%s: %0d claims, %0d commits, %0d lapses, %0d delivered (expected %0d %0d %0d %0d)",
+             test_name, claims[END_B], commits[END_B], lapses[END_B], board[END_A].delivered,
+             claimed, committed, lapsed, delivered);
+    end
+  endtask
+
+  // every claim made the cycle after the header beat commits, with the whole operand
+  task automatic test_early_commit();
+    msg_t msg;
+    early_start("link_early_commit", 20000);
+    for (int unsigned count = 1; count <= 20; count++) begin
+      send_one(END_A, msg);
+      wait_cycles(40);
+      expect_claims(count, count, 0, count);
+      if (last_commit[END_B].operand != msg.operand || last_commit[END_B].group != msg.group) begin
+        $fatal(1, "%s: commit %0d carries another message", test_name, count);
+      end
+    end
+    // back to back, each claimed as soon as the store is empty
+    source_mode[END_A] = MODE_SATURATE;
+    wait_cycles(400);
+    drain(500);
+    expect_no_downs();
+    if (commits[END_B] < 40 || lapses[END_B] != 0 || board[END_A].lost != 0) begin
+      $fatal(1, "%s: streaming gave %0d commits and %0d lapses", test_name, commits[END_B],
+             lapses[END_B]);
+    end
+    $display("  %0d claims, %0d commits, %0d delivered whole", claims[END_B], commits[END_B],
+             board[END_A].delivered - commits[END_B]);
+  endtask
+
+  // a claimed flit fails its crc: the claim lapses, a NAK goes back and the replay is delivered once
+  task automatic test_early_bad_crc();
+    msg_t msg;
+    early_start("link_early_bad_crc", 10000);
+    g_end[END_B].u_phy.clear_counts();
+    g_end[END_A].u_phy.corrupt_next_seq = 1'b1;
+    send_one(END_A, msg);
+    wait_cycles(200);
+    expect_claims(2, 1, 1, 1);
+    if (g_end[END_B].u_phy.nak_flits == 0 || status[END_B].crc_errors != 1 ||
+        status[END_A].replays == 0) begin
+      $fatal(1, "%s: %0d NAKs, %0d crc errors, %0d replays", test_name,
+             g_end[END_B].u_phy.nak_flits, status[END_B].crc_errors, status[END_A].replays);
+    end
+    drain(500);
+    expect_no_downs();
+  endtask
+
+  // the header beat of a claimed flit is corrupted, so the claim saw a wrong group; the claim
+  // lapses and the replay is delivered once with the right header
+  task automatic test_early_bad_header();
+    msg_t msg;
+    early_start("link_early_bad_header", 10000);
+    g_end[END_A].u_phy.corrupt_next_header = 1'b1;
+    send_one(END_A, msg);
+    while (claims[END_B] == 0) @(posedge clk);
+    #1;
+    if (claim_header[END_B].group == msg.group) begin
+      $fatal(1, "%s: the claimed header was not corrupted", test_name);
+    end
+    wait_cycles(200);
+    expect_claims(2, 1, 1, 1);
+    if (last_commit[END_B].group != msg.group || status[END_B].crc_errors != 1) begin
+      $fatal(1, "%s: committed group %0x, sent %0x, crc errors %0d", test_name,
+             last_commit[END_B].group, msg.group, status[END_B].crc_errors);
+    end
+    drain(500);
+    expect_no_downs();
+  endtask
+
+  // the transmitter stalls after the header beat, so the rest of the flit arrives after the
+  // decision cycle; the flit is then delivered once as an ordinary head, never offered early again
+  task automatic test_early_stall();
+    msg_t msg;
+    early_start("link_early_stall", 10000);
+    for (int unsigned count = 1; count <= 4; count++) begin
+      g_end[END_A].u_phy.stall_next_seq = 2 + count;
+      send_one(END_A, msg);
+      wait_cycles(80);
+      expect_claims(count, 0, count, count);
+    end
+    if (status[END_B].crc_errors != 0 || status[END_A].replays != 0) begin
+      $fatal(1, "%s: a stalled flit was not received whole", test_name);
+    end
+    drain(500);
+    expect_no_downs();
+  endtask
+
+  // the receiving end goes down between a claim and its decision, by loss of link-up or by a
+  // retrain, so nothing is delivered
+  task automatic test_early_down();
+    msg_t msg;
+    early_start("link_early_down", 20000);
+    for (int unsigned round = 0; round < 6; round++) begin
+      send_one(END_A, msg);
+      // the first or the second cycle after the claim, the decision being in the third
+      do begin
+        @(posedge clk);
+        #1;
+      end while (claim_wait[END_B] != RX_EARLY_LAG);
+      if (round % 3 == 2) begin
+        @(posedge clk);
+        #1;
+      end
+      if (round % 2 == 0) begin
+        link_up[END_B] = 1'b0;
+      end else begin
+        retrain[END_B] = 1'b1;
+      end
+      wait_cycles(8);
+      expect_claims(round + 1, 0, round + 1, 0);
+      if (down_count[END_B] != round + 1) begin
+        $fatal(1, "%s: end B went down %0d times", test_name, down_count[END_B]);
+      end
+      #1;
+      link_up[END_B] = 1'b1;
+      retrain[END_B] = 1'b0;
+      wait_active(3000);
+      wait_cycles(20);
+    end
+    drain(500);
+    if (board[END_A].lost != 6) begin
+      $fatal(1, "%s: %0d messages lost, 6 expected", test_name, board[END_A].lost);
+    end
+  endtask
+
+  // random traffic both ways with random claims against the scoreboard
+  task automatic test_early_random();
+    start_test("link_early_random", 60000);
+    g_end[END_A].u_phy.corrupt_per_mille = 20;
+    g_end[END_A].u_phy.drop_flit_per_mille = 10;
+    g_end[END_A].u_phy.ready_percent = 80;
+    g_end[END_B].u_phy.corrupt_per_mille = 20;
+    g_end[END_B].u_phy.drop_flit_per_mille = 10;
+    g_end[END_B].u_phy.ready_percent = 80;
+    bring_up();
+    for (int phase = 0; phase < 8; phase++) begin
+      for (int e = END_A; e <= END_B; e++) begin
+        source_mode[e] = MODE_RANDOM;
+        source_percent[e] = $urandom_range(5, 40);
+        sink_percent[e] = $urandom_range(20, 100);
+        claim_percent[e] = $urandom_range(10, 100);
+      end
+      for (int step = 0; step < 20; step++) begin
+        if ($urandom_range(1) == 0) begin
+          g_end[END_A].u_phy.stall_next_seq = $urandom_range(1, 6);
+        end else begin
+          g_end[END_B].u_phy.stall_next_seq = $urandom_range(1, 6);
+        end
+        wait_cycles(100);
+      end
+    end
+    drain(5000);
+    expect_no_downs();
+    for (int e = END_A; e <= END_B; e++) begin
+      if (commits[e] < 100 || lapses[e] == 0 || board[PARTNER[e]].delivered <= commits[e]) begin
+        $fatal(1, "%s: end %0d made %0d commits and %0d lapses out of %0d deliveries", test_name,
+               e, commits[e], lapses[e], board[PARTNER[e]].delivered);
+      end
+      $display("  end %0d: %0d early heads, %0d claims, %0d commits, %0d lapses", e,
+               early_heads[e], claims[e], commits[e], lapses[e]);
+    end
+    report_traffic();
+  endtask
+
   // the header beat of a message, with the sequence number left out
   function automatic flit_beat0_t header_of(msg_t msg);
     flit_beat0_t header;
@@ -1382,6 +1573,29 @@ module tb_link;
     pair_finish();
   endtask
 
+  // route changes while the pair ends claim early heads
+  task automatic test_pair_early();
+    pair_start("link_pair_early", 150000);
+    for (int e = END_PRIMARY; e < ENDS; e++) begin
+      claim_percent[e] = 60;
+    end
+    for (int step = 0; step < 12; step++) begin
+      pair_progress(20);
+      wait_cycles($urandom_range(0, 300));
+      move_route(!route);
+      pair_sources();
+    end
+    pair_progress(20);
+    pair_finish();
+    if (commits[END_PRIMARY] == 0 || commits[END_BACKUP] == 0 || lapses[END_PRIMARY] +
+        lapses[END_BACKUP] == 0) begin
+      $fatal(1, "%s: commits %0d %0d, lapses %0d %0d", test_name, commits[END_PRIMARY],
+             commits[END_BACKUP], lapses[END_PRIMARY], lapses[END_BACKUP]);
+    end
+    $display("  pair commits %0d %0d, lapses %0d %0d", commits[END_PRIMARY], commits[END_BACKUP],
+             lapses[END_PRIMARY], lapses[END_BACKUP]);
+  endtask
+
   initial begin
     string list[$];
     crc_valid = 1'b0;
@@ -1416,7 +1630,14 @@ module tb_link;
           "link_pair_failover",
           "link_pair_route_failover",
           "link_pair_route_software",
-          "link_stale_session"
+          "link_stale_session",
+          "link_early_commit",
+          "link_early_bad_crc",
+          "link_early_bad_header",
+          "link_early_stall",
+          "link_early_down",
+          "link_early_random",
+          "link_pair_early"
       };
     end else begin
       list = '{test_name};
@@ -1437,6 +1658,13 @@ module tb_link;
         "link_pair_route_failover": test_pair_route_failover();
         "link_pair_route_software": test_pair_route_software();
         "link_stale_session": test_stale_session();
+        "link_early_commit": test_early_commit();
+        "link_early_bad_crc": test_early_bad_crc();
+        "link_early_bad_header": test_early_bad_header();
+        "link_early_stall": test_early_stall();
+        "link_early_down": test_early_down();
+        "link_early_random": test_early_random();
+        "link_pair_early": test_pair_early();
         default: $fatal(1, "unknown test %s", list[index]);
       endcase
       $display("PASS %s", list[index]);
