@@ -55,7 +55,9 @@ module ddb_formal_link
   logic         [ENDS-1:0]             tx_ready;
   logic         [ENDS-1:0][SLOT_W-1:0] tx_free;
   logic         [ENDS-1:0]             rx_valid;
+  logic         [ENDS-1:0]             rx_early;
   msg_t         [ENDS-1:0]             rx_msg;
+  logic         [ENDS-1:0]             rx_commit;
   link_status_t [ENDS-1:0]             status;
   logic         [ENDS-1:0]             down;
   logic         [ENDS-1:0][ PHY_W-1:0] phy_tx_data;
@@ -82,8 +84,10 @@ module ddb_formal_link
         .tx_ready_o    (tx_ready[e]),
         .tx_free_o     (tx_free[e]),
         .rx_valid_o    (rx_valid[e]),
+        .rx_early_o    (rx_early[e]),
         .rx_msg_o      (rx_msg[e]),
         .rx_pop_i      (rx_pop[e]),
+        .rx_commit_o   (rx_commit[e]),
         .status_o      (status[e]),
         .down_o        (down[e]),
         .phy_tx_data_o (phy_tx_data[e]),
@@ -172,11 +176,12 @@ module ddb_formal_link
     end
   end
 
-  // receiver expects the next number on every pop
+  // receiver expects the next number on every pop of a whole head and on every commit of a claim
   logic [TAG_W-1:0] expected_q;
   logic             pop;
 
-  assign pop = rx_valid[RECEIVER] && rx_pop[RECEIVER];
+  assign pop = (rx_valid[RECEIVER] && rx_pop[RECEIVER] && !rx_early[RECEIVER]) ||
+      rx_commit[RECEIVER];
 
   always_ff @(posedge clk_i) begin
     if (!rst_n || !active[RECEIVER]) begin
@@ -195,7 +200,7 @@ module ddb_formal_link
   // nothing sequenced ever goes the other way
   always_comb begin
     if (started_q) begin
-      p_link_reverse_quiet : assert (!rx_valid[SENDER]);
+      p_link_reverse_quiet : assert (!rx_valid[SENDER] && !rx_commit[SENDER]);
     end
   end
 

@@ -48,7 +48,8 @@ module ddb_phy_model #(
   // corrupt_*_i is a rate of one flit in N (0 never, 1 every flit). drop_ack_*_i >= 0 drops every flit of
   // that direction carrying that ack until the reverse direction has delivered the acknowledged flit twice,
   // and copies_*_o counts those deliveries.
-  localparam int unsigned HEADER_BEAT = 2;
+  localparam int unsigned HEADER_BEAT = FLIT_HEADER_BEAT;
+  localparam int unsigned TAIL_BEAT = FLIT_TAIL_BEAT;
   localparam int unsigned CRC_BEAT = FLIT_BEATS - 1;
 
   typedef struct {
@@ -161,8 +162,9 @@ module ddb_phy_model #(
 
     // a flit carrying the ack under test is taken out whole, so the receiver keeps its alignment
     begin
-      flit_hdr_t hdr = lane.window[HEADER_BEAT];
-      if (hdr.ftype != FLIT_TRAIN && lane.drop_ack >= 0 && int'(hdr.ack) == lane.drop_ack && lane.copies < 2) begin
+      flit_beat0_t hdr = lane.window[HEADER_BEAT];
+      flit_beat2_t tail = lane.window[TAIL_BEAT];
+      if (hdr.ftype != FLIT_TRAIN && lane.drop_ack >= 0 && int'(tail.ack) == lane.drop_ack && lane.copies < 2) begin
         drop = 1;
         for (longint k = lane.sent - FLIT_BEATS; k < lane.sent; k++) begin
           bit found = 0;
@@ -194,7 +196,7 @@ module ddb_phy_model #(
 
   // the sequence number of a sequenced flit that ended in this cycle, or -1
   function automatic int sequenced(lane_t lane, bit flit);
-    flit_hdr_t hdr = lane.window[HEADER_BEAT];
+    flit_beat0_t hdr = lane.window[HEADER_BEAT];
     if (!flit || !(hdr.ftype inside {FLIT_ARRIVE, FLIT_RELEASE, FLIT_ABORT})) return -1;
     return int'(hdr.seq);
   endfunction
