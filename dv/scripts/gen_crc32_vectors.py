@@ -7,8 +7,7 @@ import random
 import zlib
 
 MAX_WORDS = 4
-TRAIN_MARKER = 0xD0B57A1E
-FLIT_TRAIN = 1
+TRAIN_MARKER = 0x1DB57A1E
 TRAIN_FLAGS = 4  # aligned, seen aligned, session, echo
 RANDOM_VECTORS = 200
 
@@ -16,6 +15,18 @@ RANDOM_VECTORS = 200
 def crc_of(words):
     data = b"".join(word.to_bytes(4, "little") for word in words)
     return zlib.crc32(data) & 0xFFFFFFFF
+
+
+def arrive_example():
+    """Body beats of the ARRIVE flit of the interface manual, header beat first."""
+    flit_arrive = 3
+    group, sense, epoch, op, seq, ack, credit = 0x2A, 1, 3, 0, 5, 15, 2
+    operand = 0x0123456789ABCDEF
+    header = (flit_arrive << 28) | (group << 20) | (sense << 19) | (epoch << 16) | (op << 12) \
+        | (seq << 8) | (operand & 0xFF)
+    middle = (operand >> 8) & 0xFFFFFFFF
+    tail = ((operand >> 40) << 8) | (ack << 4) | credit
+    return [header, middle, tail]
 
 
 def main():
@@ -33,7 +44,8 @@ def main():
         [0x04030201, 0x08070605, 0x0C0B0A09],
     ]
     for flags in range(1 << TRAIN_FLAGS):
-        vectors.append([TRAIN_MARKER, flags, FLIT_TRAIN << 28])
+        vectors.append([TRAIN_MARKER, flags, 0])
+    vectors.append(arrive_example())
     for _ in range(RANDOM_VECTORS):
         count = rng.choice([1, 2, 3, 3, 3, 4])
         vectors.append([rng.getrandbits(32) for _ in range(count)])
