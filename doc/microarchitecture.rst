@@ -475,13 +475,75 @@ so there is no separate egress FIFO. The receive buffer has RX_DEPTH (8)
 entries. Eight entries cover the round trip of four beats, 8 PHY cycles each
 way and the turnaround at both ends, which is about 32 cycles.
 
-The transmitter builds each beat just in time. Beats 0 and 1 carry the
-operand, beat 2 the header with ack and credit in its low bits, and beat 3 the
-CRC, which is computed a beat per cycle as the beats go out. Ack and credit are
-filled last, so that both loops close within 32 cycles and a streaming link
-sends one flit every four cycles. The receiver hunts for the TRAIN marker
-until it is aligned, checks the CRC a beat per cycle, checks the sequence
-number and writes good in-order flits to the receive buffer.
+The transmitter builds each beat just in time. Beat 0 carries the header
+and operand [7:0], beat 1 operand [39:8], beat 2 operand [63:40] with ack and
+credit in its low bits, and beat 3 the CRC, which is computed a beat per
+cycle as the beats go out. Ack and credit are filled last, so that both loops
+close within 32 cycles and a streaming link sends one flit every four cycles.
+The receiver hunts for the TRAIN marker until it is aligned and writes each
+body beat straight into the receive-buffer entry at the write pointer. It
+checks the type and sequence number on beat 0 and the CRC on beat 3, and a
+good in-order flit is committed on beat 3, so that it is the buffer head in
+the next cycle.
+
+Early heads
+-----------
+
+The receiver offers a message before its flit is complete. When the receive
+buffer is empty and beat 0 of an in-order ARRIVE, RELEASE or ABORT has
+arrived on an ACTIVE port, it raises ``rx_valid_o`` and ``rx_early_o`` from
+the next cycle on. ``rx_msg_o`` then shows the entry at the write pointer,
+whose type, group, sense and epoch are valid and whose operand is not. The
+early head stays offered until beat 3 of its flit has arrived or it is
+claimed.
+
+A pop of an early head claims it. The decision cycle is RX_EARLY_LAG (3)
+cycles after the pop, which is when the engine takes the operand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cycle
+     - Receiver
+   * - Pop (c)
+     - The claim is recorded and the early head is no longer offered.
+   * - c+1 to c+3
+     - ``rx_valid_o`` is low, so no other pop can reach the port.
+   * - c+3 (decision)
+     - ``rx_commit_o`` is high if the port has been ACTIVE since the pop
+       and the buffer is not empty. The head is then the claimed flit,
+       received whole with a good CRC and in order, ``rx_msg_o`` carries its
+       full operand and the head is removed and its credit freed, as for a
+       pop.
+   * - c+4
+     - Offers resume.
+
+When ``rx_commit_o`` is low the claim lapses and the receiver forgets it. A
+claimed flit that completes good later is committed to the buffer as usual
+and offered as an ordinary head, never as an early one again. A claimed flit
+with a bad CRC, including one whose header was corrupted, is dropped and
+NAKed, and its replay is offered like any other flit. A link that goes down
+before the decision cycle empties the buffer, so the claim lapses. A claimed
+flit is therefore delivered exactly once, either by its commit or by a later
+ordinary pop.
+
+A claim made in the cycle after beat 0 commits when no beat of the flit is
+delayed, because beat 3 arrives two cycles after the pop and the flit is the
+head in the next cycle. A beat held back by ``phy_tx_ready_i`` at the sender
+can delay beat 3 past the decision cycle, and the claim then lapses although
+the flit is good. A pop of an ordinary head (``rx_early_o`` low) is
+unchanged, and ``rx_commit_o`` is meaningless for it. In ddb_link_pair the
+early, commit and valid outputs of both ports are masked in the cycle of a
+route change, and a claim decided in that cycle lapses because the retrain
+discards its flit.
+
+ddb_link_rx checks these rules with assertions: no pop while a claim is
+undecided, every claim decided RX_EARLY_LAG cycles after its pop, a commit
+only in a decision cycle and only with a head in the buffer, and no write to
+the head entry in the cycle of a commit. The link testbench checks the
+commit, the lapses on a bad CRC, a bad header, delayed beats and a link
+loss, and random claims against its scoreboard (``make unit``).
 
 Each link takes two configuration inputs from ddb_csr. link_cfg_t is per
 port and holds only enable and hold_down, the latter driven in ddb_hub from
@@ -492,11 +554,12 @@ Link stores
 ===========
 
 The replay and receive buffers are built from ddb_link_store. An entry holds
-78 bits in three lanes: operand [31:0], operand [63:32] and a 14-bit header
-of type, group, sense and epoch. Only ARRIVE, RELEASE and ABORT are stored,
-so the type takes two bits. Sequence number, ack and credit are never
-stored. The transmitter takes the sequence number from the slot index and
-fills ack and credit from the link state as the header beat is built. The
+78 bits in three lanes, one per body beat: a 14-bit header of type, group,
+sense and epoch with operand [7:0], operand [39:8], and operand [63:40].
+Only ARRIVE, RELEASE and ABORT are stored, so the type takes two bits.
+Sequence number, ack and credit are never stored. The transmitter takes the
+sequence number from the slot index and fills ack and credit from the link
+state as beat 2 is built. The
 operator is not stored either, because no receiver checks it, and the op
 field of a sequenced flit is sent as 0.
 
@@ -546,9 +609,9 @@ Its NULL flits carry ack 15 and credit 0, because it never commits or frees a
 receive entry.
 
 A route change retrains both ports for one cycle. Without the retrain of the
-port that gains the route, a sequenced flit whose body beats arrived while
+port that gains the route, a sequenced flit whose first beats arrived while
 the port was off the route, and were therefore not written, could be
-committed after the change with the body of an older flit. The retrain
+committed after the change with the beats of an older flit. The retrain
 resets the port's framing and sequence state, and its TRAIN flits take the
 far end down, which discards the far end's replay buffer. The port aligns
 only on eight TRAIN flits in a row, which the far end sends after it has gone

@@ -336,10 +336,11 @@ Parent pair
 row, their two far ends and the four wires between them. It covers the
 receive direction, where the shared store is written a beat at a time, and
 leaves out the hub's transmit direction, CRC errors, replay and credits, which
-``link.m`` covers for a single link. A flit is a body beat followed by a
-header beat, and a hub port takes the two in separate steps, so the route can
-change between them. Every body beat that reaches the routed port is written
-to the row, as in the RTL, and the header beat commits the flit from the row.
+``link.m`` covers for a single link. A flit is a header beat followed by the
+rest of the flit, and a hub port takes the two in separate steps, so the route
+can change between them. The row has a lane for each, every beat that reaches
+the routed port is written to its lane, as in the RTL, and the last step
+commits the flit from the row.
 A far end sends TRAIN while training and NULL or DATA once ACTIVE, with
 consecutive sequence numbers and no replay. An end aligns on two good TRAIN
 flits in a row, one more than a wire holds, and goes ACTIVE on a TRAIN with the
@@ -352,11 +353,11 @@ rest of it to fail its CRC. The route changes once, at any step.
 
    * - Check
      - Meaning
-   * - flit delivered with a body it never received
-     - A committed flit finds its own body in the row, not the junk of a
-       TRAIN or NULL.
-   * - flit delivered with another flit's body
-     - The row holds the body of the same far end and sequence number.
+   * - flit delivered with a beat it never received
+     - A committed flit finds its own beats in both lanes of the row, not
+       the junk of a TRAIN or NULL.
+   * - flit delivered with another flit's beat
+     - Both lanes hold beats of the same far end and sequence number.
    * - flit sent before the route change delivered after it
      - After the change, a flit is committed only if the far end sent it in a
        session that began after the change.
@@ -367,9 +368,9 @@ rest of it to fail its CRC. The route changes once, at any step.
 The model is cut down to one flit per wire and one route change. With two
 flits per wire and three TRAIN flits to align it ran past five minutes.
 Setting ``OLD_PAIR``, which retrains only the port that loses the route,
-fails with ``flit delivered with a body it never received``: the port that
-gains the route is ACTIVE off the route, takes the body beat of a DATA flit
-without writing it, and commits the flit from the row after the change.
+fails with ``flit delivered with a beat it never received``: the port that
+gains the route is ACTIVE off the route, takes the header beat of a DATA
+flit without writing it, and commits the flit from the row after the change.
 
 Group engine pipeline
 =====================

@@ -71,8 +71,8 @@ Every link between two hubs passes through a PHY model (``ddb_phy_model``).
 which is combined with the common reset so that a test can reset one hub
 while the others run.
 The model recognizes a flit in each direction as four transmitted beats
-whose last beat is the CRC of the first three, and reads the header from
-beat 2. It counts transmitted beats and flits, corrupted flits, dropped
+whose last beat is the CRC of the first three, and reads the type and
+sequence number from beat 0 and the ack from beat 2. It counts transmitted beats and flits, corrupted flits, dropped
 flits and flits that were to be dropped but had partly left the delay line
 (which only ready toggling can cause). It also reports the last sequence
 number sent in each direction. A corrupted or dropped flit is chosen when

@@ -3,8 +3,8 @@
 
 const
   -- set to true to get the rule that was found broken: only the port that loses
-  -- the route is retrained, so the other one can commit a flit whose body beat
-  -- arrived before it was routed
+  -- the route is retrained, so the other one can commit a flit whose header
+  -- beat arrived before it was routed
   OLD_PAIR: false;
 
   SEQS: 2;
@@ -17,11 +17,11 @@ type
 
   lstate_t: enum { TRAIN, ACTIVE };
   kind_t: enum { K_TRAIN, K_NULL, K_DATA };
-  -- receive framing of a hub port: body beats next, header beat next, or the
-  -- rest of a flit that a retrain cut in two
-  framing_t: enum { AT_BODY, AT_HEADER, AT_REST };
+  -- receive framing of a hub port: header beat next, the other beats next, or
+  -- the rest of a flit that a retrain cut in two
+  framing_t: enum { AT_HEADER, AT_TAIL, AT_REST };
 
-  -- what the body beats of a flit carry: for DATA the flit itself, otherwise junk
+  -- what the beats of a flit carry: for DATA the flit itself, otherwise junk
   body_t: record
     valid: boolean;
     source: port_t;
@@ -57,7 +57,10 @@ var
   far: array [port_t] of end_t;
   up: array [port_t] of wire_t;    -- far end p to hub port p
   down: array [port_t] of wire_t;  -- hub port p to far end p
-  store: body_t;                   -- the row both ports write
+  -- the row both ports write, in two lanes: the header beat, and the beats
+  -- that follow it
+  head: body_t;
+  tail: body_t;
 
 function junk(): body_t;
 var j: body_t;
@@ -90,7 +93,7 @@ begin
   e.aligned := false;
   e.next_seq := 0;
   undefine e.fresh;
-  if e.framing = AT_HEADER then e.framing := AT_REST; end;
+  if e.framing = AT_TAIL then e.framing := AT_REST; end;
 end;
 
 procedure activate(var e: end_t);
@@ -142,8 +145,8 @@ begin
   for p: port_t do
     undefine hub[p];
     undefine far[p];
-    hub[p].framing := AT_BODY;
-    far[p].framing := AT_BODY;
+    hub[p].framing := AT_HEADER;
+    far[p].framing := AT_HEADER;
     retrain(hub[p]);
     retrain(far[p]);
     up[p].count := 0;
@@ -151,7 +154,8 @@ begin
     down[p].count := 0;
     undefine down[p].flit;
   end;
-  store := junk();
+  head := junk();
+  tail := junk();
 end;
 
 ruleset p: port_t do
@@ -208,32 +212,32 @@ ruleset p: port_t do
     push(down[p], f);
   end;
 
-  -- body beats go into the row of the routed port, kept only if the flit is good
-  rule "body beats reach the hub port"
-    up[p].count > 0 & hub[p].framing != AT_HEADER
+  -- every beat goes into the row of the routed port, kept only if the flit is good
+  rule "header beat reaches the hub port"
+    up[p].count > 0 & hub[p].framing != AT_TAIL
   ==>
   begin
     alias e: hub[p] do
       if p = route then
         if e.framing = AT_REST | up[p].flit[0].kind != K_DATA then
-          store := junk();
+          head := junk();
         else
-          store := up[p].flit[0].body;
+          head := up[p].flit[0].body;
         end;
       end;
       if e.framing = AT_REST then
-        -- the header beat taken as a body beat, so this flit fails its CRC
+        -- the rest of a cut flit taken as a header beat, so this flit fails its CRC
         pop(up[p]);
         if e.state = TRAIN & !e.aligned then e.run := 0; end;
-        e.framing := AT_BODY;
-      else
         e.framing := AT_HEADER;
+      else
+        e.framing := AT_TAIL;
       end;
     end;
   end;
 
-  rule "header beat reaches the hub port"
-    up[p].count > 0 & hub[p].framing = AT_HEADER
+  rule "rest of the flit reaches the hub port"
+    up[p].count > 0 & hub[p].framing = AT_TAIL
   ==>
   var f: flit_t;
       taken: boolean;
@@ -241,14 +245,23 @@ ruleset p: port_t do
     f := up[p].flit[0];
     pop(up[p]);
     alias e: hub[p] do
-      e.framing := AT_BODY;
+      if p = route then
+        if f.kind != K_DATA then
+          tail := junk();
+        else
+          tail := f.body;
+        end;
+      end;
+      e.framing := AT_HEADER;
       bring_up(e, f, taken);
       if taken & f.kind = K_DATA & p = route & f.seq = e.next_seq then
-        if !store.valid then error "flit delivered with a body it never received"; end;
-        if store.source != p | store.seq != f.seq then
-          error "flit delivered with another flit's body";
+        if !head.valid | !tail.valid then error "flit delivered with a beat it never received"; end;
+        if head.source != p | head.seq != f.seq | tail.source != p | tail.seq != f.seq then
+          error "flit delivered with another flit's beat";
         end;
-        if changed & !store.fresh then error "flit sent before the route change delivered after it"; end;
+        if changed & (!head.fresh | !tail.fresh) then
+          error "flit sent before the route change delivered after it";
+        end;
         e.next_seq := (e.next_seq + 1) % SEQS;
       end;
     end;
