@@ -120,7 +120,7 @@ module ddb_link_rx
   flit_beat2_t tail_beat;
 
   assign header_beat = flit_beat0_t'(phy_rx_data_i);
-  assign tail_beat = flit_beat2_t'(phy_rx_data_i);
+  assign tail_beat   = flit_beat2_t'(phy_rx_data_i);
 
   always_comb begin
     store_wr_lane_o = '0;
@@ -474,10 +474,12 @@ module ddb_link_rx
   `DDB_ASSERT(rx_early_store_empty, rx_early_o |-> (count == '0) && (write_q == read_q))
   `DDB_ASSERT(rx_no_pop_while_claimed, claiming |-> !rx_pop_i)
   `DDB_ASSERT(rx_claim_decided_in_lag, claim |-> ##RX_EARLY_LAG decide)
-  `DDB_ASSERT(rx_commit_in_decision_cycle, rx_commit_o |-> decide && claim_live_q)
-  `DDB_ASSERT(rx_commit_has_head, rx_commit_o |-> (count != '0))
-  `DDB_ASSERT(rx_commit_head_whole, rx_commit_o |-> !(|store_wr_lane_o) ||
-              (store_wr_index_o != read_q[INDEX_W-1:0]))
+  `DDB_ASSERT(rx_commit_in_decision_cycle, rx_commit_o |-> $past(claim, RX_EARLY_LAG))
+  `DDB_ASSERT(rx_commit_has_head,
+              rx_commit_o |-> (count != '0) && (rx_msg_o.ftype inside {FLIT_ARRIVE, FLIT_RELEASE,
+                                                                       FLIT_ABORT}))
+  `DDB_ASSERT(rx_commit_head_whole,
+              rx_commit_o |-> !(|store_wr_lane_o) || (store_wr_index_o != read_q[INDEX_W-1:0]))
 
   // link state
   `DDB_ASSERT(rx_down_after_active, down_o |-> (state_q == LINK_DOWN) && $past(active))
