@@ -100,7 +100,9 @@ direction. The sending end numbers its messages with an 8-bit tag that
 restarts at 0 whenever the end is not ACTIVE, and every field of the message
 that a link carries (type, group, sense, epoch and both operand words) is a
 function of the tag. The operator is not carried and is always OP_NONE. The receiving end expects tag 0 in each of its own ACTIVE periods
-and the next tag on every pop, and it compares the whole message. The
+and the next tag on every delivery, and it compares the whole message. A
+delivery is a pop of a whole head or a commit of a claimed early head, and a
+pop of an early head is a claim. The
 reverse direction carries only NULL and NAK flits, which return the
 acknowledgments and credits, so nothing may ever be popped at the sending end
 (p_link_reverse_quiet).
@@ -114,7 +116,7 @@ acknowledgments and credits, so nothing may ever be popped at the sending end
    * - ``send_valid_i``
      - a message is offered in any cycle
    * - ``rx_pop_i``
-     - each end pops in any cycle
+     - each end pops or claims in any cycle
    * - ``phy_ready_i``
      - each direction stalls in any cycle, which delays flits arbitrarily
    * - ``drop_i``
@@ -338,13 +340,14 @@ directions of the first link are bound with:
      .tx_ready_i(tx_ready[0]),
      .tx_msg_i  (tx_msg[0]),
      .tx_state_i(status[0].state),
-     .rx_valid_i(rx_valid[1]),
-     .rx_pop_i  (rx_pop[1]),
+     .rx_valid_i((rx_valid[1] && !rx_early[1]) || rx_commit[1]),
+     .rx_pop_i  ((rx_pop[1] && !rx_early[1]) || rx_commit[1]),
      .rx_msg_i  (rx_msg[1]),
      .rx_state_i(status[1].state)
    );
 
-and the same with ends 0 and 1 exchanged. A top-level testbench binds it in
+and the same with ends 0 and 1 exchanged. An early head is not yet a
+message, so the checker sees only whole heads, and a commit as a pop. A top-level testbench binds it in
 the same way to the ports of two hubs that face each other.
 
 ``ddb_engine_sva`` reuses ``ddb_formal_engine_shadow`` and states the engine
