@@ -374,6 +374,10 @@ module ddb_engine_update
     end
   end
 
+  // the engine has already put the operand of an early message in place
+  logic unused_early;
+  assign unused_early = event_i.early;
+
   // the update has no clock, so its checks are deferred immediate assertions
 `ifndef SYNTHESIS
   always_comb begin

@@ -17,6 +17,7 @@ module ddb_event_sched
 
     // link receive buffers
     input  logic [NUM_PORTS-1:0] rx_valid_i,
+    input  logic [NUM_PORTS-1:0] rx_early_i,
     input  msg_t [NUM_PORTS-1:0] rx_msg_i,
     output logic [NUM_PORTS-1:0] rx_pop_o,
 
@@ -146,15 +147,34 @@ module ddb_event_sched
   logic                                      grant_other;
   logic                                      grant;
 
-  function automatic event_t msg_event(logic [PORT_W-1:0] port, msg_t msg);
+  // early heads claimed and not yet decided
+  logic       [RX_EARLY_LAG-1:0][NUM_PORTS-1:0] claim_q;
+  logic       [   NUM_PORTS-1:0]              claimed;
+  logic       [   NUM_PORTS-1:0]              undecided;
+  logic       [   NUM_PORTS-1:0]              rx_offered;
+
+  function automatic event_t msg_event(logic [PORT_W-1:0] port, logic early, msg_t msg);
     event_t event_out;
     event_out = '0;
     event_out.kind = EV_MSG;
     event_out.group = msg.group[GROUP_W-1:0];
     event_out.port = port;
+    event_out.early = early;
     event_out.msg = msg;
     return event_out;
   endfunction
+
+  // A port whose early head was popped is not offered again until its decision cycle is over.
+  // The link holds the head back as well, and the decision cycle is never a grant slot.
+  always_comb begin
+    undecided = '0;
+    for (int stage = 0; stage < RX_EARLY_LAG - 1; stage++) begin
+      undecided = undecided | claim_q[stage];
+    end
+    claimed = undecided | claim_q[RX_EARLY_LAG-1];
+  end
+
+  assign rx_offered = rx_valid_i & ~claimed;
 
   // room for outputs
   assign route_active = (BACKUP_EN && route_i) ? link_active_i[PORT_BACKUP] :
@@ -168,7 +188,7 @@ module ddb_event_sched
     other_request = '0;
     other_request[SRC_ARRIVE] = arr_valid_i;
     for (int child = 0; child < NUM_CHILDREN; child++) begin
-      other_request[SRC_CHILD+child] = rx_valid_i[child];
+      other_request[SRC_CHILD+child] = rx_offered[child];
     end
     other_request[SRC_SWEEP] = sweep_valid_i;
     other_request[SRC_CMD]   = cmd_valid_i;
@@ -264,8 +284,8 @@ module ddb_event_sched
     end
   end
 
-  assign parent_ready[0] = rx_valid_i[PORT_PARENT] && dj_room && !source_held[SRC_PARENT];
-  assign parent_ready[1] = BACKUP_EN && rx_valid_i[PORT_BACKUP] && dj_room &&
+  assign parent_ready[0] = rx_offered[PORT_PARENT] && dj_room && !source_held[SRC_PARENT];
+  assign parent_ready[1] = BACKUP_EN && rx_offered[PORT_BACKUP] && dj_room &&
       !source_held[SRC_PARENT+1];
   assign check_ready = check_valid_i && full_room && !source_held[SRC_CHECK];
 
@@ -318,8 +338,9 @@ module ddb_event_sched
       ev_d.kind  = EV_CHECK;
       ev_d.group = check_group_i;
     end else if (grant_parent) begin
-      ev_d = parent_pick[1] ? msg_event(PORT_W'(PORT_BACKUP), rx_msg_i[PORT_BACKUP]) :
-          msg_event(PORT_W'(PORT_PARENT), rx_msg_i[PORT_PARENT]);
+      ev_d = parent_pick[1] ?
+          msg_event(PORT_W'(PORT_BACKUP), rx_early_i[PORT_BACKUP], rx_msg_i[PORT_BACKUP]) :
+          msg_event(PORT_W'(PORT_PARENT), rx_early_i[PORT_PARENT], rx_msg_i[PORT_PARENT]);
     end else if (other_pick[SRC_ARRIVE]) begin
       ev_d = arr_event_i;
     end else if (other_pick[SRC_SWEEP]) begin
@@ -330,7 +351,7 @@ module ddb_event_sched
     end else begin
       for (int child = 0; child < NUM_CHILDREN; child++) begin
         if (other_pick[SRC_CHILD+child]) begin
-          ev_d = msg_event(PORT_W'(child), rx_msg_i[child]);
+          ev_d = msg_event(PORT_W'(child), rx_early_i[child], rx_msg_i[child]);
         end
       end
     end
@@ -415,7 +436,9 @@ module ddb_event_sched
       granted_q <= '0;
       fadd_q <= '0;
       cmd_track_q <= '0;
+      claim_q <= '0;
     end else begin
+      claim_q <= {claim_q[RX_EARLY_LAG-2:0], rx_pop_o & rx_early_i};
       item_resv_q <= {item_resv_q[FOLD_LAG-2:0], item_need};
       done_resv_q <= {done_resv_q[FOLD_LAG-2:0], done_need};
       cmd_track_q <= {cmd_track_q[FOLD_LAG-2:0], cmd_track_d};
@@ -454,6 +477,9 @@ module ddb_event_sched
   `DDB_ASSERT(a_one_pop, $onehot0({arr_pop_o, rx_pop_o, check_pop_o, sweep_pop_o, cmd_pop_o}))
   `DDB_ASSERT(a_pop_arrival_valid, arr_pop_o |-> arr_valid_i)
   `DDB_ASSERT(a_pop_rx_valid, (rx_pop_o & ~rx_valid_i) == '0)
+  `DDB_ASSERT(a_no_pop_while_claimed, (rx_pop_o & claimed) == '0)
+  `DDB_ASSERT(a_link_holds_claim, (rx_valid_i & undecided) == '0)
+  `DDB_ASSERT(a_early_only_msg, (ev_valid_o && ev_o.early) |-> (ev_o.kind == EV_MSG))
   `DDB_ASSERT(a_pop_check_valid, check_pop_o |-> check_valid_i)
   `DDB_ASSERT(a_pop_sweep_valid, sweep_pop_o |-> sweep_valid_i)
   `DDB_ASSERT(a_pop_cmd_valid, cmd_pop_o |-> cmd_valid_i)
@@ -475,6 +501,7 @@ module ddb_event_sched
   `DDB_COVER(c_parent_burst_cut,
              slot && (burst_q == BURST_W'(PARENT_BURST)) && (|parent_ready) && grant_other)
   `DDB_COVER(c_forced_check, grant_check && (|other_ready))
+  `DDB_COVER(c_early_grant, |(rx_pop_o & rx_early_i))
   `DDB_COVER(c_fold_hold, slot && (|(other_request & source_held[NUM_SOURCES-1:0])))
   `DDB_COVER(c_fold_item_room, slot && arr_valid_i && !item_room)
   `DDB_COVER(c_fold_done_room, slot && arr_valid_i && !done_room)

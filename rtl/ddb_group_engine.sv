@@ -17,6 +17,10 @@ module ddb_group_engine
     output logic   retire_up_o,
     output logic   retire_dj_o,
 
+    // link heads, for the operand and decision of an early message
+    input logic [NUM_PORTS-1:0][DATA_W-1:0] rx_operand_i,
+    input logic [NUM_PORTS-1:0]             rx_commit_i,
+
     // hub state
     input logic [      TICK_W-1:0]             tick_i,
     input logic [NUM_TIMEOUTS-1:0][TICK_W-1:0] timeout_i,
@@ -84,6 +88,14 @@ module ddb_group_engine
   logic          [        DATA_W-1:0] s2_operand;
   logic          [        DATA_W-1:0] s2_combined;
 
+  // early message
+  logic          [     NUM_PORTS-1:0] s2_early_port_q;
+  logic                               s2_early;
+  logic          [        DATA_W-1:0] s2_early_operand;
+  logic                               s2_kill;
+  logic                               s2_live;
+  event_t                             s2_event;
+
   entry_t                             next_entry;
   logic                               next_write;
   logic          [        DATA_W-1:0] next_result;
@@ -107,6 +119,7 @@ module ddb_group_engine
 
   // write and outputs
   logic                               s3_valid_q;
+  logic                               s3_kill_q;
   logic                               s3_write_q;
   logic                               s3_arr_q;
   logic                               s3_mark_q;
@@ -206,9 +219,30 @@ module ddb_group_engine
       .fault_o       (s1_fault)
   );
 
+  // s2: early message
+  // The operand of an early message comes straight from its link head, through a one-hot port
+  // select set up at s1. The commit bit only gates the s3 enables, so it stays off the data path.
+  assign s2_early = |s2_early_port_q;
+
+  always_comb begin
+    s2_early_operand = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      s2_early_operand = s2_early_operand | ({DATA_W{s2_early_port_q[port]}} & rx_operand_i[port]);
+    end
+  end
+
+  assign s2_kill = s2_early && !(|(s2_early_port_q & rx_commit_i));
+  assign s2_live = s2_valid_q && !s2_kill;
+
+  always_comb begin
+    s2_event = s2_event_q;
+    if (s2_early) begin
+      s2_event.msg.operand = s2_early_operand;
+    end
+  end
+
   // s2: combine and next entry
-  assign s2_operand = (s2_event_q.kind == EV_MSG) ? s2_event_q.msg.operand :
-      s2_event_q.arrival.operand;
+  assign s2_operand = (s2_event.kind == EV_MSG) ? s2_event.msg.operand : s2_event.arrival.operand;
 
   ddb_combine_alu u_alu (
       .op_i     (s2_entry_q.op),
@@ -218,7 +252,7 @@ module ddb_group_engine
   );
 
   ddb_engine_update u_update (
-      .event_i        (s2_event_q),
+      .event_i        (s2_event),
       .entry_i        (s2_entry_q),
       .reload_i       (s2_reload_q),
       .member_in_i    (s2_member_in_q),
@@ -254,7 +288,9 @@ module ddb_group_engine
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
+      s2_early_port_q <= '0;
       s3_valid_q <= 1'b0;
+      s3_kill_q <= 1'b0;
       s3_write_q <= 1'b0;
       s3_arr_q <= 1'b0;
       s3_mark_q <= 1'b0;
@@ -272,19 +308,25 @@ module ddb_group_engine
     end else begin
       s1_valid_q <= ev_valid_i;
       s2_valid_q <= s1_valid_q;
+      if (s1_valid_q) begin
+        s2_early_port_q <= (ev_i.kind == EV_MSG) && ev_i.early ?
+            NUM_PORTS'(1) << ev_i.port : '0;
+      end
       s3_valid_q <= s2_valid_q;
-      s3_write_q <= s2_valid_q && next_write;
-      s3_arr_q <= s2_valid_q && next_arr;
-      s3_mark_q <= s2_valid_q && next_mark;
+      // a killed message keeps only its reservations, which are returned at s3
+      s3_kill_q <= s2_valid_q && s2_kill;
+      s3_write_q <= s2_live && next_write;
+      s3_arr_q <= s2_live && next_arr;
+      s3_mark_q <= s2_live && next_mark;
       // an up message leaves only with its reservation and only to a live parent link
-      s3_up_q <= s2_valid_q && next_up && s2_up_q && s2_parent_live_q;
-      s3_dj_q <= s2_valid_q && next_dj;
-      s3_cmd_q <= s2_valid_q && next_cmd;
-      s3_fold_q <= s2_valid_q && next_fold;
-      s3_fold_complete_q <= s2_valid_q && next_fold_complete;
-      s3_stale_q <= s2_valid_q && next_stale;
-      s3_proto_q <= s2_valid_q && next_proto;
-      s3_timeout_q <= s2_valid_q && next_timeout;
+      s3_up_q <= s2_live && next_up && s2_up_q && s2_parent_live_q;
+      s3_dj_q <= s2_live && next_dj;
+      s3_cmd_q <= s2_live && next_cmd;
+      s3_fold_q <= s2_live && next_fold;
+      s3_fold_complete_q <= s2_live && next_fold_complete;
+      s3_stale_q <= s2_live && next_stale;
+      s3_proto_q <= s2_live && next_proto;
+      s3_timeout_q <= s2_live && next_timeout;
       s3_resv_up_q <= s2_valid_q && s2_up_q;
       s3_resv_dj_q <= s2_valid_q && s2_dj_q;
       if (s2_valid_q) begin
@@ -405,6 +447,14 @@ module ddb_group_engine
   `DDB_ASSERT(a_fold_alone, fold_valid_o |-> !up_valid_o && !dj_valid_o && !mark_valid_o)
   `DDB_ASSERT(a_fold_count_arrival,
               fold_valid_o && fold_o.count |-> arr_dec_valid_o && arr_dec_o.counted)
+  `DDB_ASSERT(a_early_only_msg, (ev_valid_i && ev_i.early) |-> (ev_i.kind == EV_MSG))
+  `DDB_ASSERT(a_early_port_onehot, $onehot0(s2_early_port_q))
+  `DDB_ASSERT(a_killed_writes_nothing, s3_kill_q |-> !s3_write_q && !s1_forward)
+  `DDB_ASSERT(a_killed_emits_nothing, s3_kill_q |-> !(arr_dec_valid_o || mark_valid_o || up_valid_o ||
+                                                    dj_valid_o || fold_valid_o || cmd_resp_valid_o ||
+                                                    stale_o || proto_err_o || timeout_abort_o))
+  `DDB_ASSERT(a_killed_returns_slots, s3_kill_q |-> (retire_up_o == s3_resv_up_q) &&
+                                                    (retire_dj_o == s3_resv_dj_q))
   `DDB_ASSERT(a_one_output_per_event, s3_valid_q |-> $onehot0({s3_arr_q, s3_cmd_q, s3_stale_q,
                                                                s3_proto_q}))
   `DDB_ASSERT_KNOWN(a_known_valids, {arr_dec_valid_o, mark_valid_o, up_valid_o, dj_valid_o,
@@ -426,5 +476,8 @@ module ddb_group_engine
       a_armed_only_open,
       (s2_valid_q && s2_entry_q.armed) |-> ((s2_entry_q.state == GS_ACTIVE) && (s2_entry_q.counter != '0)))
   `DDB_COVER(c_forward, s1_valid_q && s1_forward)
+  `DDB_COVER(c_early_commit, s2_valid_q && s2_early && !s2_kill)
+  `DDB_COVER(c_early_kill, s2_valid_q && s2_kill)
+  `DDB_COVER(c_kill_between_forwards, s3_kill_q && s1_valid_q && (ev_i.group == s3_group_q))
 
 endmodule

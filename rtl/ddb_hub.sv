@@ -184,6 +184,9 @@ module ddb_hub
   logic [NUM_PORTS-1:0] rx_valid;
   msg_t [NUM_PORTS-1:0] rx_msg;
   logic [NUM_PORTS-1:0] rx_pop;
+  logic [NUM_PORTS-1:0] rx_early;
+  logic [NUM_PORTS-1:0] rx_commit;
+  logic [NUM_PORTS-1:0][DATA_W-1:0] rx_operand;
   logic [NUM_CHILDREN-1:0] child_tx_valid;
   msg_t [NUM_CHILDREN-1:0] child_tx_msg;
 
@@ -370,6 +373,7 @@ module ddb_hub
       .arr_event_i        (arr_ev),
       .arr_pop_o          (arr_ev_pop),
       .rx_valid_i         (rx_valid),
+      .rx_early_i         (rx_early),
       .rx_msg_i           (rx_msg),
       .rx_pop_o           (rx_pop),
       .check_valid_i      (check_valid),
@@ -413,6 +417,8 @@ module ddb_hub
       .ev_dj_i         (ev_dj),
       .retire_up_o     (retire_up),
       .retire_dj_o     (retire_dj),
+      .rx_operand_i    (rx_operand),
+      .rx_commit_i     (rx_commit),
       .tick_i          (tick),
       .timeout_i       (timeout),
       .route_i         (route),
@@ -660,6 +666,15 @@ module ddb_hub
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_active
     assign link_active[port] = link_status[port].state == LINK_ACTIVE;
   end
+
+  // early messages: operands of the link heads for the engine
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_rx_operand
+    assign rx_operand[port] = rx_msg[port].operand;
+  end
+
+  // early messages: no link offers a head early yet, so every message is taken whole
+  assign rx_early  = '0;
+  assign rx_commit = '0;
 
   `DDB_ASSERT(a_up_has_room, up_valid |-> (route ? tx_ready[PORT_BACKUP] : tx_ready[PORT_PARENT]))
   `DDB_ASSERT(a_one_up, !(engine_up_valid && fold_up_valid))

@@ -429,10 +429,12 @@ package ddb_pkg;
     logic [DATA_W-1:0]       operand;
   } arrival_t;
 
+  // an early message is granted on its header, and its operand is taken at s2
   typedef struct packed {
     ev_kind_e           kind;
     logic [GROUP_W-1:0] group;
     logic [PORT_W-1:0]  port;
+    logic               early;
     msg_t               msg;
     arrival_t           arrival;
     cmd_e               cmd;

@@ -17,5 +17,6 @@ bind ddb_group_engine ddb_engine_sva u_engine_sva (
   .cmd_resp_valid_i(cmd_resp_valid_o),
   .cmd_resp_i      (cmd_resp_o),
   .stale_i         (stale_o),
-  .proto_err_i     (proto_err_o)
+  .proto_err_i     (proto_err_o),
+  .kill_i          (s3_kill_q)
 );

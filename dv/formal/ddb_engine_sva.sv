@@ -22,7 +22,8 @@ module ddb_engine_sva
     input logic                          cmd_resp_valid_i,
     input cmd_resp_t                     cmd_resp_i,
     input logic                          stale_i,
-    input logic                          proto_err_i
+    input logic                          proto_err_i,
+    input logic                          kill_i
 );
 
   `include "ddb_assert.svh"
@@ -65,6 +66,7 @@ module ddb_engine_sva
       .cmd_resp_i        (cmd_resp_i),
       .stale_i           (stale_i),
       .proto_err_i       (proto_err_i),
+      .kill_i            (kill_i),
       .s3_valid_o        (s3_valid),
       .s3_event_o        (s3_event),
       .s3_up_live_o      (s3_up_live),

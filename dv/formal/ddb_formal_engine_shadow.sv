@@ -17,6 +17,7 @@ module ddb_formal_engine_shadow
     input  cmd_resp_t                        cmd_resp_i,
     input  logic                             stale_i,
     input  logic                             proto_err_i,
+    input  logic                             kill_i,
     output logic                             s3_valid_o,
     output event_t                           s3_event_o,
     output logic                             s3_up_live_o,
@@ -65,7 +66,8 @@ module ddb_formal_engine_shadow
     end
   end
 
-  assign s3_valid_o   = valid_q[STAGES-1];
+  // a killed early message is no event at all
+  assign s3_valid_o   = valid_q[STAGES-1] && !kill_i;
   assign s3_event_o   = event_q[STAGES-1];
   assign s3_up_live_o = up_q[STAGES-1] && live_q[1];
 

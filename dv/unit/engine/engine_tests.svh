@@ -23,6 +23,16 @@ task automatic reset_dut();
   cmd_q.delete();
   grant_q.delete();
   grant_parent_q.delete();
+  grant_item_q.delete();
+  foreach (claim_decision[p]) begin
+    claim_decision[p] = 0;
+    rx_hold_until[p]  = 0;
+  end
+  early_pct = 0;
+  kill_pct = 0;
+  early_commits = 0;
+  early_kills = 0;
+  replays = 0;
   pend_q.delete();
   delayed_q.delete();
   exp_dec.delete();
@@ -164,7 +174,26 @@ task automatic send_msg(int port, flit_type_e ftype, int group, int epoch, bit s
   m.epoch   = EPOCH_W'(epoch);
   m.sense   = sense;
   m.operand = operand;
-  rx_q[port].push_back(m);
+  rx_q[port].push_back(plan_item(m, random_plan()));
+endtask
+
+// a message the link offers on its header, with the decision it will take
+task automatic send_early(int port, rx_plan_e plan, flit_type_e ftype, int group, int epoch,
+                          bit sense, logic [DATA_W-1:0] operand = '0);
+  msg_t m = '0;
+  m.ftype   = ftype;
+  m.group   = FLIT_GROUP_W'(group);
+  m.epoch   = EPOCH_W'(epoch);
+  m.sense   = sense;
+  m.operand = operand;
+  rx_q[port].push_back(plan_item(m, plan));
+endtask
+
+// every up, down and fold slot is back once the engine is idle
+task automatic expect_slots_free();
+  expect_true(u_sched.up_resv_q == '0, "up-job slots still reserved");
+  expect_true(u_sched.dj_resv_q == '0, "down-job slots still reserved");
+  expect_true(u_sched.item_resv == '0 && u_sched.done_resv == '0, "fold slots still reserved");
 endtask
 
 task automatic expect_true(bit condition, string what);
@@ -175,6 +204,7 @@ task automatic finish_test();
   check_budget = 0;
   auto_parent  = 0;
   wait_idle();
+  expect_slots_free();
   $display("  %s done at cycle %0d", test_name, cycle);
 endtask
 

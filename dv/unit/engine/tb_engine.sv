@@ -9,10 +9,29 @@ module tb_engine;
   localparam int unsigned PARENT_BURST = 8;
   localparam int unsigned NUM_RR_SOURCES = NUM_CHILDREN + 3;
 
+  // how the emulated link hands a message over: whole, or early on its header with a decision
+  // to commit, or killed because the flit is late, fails its CRC or has a corrupt header
+  typedef enum int {
+    RX_WHOLE,
+    RX_EARLY_COMMIT,
+    RX_EARLY_LATE,
+    RX_EARLY_CRC,
+    RX_EARLY_HEADER
+  } rx_plan_e;
+
+  typedef struct {
+    msg_t     msg;
+    msg_t     header;
+    rx_plan_e plan;
+  } rx_item_t;
+
   typedef struct {
     event_t ev;
     bit     up;
     longint s0;
+    bit     early;
+    bit     kill;
+    msg_t   msg;
   } pending_t;
 
   typedef struct {
@@ -39,8 +58,11 @@ module tb_engine;
   event_t                                        arr_event;
   logic                                          arr_pop;
   logic          [   NUM_PORTS-1:0]              rx_valid;
+  logic          [   NUM_PORTS-1:0]              rx_early;
   msg_t          [   NUM_PORTS-1:0]              rx_msg;
   logic          [   NUM_PORTS-1:0]              rx_pop;
+  logic          [   NUM_PORTS-1:0]              rx_commit;
+  logic          [   NUM_PORTS-1:0][DATA_W-1:0]  rx_operand;
   logic                                          check_valid;
   logic          [     GROUP_W-1:0]              check_group;
   logic                                          check_pop;
@@ -100,6 +122,7 @@ module tb_engine;
       .arr_event_i        (arr_event),
       .arr_pop_o          (arr_pop),
       .rx_valid_i         (rx_valid),
+      .rx_early_i         (rx_early),
       .rx_msg_i           (rx_msg),
       .rx_pop_o           (rx_pop),
       .check_valid_i      (check_valid),
@@ -143,6 +166,8 @@ module tb_engine;
       .ev_dj_i         (ev_dj),
       .retire_up_o     (retire_up),
       .retire_dj_o     (retire_dj),
+      .rx_operand_i    (rx_operand),
+      .rx_commit_i     (rx_commit),
       .tick_i          (tick),
       .timeout_i       (timeouts),
       .route_i         (route),
@@ -166,13 +191,17 @@ module tb_engine;
       .timeout_abort_o (timeout_abort)
   );
 
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_rx_operand
+    assign rx_operand[port] = rx_msg[port].operand;
+  end
+
   // testbench state
   engine_model                 model;
   longint                      cycle;
   string                       test_name;
 
   event_t                      arr_q            [        $];
-  msg_t                        rx_q             [NUM_PORTS] [$];
+  rx_item_t                    rx_q             [NUM_PORTS] [$];
   logic          [GROUP_W-1:0] sweep_q          [        $];
   event_t                      cmd_q            [        $];
   int                          check_budget;
@@ -181,6 +210,16 @@ module tb_engine;
   int                          check_next;
   event_t                      grant_q          [        $];
   bit                          grant_parent_q   [        $];
+  rx_item_t                    grant_item_q     [        $];
+
+  // early messages: claim and decision per port, and what became of them
+  longint                      claim_decision   [NUM_PORTS];
+  longint                      rx_hold_until    [NUM_PORTS];
+  int                          early_pct;
+  int                          kill_pct;
+  int                          early_commits;
+  int                          early_kills;
+  int                          replays;
   pending_t                    pend_q           [        $];
   delayed_msg_t                delayed_q        [        $];
 
@@ -264,13 +303,35 @@ module tb_engine;
     return (BACKUP_EN && route) ? PORT_BACKUP : PORT_PARENT;
   endfunction
 
-  function automatic event_t msg_event(int port, msg_t msg);
+  function automatic event_t msg_event(int port, msg_t msg, bit early);
     event_t e = '0;
     e.kind  = EV_MSG;
     e.group = msg.group[GROUP_W-1:0];
     e.port  = PORT_W'(port);
+    e.early = early;
     e.msg   = msg;
     return e;
+  endfunction
+
+  // what the link shows of a message on its header: the operand is not there yet, and a
+  // corrupt first beat shows another group or type
+  function automatic rx_item_t plan_item(msg_t msg, rx_plan_e plan);
+    rx_item_t item;
+    item.msg = msg;
+    item.plan = plan;
+    item.header = msg;
+    if (plan != RX_WHOLE) item.header.operand = {$urandom, $urandom};
+    if (plan == RX_EARLY_HEADER) begin
+      if ($urandom_range(1)) item.header.group = msg.group ^ FLIT_GROUP_W'($urandom_range(1, 255));
+      else item.header.ftype = flit_type_e'(msg.ftype ^ 4'($urandom_range(1, 15)));
+    end
+    return item;
+  endfunction
+
+  function automatic rx_plan_e random_plan();
+    if ($urandom_range(99) >= early_pct) return RX_WHOLE;
+    if ($urandom_range(99) >= kill_pct) return RX_EARLY_COMMIT;
+    return rx_plan_e'($urandom_range(int'(RX_EARLY_LATE), int'(RX_EARLY_HEADER)));
   endfunction
 
   function automatic int source_index(event_t e);
@@ -415,6 +476,15 @@ module tb_engine;
       pending_t p = pend_q.pop_front();
       expect_t x;
       longint at = cycle + 1;
+      if (p.kill) begin
+        early_kills++;
+        continue;
+      end
+      // a committed early message is applied with the flit as it was received whole
+      if (p.early) begin
+        p.ev.msg = p.msg;
+        early_commits++;
+      end
       x = model.step(
           p.ev, tick, timeouts, route, port_fault, p.up && link_active[route_port()]
       );
@@ -510,7 +580,7 @@ module tb_engine;
 
     for (int i = 0; i < delayed_q.size(); i++) begin
       if (delayed_q[i].due <= cycle) begin
-        rx_q[delayed_q[i].port].push_back(delayed_q[i].msg);
+        rx_q[delayed_q[i].port].push_back(plan_item(delayed_q[i].msg, random_plan()));
         delayed_q.delete(i);
         i--;
       end
@@ -606,16 +676,28 @@ module tb_engine;
     if ((arr_pop && arr_q.size() == 0) || (sweep_pop && sweep_q.size() == 0) ||
         (cmd_pop && cmd_q.size() == 0))
       $fatal(1, "%s: pop of an empty source", test_name);
-    foreach (rx_q[p])
+    foreach (rx_q[p]) begin
       if (rx_pop[p] && rx_q[p].size() == 0) $fatal(1, "%s: pop of an empty port", test_name);
+      if (rx_pop[p] && claim_decision[p] != 0)
+        $fatal(1, "%s: port %0d popped before the decision of its claim", test_name, p);
+    end
     if (arr_pop) begin
       grant_q.push_back(arr_q.pop_front());
       grant_parent_q.push_back(0);
+      grant_item_q.push_back('{default: '0, plan: RX_WHOLE});
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (rx_pop[p]) begin
-        grant_q.push_back(msg_event(p, rx_q[p].pop_front()));
+      if (rx_pop[p] && rx_early[p]) begin
+        // the head stays in the link until its decision cycle
+        grant_q.push_back(msg_event(p, rx_q[p][0].header, 1'b1));
         grant_parent_q.push_back(p >= NUM_CHILDREN);
+        grant_item_q.push_back(rx_q[p][0]);
+        claim_decision[p] = cycle + RX_EARLY_LAG;
+      end else if (rx_pop[p]) begin
+        rx_item_t item = rx_q[p].pop_front();
+        grant_q.push_back(msg_event(p, item.msg, 1'b0));
+        grant_parent_q.push_back(p >= NUM_CHILDREN);
+        grant_item_q.push_back(item);
       end
     end
     if (check_pop) begin
@@ -627,6 +709,7 @@ module tb_engine;
       e.group = check_group;
       grant_q.push_back(e);
       grant_parent_q.push_back(0);
+      grant_item_q.push_back('{default: '0, plan: RX_WHOLE});
       check_next = (check_next + 1) % NUM_GROUPS;
     end
     if (sweep_pop) begin
@@ -635,10 +718,31 @@ module tb_engine;
       e.group = sweep_q.pop_front();
       grant_q.push_back(e);
       grant_parent_q.push_back(0);
+      grant_item_q.push_back('{default: '0, plan: RX_WHOLE});
     end
     if (cmd_pop) begin
       grant_q.push_back(cmd_q.pop_front());
       grant_parent_q.push_back(0);
+      grant_item_q.push_back('{default: '0, plan: RX_WHOLE});
+    end
+  endtask
+
+  // the decision of a claim: a commit removes the head, a kill leaves it to come again whole,
+  // at once when it was only late and after a replay when it failed its CRC
+  task automatic decide_claims();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (claim_decision[p] != 0 && claim_decision[p] == cycle) begin
+        claim_decision[p] = 0;
+        if (rx_q[p][0].plan == RX_EARLY_COMMIT) begin
+          void'(rx_q[p].pop_front());
+        end else begin
+          rx_hold_until[p] = cycle + ((rx_q[p][0].plan == RX_EARLY_LATE) ?
+              longint'($urandom_range(1, 3)) : longint'($urandom_range(10, 40)));
+          rx_q[p][0].plan = RX_WHOLE;
+          rx_q[p][0].header = rx_q[p][0].msg;
+          replays++;
+        end
+      end
     end
   endtask
 
@@ -665,6 +769,12 @@ module tb_engine;
       p.ev = grant_q.pop_front();
       p.up = ev_up;
       p.s0 = cycle;
+      begin
+        rx_item_t item = grant_item_q.pop_front();
+        p.early = p.ev.early;
+        p.kill = p.early && item.plan != RX_EARLY_COMMIT;
+        p.msg = item.msg;
+      end
       pend_q.push_back(p);
       grants++;
       if (p.ev.kind == EV_ARRIVE) arrival_grants++;
@@ -690,6 +800,7 @@ module tb_engine;
       monitor();
       grants_in();
       sources();
+      decide_claims();
       run_model();
       emulate();
     end
@@ -704,7 +815,11 @@ module tb_engine;
     end
     if (flush_request) begin
       arr_q.delete();
-      foreach (rx_q[p]) rx_q[p].delete();
+      // a claimed head stays for its decision
+      foreach (rx_q[p]) begin
+        if (claim_decision[p] != 0) rx_q[p] = rx_q[p][0:0];
+        else rx_q[p].delete();
+      end
       sweep_q.delete();
       cmd_q.delete();
       flush_request = 0;
@@ -713,9 +828,25 @@ module tb_engine;
     else if (cycle % TICK_DIV == 0) tick <= tick + 1'b1;
     arr_valid <= arr_q.size() != 0;
     arr_event <= arr_q.size() != 0 ? arr_q[0] : '0;
+    // a claimed port shows nothing until its decision cycle, where a commit shows the whole
+    // flit; the commit bit is noise in every other cycle
     for (int p = 0; p < NUM_PORTS; p++) begin
-      rx_valid[p] <= rx_q[p].size() != 0;
-      rx_msg[p]   <= rx_q[p].size() != 0 ? rx_q[p][0] : '0;
+      msg_t noise = '0;
+      noise.operand = {$urandom, $urandom};
+      rx_valid[p]  <= 1'b0;
+      rx_early[p]  <= 1'b0;
+      rx_commit[p] <= 1'($urandom);
+      rx_msg[p]    <= noise;
+      if (claim_decision[p] != 0) begin
+        if (claim_decision[p] == cycle + 1) begin
+          rx_commit[p] <= rx_q[p][0].plan == RX_EARLY_COMMIT;
+          if (rx_q[p][0].plan == RX_EARLY_COMMIT) rx_msg[p] <= rx_q[p][0].msg;
+        end
+      end else if (rx_q[p].size() != 0 && rx_hold_until[p] <= cycle + 1) begin
+        rx_valid[p] <= 1'b1;
+        rx_early[p] <= rx_q[p][0].plan != RX_WHOLE;
+        rx_msg[p]   <= (rx_q[p][0].plan != RX_WHOLE) ? rx_q[p][0].header : rx_q[p][0].msg;
+      end
     end
     check_valid <= check_budget != 0;
     check_group <= GROUP_W'(check_next);
