@@ -698,6 +698,8 @@ task automatic test_random(int cycles);
   wait_init();
   auto_parent = 1;
   parent_abort_pct = 10;
+  early_pct = 30;
+  kill_pct = 40;
   up_drain_pct = 40;
   dj_drain_pct = 60;
   timeouts = {12'd300, 12'd120, 12'd60};
@@ -797,8 +799,12 @@ task automatic test_random(int cycles);
            seen_dec.size(), counted, seen_dj.size(), releases);
   $display("  %0d up messages, %0d stale, %0d protocol errors, %0d timeouts", seen_up.size(),
            seen_stale, seen_proto, seen_timeout);
+  $display("  %0d early messages committed, %0d killed and sent again", early_commits,
+           early_kills);
   expect_true(releases > 0 && seen_timeout > 0 && seen_stale > 0 && seen_proto > 0,
               "random run missed a case");
+  expect_true(early_commits > 0 && early_kills > 0 && replays == early_kills,
+              "random run missed an early case");
 endtask
 
 // FADD: fold jobs for members and the completion, parked child partials, holds and cancels
@@ -1049,6 +1055,10 @@ initial begin
   void'($urandom(seed));
   model = new();
   $display("tb_engine: test %s seed %0d", which, seed);
+  if (!(which inside {"all", "init", "commands", "back_to_back", "next_episode", "timeout_race",
+                      "child_errors", "parent", "sweep_fault", "starvation", "throughput", "fadd",
+                      "fold_contexts", "quiesce", "early_commit", "early_kill", "random"}))
+    $fatal(1, "unknown test %s", which);
   if (which inside {"all", "init"}) test_init();
   if (which inside {"all", "commands"}) test_commands();
   if (which inside {"all", "back_to_back"}) test_back_to_back();
@@ -1062,6 +1072,8 @@ initial begin
   if (which inside {"all", "fadd"} && FP32_EN) test_fadd();
   if (which inside {"all", "fold_contexts"} && FP32_EN) test_fold_contexts();
   if (which inside {"all", "quiesce"}) test_quiesce();
+  if (which inside {"all", "early_commit"}) test_early_commit();
+  if (which inside {"all", "early_kill"}) test_early_kill();
   if (which inside {"all", "random"}) test_random(40000);
   $display("PASS tb_engine %s", which);
   $finish;

@@ -864,6 +864,7 @@ module tb_engine;
   end
 
   `include "engine_fold_tests.svh"
+  `include "engine_early_tests.svh"
   `include "engine_tests.svh"
 
 endmodule
