@@ -3,6 +3,8 @@
 const
   -- set to false to remove the S3 to S1 forwarding path
   FORWARD: true;
+  -- set to false to forward from the write register of a killed message
+  KILL_GATES_FORWARD: true;
 
   GROUPS: 2;
   MEMBERS: 3;
@@ -22,10 +24,12 @@ type
     sense: boolean;
   end;
 
-  -- expected holds the entry that applying every event in grant order gives
+  -- expected holds the entry that applying every event in grant order gives, a killed
+  -- message left out; killed is the link's decision, which the pipeline reads only at S2
   event_t: record
     valid: boolean;
     kind: kind_t;
+    killed: boolean;
     group: group_t;
     member: member_t;
     sense: boolean;
@@ -52,6 +56,7 @@ var
   child: array [group_t] of source_t;
   released: array [group_t] of boolean;
   forwarded: boolean;
+  kill_skipped: boolean;
 
 -- group 0 has members 0 and 1, group 1 has member 2, both count the child
 function member_group(m: member_t): group_t;
@@ -118,12 +123,14 @@ begin
     undefine member[m].sense;
   end;
   forwarded := false;
+  kill_skipped := false;
 end;
 
--- even cycle: S2 combines, S0 issues the read of a granted event
-ruleset c: choice_t do
+-- even cycle: S2 combines, S0 issues the read of a granted event; a child ARRIVE may be an
+-- early message that the link kills at S2
+ruleset c: choice_t; kill: boolean do
   rule "even cycle"
-    !odd & eligible(c)
+    !odd & eligible(c) & (!kill | c > MEMBERS)
   ==>
   var g: group_t;
       k: kind_t;
@@ -139,6 +146,7 @@ ruleset c: choice_t do
     end;
 
     clear_event(s0);
+    kill_skipped := false;
     if c > 0 then
       if c <= MEMBERS then
         g := member_group(c-1);
@@ -154,11 +162,17 @@ ruleset c: choice_t do
       s0.valid := true;
       s0.kind := k;
       s0.group := g;
+      s0.killed := kill;
       s0.expected_sense := reference[g].sense;
       s := (k = CHILD) ? child[g].sense : reference[g].sense;
-      apply(reference[g], r, g, k, s);
-      s0.expected := reference[g];
-      s0.expected_release := r;
+      if kill then
+        s0.expected := reference[g];
+        s0.expected_release := false;
+      else
+        apply(reference[g], r, g, k, s);
+        s0.expected := reference[g];
+        s0.expected_release := r;
+      end;
     end;
 
     forwarded := false;
@@ -174,7 +188,9 @@ var g: group_t;
 begin
   if s0.valid then
     s1 := s0;
-    forwarded := FORWARD & s2.valid & s2.group = s0.group;
+    forwarded := FORWARD & s2.valid & s2.group = s0.group
+                 & (!s2.killed | !KILL_GATES_FORWARD);
+    kill_skipped := s2.valid & s2.killed & s2.group = s0.group;
     if forwarded then
       s1.data := s2.data;
     else
@@ -185,7 +201,11 @@ begin
   end;
 
   for h: group_t do released[h] := false; end;
-  if s2.valid then
+  if s2.valid & s2.killed then
+    -- nothing is written or sent, and the link offers the flit again whole
+    if !child[s2.group].busy then error "killed ARRIVE from an idle child"; end;
+    child[s2.group].busy := false;
+  elsif s2.valid then
     g := s2.group;
     if s2.data != s2.expected | s2.release != s2.expected_release then
       error "table entry differs from the events applied in grant order";
@@ -222,3 +242,9 @@ cover "arrival read the cycle after a release was written"
 
 cover "read data forwarded from the write register"
   !odd & forwarded;
+
+cover "killed message read forwarded from the write register"
+  !odd & forwarded & s1.killed;
+
+cover "read after a killed message on the same group not forwarded"
+  !odd & kill_skipped & s1.valid & !s1.killed;
