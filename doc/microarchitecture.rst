@@ -133,11 +133,13 @@ two cycles.
        write register replaces the read data.
    * - S2
      - Combine. Rule checks, counting, completion, deadline arming and the
-       abort and release transforms. The combine ALU is used here.
+       abort and release transforms. The combine ALU is used here. An early
+       message takes its operand and its link's decision here.
    * - S3
      - The entry is written (odd cycle). The outputs leave: arrival decision,
        abort mark, up job, down job, command response and the stale,
-       protocol and timeout pulses.
+       protocol and timeout pulses. A killed message writes and sends
+       nothing.
 
 An event read at S0 in cycle *t* + 2 sees the table before the write of the
 event granted at *t*, which lands in *t* + 3. Forwarding from the S3 write
@@ -147,6 +149,60 @@ counted.
 
 After reset the engine writes every entry DISABLED, one per write slot, and
 accepts no event before that init sweep is done.
+
+Early messages
+--------------
+
+A link can offer a sequenced flit as soon as its header beat has arrived, with
+``rx_early`` set for that port. The scheduler grants such a head like any
+other (see `Event scheduler`_) and the event enters the engine with
+``event_t.early`` set, carrying type, group, sense and epoch from the header
+and no valid operand. The link decides the flit RX_EARLY_LAG (3) cycles after
+the pop, which is the event's S2. In that cycle the link raises ``rx_commit``
+when the flit has arrived whole with a good CRC, and its receive head then
+carries the full operand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 18 40
+
+   * - Port
+     - Module
+     - Width
+     - Use
+   * - ``rx_early_i``
+     - ddb_event_sched
+     - NUM_PORTS
+     - Qualifies ``rx_valid_i``: the head is offered on its header
+   * - ``rx_operand_i``
+     - ddb_group_engine
+     - NUM_PORTS × 64
+     - Operand of each port's receive head (``rx_msg[port].operand``)
+   * - ``rx_commit_i``
+     - ddb_group_engine
+     - NUM_PORTS
+     - Decision of a claimed flit, sampled at S2 of an early message only
+
+At S1 the engine registers a one-hot select of the early message's port, so
+at S2 the operand path is the link's head register, an and-or port select and
+the ALU into the S3 registers. The combine, the FADD parking and a parent's
+RELEASE result all use this operand in place of the event's. The commit bit
+reaches only the S3 enable flops and never the 64-bit data.
+
+An early message whose commit is low is killed. Its S3 performs no table
+write, and with no write the write register is not forwarded, so the next
+event on the group reads the table as it was before the killed message. It
+also emits no arrival decision, abort mark, up job, down job, fold job or
+stale, protocol or timeout pulse. Its up and down slots are returned at S3
+exactly as for an event that produced no output, and its fold reservations
+lapse because no job reaches the fold sequencer. The link keeps the flit and
+offers it again as an ordinary head once it is whole, or drops it and has it
+replayed when the CRC failed, so every message is applied exactly once. A
+corrupt header beat can name the wrong group or type. The engine then reads
+the wrong entry and the message is killed before it changes anything.
+
+Only EV_MSG events can be early, and the engine ignores the flag on any
+other kind.
 
 The port map is combinational. For an entry it gives the parent port of the
 current route (none for a root group), the child ports and whether the map
@@ -184,7 +240,8 @@ the grant until the job reaches the fold sequencer at S3. In S3 a job that
 does not complete its episode gives its completion entry back at once. When
 an FADD episode completes,
 its up or down reservation stays taken until the fold sequencer hands its
-output on, and is then returned.
+output on, and is then returned. A killed early message holds the
+reservations of its source until S3 and returns all of them there.
 
 Event scheduler
 ===============
@@ -244,6 +301,15 @@ children wait for the release.
 Because of the last hold a forced check can wait one more slot, so
 SCAN_GAP_MAX is SCAN_FORCE_CYCLES + 4 (68 cycles) and PRESCALE_MIN is taken
 from it.
+
+A head offered early is arbitrated, held and reserved like any head of its
+port, and the holds and the FADD reservations use the group and type of its
+header. The pop claims the flit. The scheduler then keeps the port out of
+arbitration until the decision cycle has passed, with one three-stage shift
+register per port, even though the link holds ``rx_valid`` low over the same
+cycles. The decision falls on a cycle without a grant, so the port can be
+granted again in the next slot and a port that streams early messages still
+gets every second slot.
 
 Release fan-out
 ===============
@@ -671,38 +737,60 @@ Latency
 -------
 
 The path of the latency target is a leaf, a mid hub, the root, a mid hub and
-a leaf. Each stage below is a budget for the design, and the sum is checked
-by the latency test.
+a leaf. The figures below are counted stage by stage from the RTL pipeline
+and are not measurements. Each assumes that the event is ready in a grant
+phase of an idle engine. An event that becomes ready in the other phase waits
+one cycle more. At a mid hub and at the root the header of a flit is offered
+in the cycle after its header beat arrives, which is two cycles before the
+last beat, so the event reaches S3 two cycles after the last beat.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 40 20
+   :widths: 34 44 10 12
 
    * - Segment
-     - Work
+     - Counted stages
      - Cycles
-   * - Leaf, last W beat to first transmitted beat
-     - Queue 1, grant and S0 1, S1 to S3 3, replay write 1, beat build 2
+     - Plan
+   * - Leaf, AXI W acceptance to first transmitted beat
+     - Arrival queue 1, grant and S0 1, S1 to S3 3, replay write 1, beat
+       build 2
+     - 8
      - 8
    * - Hop (four per path)
      - 3 beats after the first, 8 cycles of PHY
      - 11
-   * - Mid hub or root, last received beat to first transmitted beat (three
-       per path)
-     - Receive buffer 1, grant and S0 1, S1 to S3 3, replay or fan-out 1,
-       beat build 2
-     - 8
-   * - Leaf, last received beat to wake line
-     - Receive buffer 1, grant and S0 1, S1 to S3 3, member write 1
+     - 11
+   * - Mid hub, last received beat to first transmitted beat of the ARRIVE
+     - Early grant and S0 to S3 ending 2 after the last beat, replay write
+       1, beat build 2
+     - 5
+     - 5
+   * - Root, or mid hub on the way down, last received beat to first
+       transmitted beat of the RELEASE
+     - S3 2 after the last beat, fan-out queue 1, replay write 1, beat
+       build 2
      - 6
+     - 5
+   * - Leaf, last received beat to wake line
+     - S3 2 after the last beat, fan-out queue 1, member write 1
+     - 4
+     - 4
    * - Path
-     - 8 + 4 × 11 + 3 × 8 + 6
-     - 82
+     - 8 + 4 × 11 + 5 + 6 + 6 + 4
+     - 73
+     - 71
+
+The release path counts one cycle more than the plan allows at the root and
+at the mid hub, because a down job is written into the fan-out's job queue
+at S3 and reaches the child link in the next cycle, while an up job goes
+straight into the parent link's replay buffer.
 
 When every leaf completes in the same cycle, the four ARRIVEs at a mid hub
 and the four at the root queue for the engine, and the last of each waits
-three slots (6 cycles). That gives 94 cycles for the operators other than
-FADD.
+three slots (6 cycles). Each child port has its own receive store, so every
+one of them is still taken on its header. That gives 85 cycles for the
+operators other than FADD.
 
 The budget allows FADD 18 cycles at the leaf and 6 at each of the mid hub
 and the root on the way up. As built, the leaf's worst burst takes up to 27

@@ -41,8 +41,8 @@ obtained with ``rumur --threads 1``, which is how the times below were taken.
      - 177 s on 8 threads (see below)
      - no error
    * - ``engine.m``
-     - 2 groups, 3 members, 1 child, root hub
-     - 2,248
+     - 2 groups, 3 members, 1 child, root hub, early child messages
+     - 3,532
      - below 1 s
      - no error
    * - ``pair.m``
@@ -386,13 +386,33 @@ hub is a root, so the completing write is the release. The release writes the
 members in the same cycle, which is earlier than the fan-out can, so a member
 may arrive again in the next grant.
 
+A child ARRIVE may be granted as an early message that its link kills. The
+grant chooses the link's decision, and the pipeline reads it only at S2. A
+killed message still reads and combines, but S3 writes nothing and its write
+register is not forwarded. The child's flit comes again whole, so the child
+may be granted again from the cycle after the kill, and the reference table
+leaves the killed message out.
+
 The reference table applies each event at its grant, in grant order. At S3
 the written entry and the release decision must equal the reference, and the
 episode a member is counted in must be the reference's. A release must find
 every member of the group counted in the released episode and the child
-arrived. Two cover statements show that a member arrival is read in the cycle
-after a release was written (hit 132 times) and that read data is forwarded
-from the write register (hit 164 times).
+arrived.
+
+.. list-table:: Covers of engine.m
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Cover
+     - Hits
+   * - arrival read the cycle after a release was written
+     - 164
+   * - read data forwarded from the write register
+     - 228
+   * - killed message read forwarded from the write register
+     - 64
+   * - read after a killed message on the same group not forwarded
+     - 76
 
 Setting ``FORWARD`` to false fails after 6 cycles with ``table entry differs
 from the events applied in grant order``: members 0 and 1 of group 0 are
@@ -400,9 +420,18 @@ granted on cycles 0 and 2, the read of member 1 returns counter 3 in cycle 3
 while member 0's write of counter 2 lands in the same cycle, and member 1
 writes counter 2 in cycle 5, so member 0's arrival is lost.
 
+Setting ``KILL_GATES_FORWARD`` to false forwards from the write register of a
+killed message and fails after 6 cycles with the same error. The child of
+group 0 is granted in cycle 0 and killed, member 0 is granted in cycle 2 and
+takes counter 2 from the killed message's write register in cycle 3 instead
+of counter 3 from the table, so the child is counted although its flit comes
+again.
+
 The model leaves out timeout checks, commands, parent events, the up and down
 reservations (which never stall in the plan outside FADD), the hold on groups
-with fold work, and the operand and epoch fields.
+with fold work, and the operand and epoch fields. Early messages that commit
+behave as whole ones here, because the operand is not modelled, and a
+corrupt header is left out.
 
 Tests from the counterexamples
 ==============================
@@ -477,3 +506,9 @@ Tests from the counterexamples
      - Two members of one group granted on consecutive engine slots
      - counter decremented twice
      - counter decremented once
+   * - killed message (``early_kill``)
+     - A killed early child ARRIVE between two events on its group, then the
+       flit again whole
+     - the event after the kill sees the entry before it, and the child is
+       counted once
+     - child counted twice (model, ``KILL_GATES_FORWARD`` false)
