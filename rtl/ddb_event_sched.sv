@@ -147,12 +147,6 @@ module ddb_event_sched
   logic                                      grant_other;
   logic                                      grant;
 
-  // early heads claimed and not yet decided
-  logic       [RX_EARLY_LAG-1:0][NUM_PORTS-1:0] claim_q;
-  logic       [   NUM_PORTS-1:0]              claimed;
-  logic       [   NUM_PORTS-1:0]              undecided;
-  logic       [   NUM_PORTS-1:0]              rx_offered;
-
   function automatic event_t msg_event(logic [PORT_W-1:0] port, logic early, msg_t msg);
     event_t event_out;
     event_out = '0;
@@ -163,6 +157,12 @@ module ddb_event_sched
     event_out.msg = msg;
     return event_out;
   endfunction
+
+  // early heads claimed and not yet decided
+  logic [RX_EARLY_LAG-1:0][NUM_PORTS-1:0] claim_q;
+  logic [NUM_PORTS-1:0] claimed;
+  logic [NUM_PORTS-1:0] undecided;
+  logic [NUM_PORTS-1:0] rx_offered;
 
   // A port whose early head was popped is not offered again until its decision cycle is over.
   // The link holds the head back as well, and the decision cycle is never a grant slot.

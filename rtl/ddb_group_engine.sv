@@ -309,8 +309,7 @@ module ddb_group_engine
       s1_valid_q <= ev_valid_i;
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
-        s2_early_port_q <= (ev_i.kind == EV_MSG) && ev_i.early ?
-            NUM_PORTS'(1) << ev_i.port : '0;
+        s2_early_port_q <= (ev_i.kind == EV_MSG) && ev_i.early ? NUM_PORTS'(1) << ev_i.port : '0;
       end
       s3_valid_q <= s2_valid_q;
       // a killed message keeps only its reservations, which are returned at s3
@@ -437,6 +436,10 @@ module ddb_group_engine
   assign unused_engine = ^{sram_rdata[SRAM_W-1:ENTRY_W], s1_parent_valid, s1_children};
 
   // pipeline checks
+  logic s3_output;
+  assign s3_output = arr_dec_valid_o || mark_valid_o || up_valid_o || dj_valid_o || fold_valid_o ||
+      cmd_resp_valid_o || stale_o || proto_err_o || timeout_abort_o;
+
   `DDB_ASSERT(a_one_event_per_two_cycles, ev_valid_i |=> !ev_valid_i)
   `DDB_ASSERT(a_event_after_init, ev_valid_i |-> init_done_o)
   `DDB_ASSERT(a_event_held, ev_valid_i |=> ($stable(ev_i) && $stable(ev_up_i) && $stable(ev_dj_i)))
@@ -450,11 +453,9 @@ module ddb_group_engine
   `DDB_ASSERT(a_early_only_msg, (ev_valid_i && ev_i.early) |-> (ev_i.kind == EV_MSG))
   `DDB_ASSERT(a_early_port_onehot, $onehot0(s2_early_port_q))
   `DDB_ASSERT(a_killed_writes_nothing, s3_kill_q |-> !s3_write_q && !s1_forward)
-  `DDB_ASSERT(a_killed_emits_nothing, s3_kill_q |-> !(arr_dec_valid_o || mark_valid_o || up_valid_o ||
-                                                    dj_valid_o || fold_valid_o || cmd_resp_valid_o ||
-                                                    stale_o || proto_err_o || timeout_abort_o))
-  `DDB_ASSERT(a_killed_returns_slots, s3_kill_q |-> (retire_up_o == s3_resv_up_q) &&
-                                                    (retire_dj_o == s3_resv_dj_q))
+  `DDB_ASSERT(a_killed_emits_nothing, s3_kill_q |-> !s3_output)
+  `DDB_ASSERT(a_killed_returns_slots,
+              s3_kill_q |-> (retire_up_o == s3_resv_up_q) && (retire_dj_o == s3_resv_dj_q))
   `DDB_ASSERT(a_one_output_per_event, s3_valid_q |-> $onehot0({s3_arr_q, s3_cmd_q, s3_stale_q,
                                                                s3_proto_q}))
   `DDB_ASSERT_KNOWN(a_known_valids, {arr_dec_valid_o, mark_valid_o, up_valid_o, dj_valid_o,
