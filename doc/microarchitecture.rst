@@ -751,7 +751,7 @@ last beat, so the event reaches S3 two cycles after the last beat.
    * - Segment
      - Counted stages
      - Cycles
-     - Plan
+     - Budget
    * - Leaf, AXI W acceptance to first transmitted beat
      - Arrival queue 1, grant and S0 1, S1 to S3 3, replay write 1, beat
        build 2
@@ -781,8 +781,8 @@ last beat, so the event reaches S3 two cycles after the last beat.
      - 73
      - 71
 
-The release path counts one cycle more than the plan allows at the root and
-at the mid hub, because a down job is written into the fan-out's job queue
+The release path counts one cycle more than its budget at the root and at
+the mid hub, because a down job is written into the fan-out's job queue
 at S3 and reaches the child link in the next cycle, while an up job goes
 straight into the parent link's replay buffer.
 
