@@ -36,6 +36,7 @@ module ddb_release_fanout
   logic [JOB_PTR_W-1:0] tail_q;
   logic [DJ_FREE_W-1:0] count_q;
   logic written_q;
+  logic sent_q;
 
   down_job_t head;
   logic head_valid;
@@ -43,13 +44,19 @@ module ddb_release_fanout
   logic members_ready;
   logic abort_held;
   logic pop;
-  msg_t head_msg;
+  logic bypass;
+  msg_t flit_msg;
 
   assign head = jobs[head_q];
   assign head_valid = count_q != '0;
 
+  // A release that finds the queue empty sends its child flits in the cycle it arrives, and
+  // only its member write waits at the head. Aborts always go through the head for the fold hold.
+  assign bypass = dj_valid_i && (count_q == '0) && (dj_i.kind == DJ_RELEASE) &&
+      (&(child_tx_ready_i | ~dj_i.child_ports));
+
   // a link that is not in child_ports never holds a job back
-  assign children_ready = &(child_tx_ready_i | ~head.child_ports);
+  assign children_ready = sent_q || (&(child_tx_ready_i | ~head.child_ports));
   // An abort reaches the members only once the fold sequencer holds no work of the group, so
   // that no late partial of the aborted episode lands in a row that a member's next episode uses.
   assign fold_group_o = head.group;
@@ -86,6 +93,7 @@ module ddb_release_fanout
       tail_q <= '0;
       count_q <= '0;
       written_q <= 1'b0;
+      sent_q <= 1'b0;
     end else begin
       if (dj_valid_i) begin
         tail_q <= next_ptr(tail_q);
@@ -95,10 +103,11 @@ module ddb_release_fanout
         head_q <= next_ptr(head_q);
       end
 
-      count_q   <= count_q + DJ_FREE_W'(dj_valid_i) - DJ_FREE_W'(pop);
+      count_q <= count_q + DJ_FREE_W'(dj_valid_i) - DJ_FREE_W'(pop);
 
       // the member write is issued once, and children may hold the job after it
       written_q <= (written_q || (rel_valid_o && rel_ready_i)) && !pop;
+      sent_q <= bypass || (sent_q && !pop);
     end
   end
 
@@ -117,21 +126,28 @@ module ddb_release_fanout
 
   assign rel_valid_o = head_valid && head.local_members && !written_q && !abort_held;
 
-  // child flits
-  always_comb begin
-    head_msg = '0;
-    head_msg.ftype = (head.kind == DJ_RELEASE) ? FLIT_RELEASE : FLIT_ABORT;
-    head_msg.group = FLIT_GROUP_W'(head.group);
-    head_msg.sense = head.sense;
-    head_msg.epoch = head.epoch;
-    head_msg.op = head.op;
-    head_msg.operand = head.result;
-  end
+  // outcome, members and ports are not part of the flit
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic msg_t job_msg(down_job_t job);
+    msg_t msg;
+    msg = '0;
+    msg.ftype = (job.kind == DJ_RELEASE) ? FLIT_RELEASE : FLIT_ABORT;
+    msg.group = FLIT_GROUP_W'(job.group);
+    msg.sense = job.sense;
+    msg.epoch = job.epoch;
+    msg.op = job.op;
+    msg.operand = job.result;
+    return msg;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // child flits, from the arriving job on a bypass and from the head otherwise
+  assign flit_msg = bypass ? job_msg(dj_i) : job_msg(head);
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_CHILDREN; p++) begin
-      child_tx_valid_o[p] = pop && head.child_ports[p];
-      child_tx_msg_o[p]   = head_msg;
+      child_tx_valid_o[p] = bypass ? dj_i.child_ports[p] : (pop && !sent_q && head.child_ports[p]);
+      child_tx_msg_o[p]   = flit_msg;
     end
   end
 
@@ -150,6 +166,8 @@ module ddb_release_fanout
   `DDB_ASSERT(a_release_outcome, head_release |-> head.outcome == OUT_RELEASED)
   `DDB_ASSERT(a_abort_outcome, head_abort |-> head_outcome_abort)
   `DDB_ASSERT(a_written_head, written_q |-> head_valid)
+  `DDB_ASSERT(a_sent_head, sent_q |-> head_valid && (head.kind == DJ_RELEASE))
+  `DDB_ASSERT(a_bypass_alone, bypass |-> !pop)
   `DDB_ASSERT(a_rel_held, rel_valid_o && !rel_ready_i |=> rel_valid_o && $stable(rel_o))
   `DDB_ASSERT(a_abort_after_fold, rel_valid_o && head_abort |-> !fold_busy_i)
   `DDB_ASSERT_KNOWN(a_known_valid, {rel_valid_o, child_tx_valid_o})
