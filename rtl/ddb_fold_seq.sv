@@ -59,10 +59,12 @@ module ddb_fold_seq
   localparam int unsigned WRITES = 4;
   localparam int unsigned WRITE_W = 2;
   localparam int unsigned WRITE_COUNT_W = 3;
-  // candidates for the decision: the node leaving the adder next, the queue, the new job
+  // candidates for the decision: the node in the adder, the node leaving it, the queue, the new job
   localparam int unsigned CAND_CHAIN = 0;
-  localparam int unsigned CAND_JOB = FOLD_ITEMS + 1;
-  localparam int unsigned CANDS = FOLD_ITEMS + 2;
+  localparam int unsigned CAND_SPILL = 1;
+  localparam int unsigned CAND_POOL = 2;
+  localparam int unsigned CAND_JOB = FOLD_ITEMS + 2;
+  localparam int unsigned CANDS = FOLD_ITEMS + 3;
   localparam int unsigned CAND_W = $clog2(CANDS);
 
   typedef enum logic [1:0] {
@@ -302,13 +304,17 @@ module ddb_fold_seq
   logic       [ CANDS-1:0][LEVEL_W-1:0] cand_level;
   logic                                 cand_any;
   logic       [CAND_W-1:0]              cand_pick;
+  logic                                 flight2_spill;
 
   always_comb begin
     cand_valid[CAND_CHAIN] = flight1_q.member && !cancelled(flight1_q.group);
-    cand_item[CAND_CHAIN]  = flight1_q.item;
+    cand_item[CAND_CHAIN] = flight1_q.item;
+    cand_valid[CAND_SPILL] = flight2_spill;
+    cand_item[CAND_SPILL] = flight2_q.item;
+    cand_item[CAND_SPILL].value = sum;
     for (int i = 0; i < FOLD_ITEMS; i++) begin
-      cand_valid[1+i] = pool_valid_q[i] && !cancelled(pool_q[i].tag.group);
-      cand_item[1+i]  = pool_q[i];
+      cand_valid[CAND_POOL+i] = pool_valid_q[i] && !cancelled(pool_q[i].tag.group);
+      cand_item[CAND_POOL+i]  = pool_q[i];
     end
     cand_valid[CAND_JOB] = job_valid_i && job_i.count;
     cand_item[CAND_JOB]  = job_item;
@@ -317,12 +323,12 @@ module ddb_fold_seq
     end
   end
 
-  // nearest the root first, then the adder's node, the queue and the new job in that order
+  // lowest level first, then the adder's node, the queue and the new job in that order
   always_comb begin
     cand_any  = 1'b0;
     cand_pick = '0;
     for (int c = CANDS - 1; c >= 0; c--) begin
-      if (cand_valid[c] && (!cand_any || (cand_level[c] >= cand_level[cand_pick]))) begin
+      if (cand_valid[c] && (!cand_any || (cand_level[c] <= cand_level[cand_pick]))) begin
         cand_any  = 1'b1;
         cand_pick = CAND_W'(c);
       end
@@ -455,9 +461,6 @@ module ddb_fold_seq
     end
   end
 
-  // a node from the adder that the decision did not take goes to the queue
-  logic flight2_spill;
-
   assign flight2_spill = flight2_q.member && !cancelled(flight2_q.group);
   assign top_sum_valid = flight2_q.top && !cancelled(flight2_q.group);
 
@@ -472,7 +475,8 @@ module ddb_fold_seq
   always_comb begin
     push_count = '0;
     push_item  = '0;
-    if (flight2_spill) begin
+    // a node from the adder that the decision did not take goes to the queue
+    if (flight2_spill && !(decide_go && (cand_pick == CAND_W'(CAND_SPILL)))) begin
       push_item[0] = flight2_q.item;
       push_item[0].value = sum;
       push_count = 2'd1;
@@ -482,7 +486,7 @@ module ddb_fold_seq
       push_count = push_count + 2'd1;
     end
     for (int i = 0; i < FOLD_ITEMS; i++) begin
-      pool_pop[i] = (decide_go && (cand_pick == CAND_W'(1 + i))) ||
+      pool_pop[i] = (decide_go && (cand_pick == CAND_W'(CAND_POOL + i))) ||
           (pool_valid_q[i] && cancelled(pool_q[i].tag.group));
     end
   end

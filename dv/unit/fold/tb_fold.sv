@@ -93,6 +93,8 @@ module tb_fold;
     longint unsigned last_cycle;
     bit last_child;
     int latency;
+    int mark;
+    longint unsigned mark_cycle;
   endclass
 
   episode_c open_episodes[$];
@@ -350,6 +352,7 @@ module tb_fold;
     e.next = 0;
     e.cancel_at = -1;
     e.hold_at = -1;
+    e.mark = -1;
     open_episodes.push_back(e);
     all_episodes.push_back(e);
     members_taken |= vector.mask;
@@ -386,6 +389,7 @@ module tb_fold;
     vector = cases[e.case_index];
     source = e.inputs[e.next];
     last = e.next == e.inputs.size() - 1;
+    if (e.next == e.mark) e.mark_cycle = cycle;
     e.next++;
     if (source < 0 && !last) begin
       return;
@@ -619,7 +623,11 @@ module tb_fold;
   // the worst burst: the last eight arrivals each the last of its block of eight
   task automatic test_burst();
     int quiet_worst;
+    int held_worst;
+    int span_worst;
     quiet_worst = 0;
+    held_worst  = 0;
+    span_worst  = 0;
     for (int round = 0; round < 12; round++) begin
       int order[$];
       int last[$];
@@ -641,10 +649,18 @@ module tb_fold;
       table_pressure = (round % 2) ? 95 : 0;
       e = open_episode(index, free_group(), order);
       e.hold_at = order.size() - 8;
+      e.mark = order.size() - 8;
       job_gap = 2;
       settle(e);
       e.hold_at = -1;
       run_until_idle();
+      // cycles the work-item reservation held the engine during the eight arrivals
+      if (int'(e.last_cycle - e.mark_cycle) - 14 > held_worst) begin
+        held_worst = int'(e.last_cycle - e.mark_cycle) - 14;
+      end
+      if (int'(e.last_cycle - e.mark_cycle) + e.latency > span_worst) begin
+        span_worst = int'(e.last_cycle - e.mark_cycle) + e.latency;
+      end
       if (e.latency > MEMBER_LAST_BOUND) begin
         fail($sformatf("burst finished %0d cycles after the last member, bound %0d", e.latency,
                        MEMBER_LAST_BOUND));
@@ -652,6 +668,9 @@ module tb_fold;
       if (table_pressure == 0 && e.latency > quiet_worst) quiet_worst = e.latency;
     end
     $display("worst burst without table refusals: %0d cycles after the last member", quiet_worst);
+    $display("engine held up to %0d cycles by the work-item reservation during the burst",
+             held_worst);
+    $display("worst burst: %0d cycles after the first of the eight arrivals", span_worst);
 
     // last input a child, with and without local members
     for (int round = 0; round < 12; round++) begin
