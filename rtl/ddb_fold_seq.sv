@@ -57,7 +57,6 @@ module ddb_fold_seq
   localparam int unsigned LEVEL_W = FOLD_LEVEL_W;
   localparam logic [LEVEL_W-1:0] LEVEL_DONE = LEVEL_W'(LEVELS);
   localparam int unsigned WRITES = 4;
-  localparam int unsigned WRITE_W = 2;
   localparam int unsigned WRITE_COUNT_W = 3;
   // candidates for the decision: the node in the adder, the node leaving it, the queue, the new job
   localparam int unsigned CAND_CHAIN = 0;
@@ -86,6 +85,7 @@ module ddb_fold_seq
   typedef struct packed {
     logic [MEMBER_W-1:0] row;
     fold_tag_t           tag;
+    logic [LEVEL_W-1:0]  level;
     logic [FP_W-1:0]     value;
   } write_t;
 
@@ -164,7 +164,6 @@ module ddb_fold_seq
 
   // state
   logic       [  NUM_MEMBERS-1:0]               row_valid;
-  logic       [  NUM_MEMBERS-1:0][ LEVEL_W-1:0] row_level;
   logic       [   FOLD_ITEMS-1:0]               pool_valid_q;
   fold_item_t [   FOLD_ITEMS-1:0]               pool_q;
   step_t                                        step_q;
@@ -176,9 +175,9 @@ module ddb_fold_seq
   logic       [       WRITES-1:0]               write_pending_q;
   logic       [       WRITES-1:0]               write_early_q;
   write_t     [       WRITES-1:0]               write_q;
-  logic       [      WRITE_W-1:0]               write_head_q;
-  logic       [WRITE_COUNT_W-1:0]               write_count_q;
-  logic                                         write_pop;
+  logic       [WRITE_COUNT_W-1:0]               write_count;
+  logic       [       WRITES-1:0]               write_sel;
+  logic                                         write_fire;
 
   // completions and the top tree
   fold_tag_t                                    lookup_tag;
@@ -230,7 +229,7 @@ module ddb_fold_seq
   fold_row_t                row_data;
   logic                     step_live;
   logic      [    FP_W-1:0] own_value;
-  logic                     tag_ok;
+  logic                     node_ok;
   logic                     check_add;
   logic                     check_claim;
   logic                     fetch_done;
@@ -240,22 +239,21 @@ module ddb_fold_seq
   always_comb begin
     row_data = rd_data_i;
     for (int i = 0; i < WRITES; i++) begin
-      logic [WRITE_W-1:0] index;
-      index = write_head_q + WRITE_W'(i);
-      if ((WRITE_COUNT_W'(i) < write_count_q) && write_valid_q[index] &&
-          (write_q[index].row == step_q.row)) begin
-        row_data.tag   = write_q[index].tag;
-        row_data.value = write_pending_q[index] ? sum : write_q[index].value;
+      if (write_valid_q[i] && (write_q[i].row == step_q.row)) begin
+        row_data.tag   = write_q[i].tag;
+        row_data.level = write_q[i].level;
+        row_data.value = write_pending_q[i] ? sum : write_q[i].value;
       end
     end
   end
 
   assign step_live = (step_q.kind != STEP_NONE) && !cancelled(step_q.item.tag.group);
   assign own_value = step_q.pending ? sum : step_q.item.value;
-  assign tag_ok = row_data.tag == step_q.item.tag;
-  assign check_add = step_live && (step_q.kind == STEP_CHECK) && tag_ok;
-  assign check_claim = step_live && (step_q.kind == STEP_CHECK) && !tag_ok;
-  assign fetch_done = step_live && (step_q.kind == STEP_FETCH);
+  // the row must hold exactly the sibling node of this episode (DR-24)
+  assign node_ok = (row_data.tag == step_q.item.tag) && (row_data.level == step_q.level);
+  assign check_add = step_live && (step_q.kind == STEP_CHECK) && node_ok;
+  assign check_claim = step_live && (step_q.kind == STEP_CHECK) && !node_ok;
+  assign fetch_done = step_live && (step_q.kind == STEP_FETCH) && (row_data.level == LEVEL_DONE);
   // the node is the right half of its parent when the member's bit at that level is set
   assign own_right = ((step_q.item.member >> step_q.level) & MEMBER_W'(1)) != '0;
   assign merged_home = own_right ? step_q.row : step_q.item.home;
@@ -270,8 +268,7 @@ module ddb_fold_seq
 
   assign merged_level = target(step_q.item.present, step_q.level + 1'b1);
   assign merged_row = sibling(step_q.item.member, step_q.item.reps, merged_level);
-  assign chain_claim = check_add && (merged_level != LEVEL_DONE) &&
-      !(row_valid[merged_row] && (row_level[merged_row] == merged_level));
+  assign chain_claim = check_add && (merged_level != LEVEL_DONE) && !row_valid[merged_row];
   assign stage_claim = check_claim || chain_claim;
   assign stage_row = check_claim ? step_q.item.home : merged_home;
   assign stage_level = check_claim ? step_q.level : merged_level;
@@ -336,27 +333,20 @@ module ddb_fold_seq
   end
 
   // local sums that a finished node left in its row before the completion came
-  logic [  FOLD_DONE-1:0] fetch_ready;
-  logic [     DONE_W-1:0] fetch_pick;
-  logic                   fetch_any;
+  logic [FOLD_DONE-1:0] fetch_ready;
+  logic [   DONE_W-1:0] fetch_pick;
+  logic                 fetch_any;
 
-  logic                   alloc_fetch;
-  logic [NUM_MEMBERS-1:0] row_done;
-
-  always_comb begin
-    for (int r = 0; r < NUM_MEMBERS; r++) begin
-      row_done[r] = row_valid[r] && (row_level[r] == LEVEL_DONE);
-    end
-  end
+  logic                 alloc_fetch;
 
   // the local sum of a completion can be read in the cycle the completion comes
-  assign alloc_fetch = job_valid_i && job_i.complete && (|job_i.member_mask) && row_done[job_home];
+  assign alloc_fetch = job_valid_i && job_i.complete && (|job_i.member_mask) && row_valid[job_home];
 
   always_comb begin
     fetch_any  = alloc_fetch;
     fetch_pick = alloc_index;
     for (int e = FOLD_DONE - 1; e >= 0; e--) begin
-      fetch_ready[e] = done_wait[e] && !cancelled(done_group_o[e]) && row_done[done_home[e]];
+      fetch_ready[e] = done_wait[e] && !cancelled(done_group_o[e]) && row_valid[done_home[e]];
       if (fetch_ready[e] && !alloc_fetch) begin
         fetch_any  = 1'b1;
         fetch_pick = DONE_W'(e);
@@ -371,7 +361,6 @@ module ddb_fold_seq
   logic       [MEMBER_W-1:0] pick_row;
   logic                      pick_done;
   logic                      row_seen;
-  logic       [ LEVEL_W-1:0] row_seen_level;
   logic                      pick_match;
   logic                      pick_deliver;
   logic                      write_room;
@@ -390,10 +379,8 @@ module ddb_fold_seq
   // a claim in the check stage is seen here in the same cycle
   always_comb begin
     row_seen = row_valid[pick_row];
-    row_seen_level = row_level[pick_row];
     if (stage_claim && (stage_row == pick_row)) begin
       row_seen = 1'b1;
-      row_seen_level = stage_level;
     end
   end
 
@@ -402,12 +389,13 @@ module ddb_fold_seq
 
   assign pick_blocked = chain_claim && (merged_home == pick_row);
 
-  assign pick_match = !pick_done && row_seen && (row_seen_level == pick_level);
+  assign pick_match = !pick_done && row_seen;
   assign lookup_tag = pick.tag;
   assign pick_deliver = pick_done && lookup_hit;
 
   // room for this decision's write and for a claim in the check stage next cycle
-  assign write_room = 32'(write_count_q) - 32'(write_pop) + 32'(stage_claim) + 1 <= WRITES;
+  assign write_count = WRITE_COUNT_W'($countones(write_valid_q));
+  assign write_room = 32'(write_count) - 32'(write_fire) + 32'(stage_claim) + 1 <= WRITES;
 
   assign decide_check = cand_any && !fetch_any && !pick_blocked && pick_match && write_room &&
       !inhibit;
@@ -543,42 +531,73 @@ module ddb_fold_seq
     write_push[0] = stage_claim;
     write_in[0].row = stage_row;
     write_in[0].tag = step_q.item.tag;
+    write_in[0].level = stage_level;
     write_in[0].value = own_value;
     write_push[1] = decide_claim;
     write_in_pending = {!pick_known, chain_claim};
     write_in[1].row = pick.home;
     write_in[1].tag = pick.tag;
+    write_in[1].level = pick_level;
     write_in[1].value = pick.value;
   end
 
-  assign write_head = write_q[write_head_q];
-  assign fold_wr_valid_o = (write_count_q != '0) && write_valid_q[write_head_q] &&
-      !write_pending_q[write_head_q];
-  assign fold_wr_member_o = write_head.row;
-  assign fold_wr_data_o = {
-    {(DATA_W - FP_W - $bits(fold_tag_t)) {1'b0}}, write_head.tag, write_head.value
-  };
+  // A row has at most one queued write, because a newer claim of the row makes the older write
+  // useless. Forwarding to the check stage then needs no age order.
+  logic [       1:0][WRITES-1:0] write_slot;
+  logic [WRITES-1:0]             write_drop;
+  logic [WRITES-1:0]             write_ready;
 
-  // A write of an aborted group is dropped at once, because its row may be taken by another
-  // episode as soon as the abort reaches the members.
-  assign write_pop = (write_count_q != '0) &&
-      (!write_valid_q[write_head_q] || (fold_wr_valid_o && fold_wr_ready_i));
-
-  logic [WRITE_W-1:0] write_tail;
-  logic [WRITE_W-1:0] write_tail_second;
-
-  assign write_tail = write_head_q + WRITE_W'(write_count_q);
-  assign write_tail_second = write_tail + WRITE_W'(write_push[0]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_head_q  <= '0;
-      write_count_q <= '0;
-    end else begin
-      write_head_q <= write_head_q + WRITE_W'(write_pop);
-      write_count_q <= write_count_q + WRITE_COUNT_W'(write_push[0]) +
-          WRITE_COUNT_W'(write_push[1]) - WRITE_COUNT_W'(write_pop);
+  always_comb begin
+    logic [WRITES-1:0] taken;
+    taken = write_valid_q & ~(write_sel &{WRITES{write_fire}});
+    write_slot = '0;
+    for (int p = 0; p < 2; p++) begin
+      for (int i = WRITES - 1; i >= 0; i--) begin
+        if (!taken[i]) begin
+          write_slot[p] = '0;
+          write_slot[p][i] = 1'b1;
+        end
+      end
+      if (write_push[p]) begin
+        taken = taken | write_slot[p];
+      end else begin
+        write_slot[p] = '0;
+      end
     end
+    for (int i = 0; i < WRITES; i++) begin
+      write_drop[i] = cancelled(write_q[i].tag.group) ||
+          (write_push[0] && (write_q[i].row == write_in[0].row)) ||
+          (write_push[1] && (write_q[i].row == write_in[1].row));
+    end
+  end
+
+  // lowest filled slot first
+  always_comb begin
+    write_ready = write_valid_q & ~write_pending_q;
+    write_sel   = '0;
+    for (int i = WRITES - 1; i >= 0; i--) begin
+      if (write_ready[i]) begin
+        write_sel = '0;
+        write_sel[i] = 1'b1;
+      end
+    end
+    write_head = '0;
+    for (int i = 0; i < WRITES; i++) begin
+      if (write_sel[i]) write_head = write_head | write_q[i];
+    end
+  end
+
+  assign fold_wr_valid_o = |write_ready;
+  assign fold_wr_member_o = write_head.row;
+  assign write_fire = fold_wr_valid_o && fold_wr_ready_i;
+
+  always_comb begin
+    fold_row_t row;
+    row = '0;
+    row.tag = write_head.tag;
+    row.level = write_head.level;
+    row.value = write_head.value;
+    fold_wr_data_o = row;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -588,24 +607,22 @@ module ddb_fold_seq
       write_early_q   <= '0;
     end else begin
       // a claim from the check stage gets its sum two cycles later, one from the decision one
-      write_early_q <= '0;
       for (int i = 0; i < WRITES; i++) begin
+        write_early_q[i] <= write_slot[0][i] && write_in_pending[0];
         if (write_pending_q[i] && !write_early_q[i] && sum_valid) begin
           write_pending_q[i] <= 1'b0;
         end
-        if (cancelled(write_q[i].tag.group)) begin
-          write_valid_q[i] <= 1'b0;
-        end
-        if (write_pop && (write_head_q == WRITE_W'(i))) begin
+        // A write of an aborted group is dropped at once, because its row may be taken by
+        // another episode as soon as the abort reaches the members.
+        if (write_drop[i] || (write_fire && write_sel[i])) begin
           write_valid_q[i]   <= 1'b0;
           write_pending_q[i] <= 1'b0;
         end
-        if (write_push[0] && (write_tail == WRITE_W'(i))) begin
+        if (write_slot[0][i]) begin
           write_valid_q[i]   <= 1'b1;
           write_pending_q[i] <= write_in_pending[0];
-          write_early_q[i]   <= write_in_pending[0];
         end
-        if (write_push[1] && (write_tail_second == WRITE_W'(i))) begin
+        if (write_slot[1][i]) begin
           write_valid_q[i]   <= 1'b1;
           write_pending_q[i] <= write_in_pending[1];
         end
@@ -618,15 +635,11 @@ module ddb_fold_seq
       if (write_pending_q[i] && !write_early_q[i] && sum_valid) begin
         write_q[i].value <= sum;
       end
-      if (write_push[0] && (write_tail == WRITE_W'(i))) begin
-        write_q[i].row   <= write_in[0].row;
-        write_q[i].tag   <= write_in[0].tag;
-        write_q[i].value <= write_in[0].value;
+      if (write_slot[0][i]) begin
+        write_q[i] <= write_in[0];
       end
-      if (write_push[1] && (write_tail_second == WRITE_W'(i))) begin
-        write_q[i].row   <= write_in[1].row;
-        write_q[i].tag   <= write_in[1].tag;
-        write_q[i].value <= write_in[1].value;
+      if (write_slot[1][i]) begin
+        write_q[i] <= write_in[1];
       end
     end
   end
@@ -634,19 +647,11 @@ module ddb_fold_seq
   // valid bit and node level per row
   logic [NUM_MEMBERS-1:0] row_set;
   logic [NUM_MEMBERS-1:0] row_clear;
-  logic [NUM_MEMBERS-1:0][LEVEL_W-1:0] row_set_level;
 
   always_comb begin
     for (int r = 0; r < NUM_MEMBERS; r++) begin
-      row_set[r] = 1'b0;
-      row_set_level[r] = pick_level;
-      if (decide_claim && (pick.home == MEMBER_W'(r))) begin
-        row_set[r] = 1'b1;
-      end
-      if (stage_claim && (stage_row == MEMBER_W'(r))) begin
-        row_set[r] = 1'b1;
-        row_set_level[r] = stage_level;
-      end
+      row_set[r] = (decide_claim && (pick.home == MEMBER_W'(r))) ||
+          (stage_claim && (stage_row == MEMBER_W'(r)));
       // a new arrival of the member means any partial still in its row is from an old episode
       row_clear[r] = (clear_valid_i && clear_members_i[r]) ||
           (cand_valid[CAND_JOB] && (job_i.member == MEMBER_W'(r))) ||
@@ -666,8 +671,7 @@ module ddb_fold_seq
         .clk_o    (row_clk)
     );
 
-    logic               valid_q;
-    logic [LEVEL_W-1:0] level_q;
+    logic valid_q;
 
     always_ff @(posedge row_clk or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -677,12 +681,7 @@ module ddb_fold_seq
       end
     end
 
-    always_ff @(posedge row_clk) begin
-      level_q <= row_set_level[r];
-    end
-
     assign row_valid[r] = valid_q;
-    assign row_level[r] = level_q;
   end
 
   // pipeline
@@ -784,16 +783,17 @@ module ddb_fold_seq
   `DDB_ASSERT(a_job_cancel, !(job_valid_i && cancel_valid_i))
   `DDB_ASSERT(a_job_room, job_valid_i && job_i.count |-> held < FOLD_ITEM_FREE_W'(FOLD_ITEMS))
   `DDB_ASSERT(a_pool_room, 32'(push_count) <= FOLD_ITEMS - $countones(pool_valid_q))
-  `DDB_ASSERT(a_write_room, 32'(write_count_q) <= WRITES)
+  `DDB_ASSERT(a_write_room, 32'($countones(write_push)
+              ) <= WRITES - 32'(write_count) + 32'(write_fire))
+  `DDB_ASSERT(a_write_one_per_row,
+              write_push[0] && write_push[1] |-> write_in[0].row != write_in[1].row)
   `DDB_ASSERT(a_pending_fill, (|(write_pending_q & ~write_early_q)) |-> sum_valid)
   `DDB_ASSERT(a_one_pending_fill, $countones(write_pending_q & ~write_early_q) <= 1)
   `DDB_ASSERT(a_step_pending_sum, (step_q.kind != STEP_NONE) && step_q.pending |-> sum_valid)
   `DDB_ASSERT(a_spill_sum, flight2_q.member || flight2_q.top |-> sum_valid)
   `DDB_ASSERT(a_one_set_per_row, !(decide_claim && stage_claim && (pick.home == stage_row)))
   `DDB_ASSERT(a_fetch_tag, fetch_done |-> row_data.tag.group == step_q.item.tag.group)
-  `DDB_ASSERT(
-      a_claim_free_row,
-      decide_claim |-> !row_valid[pick.home] || row_clear[pick.home] || (row_level[pick.home] != pick_level))
+  `DDB_ASSERT(a_claim_free_row, decide_claim |-> !row_valid[pick.home] || row_clear[pick.home])
   `DDB_ASSERT_KNOWN(a_known_ports, {fold_rd_valid_o, fold_wr_valid_o, up_valid_o, dj_valid_o})
 
 endmodule

@@ -511,9 +511,10 @@ package ddb_pkg;
 
   // fold row of the result and fold table
   typedef struct packed {
-    logic [DATA_W-FP_W-$bits(fold_tag_t)-1:0] unused;
-    fold_tag_t                                tag;
-    logic [FP_W-1:0]                          value;
+    logic [DATA_W-FP_W-FOLD_LEVEL_W-$bits(fold_tag_t)-1:0] unused;
+    fold_tag_t                                             tag;
+    logic [FOLD_LEVEL_W-1:0]                               level;
+    logic [FP_W-1:0]                                       value;
   } fold_row_t;
 
   // one-cycle write of the results of an episode into the member registers
