@@ -94,7 +94,7 @@ module ddb_fold_seq
     logic               top;
     fold_item_t         item;
     logic [DONE_W-1:0]  index;
-    logic [2:0]         slot;
+    logic               right;
     logic [GROUP_W-1:0] group;
   } flight_t;
 
@@ -196,7 +196,7 @@ module ddb_fold_seq
   logic       [         FP_W-1:0]               top_b;
   logic                                         top_take;
   logic       [       DONE_W-1:0]               top_index;
-  logic       [              2:0]               top_slot;
+  logic                                         top_right;
   logic                                         top_sum_valid;
 
   // adder
@@ -444,7 +444,7 @@ module ddb_fold_seq
     end else if (top_take) begin
       flight1_d.top   = 1'b1;
       flight1_d.index = top_index;
-      flight1_d.slot  = top_slot;
+      flight1_d.right = top_right;
       flight1_d.group = done_group_o[top_index];
     end
   end
@@ -723,10 +723,10 @@ module ddb_fold_seq
       .add_b_o       (top_b),
       .add_take_i    (top_take),
       .add_index_o   (top_index),
-      .add_slot_o    (top_slot),
+      .add_right_o   (top_right),
       .sum_valid_i   (top_sum_valid),
       .sum_index_i   (flight2_q.index),
-      .sum_slot_i    (flight2_q.slot),
+      .sum_right_i   (flight2_q.right),
       .sum_i         (sum),
       .cancel_valid_i(cancel_valid_i),
       .cancel_group_i(cancel_group_i),

@@ -39,10 +39,10 @@ module ddb_fold_top
     output logic [  FP_W-1:0] add_b_o,
     input  logic              add_take_i,
     output logic [DONE_W-1:0] add_index_o,
-    output logic [       2:0] add_slot_o,
+    output logic              add_right_o,
     input  logic              sum_valid_i,
     input  logic [DONE_W-1:0] sum_index_i,
-    input  logic [       2:0] sum_slot_i,
+    input  logic              sum_right_i,
     input  logic [  FP_W-1:0] sum_i,
 
     // abort of a group
@@ -64,16 +64,8 @@ module ddb_fold_top
     output logic      retire_dj_o
 );
 
-  localparam int unsigned SLOTS = NUM_CHILDREN + 1;
   localparam int unsigned EXP_W = 8;
   localparam int unsigned FRAC_W = 23;
-
-  // slots of the top tree: the local sum, then the child partials in port order
-  localparam logic [2:0] SLOT_LOCAL = 3'd0;
-  localparam logic [2:0] SLOT_C0 = 3'd1;
-  localparam logic [2:0] SLOT_C1 = 3'd2;
-  localparam logic [2:0] SLOT_C2 = 3'd3;
-  localparam logic [2:0] SLOT_C3 = 3'd4;
 
   typedef struct packed {
     fold_tag_t               tag;
@@ -83,17 +75,35 @@ module ddb_fold_top
     logic [MEMBER_W-1:0]     home;
   } entry_t;
 
-  logic   [FOLD_DONE-1:0]                      valid_q;
-  entry_t [FOLD_DONE-1:0]                      entry_q;
-  logic   [FOLD_DONE-1:0][SLOTS-1:0]           present_q;
-  logic   [FOLD_DONE-1:0][SLOTS-1:0]           ready_q;
-  logic   [FOLD_DONE-1:0][SLOTS-1:0][FP_W-1:0] value_q;
-  logic   [FOLD_DONE-1:0]                      local_q;
-  logic   [FOLD_DONE-1:0]                      fetch_q;
+  // adds still to issue and operands still to come for ((L + C0) + (C1 + C2)) + C3
+  typedef struct packed {
+    logic local_wait;
+    logic left_add;
+    logic right_add;
+    logic join_add;
+    logic last_add;
+    logic left_busy;
+    logic right_busy;
+    logic left_any;
+    logic last_any;
+    logic result_left;
+    logic result_c3;
+  } plan_t;
 
-  logic   [FOLD_DONE-1:0]                      cancel_hit;
-  logic   [FOLD_DONE-1:0]                      free_now;
-  logic                                        alloc_any;
+  logic   [FOLD_DONE-1:0]           valid_q;
+  entry_t [FOLD_DONE-1:0]           entry_q;
+  plan_t  [FOLD_DONE-1:0]           plan_q;
+  logic   [FOLD_DONE-1:0]           fetch_q;
+  // the left value holds L, then L + C0, the join and the result; the right value C1 + C2
+  logic   [FOLD_DONE-1:0][FP_W-1:0] left_q;
+  logic   [FOLD_DONE-1:0][FP_W-1:0] right_q;
+  logic   [FOLD_DONE-1:0][FP_W-1:0] c0_q;
+  logic   [FOLD_DONE-1:0][FP_W-1:0] c2_q;
+  logic   [FOLD_DONE-1:0][FP_W-1:0] c3_q;
+
+  logic   [FOLD_DONE-1:0]           cancel_hit;
+  logic   [FOLD_DONE-1:0]           free_now;
+  logic                             alloc_any;
 
   // a lone NaN passes up without an add, so the result is made canonical here
   function automatic logic [FP_W-1:0] canonical(logic [FP_W-1:0] value);
@@ -127,35 +137,63 @@ module ddb_fold_top
     end
   end
 
+  // plan of a new entry
+  logic  [NUM_CHILDREN-1:0] child;
+  logic  [        FP_W-1:0] child_value[NUM_CHILDREN];
+  logic                     member_any;
+  plan_t                    alloc_plan;
+
+  always_comb begin
+    child = alloc_job_i.child_mask;
+    child_value[0] = alloc_job_i.acc[FP_W-1:0];
+    child_value[1] = alloc_job_i.acc[DATA_W-1-:FP_W];
+    child_value[2] = alloc_job_i.park[FP_W-1:0];
+    child_value[3] = alloc_job_i.park[DATA_W-1-:FP_W];
+    member_any = |alloc_job_i.member_mask;
+    alloc_plan = '0;
+    alloc_plan.local_wait = member_any;
+    alloc_plan.left_add = member_any && child[0];
+    alloc_plan.right_add = child[1] && child[2];
+    alloc_plan.left_any = member_any || child[0];
+    alloc_plan.join_add = alloc_plan.left_any && (child[1] || child[2]);
+    alloc_plan.last_any = alloc_plan.left_any || child[1] || child[2];
+    alloc_plan.last_add = alloc_plan.last_any && child[3];
+    alloc_plan.result_left = alloc_plan.left_any || alloc_plan.last_add;
+    alloc_plan.result_c3 = !alloc_plan.last_any && child[3];
+  end
+
   // entry state as it stands this cycle, with a new entry, a returning sum and the local sum
-  logic [FOLD_DONE-1:0]                      eff_valid;
-  logic [FOLD_DONE-1:0][SLOTS-1:0]           eff_present;
-  logic [FOLD_DONE-1:0][SLOTS-1:0]           eff_ready;
-  logic [FOLD_DONE-1:0][SLOTS-1:0][FP_W-1:0] eff_value;
+  logic  [FOLD_DONE-1:0]           opening;
+  plan_t [FOLD_DONE-1:0]           plan;
+  logic  [FOLD_DONE-1:0][FP_W-1:0] left;
+  logic  [FOLD_DONE-1:0][FP_W-1:0] right;
+  logic  [FOLD_DONE-1:0][FP_W-1:0] c0;
+  logic  [FOLD_DONE-1:0][FP_W-1:0] c2;
+  logic  [FOLD_DONE-1:0][FP_W-1:0] c3;
+  logic  [FOLD_DONE-1:0]           eff_valid;
 
   always_comb begin
     for (int e = 0; e < FOLD_DONE; e++) begin
-      logic opening;
-      opening = alloc_valid_i && (alloc_index_o == DONE_W'(e));
-      eff_valid[e] = valid_q[e] || opening;
-      eff_present[e] = present_q[e];
-      eff_ready[e] = ready_q[e];
-      eff_value[e] = value_q[e];
-      if (opening) begin
-        eff_present[e] = {alloc_job_i.child_mask, |alloc_job_i.member_mask};
-        eff_ready[e] = {{NUM_CHILDREN{1'b1}}, 1'b0};
-        eff_value[e][SLOT_C0] = alloc_job_i.acc[FP_W-1:0];
-        eff_value[e][SLOT_C1] = alloc_job_i.acc[DATA_W-1-:FP_W];
-        eff_value[e][SLOT_C2] = alloc_job_i.park[FP_W-1:0];
-        eff_value[e][SLOT_C3] = alloc_job_i.park[DATA_W-1-:FP_W];
-      end
+      opening[e] = alloc_valid_i && (alloc_index_o == DONE_W'(e));
+      eff_valid[e] = valid_q[e] || opening[e];
+      plan[e] = opening[e] ? alloc_plan : plan_q[e];
+      left[e] = opening[e] ? child_value[0] : left_q[e];
+      right[e] = opening[e] ? (child[1] ? child_value[1] : child_value[2]) : right_q[e];
+      c0[e] = opening[e] ? child_value[0] : c0_q[e];
+      c2[e] = opening[e] ? child_value[2] : c2_q[e];
+      c3[e] = opening[e] ? child_value[3] : c3_q[e];
       if (sum_valid_i && (sum_index_i == DONE_W'(e))) begin
-        eff_ready[e][sum_slot_i] = 1'b1;
-        eff_value[e][sum_slot_i] = sum_i;
+        if (sum_right_i) begin
+          plan[e].right_busy = 1'b0;
+          right[e] = sum_i;
+        end else begin
+          plan[e].left_busy = 1'b0;
+          left[e] = sum_i;
+        end
       end
       if (local_valid_i && (local_index_i == DONE_W'(e))) begin
-        eff_ready[e][SLOT_LOCAL] = 1'b1;
-        eff_value[e][SLOT_LOCAL] = local_value_i;
+        plan[e].local_wait = 1'b0;
+        left[e] = local_value_i;
       end
     end
   end
@@ -163,72 +201,67 @@ module ddb_fold_top
   always_comb begin
     for (int e = 0; e < FOLD_DONE; e++) begin
       cancel_hit[e] = cancel_valid_i && valid_q[e] && (entry_q[e].tag.group == cancel_group_i);
-      wait_o[e] = valid_q[e] && present_q[e][SLOT_LOCAL] && !local_q[e] && !fetch_q[e];
+      wait_o[e] = valid_q[e] && plan_q[e].local_wait && !fetch_q[e];
       home_o[e] = entry_q[e].home;
       busy_o[e] = valid_q[e];
       group_o[e] = entry_q[e].tag.group;
     end
   end
 
-  // top tree steps: A = L + C0, B = C1 + C2, D = A + B, F = D + C3
+  // next add of each entry, in tree order
+  typedef enum logic [1:0] {
+    ADD_LEFT  = 2'd0,
+    ADD_RIGHT = 2'd1,
+    ADD_JOIN  = 2'd2,
+    ADD_LAST  = 2'd3
+  } add_e;
+
   logic [FOLD_DONE-1:0]           step_valid;
-  logic [FOLD_DONE-1:0][     2:0] step_left;
-  logic [FOLD_DONE-1:0][     2:0] step_right;
+  add_e [FOLD_DONE-1:0]           step_kind;
   logic [FOLD_DONE-1:0]           finished;
   logic [FOLD_DONE-1:0][FP_W-1:0] result;
 
   always_comb begin
     for (int e = 0; e < FOLD_DONE; e++) begin
-      logic [SLOTS-1:0] p;
-      logic [SLOTS-1:0] r;
-      logic [2:0] left;
-      logic [2:0] right;
-      logic [2:0] last;
-      logic pair_a;
-      logic pair_b;
-      p = eff_present[e];
-      r = eff_ready[e];
-      pair_a = p[SLOT_LOCAL] && p[SLOT_C0];
-      pair_b = p[SLOT_C1] && p[SLOT_C2];
-      left = p[SLOT_LOCAL] ? SLOT_LOCAL : SLOT_C0;
-      right = p[SLOT_C1] ? SLOT_C1 : SLOT_C2;
-      last = SLOT_C0;
-      for (int s = 3; s >= 0; s--) begin
-        if (p[s]) last = 3'(s);
-      end
+      plan_t p;
+      logic  left_done;
+      logic  right_done;
+      p = plan[e];
+      left_done = !p.local_wait && !p.left_add && !p.left_busy;
+      right_done = !p.right_add && !p.right_busy;
 
-      step_valid[e] = 1'b0;
-      step_left[e]  = SLOT_LOCAL;
-      step_right[e] = SLOT_C0;
-      if (pair_a && r[SLOT_LOCAL] && r[SLOT_C0]) begin
-        step_valid[e] = 1'b1;
-      end else if (pair_b && r[SLOT_C1] && r[SLOT_C2]) begin
-        step_valid[e] = 1'b1;
-        step_left[e]  = SLOT_C1;
-        step_right[e] = SLOT_C2;
-      end else if (!pair_a && !pair_b && (p[SLOT_LOCAL] || p[SLOT_C0]) &&
-                   (p[SLOT_C1] || p[SLOT_C2]) && r[left] && r[right]) begin
-        step_valid[e] = 1'b1;
-        step_left[e]  = left;
-        step_right[e] = right;
-      end else if (($countones(p[3:0]) == 1) && p[SLOT_C3] && r[last] && r[SLOT_C3]) begin
-        step_valid[e] = 1'b1;
-        step_left[e]  = last;
-        step_right[e] = SLOT_C3;
+      step_valid[e] = 1'b1;
+      step_kind[e] = ADD_LEFT;
+      if (p.left_add && !p.local_wait) begin
+        step_kind[e] = ADD_LEFT;
+      end else if (p.right_add) begin
+        step_kind[e] = ADD_RIGHT;
+      end else if (p.join_add && left_done && right_done) begin
+        step_kind[e] = ADD_JOIN;
+      end else if (p.last_add && !p.join_add && (p.left_any ? left_done : right_done)) begin
+        step_kind[e] = ADD_LAST;
+      end else begin
+        step_valid[e] = 1'b0;
       end
       step_valid[e] = step_valid[e] && eff_valid[e];
 
-      // one slot left, or none
-      finished[e] = eff_valid[e] && ($countones(p) <= 1) && ((p & ~r) == '0);
-      result[e] = FP_NEG_ZERO;
-      for (int s = 0; s < SLOTS; s++) begin
-        if (p[s]) result[e] = eff_value[e][s];
+      finished[e]   = eff_valid[e] && left_done && right_done && !p.join_add && !p.last_add;
+      if (p.result_left) begin
+        result[e] = left[e];
+      end else if (p.last_any) begin
+        result[e] = right[e];
+      end else if (p.result_c3) begin
+        result[e] = c3[e];
+      end else begin
+        result[e] = FP_NEG_ZERO;
       end
       result[e] = canonical(result[e]);
     end
   end
 
   // one add per cycle, lowest entry first
+  add_e add_kind;
+
   always_comb begin
     add_valid_o = 1'b0;
     add_index_o = '0;
@@ -238,9 +271,26 @@ module ddb_fold_top
         add_index_o = DONE_W'(e);
       end
     end
-    add_slot_o = step_left[add_index_o];
-    add_a_o = eff_value[add_index_o][step_left[add_index_o]];
-    add_b_o = eff_value[add_index_o][step_right[add_index_o]];
+    add_kind = step_kind[add_index_o];
+    add_right_o = add_kind == ADD_RIGHT;
+    unique case (add_kind)
+      ADD_LEFT: begin
+        add_a_o = left[add_index_o];
+        add_b_o = c0[add_index_o];
+      end
+      ADD_RIGHT: begin
+        add_a_o = right[add_index_o];
+        add_b_o = c2[add_index_o];
+      end
+      ADD_JOIN: begin
+        add_a_o = left[add_index_o];
+        add_b_o = right[add_index_o];
+      end
+      default: begin
+        add_a_o = plan[add_index_o].left_any ? left[add_index_o] : right[add_index_o];
+        add_b_o = c3[add_index_o];
+      end
+    endcase
   end
 
   // output
@@ -343,32 +393,37 @@ module ddb_fold_top
   // entry state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q   <= '0;
-      present_q <= '0;
-      ready_q   <= '0;
-      local_q   <= '0;
-      fetch_q   <= '0;
+      valid_q <= '0;
+      plan_q  <= '0;
+      fetch_q <= '0;
     end else begin
       for (int e = 0; e < FOLD_DONE; e++) begin
-        logic [SLOTS-1:0] present;
-        logic [SLOTS-1:0] ready;
-        logic opening;
-        opening = alloc_valid_i && (alloc_index_o == DONE_W'(e));
-        present = eff_present[e];
-        ready   = eff_ready[e];
+        plan_t p;
+        p = plan[e];
         if (add_valid_o && add_take_i && (add_index_o == DONE_W'(e))) begin
-          ready[step_left[e]] = 1'b0;
-          present[step_right[e]] = 1'b0;
+          unique case (add_kind)
+            ADD_LEFT: begin
+              p.left_add  = 1'b0;
+              p.left_busy = 1'b1;
+            end
+            ADD_RIGHT: begin
+              p.right_add  = 1'b0;
+              p.right_busy = 1'b1;
+            end
+            ADD_JOIN: begin
+              p.join_add  = 1'b0;
+              p.left_busy = 1'b1;
+            end
+            default: begin
+              p.last_add  = 1'b0;
+              p.left_busy = 1'b1;
+            end
+          endcase
         end
-        present_q[e] <= present;
-        ready_q[e]   <= ready;
-        valid_q[e]   <= eff_valid[e] && !free_now[e];
-        if (opening) begin
-          local_q[e] <= 1'b0;
+        plan_q[e]  <= p;
+        valid_q[e] <= eff_valid[e] && !free_now[e];
+        if (opening[e]) begin
           fetch_q[e] <= 1'b0;
-        end
-        if (local_valid_i && (local_index_i == DONE_W'(e))) begin
-          local_q[e] <= 1'b1;
         end
         if (fetch_valid_i && (fetch_index_i == DONE_W'(e))) begin
           fetch_q[e] <= 1'b1;
@@ -380,10 +435,14 @@ module ddb_fold_top
   // entry data
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < FOLD_DONE; e++) begin
-      if (alloc_valid_i && (alloc_index_o == DONE_W'(e))) begin
+      if (opening[e]) begin
         entry_q[e] <= alloc_entry;
+        c0_q[e] <= c0[e];
+        c2_q[e] <= c2[e];
+        c3_q[e] <= c3[e];
       end
-      value_q[e] <= eff_value[e];
+      left_q[e]  <= left[e];
+      right_q[e] <= right[e];
     end
   end
 
@@ -402,11 +461,11 @@ module ddb_fold_top
   `DDB_ASSERT(a_alloc_room, alloc_valid_i |-> alloc_any)
   `DDB_ASSERT(a_alloc_no_cancel, !(alloc_valid_i && cancel_valid_i))
   `DDB_ASSERT(a_one_entry_per_group, alloc_valid_i |-> !(|(busy_o & same_group)))
+  `DDB_ASSERT(a_local_once,
+              local_valid_i |-> valid_q[local_index_i] && plan_q[local_index_i].local_wait)
   `DDB_ASSERT(
-      a_local_once,
-      local_valid_i |-> valid_q[local_index_i] && !local_q[local_index_i] && present_q[local_index_i][SLOT_LOCAL])
-  `DDB_ASSERT(a_sum_slot_busy,
-              sum_valid_i |-> valid_q[sum_index_i] && !ready_q[sum_index_i][sum_slot_i])
+      a_sum_busy,
+      sum_valid_i |-> valid_q[sum_index_i] && (sum_right_i ? plan_q[sum_index_i].right_busy : plan_q[sum_index_i].left_busy))
   `DDB_ASSERT(a_out_one, !(up_valid_o && dj_valid_o))
   `DDB_ASSERT(a_up_hold, up_valid_o && !out_ready_i |=> up_valid_o || $past(cancel_valid_i))
   `DDB_ASSERT(a_dj_hold, dj_valid_o && !out_ready_i |=> dj_valid_o || $past(cancel_valid_i))
