@@ -56,6 +56,8 @@ module ddb_fold_seq
   localparam int unsigned LEVELS = FOLD_LEVELS;
   localparam int unsigned LEVEL_W = FOLD_LEVEL_W;
   localparam logic [LEVEL_W-1:0] LEVEL_DONE = LEVEL_W'(LEVELS);
+  // low bits of the level beside each valid bit, the row itself holds the whole level
+  localparam int unsigned HINT_W = 2;
   localparam int unsigned WRITES = 4;
   localparam int unsigned WRITE_COUNT_W = 3;
   // candidates for the decision: the node in the adder, the node leaving it, the queue, the new job
@@ -164,6 +166,7 @@ module ddb_fold_seq
 
   // state
   logic       [  NUM_MEMBERS-1:0]               row_valid;
+  logic       [  NUM_MEMBERS-1:0][  HINT_W-1:0] row_hint;
   logic       [   FOLD_ITEMS-1:0]               pool_valid_q;
   fold_item_t [   FOLD_ITEMS-1:0]               pool_q;
   step_t                                        step_q;
@@ -268,7 +271,8 @@ module ddb_fold_seq
 
   assign merged_level = target(step_q.item.present, step_q.level + 1'b1);
   assign merged_row = sibling(step_q.item.member, step_q.item.reps, merged_level);
-  assign chain_claim = check_add && (merged_level != LEVEL_DONE) && !row_valid[merged_row];
+  assign chain_claim = check_add && (merged_level != LEVEL_DONE) &&
+      !(row_valid[merged_row] && (row_hint[merged_row] == merged_level[HINT_W-1:0]));
   assign stage_claim = check_claim || chain_claim;
   assign stage_row = check_claim ? step_q.item.home : merged_home;
   assign stage_level = check_claim ? step_q.level : merged_level;
@@ -340,13 +344,15 @@ module ddb_fold_seq
   logic                 alloc_fetch;
 
   // the local sum of a completion can be read in the cycle the completion comes
-  assign alloc_fetch = job_valid_i && job_i.complete && (|job_i.member_mask) && row_valid[job_home];
+  assign alloc_fetch = job_valid_i && job_i.complete && (|job_i.member_mask) && row_valid[job_home] &&
+      (row_hint[job_home] == LEVEL_DONE[HINT_W-1:0]);
 
   always_comb begin
     fetch_any  = alloc_fetch;
     fetch_pick = alloc_index;
     for (int e = FOLD_DONE - 1; e >= 0; e--) begin
-      fetch_ready[e] = done_wait[e] && !cancelled(done_group_o[e]) && row_valid[done_home[e]];
+      fetch_ready[e] = done_wait[e] && !cancelled(done_group_o[e]) && row_valid[done_home[e]] &&
+          (row_hint[done_home[e]] == LEVEL_DONE[HINT_W-1:0]);
       if (fetch_ready[e] && !alloc_fetch) begin
         fetch_any  = 1'b1;
         fetch_pick = DONE_W'(e);
@@ -376,11 +382,12 @@ module ddb_fold_seq
   assign pick_row = sibling(pick.member, pick.reps, pick_level);
   assign pick_done = pick_level == LEVEL_DONE;
 
-  // a claim in the check stage is seen here in the same cycle
+  // A claim in the check stage is seen here in the same cycle. A row whose level hint matches
+  // is read, and the check stage compares the whole level.
   always_comb begin
-    row_seen = row_valid[pick_row];
+    row_seen = row_valid[pick_row] && (row_hint[pick_row] == pick_level[HINT_W-1:0]);
     if (stage_claim && (stage_row == pick_row)) begin
-      row_seen = 1'b1;
+      row_seen = stage_level[HINT_W-1:0] == pick_level[HINT_W-1:0];
     end
   end
 
@@ -644,14 +651,22 @@ module ddb_fold_seq
     end
   end
 
-  // valid bit and node level per row
-  logic [NUM_MEMBERS-1:0] row_set;
-  logic [NUM_MEMBERS-1:0] row_clear;
+  // valid bit and level hint per row
+  logic [NUM_MEMBERS-1:0]             row_set;
+  logic [NUM_MEMBERS-1:0]             row_clear;
+  logic [NUM_MEMBERS-1:0][HINT_W-1:0] row_set_hint;
 
   always_comb begin
     for (int r = 0; r < NUM_MEMBERS; r++) begin
-      row_set[r] = (decide_claim && (pick.home == MEMBER_W'(r))) ||
-          (stage_claim && (stage_row == MEMBER_W'(r)));
+      row_set[r] = 1'b0;
+      row_set_hint[r] = pick_level[HINT_W-1:0];
+      if (decide_claim && (pick.home == MEMBER_W'(r))) begin
+        row_set[r] = 1'b1;
+      end
+      if (stage_claim && (stage_row == MEMBER_W'(r))) begin
+        row_set[r] = 1'b1;
+        row_set_hint[r] = stage_level[HINT_W-1:0];
+      end
       // a new arrival of the member means any partial still in its row is from an old episode
       row_clear[r] = (clear_valid_i && clear_members_i[r]) ||
           (cand_valid[CAND_JOB] && (job_i.member == MEMBER_W'(r))) ||
@@ -671,7 +686,8 @@ module ddb_fold_seq
         .clk_o    (row_clk)
     );
 
-    logic valid_q;
+    logic              valid_q;
+    logic [HINT_W-1:0] hint_q;
 
     always_ff @(posedge row_clk or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -681,7 +697,12 @@ module ddb_fold_seq
       end
     end
 
+    always_ff @(posedge row_clk) begin
+      hint_q <= row_set_hint[r];
+    end
+
     assign row_valid[r] = valid_q;
+    assign row_hint[r]  = hint_q;
   end
 
   // pipeline
@@ -793,7 +814,9 @@ module ddb_fold_seq
   `DDB_ASSERT(a_spill_sum, flight2_q.member || flight2_q.top |-> sum_valid)
   `DDB_ASSERT(a_one_set_per_row, !(decide_claim && stage_claim && (pick.home == stage_row)))
   `DDB_ASSERT(a_fetch_tag, fetch_done |-> row_data.tag.group == step_q.item.tag.group)
-  `DDB_ASSERT(a_claim_free_row, decide_claim |-> !row_valid[pick.home] || row_clear[pick.home])
+  `DDB_ASSERT(
+      a_claim_free_row,
+      decide_claim |-> !row_valid[pick.home] || row_clear[pick.home] || (row_hint[pick.home] != pick_level[HINT_W-1:0]))
   `DDB_ASSERT_KNOWN(a_known_ports, {fold_rd_valid_o, fold_wr_valid_o, up_valid_o, dj_valid_o})
 
 endmodule
