@@ -246,9 +246,12 @@ status column says whether the covering test is in the suite yet.
        complete 31 nodes.
      - serious
      - Nearest-the-root-first service, the leaf budgeted at 18 cycles, and a
-       beat layout that lets a receiving hub read the entry early.
+       beat layout that lets a receiving hub read the entry early. The
+       sequencer serves the lowest level first instead, because the nodes
+       near the root then fill the adder cycles between the adds of the last
+       block.
      - fold testbench burst (make unit), latency_fadd
-     - burst fails, up to 27 cycles after the last member (23 without table
+     - burst fails, up to 20 cycles after the last member (16 without table
        refusals) and 7 after a last child with five top-tree leaves. The
        tree stays within 120 cycles with FADD (latency_fadd).
    * - DR-26

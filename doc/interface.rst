@@ -1508,8 +1508,8 @@ fold table, which are at most one cycle in five and never two in a row.
    * - 64 members, no children, the last eight arrivals each the last of its
        block of eight, one every second cycle
      - 18
-     - not met
-     - 27 (23)
+     - 21
+     - 20 (16)
    * - Last input a child, at most four of the five top-tree leaves present
      - 6
      - 6
@@ -1521,11 +1521,16 @@ fold table, which are at most one cycle in five and never two in a row.
 
 The measured figures are the worst over the burst cases of the fold unit
 testbench (dv/unit/fold, test burst, seeds 1 to 6). The figure in parentheses
-is the worst of the cases without table refusals. Five top-tree leaves need
-four adds, three of them in sequence, so 7 cycles is the least that one
-two-cycle adder allows. The member burst completes 31 tree nodes on the one
-adder, so the figure after the last arrival depends on how densely the adds
-before it were packed.
+is the worst of the cases without table refusals. The member burst completes
+31 tree nodes on the one adder. With the arrivals two cycles apart and no
+table refusals, the finished sum comes at best 21 cycles after the last
+member, and each refused fold read adds a cycle. The arrivals of the burst
+may wait for fold work items (up to 13 cycles in these cases), so the last
+one reaches the engine later and the measured figure is below 21. The whole
+burst takes up to 43 cycles from the engine's job for the first of the eight
+arrivals. With a child last and all five top-tree leaves present, three adds
+follow the last input and the local sum is read from its fold row first, so
+7 cycles is the least that one two-cycle adder allows.
 
 Flit format
 ===========
@@ -2104,6 +2109,6 @@ last received beat to the wake line at a leaf. A hop takes 11 cycles from the
 first beat sent to the last beat received.
 
 FADD takes longer, because the fold finishes after the last input. The fold
-takes 14 cycles after the last member at a hub of 64 members without
-children, and 7 cycles when the last input is a child partial (fold unit
-testbench, ``make unit``).
+takes up to 20 cycles after the last member in the worst burst at a hub of
+64 members without children, and 7 cycles when the last input is a child
+partial (fold unit testbench, test burst, ``make unit``).

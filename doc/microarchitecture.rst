@@ -347,24 +347,27 @@ two-stage FP32 adder (ddb_fp32_add) serves all groups.
      - Contents
    * - Fold row (table)
      - 64 bits
-     - FP32 partial in bits 31:0, episode tag (group, epoch, sense) above it
+     - FP32 partial in bits 31:0, tree level of its node in bits 34:32
+       (6 for a finished local sum), episode tag (group, epoch, sense) above
+       it
    * - Row valid
      - 1 bit per slot
      - The row holds a partial that waits for its sibling
-   * - Row level
-     - 3 bits per slot
-     - Tree level of the node in the row, 6 for a finished local sum
+   * - Level hint
+     - 2 bits per slot
+     - The two low bits of the level in the row
    * - Work items
      - FOLD_ITEMS (4)
      - Finished nodes waiting for the decision stage
    * - Completion entries
      - FOLD_DONE (2)
-     - Tag, root, send, child mask, and the five top-tree leaves
+     - Tag, root, send, child mask, home row, the adds still to issue and
+       five FP32 operand registers
    * - Row writes
-     - 4
-     - Partials on their way to the table
+     - 4 slots
+     - Partials on their way to the table, at most one per row
 
-The valid and level flops sit on one ddb_clock_gate per slot. A node is
+The valid and hint flops sit on one ddb_clock_gate per slot. A node is
 represented by the lowest member of the group inside it (its home), so the
 rows of different groups never collide.
 
@@ -379,16 +382,21 @@ hold a node that contains its member.
 A work item is a finished node. Its next level is the lowest level at or
 above its own whose sibling subtree holds a member, so levels with an empty
 sibling subtree pass the value up unchanged (-0 is an exact identity). One
-item per cycle goes through the decision stage, nearest the root first, then
-the node leaving the adder, the queue and the new job:
+item per cycle goes through the decision stage. The candidates are the node
+in the adder, the node whose sum leaves the adder in this cycle, the work
+queue and the new job, and the one with the lowest next level is served
+first. A low node has the longest chain of dependent adds ahead of it, and
+the nodes near the root that wait meanwhile fill the adder cycles between
+its adds. The decision has three outcomes:
 
-* The sibling's row is valid at exactly the sibling node's level (DR-24).
-  The row is read, and in the next cycle the check stage compares the tag.
-  On a match it issues the add, with the lower node on the left, and clears
-  the sibling's valid bit. On a mismatch the row belongs to another group,
-  and the item writes its own row instead.
-* The sibling is not finished. The item writes its partial to its home row,
-  sets the row's valid bit and level, and ends.
+* The sibling's row is valid and its level hint matches. The row is read,
+  and in the next cycle the check stage compares the tag and the whole
+  level (DR-24). On a match it issues the add, with the lower node on the
+  left, and clears the sibling's valid bit. On a mismatch the sibling is not
+  finished, or the row belongs to an old episode, and the item writes its
+  own row instead.
+* The sibling's row is not valid or holds another level. The item writes
+  its partial to its home row, sets the row's valid bit and hint, and ends.
 * No level is left. The value is the local sum, which goes to the group's
   completion entry, or to the home row at level 6 when the completion has
   not come yet.
@@ -399,26 +407,33 @@ issues the add, and the decision stage reads that row in the next cycle, so
 the sum and the sibling's partial meet at the adder input two cycles after
 the previous add. A node whose sibling is not finished claims its row from
 the check stage and its sum is written when it leaves the adder, which keeps
-these claims off the decision stage.
+these claims off the decision stage. A node that neither chains nor is
+taken when its sum leaves the adder goes to the work queue.
 
-Decisions are serial and take effect on the valid and level flops at once.
+Decisions are serial and take effect on the valid and hint flops at once.
 A claim in the check stage is forwarded to the decision stage in the same
-cycle, and a partial still in the write queue is forwarded to the check
-stage, so two siblings that finish within the adder latency always meet:
-exactly one of them writes and the other adds. A read or write that the
-table refuses is retried. A node from the adder that finds the decision
-stage taken goes to the work queue.
+cycle, and a partial still waiting for the write port is forwarded to the
+check stage, so two siblings that finish within the adder latency always
+meet: exactly one of them writes and the other adds. A newer claim of a row
+drops an older write of the same row that is still waiting, so forwarding
+needs no age order. The lowest write slot whose value is known goes to the
+table first. A read or write that the table refuses is retried.
 
 At completion the engine hands the sequencer the parked child partials
-(children 0 and 1 in acc, 2 and 3 in park). The completion entry holds the
-leaves L, C0 to C3 with -0 for absent ones and evaluates ((L + C0) + (C1 +
-C2)) + C3. A local sum found in the home row at level 6 is read in the cycle
-the completion comes. Top-tree adds use the adder in cycles that member adds
-leave free. A top add that finds the adder taken stops new row checks for a
-cycle, so it waits at most one cycle. The finished sum is offered on the
-engine's free output cycles, as an ARRIVE to the parent route or as a down
-job, on the reservations of the completing event. A lone NaN that reaches
-the output without an add is replaced by FP_QNAN.
+(children 0 and 1 in acc, 2 and 3 in park). The completion entry evaluates
+((L + C0) + (C1 + C2)) + C3 with absent leaves skipped. It keeps five FP32
+registers: the left value (L, then L + C0, the join and the result), the
+right value (C1 + C2, or the one of them present), and C0, C2 and C3 as
+given. Flags record the adds still to issue and whether the left or right
+value is in the adder. A sum from the adder and the local sum can be used in
+the cycle they arrive. A local sum found in the home row is read in the
+cycle the completion comes, and the check stage takes it only at level 6.
+Top-tree adds use the adder in cycles that member adds leave free. A top add
+that finds the adder taken stops new row checks for a cycle, so it waits at
+most one cycle. The finished sum is offered on the engine's free output
+cycles, as an ARRIVE to the parent route or as a down job, on the
+reservations of the completing event. A lone NaN that reaches the output
+without an add is replaced by FP_QNAN.
 
 An abort's mark cancels the group's work items, queued row writes and
 completion entry in the same cycle. A cancelled completion returns its
@@ -445,8 +460,8 @@ without that member arriving anywhere.
    * - 64 members, no children, last eight arrivals each the last of its
        block of eight
      - 18
-     - not met
-     - 27 (23)
+     - 21
+     - 20 (16)
    * - Last input a child, at most four top-tree leaves
      - 6
      - 6
@@ -456,15 +471,24 @@ without that member arriving anywhere.
      - 7
      - 7
 
-The figures come from the burst test of the fold unit testbench with table
-refusals, seeds 1 to 6. The figure in parentheses is the worst of the cases
-without table refusals. The burst completes 31 nodes. The adder, the table
-read port and the decision stage each take one node per cycle, so the burst
-cannot finish before the 31st add after the first of the eight arrivals.
-Nearest-the-root-first service lets nodes of the earlier blocks pass the
-lower nodes of the last block, which are on the critical path, and the
-dependent chain at the end leaves the adder idle every other cycle. The five-leaf top tree needs four adds, three of them in
-sequence, so 7 cycles is the least one adder allows.
+The figures come from the burst test of the fold unit testbench, seeds 1 to
+6, with table refusals. The figure in parentheses is the worst of the cases
+without table refusals. The burst completes 31 nodes. With the eight
+arrivals two cycles apart, the first add can issue only after the sibling
+read, the adder has nothing to do in the cycle after it, and the root add
+waits for the sum of the add two cycles before it, so the last add issues
+33 cycles after the first of the eight, and the sum is offered 21 cycles
+after the last member. Every refused fold read adds a cycle. The work-item
+reservation holds the engine while the queue is full, for up to 13 cycles
+during the eight arrivals, which moves the last arrival later. The figure
+after the last member is therefore lower than the bound, and the burst
+takes up to 43 cycles from the first of the eight arrivals.
+
+With five top-tree leaves and a child last, three adds are in sequence after
+the last input, and the local sum, which waits in its home row, is read
+first, so 7 cycles is the least without a per-group register. The adds that
+do not depend on the last child cannot be done earlier either, because the
+child partials reach the sequencer only with the completion.
 
 Link datapath
 =============

@@ -728,7 +728,7 @@ Design-review findings
    * - DR-25
      - burst (fold unit testbench), latency_fadd
      - tb_hub21
-     - burst failing (listed as known): up to 27 cycles against 18 (23
+     - burst failing (listed as known): up to 20 cycles against 18 (16
        without table refusals), and 7 against 6 with five top-tree leaves.
        latency_fadd passes the 120-cycle tree bound.
    * - DR-26
@@ -780,7 +780,9 @@ left valid and every completion has retired its output reservation once.
        at levels 1 and 3
    * - burst
      - The worst burst at 64 members, and a last child with four and with
-       five top-tree leaves, checked against 18 and 6 cycles
+       five top-tree leaves, checked against 18 and 6 cycles. The test also
+       reports how long the fold work items held the engine during the
+       burst and the span from the first of its eight arrivals.
    * - random
      - Every vector in a random order, with random job spacing, table
        refusals and output back-pressure
@@ -795,10 +797,10 @@ Known issues
 ============
 
 * The fold unit testbench's burst test fails: the worst burst at a 64-member
-  hub finishes up to 27 cycles after the last member against 18, and a hub
-  with local members and four children takes 7 cycles after a last child
-  against 6. The 21-hub tree still meets its 120-cycle bound with FADD
-  (latency_fadd).
+  hub finishes up to 20 cycles after the last member against 18 (16 without
+  table refusals), and a hub with local members and four children takes 7
+  cycles after a last child against 6. The 21-hub tree still meets its
+  120-cycle bound with FADD (latency_fadd).
 * A result read is checked against any value that the model held during the
   lag window before its AR beat up to its R beat, because a read is sampled
   when the table grants it. The exact cycle of a read against a release or

@@ -101,7 +101,7 @@ The layout was taken through floorplan, placement and clock-tree synthesis at th
 Each line is a missed target, a feature not yet built or a failing test, with its reason.
 
 - Area: the default build synthesizes to 89,635 standard cells against a target of 60,000 (`make synth`, which fails on it), down from 117,435 before the storage revision. Every unit but the release fan-out, the timeout group and the top level is over its budget, most of all the member state (12,002 cells), the fold sequencer (16,635) and the event scheduler (8,866). The event from the scheduler to the engine still carries separate fields for the arrival's operand, the message's operand and the command's configuration, not one 64-bit payload.
-- FADD fold latency: in the worst burst at a 64-member hub (the last eight arrivals each the last of its block of eight) the fold finishes up to 27 cycles after the last member (23 without table refusals), against 18, and a hub with local members and four children takes 7 cycles after a last child, against 6 (fold testbench, test burst, listed as known). Five top-tree leaves need four adds, so 7 is the least one two-cycle adder allows. The 21-hub tree stays within its 120-cycle bound with FADD (`make latency`).
+- FADD fold latency: in the worst burst at a 64-member hub (the last eight arrivals each the last of its block of eight) the fold finishes up to 20 cycles after the last member with table refusals (16 without), against 18, and a hub with local members and four children takes 7 cycles after a last child, against 6 (fold testbench, test burst, listed as known). With the arrivals two cycles apart and no refusals, one two-cycle adder behind a table read finishes the 31 adds at best 21 cycles after the last member, and the measured figure is lower only because the arrivals wait up to 13 cycles for fold work items. After a last child, the local sum is read from its fold row before three dependent adds, so 7 is the least without a per-group register. The 21-hub tree stays within its 120-cycle bound with FADD (`make latency`).
 - The flit still carries its header in the third beat, so a receiving hub reads the group entry only after the CRC beat. The plan's allowances of 8 cycles from W acceptance to the first transmitted beat at a leaf, 5 from the last received beat to the first transmitted beat at a mid hub or the root, and 4 from the last received beat to the wake line are not measured separately.
 - The parent pair keeps two CRC units. The unrouted port's TRAIN flits carry alignment flags and a session bit, so its content is not fixed and the units are not shared.
 - The link replay model (`make model`, model link) runs at a bounded size: one fault before faults stop and three messages per session, without sequence-number wrap within a session. The pair model allows one flit per wire and one route change. doc/models.rst says what each leaves out.
