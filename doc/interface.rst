@@ -1486,10 +1486,10 @@ FADD latency
 ------------
 
 Every FADD group can have an episode open at once, and no arrival is
-refused or held for lack of fold resources. An FADD arrival may wait in the
-arrival queue for a few cycles while the fold sequencer's work items or
-completion entries are taken, and the arrivals behind it in the queue wait
-with it.
+refused for lack of fold resources. An FADD arrival may wait in the arrival
+queue while the fold sequencer's work items or completion entries are taken
+(up to 13 cycles in the burst cases below), and the arrivals behind it in
+the queue wait with it.
 
 The fold runs as members are counted. The table below gives the number of
 cycles from the engine's fold job for the last input of an episode (S3 of
