@@ -361,6 +361,19 @@ module ddb_formal_engine
     end
   end
 
+  // reach: every kind of episode end within the depth
+  always_comb begin
+    if (started_q) begin
+      c_root_release : cover (dj_valid && (dj.kind == DJ_RELEASE) && (dj.group == GROUP_W'(0)));
+      c_up_arrive :
+      cover (up_valid && (up_msg.ftype == FLIT_ARRIVE) && (up_msg.group == FLIT_GROUP_W'(1)));
+      c_second_episode : cover (count_member && (s3_event.group == GROUP_W'(2)) && sense);
+      c_second_release :
+      cover (dj_valid && (dj.kind == DJ_RELEASE) && (dj.group == GROUP_W'(0)) && sense);
+      c_stale_flit : cover (stale_event);
+    end
+  end
+
 `ifdef DDB_FORMAL_ONCE
   always_comb begin
     if (started_q) begin

@@ -192,6 +192,39 @@ module ddb_formal_link
     end
   end
 
+  // reach: a message accepted before a corrupted flit arrives, popped after the replay that follows
+  logic                    errored_q;
+  logic                    replayed_q;
+  logic [       TAG_W-1:0] errored_tag_q;
+  logic [LINK_COUNT_W-1:0] errored_replays_q;
+  logic                    error_seen;
+
+  assign error_seen = status[RECEIVER].crc_errors != '0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n || !up_q) begin
+      errored_q <= 1'b0;
+      replayed_q <= 1'b0;
+      errored_tag_q <= '0;
+      errored_replays_q <= '0;
+    end else begin
+      if (error_seen && !errored_q) begin
+        errored_q <= 1'b1;
+        errored_tag_q <= sent_q;
+        errored_replays_q <= status[SENDER].replays;
+      end
+      if (errored_q && (status[SENDER].replays != errored_replays_q)) begin
+        replayed_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (started_q) begin
+      c_replay_delivery : cover (pop && replayed_q && (expected_q < errored_tag_q));
+    end
+  end
+
   // nothing sequenced ever goes the other way
   always_comb begin
     if (started_q) begin
