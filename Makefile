@@ -65,15 +65,19 @@ corruption:
 mutants:
 	@bash dv/scripts/run_mutants.sh
 
+# proofs of doc/formal.rst, longest first so that the parallel runs end together
+FORMAL_JOBS ?= 2
+FORMAL_RUNS ?= engine_once link_order_any engine_release link_order link_crc link_cover \
+  engine_stale engine_cover
+
 formal:
 	@mkdir -p $(BUILD)/formal
-	@failed=""; for proof in dv/formal/*.sby; do \
-	  name=$$(basename $$proof .sby); \
-	  echo "formal $$name"; \
-	  sby -f -d $(BUILD)/formal/$$name $$proof >$(BUILD)/formal/$$name.log 2>&1 || failed="$$failed $$name"; \
-	  tail -n 1 $(BUILD)/formal/$$name.log; \
-	done; \
-	if [ -n "$$failed" ]; then echo "proofs failed:$$failed"; exit 1; fi
+	@for tool in sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla; do \
+	  command -v $$tool >/dev/null || { echo "formal: missing tool $$tool"; exit 1; }; \
+	done
+	@printf '%s\n' $(FORMAL_RUNS) | \
+	  xargs -P $(FORMAL_JOBS) -I '{}' bash dv/formal/run_proof.sh $(BUILD)/formal '{}' || \
+	  { echo "proofs failed"; exit 1; }
 
 model:
 	@mkdir -p $(BUILD)/model
