@@ -288,4 +288,4 @@ status column says whether the covering test is in the suite yet.
      - The proofs run in multiclock mode and state their depths in its
        steps.
      - make formal
-     - not rerun in full since the clock gates were added
+     - passes (every link run in multiclock mode, in CI)

@@ -11,74 +11,152 @@ clocked ``assert property`` of one expression. Every property is also written
 as concurrent SVA in a checker module that Verilator binds into the unit and
 top-level testbenches.
 
-Every run is started from the repository root, one per ``.sby`` file::
+Running the proofs
+==================
 
-   sby -f -d build/formal/<name> dv/formal/<name>.sby
+``make formal`` runs every proof and fails if any run fails or cannot start.
+The proofs are the tasks of three SymbiYosys files in dv/formal, and a run is
+named after its file and task (``engine_once`` is task ``once`` of
+``engine.sby``). ``dv/formal/run_proof.sh`` starts one run from the
+repository root::
 
-The ``[files]`` sections name their sources relative to the repository root.
+   sby -f -d build/formal/<run> dv/formal/<file>.sby <task>
+
+and leaves its log in ``build/formal/<run>.log``. The runs are started
+``FORMAL_JOBS`` at a time (2 by default), the longest first, and
+``FORMAL_RUNS`` selects a subset. CI runs ``make formal`` after ``make test``.
 RTL is read with ``SYNTHESIS`` defined, so the units' own concurrent
 assertions are left out of the proofs (they run in simulation).
 
 Results
 =======
 
-Depths are counted in clock cycles from the start state of the search, which
-is described with each harness. A bounded result means that no input sequence
-of that length violates the property. Run times were measured on one core.
+A bounded run (mode bmc) checks every input sequence up to its depth, counted
+from the start state that is described with each harness, and says nothing
+about longer traces. A proof (mode prove) holds in every reachable state. A
+cover run finds the shortest trace to each cover statement and fails if one
+is not reached within its depth. The cover runs show that the bounded runs
+are deep enough to contain the behaviour that their properties are about.
+
+The link stores are written through ``ddb_clock_gate``, whose latch model
+needs SymbiYosys's multiclock mode, so every link run is a multiclock run.
+There the clock is an input, and a wrapper (``ddb_formal_link_clock``) toggles
+it in every step, so one clock cycle takes exactly two steps. The engine
+contains no clock gate and runs in the ordinary mode, one step per cycle.
+
+Times are the wall-clock times that ``make formal`` printed on the 8-core
+development machine with ``FORMAL_JOBS=2``, while other jobs kept the machine
+loaded. The CPU time of each run, from the SymbiYosys summary, is given as
+well, because it is what a 2-core CI machine will take.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 34 14 18 10
+   :widths: 16 30 12 14 12 8 8
 
    * - Run
-     - Assertions
+     - Assertions or covers
+     - Mode
+     - Depth
      - Engine
-     - Result
-     - Time
+     - Wall
+     - CPU
    * - link_crc
      - p_crc_detects_beat_error
+     - prove
+     - k-induction
      - smtbmc bitwuzla
-     - proved (k-induction)
-     - 116 s
+     - 177 s
+     - 59 s
    * - link_order
      - p_link_in_order, p_link_reverse_quiet
+     - bmc, multiclock
+     - 36 steps (18 cycles) from ACTIVE
      - abc bmc3
-     - bounded, depth 18 from ACTIVE
-     - 173 s
+     - 171 s
+     - 44 s
    * - link_order_any
      - p_link_in_order, p_link_reverse_quiet
+     - bmc, multiclock
+     - 36 steps (18 cycles) from ACTIVE
      - abc bmc3
-     - bounded, depth 16 from ACTIVE
-     - 195 s
+     - 401 s
+     - 130 s
+   * - link_cover
+     - c_replay_delivery
+     - cover, multiclock
+     - 40 steps
+     - smtbmc yices
+     - 93 s
+     - 24 s
    * - engine_once
      - p_member_once, p_member_in_mask, p_member_episode, p_child_once,
        p_child_in_mask, p_child_episode, p_job_frees_episode
+     - bmc
+     - 28 cycles after boot
      - abc bmc3
-     - bounded, depth 28 after boot
-     - 333 s
+     - 664 s
+     - 234 s
    * - engine_release
      - p_decision_at_write, p_release_complete, p_up_complete,
        p_root_release_bound, p_up_bound
+     - bmc
+     - 21 cycles after boot
      - abc bmc3
-     - bounded, depth 21 after boot
-     - 217 s
+     - 400 s
+     - 140 s
    * - engine_stale
      - p_stale_no_write, p_stale_no_output, p_stale_reported
-     - abc bmc3
-     - bounded, depth 40 after boot
-     - 19 s
+     - prove
+     - unbounded
+     - abc pdr
+     - 27 s
+     - 7 s
+   * - engine_cover
+     - c_root_release, c_up_arrive, c_second_episode, c_second_release,
+       c_stale_flit
+     - cover
+     - 24 cycles
+     - smtbmc yices
+     - 18 s
+     - 7 s
 
-The link stores are written through ddb_clock_gate, so link_order and
-link_order_any read its latch model and run in SymbiYosys's multiclock mode,
-in which one clock cycle takes two steps. Their scripts ask for 36 and 32
-steps, the depths in the table, whose results and times come from the runs
-before the stores were gated. Since then link_order_any has passed at 12
-steps (6 cycles), and link_order reached step 20 in about six minutes without
-completing, so the full-depth runs have not been repeated.
+Every run passed. The whole of ``make formal`` took 16.3 minutes on the
+development machine, and the CPU times add up to 645 s, so a 2-core
+machine that runs nothing else needs about 5.5 minutes.
 
-abc pdr was tried on the release properties of the engine harness for 14
-minutes and on the link harness for one minute, and converged on neither, so
-those properties are bounded.
+The cover runs reached every cover statement at these depths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Cover
+     - Trace
+     - Reached at
+   * - c_replay_delivery
+     - a message accepted before a flit arrives corrupted is popped after the
+       replay that follows
+     - step 25 (cycle 13)
+   * - c_root_release
+     - release job of group 0, after both members and the child
+     - cycle 9
+   * - c_up_arrive
+     - ARRIVE sent up for group 1, after both members and the child
+     - cycle 9
+   * - c_second_episode
+     - the member of group 2 counted in its second episode
+     - cycle 13
+   * - c_second_release
+     - the second release job of group 0
+     - cycle 13
+   * - c_stale_flit
+     - a stale flit at the write stage
+     - cycle 5
+
+abc pdr was also tried on engine_once for eight minutes and did not converge,
+so the counted-once and release properties stay bounded. It closes the
+stale-flit property in seconds. link_crc is proved faster by bitwuzla than by
+yices or abc pdr.
 
 Link delivery
 =============
@@ -99,10 +177,11 @@ Harness
 direction. The sending end numbers its messages with an 8-bit tag that
 restarts at 0 whenever the end is not ACTIVE, and every field of the message
 that a link carries (type, group, sense, epoch and both operand words) is a
-function of the tag. The operator is not carried and is always OP_NONE. The receiving end expects tag 0 in each of its own ACTIVE periods
-and the next tag on every pop, and it compares the whole message. The
-reverse direction carries only NULL and NAK flits, which return the
-acknowledgments and credits, so nothing may ever be popped at the sending end
+function of the tag. The operator is not carried and is always OP_NONE. The
+receiving end expects tag 0 in each of its own ACTIVE periods and the next
+tag on every pop, and it compares the whole message. The reverse direction
+carries only NULL and NAK flits, which return the acknowledgments and
+credits, so nothing may ever be popped at the sending end
 (p_link_reverse_quiet).
 
 .. list-table::
@@ -131,7 +210,9 @@ Bring-up takes 51 cycles before both ends are ACTIVE, which is beyond the
 depth that the solver reaches. The proof script therefore simulates reset and
 bring-up on a clean channel with no traffic (``sim -n 52 -w``) and starts the
 search from that state, with every input free. Bring-up under corruption is
-left to the link unit testbench.
+left to the link unit testbench. ``ddb_formal_link_clock`` is read after the
+simulation with ``read_verilog -formal``, because it drives the clock from
+``$global_clock``, which ``read_slang`` does not accept.
 
 A corrupted flit must be rejected whatever the corruption, which is a
 question about the CRC alone. ``ddb_formal_crc`` proves it for
@@ -141,8 +222,12 @@ in the CRC beat itself is detected by the compare directly. Once this holds,
 the receiver handles every corrupted flit in the same way (it is dropped, the
 CRC error count rises and a NAK is owed), so ``link_order`` corrupts a beat by
 inverting it (``DDB_FORMAL_INVERT_BEAT``), which keeps the search free of CRC
-arithmetic and reaches further. ``link_order_any`` runs the same harness with
-any 32-bit error value to a smaller depth.
+arithmetic. ``link_order_any`` runs the same harness with any 32-bit error
+value.
+
+The shortest trace in which a message is delivered through a replay after a
+corruption takes 13 cycles (c_replay_delivery), so the 18 cycles of the
+bounded runs contain it with 5 cycles to spare.
 
 Engine properties
 =================
@@ -247,6 +332,12 @@ counted arrival to the down job. FADD groups are left out of the bound in the
 concurrent checker, because their fold sequencer sends the release or the
 ARRIVE once the sum is done.
 
+The release job of group 0, which needs both members and the child, can
+appear 9 cycles after boot, and its second release 13 cycles after boot
+(c_root_release, c_second_release). The depths of engine_once (28 cycles)
+and engine_release (21 cycles) therefore contain traces with two complete
+episodes of a group.
+
 No stale-epoch flit changes state
 ---------------------------------
 
@@ -255,7 +346,8 @@ epoch differs from the group's epoch does not write the group table (the
 write-stage register ``s3_write_q`` of ``ddb_group_engine``) and produces no
 decision, mark, up job, down job or command response. It raises the stale
 pulse when its port class is legal (no ARRIVE from the parent, no RELEASE
-from a child) and the protocol-error pulse otherwise.
+from a child) and the protocol-error pulse otherwise. abc pdr proves this for
+every reachable state of the harness, not only to a depth.
 
 Negative checks
 ===============
@@ -393,8 +485,9 @@ removed.
 Limits
 ======
 
-The proofs are bounded, so they say nothing about traces longer than their
-depth, and they prove no progress. Link bring-up under corruption, link
+link_order, link_order_any, engine_once and engine_release are bounded, so
+they say nothing about traces longer than their depth, and no run proves
+progress. Link bring-up under corruption, link
 retrain, loss of PHY link-up, the backup parent port and child ports 1 to 3
 are left to simulation, as are the arrival port, the release fan-out and the
 timeout scanner, which the engine harness replaces with free inputs and the

@@ -748,7 +748,7 @@ Design-review findings
    * - DR-29
      - make formal
      - none
-     - not run since the clock gates were added
+     - passing
 
 Fold unit testbench
 ===================

@@ -57,10 +57,10 @@ Downdraft-BRN is a barrier and reduction network hub for a multi-chiplet acceler
 The test command, which CI runs, is
 
 ```
-make lint elab test mutants
+make lint elab test formal mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on every shipped build: the default, without FP32 (`DDB_NO_FP32`), without the backup parent (`DDB_NO_BACKUP`), with both left out, and the layout size of 64 groups and 16 members (`DDB_SIZE_PNR`). `make elab` reads every build with Yosys and fails on a latch other than the clock gate's, a combinational loop, an undriven or a multiply driven net. `make test` builds and runs the unit testbenches and the top-level runs marked `ci` in dv/tests.txt, with assertions on and Verilator's random initial state, including short versions of the throughput, latency and corruption runs. `make test-full` runs every listed run. `make model` runs the protocol models (needs rumur). `make formal` runs the SymbiYosys proofs of doc/formal.rst. `make mutants` applies each deliberate test bug of dv/mutants/mutants.tsv to a copy of the tree and runs the test named for it. `make synth` synthesizes the full default build with the OpenROAD flow for ASAP7, prints the cells of every unit against its budget, names the two macros it leaves out (fakeram7_256x256 and fakeregfile_128x64) and reports the slow-corner slack. It fails when the total is over 60,000 cells, the slack is negative, or a report or an expected macro is missing. `make pnr` takes the pnr build through the OpenROAD flow at the slow and fast corners and fails on negative slack, an illegal placement or a router violation. `PNR_STAGE=cts` stops it after clock-tree synthesis, and `DDB_TOP=ddb_result_table` lays out the result and fold table alone.
+`make lint` runs Verilator `-Wall` and slang on every shipped build: the default, without FP32 (`DDB_NO_FP32`), without the backup parent (`DDB_NO_BACKUP`), with both left out, and the layout size of 64 groups and 16 members (`DDB_SIZE_PNR`). `make elab` reads every build with Yosys and fails on a latch other than the clock gate's, a combinational loop, an undriven or a multiply driven net. `make test` builds and runs the unit testbenches and the top-level runs marked `ci` in dv/tests.txt, with assertions on and Verilator's random initial state, including short versions of the throughput, latency and corruption runs. `make test-full` runs every listed run. `make model` runs the protocol models (needs rumur). `make formal` runs the SymbiYosys proofs and cover runs of doc/formal.rst, two at a time (`FORMAL_JOBS`), and fails on any run that fails or cannot start. `make mutants` applies each deliberate test bug of dv/mutants/mutants.tsv to a copy of the tree and runs the test named for it. `make synth` synthesizes the full default build with the OpenROAD flow for ASAP7, prints the cells of every unit against its budget, names the two macros it leaves out (fakeram7_256x256 and fakeregfile_128x64) and reports the slow-corner slack. It fails when the total is over 60,000 cells, the slack is negative, or a report or an expected macro is missing. `make pnr` takes the pnr build through the OpenROAD flow at the slow and fast corners and fails on negative slack, an illegal placement or a router violation. `PNR_STAGE=cts` stops it after clock-tree synthesis, and `DDB_TOP=ddb_result_table` lays out the result and fold table alone.
 
 ## Measured results
 
@@ -105,6 +105,6 @@ Each line is a missed target, a feature not yet built or a failing test, with it
 - The flit still carries its header in the third beat, so a receiving hub reads the group entry only after the CRC beat. The plan's allowances of 8 cycles from W acceptance to the first transmitted beat at a leaf, 5 from the last received beat to the first transmitted beat at a mid hub or the root, and 4 from the last received beat to the wake line are not measured separately.
 - The parent pair keeps two CRC units. The unrouted port's TRAIN flits carry alignment flags and a session bit, so its content is not fixed and the units are not shared.
 - The link replay model (`make model`, model link) runs at a bounded size: one fault before faults stop and three messages per session, without sequence-number wrap within a session. The pair model allows one flit per wire and one route change. doc/models.rst says what each leaves out.
-- The formal proofs are bounded and have not been rerun in full since the clock gates were added. The link proofs now run in multiclock mode at doubled depths, and link_order_any has been checked to 12 steps only. `make formal` is not run in CI. The same properties run as bound SVA in the engine and link testbenches.
+- The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The stale-flit proof and the CRC proof hold unbounded. The same properties run as bound SVA in the engine and link testbenches.
 - CI time: `.ci/run` (`make lint elab test mutants`) took 42.5 minutes on a clean clone on an 8-core machine, over the half hour it aims at. The 21-hub bench, built for the short latency and corruption runs in `make test`, takes about a quarter of it, and a 2-core machine will take longer.
 - The layout has been taken to clock-tree synthesis only, at the pnr size, and has not been routed. The full build has not been laid out, and there is no coverage target yet.
