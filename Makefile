@@ -67,8 +67,8 @@ mutants:
 
 # proofs of doc/formal.rst, longest first so that the parallel runs end together
 FORMAL_JOBS ?= 2
-FORMAL_RUNS ?= engine_once link_order_any engine_release link_order link_crc link_cover \
-  engine_stale engine_cover
+FORMAL_RUNS ?= link_order_any engine_release engine_once link_crc link_cover link_order \
+  engine_stale engine_kill engine_cover
 
 formal:
 	@mkdir -p $(BUILD)/formal

@@ -133,11 +133,13 @@ two cycles.
        write register replaces the read data.
    * - S2
      - Combine. Rule checks, counting, completion, deadline arming and the
-       abort and release transforms. The combine ALU is used here.
+       abort and release transforms. The combine ALU is used here. An early
+       message takes its operand and its link's decision here.
    * - S3
      - The entry is written (odd cycle). The outputs leave: arrival decision,
        abort mark, up job, down job, command response and the stale,
-       protocol and timeout pulses.
+       protocol and timeout pulses. A killed message writes and sends
+       nothing.
 
 An event read at S0 in cycle *t* + 2 sees the table before the write of the
 event granted at *t*, which lands in *t* + 3. Forwarding from the S3 write
@@ -147,6 +149,60 @@ counted.
 
 After reset the engine writes every entry DISABLED, one per write slot, and
 accepts no event before that init sweep is done.
+
+Early messages
+--------------
+
+A link can offer a sequenced flit as soon as its header beat has arrived, with
+``rx_early`` set for that port. The scheduler grants such a head like any
+other (see `Event scheduler`_) and the event enters the engine with
+``event_t.early`` set, carrying type, group, sense and epoch from the header
+and no valid operand. The link decides the flit RX_EARLY_LAG (3) cycles after
+the pop, which is the event's S2. In that cycle the link raises ``rx_commit``
+when the flit has arrived whole with a good CRC, and its receive head then
+carries the full operand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 18 40
+
+   * - Port
+     - Module
+     - Width
+     - Use
+   * - ``rx_early_i``
+     - ddb_event_sched
+     - NUM_PORTS
+     - Qualifies ``rx_valid_i``: the head is offered on its header
+   * - ``rx_operand_i``
+     - ddb_group_engine
+     - NUM_PORTS × 64
+     - Operand of each port's receive head (``rx_msg[port].operand``)
+   * - ``rx_commit_i``
+     - ddb_group_engine
+     - NUM_PORTS
+     - Decision of a claimed flit, sampled at S2 of an early message only
+
+At S1 the engine registers a one-hot select of the early message's port, so
+at S2 the operand path is the link's head register, an and-or port select and
+the ALU into the S3 registers. The combine, the FADD parking and a parent's
+RELEASE result all use this operand in place of the event's. The commit bit
+reaches only the S3 enable flops and never the 64-bit data.
+
+An early message whose commit is low is killed. Its S3 performs no table
+write, and with no write the write register is not forwarded, so the next
+event on the group reads the table as it was before the killed message. It
+also emits no arrival decision, abort mark, up job, down job, fold job or
+stale, protocol or timeout pulse. Its up and down slots are returned at S3
+exactly as for an event that produced no output, and its fold reservations
+lapse because no job reaches the fold sequencer. The link keeps the flit and
+offers it again as an ordinary head once it is whole, or drops it and has it
+replayed when the CRC failed, so every message is applied exactly once. A
+corrupt header beat can name the wrong group or type. The engine then reads
+the wrong entry and the message is killed before it changes anything.
+
+Only EV_MSG events can be early, and the engine ignores the flag on any
+other kind.
 
 The port map is combinational. For an entry it gives the parent port of the
 current route (none for a root group), the child ports and whether the map
@@ -184,7 +240,8 @@ the grant until the job reaches the fold sequencer at S3. In S3 a job that
 does not complete its episode gives its completion entry back at once. When
 an FADD episode completes,
 its up or down reservation stays taken until the fold sequencer hands its
-output on, and is then returned.
+output on, and is then returned. A killed early message holds the
+reservations of its source until S3 and returns all of them there.
 
 Event scheduler
 ===============
@@ -244,6 +301,15 @@ children wait for the release.
 Because of the last hold a forced check can wait one more slot, so
 SCAN_GAP_MAX is SCAN_FORCE_CYCLES + 4 (68 cycles) and PRESCALE_MIN is taken
 from it.
+
+A head offered early is arbitrated, held and reserved like any head of its
+port, and the holds and the FADD reservations use the group and type of its
+header. The pop claims the flit. The scheduler then keeps the port out of
+arbitration until the decision cycle has passed, with one three-stage shift
+register per port, even though the link holds ``rx_valid`` low over the same
+cycles. The decision falls on a cycle without a grant, so the port can be
+granted again in the next slot and a port that streams early messages still
+gets every second slot.
 
 Release fan-out
 ===============
@@ -475,13 +541,75 @@ so there is no separate egress FIFO. The receive buffer has RX_DEPTH (8)
 entries. Eight entries cover the round trip of four beats, 8 PHY cycles each
 way and the turnaround at both ends, which is about 32 cycles.
 
-The transmitter builds each beat just in time. Beats 0 and 1 carry the
-operand, beat 2 the header with ack and credit in its low bits, and beat 3 the
-CRC, which is computed a beat per cycle as the beats go out. Ack and credit are
-filled last, so that both loops close within 32 cycles and a streaming link
-sends one flit every four cycles. The receiver hunts for the TRAIN marker
-until it is aligned, checks the CRC a beat per cycle, checks the sequence
-number and writes good in-order flits to the receive buffer.
+The transmitter builds each beat just in time. Beat 0 carries the header
+and operand [7:0], beat 1 operand [39:8], beat 2 operand [63:40] with ack and
+credit in its low bits, and beat 3 the CRC, which is computed a beat per
+cycle as the beats go out. Ack and credit are filled last, so that both loops
+close within 32 cycles and a streaming link sends one flit every four cycles.
+The receiver hunts for the TRAIN marker until it is aligned and writes each
+body beat straight into the receive-buffer entry at the write pointer. It
+checks the type and sequence number on beat 0 and the CRC on beat 3, and a
+good in-order flit is committed on beat 3, so that it is the buffer head in
+the next cycle.
+
+Early heads
+-----------
+
+The receiver offers a message before its flit is complete. When the receive
+buffer is empty and beat 0 of an in-order ARRIVE, RELEASE or ABORT has
+arrived on an ACTIVE port, it raises ``rx_valid_o`` and ``rx_early_o`` from
+the next cycle on. ``rx_msg_o`` then shows the entry at the write pointer,
+whose type, group, sense and epoch are valid and whose operand is not. The
+early head stays offered until beat 3 of its flit has arrived or it is
+claimed.
+
+A pop of an early head claims it. The decision cycle is RX_EARLY_LAG (3)
+cycles after the pop, which is when the engine takes the operand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cycle
+     - Receiver
+   * - Pop (c)
+     - The claim is recorded and the early head is no longer offered.
+   * - c+1 to c+3
+     - ``rx_valid_o`` is low, so no other pop can reach the port.
+   * - c+3 (decision)
+     - ``rx_commit_o`` is high if the port has been ACTIVE since the pop
+       and the buffer is not empty. The head is then the claimed flit,
+       received whole with a good CRC and in order, ``rx_msg_o`` carries its
+       full operand and the head is removed and its credit freed, as for a
+       pop.
+   * - c+4
+     - Offers resume.
+
+When ``rx_commit_o`` is low the claim lapses and the receiver forgets it. A
+claimed flit that completes good later is committed to the buffer as usual
+and offered as an ordinary head, never as an early one again. A claimed flit
+with a bad CRC, including one whose header was corrupted, is dropped and
+NAKed, and its replay is offered like any other flit. A link that goes down
+before the decision cycle empties the buffer, so the claim lapses. A claimed
+flit is therefore delivered exactly once, either by its commit or by a later
+ordinary pop.
+
+A claim made in the cycle after beat 0 commits when no beat of the flit is
+delayed, because beat 3 arrives two cycles after the pop and the flit is the
+head in the next cycle. A beat held back by ``phy_tx_ready_i`` at the sender
+can delay beat 3 past the decision cycle, and the claim then lapses although
+the flit is good. A pop of an ordinary head (``rx_early_o`` low) is
+unchanged, and ``rx_commit_o`` is meaningless for it. In ddb_link_pair the
+early, commit and valid outputs of both ports are masked in the cycle of a
+route change, and a claim decided in that cycle lapses because the retrain
+discards its flit.
+
+ddb_link_rx checks these rules with assertions: no pop while a claim is
+undecided, every claim decided RX_EARLY_LAG cycles after its pop, a commit
+only in a decision cycle and only with a head in the buffer, and no write to
+the head entry in the cycle of a commit. The link testbench checks the
+commit, the lapses on a bad CRC, a bad header, delayed beats and a link
+loss, and random claims against its scoreboard (``make unit``).
 
 Each link takes two configuration inputs from ddb_csr. link_cfg_t is per
 port and holds only enable and hold_down, the latter driven in ddb_hub from
@@ -492,11 +620,12 @@ Link stores
 ===========
 
 The replay and receive buffers are built from ddb_link_store. An entry holds
-78 bits in three lanes: operand [31:0], operand [63:32] and a 14-bit header
-of type, group, sense and epoch. Only ARRIVE, RELEASE and ABORT are stored,
-so the type takes two bits. Sequence number, ack and credit are never
-stored. The transmitter takes the sequence number from the slot index and
-fills ack and credit from the link state as the header beat is built. The
+78 bits in three lanes, one per body beat: a 14-bit header of type, group,
+sense and epoch with operand [7:0], operand [39:8], and operand [63:40].
+Only ARRIVE, RELEASE and ABORT are stored, so the type takes two bits.
+Sequence number, ack and credit are never stored. The transmitter takes the
+sequence number from the slot index and fills ack and credit from the link
+state as beat 2 is built. The
 operator is not stored either, because no receiver checks it, and the op
 field of a sequenced flit is sent as 0.
 
@@ -546,9 +675,9 @@ Its NULL flits carry ack 15 and credit 0, because it never commits or frees a
 receive entry.
 
 A route change retrains both ports for one cycle. Without the retrain of the
-port that gains the route, a sequenced flit whose body beats arrived while
+port that gains the route, a sequenced flit whose first beats arrived while
 the port was off the route, and were therefore not written, could be
-committed after the change with the body of an older flit. The retrain
+committed after the change with the beats of an older flit. The retrain
 resets the port's framing and sequence state, and its TRAIN flits take the
 far end down, which discards the far end's replay buffer. The port aligns
 only on eight TRAIN flits in a row, which the far end sends after it has gone
@@ -671,38 +800,60 @@ Latency
 -------
 
 The path of the latency target is a leaf, a mid hub, the root, a mid hub and
-a leaf. Each stage below is a budget for the design, and the sum is checked
-by the latency test.
+a leaf. The figures below are counted stage by stage from the RTL pipeline
+and are not measurements. Each assumes that the event is ready in a grant
+phase of an idle engine. An event that becomes ready in the other phase waits
+one cycle more. At a mid hub and at the root the header of a flit is offered
+in the cycle after its header beat arrives, which is two cycles before the
+last beat, so the event reaches S3 two cycles after the last beat.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 40 20
+   :widths: 34 44 10 12
 
    * - Segment
-     - Work
+     - Counted stages
      - Cycles
-   * - Leaf, last W beat to first transmitted beat
-     - Queue 1, grant and S0 1, S1 to S3 3, replay write 1, beat build 2
+     - Budget
+   * - Leaf, AXI W acceptance to first transmitted beat
+     - Arrival queue 1, grant and S0 1, S1 to S3 3, replay write 1, beat
+       build 2
+     - 8
      - 8
    * - Hop (four per path)
      - 3 beats after the first, 8 cycles of PHY
      - 11
-   * - Mid hub or root, last received beat to first transmitted beat (three
-       per path)
-     - Receive buffer 1, grant and S0 1, S1 to S3 3, replay or fan-out 1,
-       beat build 2
-     - 8
-   * - Leaf, last received beat to wake line
-     - Receive buffer 1, grant and S0 1, S1 to S3 3, member write 1
+     - 11
+   * - Mid hub, last received beat to first transmitted beat of the ARRIVE
+     - Early grant and S0 to S3 ending 2 after the last beat, replay write
+       1, beat build 2
+     - 5
+     - 5
+   * - Root, or mid hub on the way down, last received beat to first
+       transmitted beat of the RELEASE
+     - S3 2 after the last beat, fan-out queue 1, replay write 1, beat
+       build 2
      - 6
+     - 5
+   * - Leaf, last received beat to wake line
+     - S3 2 after the last beat, fan-out queue 1, member write 1
+     - 4
+     - 4
    * - Path
-     - 8 + 4 × 11 + 3 × 8 + 6
-     - 82
+     - 8 + 4 × 11 + 5 + 6 + 6 + 4
+     - 73
+     - 71
+
+The release path counts one cycle more than its budget at the root and at
+the mid hub, because a down job is written into the fan-out's job queue
+at S3 and reaches the child link in the next cycle, while an up job goes
+straight into the parent link's replay buffer.
 
 When every leaf completes in the same cycle, the four ARRIVEs at a mid hub
 and the four at the root queue for the engine, and the last of each waits
-three slots (6 cycles). That gives 94 cycles for the operators other than
-FADD.
+three slots (6 cycles). Each child port has its own receive store, so every
+one of them is still taken on its header. That gives 85 cycles for the
+operators other than FADD.
 
 The budget allows FADD 18 cycles at the leaf and 6 at each of the mid hub
 and the root on the way up. As built, the leaf's worst burst takes up to 27

@@ -22,7 +22,8 @@ module ddb_engine_sva
     input logic                          cmd_resp_valid_i,
     input cmd_resp_t                     cmd_resp_i,
     input logic                          stale_i,
-    input logic                          proto_err_i
+    input logic                          proto_err_i,
+    input logic          [NUM_PORTS-1:0] rx_commit_i
 );
 
   `include "ddb_assert.svh"
@@ -30,6 +31,7 @@ module ddb_engine_sva
   localparam int unsigned WRITE_STAGE = 3;
 
   logic                      s3_valid;
+  logic                      s3_killed;
   event_t                    s3_event;
   logic                      s3_up_live;
   logic   [ NUM_MEMBERS-1:0] member_mask;
@@ -65,7 +67,9 @@ module ddb_engine_sva
       .cmd_resp_i        (cmd_resp_i),
       .stale_i           (stale_i),
       .proto_err_i       (proto_err_i),
+      .rx_commit_i       (rx_commit_i),
       .s3_valid_o        (s3_valid),
+      .s3_killed_o       (s3_killed),
       .s3_event_o        (s3_event),
       .s3_up_live_o      (s3_up_live),
       .member_mask_o     (member_mask),
@@ -135,6 +139,13 @@ module ddb_engine_sva
   `DDB_ASSERT(p_stale_reported,
               stale_event |-> ((stale_i == stale_class) && (proto_err_i == !stale_class)))
 
+  // an early message that the link does not commit changes nothing
+  `DDB_ASSERT(p_killed_no_write, s3_killed |-> !write_i)
+  `DDB_ASSERT(
+      p_killed_no_output,
+      s3_killed |-> !(dj_valid_i || up_valid_i || mark_valid_i || arr_dec_valid_i || cmd_resp_valid_i || stale_i || proto_err_i))
+
+  `DDB_COVER(c_killed, s3_killed)
   `DDB_COVER(c_root_release, counts && complete && root)
   `DDB_COVER(c_up_arrive, counts && complete && !root)
   `DDB_COVER(c_stale_dropped, stale_event && stale_i)

@@ -17,7 +17,9 @@ module ddb_formal_engine_shadow
     input  cmd_resp_t                        cmd_resp_i,
     input  logic                             stale_i,
     input  logic                             proto_err_i,
+    input  logic          [   NUM_PORTS-1:0] rx_commit_i,
     output logic                             s3_valid_o,
+    output logic                             s3_killed_o,
     output event_t                           s3_event_o,
     output logic                             s3_up_live_o,
     output logic          [ NUM_MEMBERS-1:0] member_mask_o,
@@ -45,7 +47,9 @@ module ddb_formal_engine_shadow
   event_t [STAGES-1:0] event_q;
   logic   [STAGES-1:0] up_q;
   logic   [       1:0] live_q;
+  logic                killed_q;
   logic                parent_active;
+  logic                decision;
 
   assign parent_active = (BACKUP_EN && route_i) ? link_active_i[PORT_BACKUP] :
       link_active_i[PORT_PARENT];
@@ -56,17 +60,26 @@ module ddb_formal_engine_shadow
       event_q <= '0;
       up_q <= '0;
       live_q <= '0;
+      killed_q <= 1'b0;
     end else begin
       valid_q <= {valid_q[STAGES-2:0], ev_valid_i};
       event_q <= {event_q[STAGES-2:0], ev_i};
       up_q <= {up_q[STAGES-2:0], ev_up_i};
       // the port map reads the parent link in the first stage
       live_q <= {live_q[0], valid_q[0] && parent_active};
+      killed_q <= decision && (32'(event_q[STAGES-2].port) < NUM_PORTS) &&
+          !rx_commit_i[event_q[STAGES-2].port];
     end
   end
 
-  assign s3_valid_o   = valid_q[STAGES-1];
-  assign s3_event_o   = event_q[STAGES-1];
+  // the link decides an early message in the cycle before its write stage
+  assign decision = valid_q[STAGES-2] && (event_q[STAGES-2].kind == EV_MSG) &&
+      event_q[STAGES-2].early;
+
+  // a killed early message is no event at all
+  assign s3_killed_o = valid_q[STAGES-1] && killed_q;
+  assign s3_valid_o = valid_q[STAGES-1] && !killed_q;
+  assign s3_event_o = event_q[STAGES-1];
   assign s3_up_live_o = up_q[STAGES-1] && live_q[1];
 
   // group state as seen at the ports

@@ -2,6 +2,7 @@
 once
 release
 stale
+kill
 cover
 
 [options]
@@ -10,6 +11,7 @@ once: depth 28
 release: mode bmc
 release: depth 21
 stale: mode prove
+kill: mode prove
 cover: mode cover
 cover: depth 24
 
@@ -17,12 +19,14 @@ cover: depth 24
 once: abc bmc3
 release: abc bmc3
 stale: abc pdr
+kill: abc pdr
 cover: smtbmc yices
 
 [script]
 once: read_slang -D SYNTHESIS -D DDB_SIZE_FORMAL -D DDB_FORMAL_ONCE ddb_pkg.sv ddb_sram_sp.sv ddb_port_map.sv ddb_combine_alu.sv ddb_engine_update.sv ddb_group_engine.sv ddb_event_sched.sv ddb_formal_engine_shadow.sv ddb_formal_engine.sv --top ddb_formal_engine
 release: read_slang -D SYNTHESIS -D DDB_SIZE_FORMAL -D DDB_FORMAL_RELEASE ddb_pkg.sv ddb_sram_sp.sv ddb_port_map.sv ddb_combine_alu.sv ddb_engine_update.sv ddb_group_engine.sv ddb_event_sched.sv ddb_formal_engine_shadow.sv ddb_formal_engine.sv --top ddb_formal_engine
 stale: read_slang -D SYNTHESIS -D DDB_SIZE_FORMAL -D DDB_FORMAL_STALE ddb_pkg.sv ddb_sram_sp.sv ddb_port_map.sv ddb_combine_alu.sv ddb_engine_update.sv ddb_group_engine.sv ddb_event_sched.sv ddb_formal_engine_shadow.sv ddb_formal_engine.sv --top ddb_formal_engine
+kill: read_slang -D SYNTHESIS -D DDB_SIZE_FORMAL -D DDB_FORMAL_KILL ddb_pkg.sv ddb_sram_sp.sv ddb_port_map.sv ddb_combine_alu.sv ddb_engine_update.sv ddb_group_engine.sv ddb_event_sched.sv ddb_formal_engine_shadow.sv ddb_formal_engine.sv --top ddb_formal_engine
 cover: read_slang -D SYNTHESIS -D DDB_SIZE_FORMAL ddb_pkg.sv ddb_sram_sp.sv ddb_port_map.sv ddb_combine_alu.sv ddb_engine_update.sv ddb_group_engine.sv ddb_event_sched.sv ddb_formal_engine_shadow.sv ddb_formal_engine.sv --top ddb_formal_engine
 prep -top ddb_formal_engine
 flatten

@@ -101,8 +101,10 @@ module tb_link;
   logic tx_ready[ENDS];
   logic [SLOT_W-1:0] tx_free[ENDS];
   logic rx_valid[ENDS];
+  logic rx_early[ENDS];
   msg_t rx_msg[ENDS];
   logic rx_pop[ENDS];
+  logic rx_commit[ENDS];
   link_status_t status[ENDS];
   logic down[ENDS];
   logic [PHY_W-1:0] phy_tx_data[ENDS];
@@ -125,8 +127,10 @@ module tb_link;
           .tx_ready_o    (tx_ready[e]),
           .tx_free_o     (tx_free[e]),
           .rx_valid_o    (rx_valid[e]),
+          .rx_early_o    (rx_early[e]),
           .rx_msg_o      (rx_msg[e]),
           .rx_pop_i      (rx_pop[e]),
+          .rx_commit_o   (rx_commit[e]),
           .status_o      (status[e]),
           .down_o        (down[e]),
           .phy_tx_data_o (phy_tx_data[e]),
@@ -161,8 +165,10 @@ module tb_link;
   logic [PAIR-1:0] pair_tx_ready;
   logic [PAIR-1:0][SLOT_W-1:0] pair_tx_free;
   logic [PAIR-1:0] pair_rx_valid;
+  logic [PAIR-1:0] pair_rx_early;
   msg_t [PAIR-1:0] pair_rx_msg;
   logic [PAIR-1:0] pair_rx_pop;
+  logic [PAIR-1:0] pair_rx_commit;
   link_status_t [PAIR-1:0] pair_status;
   logic [PAIR-1:0] pair_down;
   logic [PAIR-1:0][PHY_W-1:0] pair_phy_tx_data;
@@ -180,8 +186,10 @@ module tb_link;
     assign tx_ready[END_PRIMARY+port] = pair_tx_ready[port];
     assign tx_free[END_PRIMARY+port] = pair_tx_free[port];
     assign rx_valid[END_PRIMARY+port] = pair_rx_valid[port];
+    assign rx_early[END_PRIMARY+port] = pair_rx_early[port];
     assign rx_msg[END_PRIMARY+port] = pair_rx_msg[port];
     assign pair_rx_pop[port] = rx_pop[END_PRIMARY+port];
+    assign rx_commit[END_PRIMARY+port] = pair_rx_commit[port];
     assign status[END_PRIMARY+port] = pair_status[port];
     assign down[END_PRIMARY+port] = pair_down[port];
     assign phy_tx_data[END_PRIMARY+port] = pair_phy_tx_data[port];
@@ -204,8 +212,10 @@ module tb_link;
       .tx_ready_o    (pair_tx_ready),
       .tx_free_o     (pair_tx_free),
       .rx_valid_o    (pair_rx_valid),
+      .rx_early_o    (pair_rx_early),
       .rx_msg_o      (pair_rx_msg),
       .rx_pop_i      (pair_rx_pop),
+      .rx_commit_o   (pair_rx_commit),
       .status_o      (pair_status),
       .down_o        (pair_down),
       .phy_tx_data_o (pair_phy_tx_data),
@@ -228,6 +238,17 @@ module tb_link;
   int unsigned source_percent[ENDS];
   int unsigned sink_percent[ENDS];
   bit pop_enable[ENDS];
+  // claims of early heads, decided RX_EARLY_LAG cycles later
+  int unsigned claim_percent[ENDS];
+  bit claim_enable[ENDS];
+  int unsigned claim_wait[ENDS];
+  msg_t claim_header[ENDS];
+  int unsigned claims[ENDS];
+  int unsigned commits[ENDS];
+  int unsigned lapses[ENDS];
+  int unsigned early_heads[ENDS];
+  msg_t last_commit[ENDS];
+  bit delivered_now[ENDS];
   int unsigned accepted[ENDS];
   int unsigned offered_inactive[ENDS];
   int unsigned stale_below[ENDS];
@@ -253,7 +274,8 @@ module tb_link;
   endfunction
 
   for (genvar e = 0; e < ENDS; e++) begin : g_traffic
-    assign rx_pop[e] = rx_valid[e] && pop_enable[e];
+    assign rx_pop[e] = rx_valid[e] && (rx_early[e] ? claim_enable[e] : pop_enable[e]);
+    assign delivered_now[e] = (rx_valid[e] && rx_pop[e] && !rx_early[e]) || rx_commit[e];
 
     always @(posedge clk) begin
       if (down[e] && rst_n[e]) begin
@@ -284,8 +306,42 @@ module tb_link;
         end
       end
 
+      // claim decisions
+      if (claim_wait[e] != 0) begin
+        if (rx_valid[e]) begin
+          $fatal(1, "%s: end %0d offers a head while a claim is undecided", test_name, e);
+        end
+        claim_wait[e]--;
+        if (claim_wait[e] == 0) begin
+          if (rx_commit[e]) begin
+            if (rx_msg[e].ftype != claim_header[e].ftype || rx_msg[e].group != claim_header[e].group
+                || rx_msg[e].sense != claim_header[e].sense ||
+                rx_msg[e].epoch != claim_header[e].epoch) begin
+              $fatal(1, "%s: end %0d committed a flit with another header than it offered",
+                     test_name, e);
+            end
+            commits[e]++;
+            last_commit[e] = rx_msg[e];
+          end else begin
+            lapses[e]++;
+          end
+        end else if (rx_commit[e]) begin
+          $fatal(1, "%s: end %0d commits outside the decision cycle", test_name, e);
+        end
+      end else if (rx_commit[e]) begin
+        $fatal(1, "%s: end %0d commits without a claim", test_name, e);
+      end
+      if (rx_valid[e] && rx_early[e]) begin
+        early_heads[e]++;
+      end
+      if (rx_valid[e] && rx_pop[e] && rx_early[e]) begin
+        claims[e]++;
+        claim_wait[e] = RX_EARLY_LAG;
+        claim_header[e] = rx_msg[e];
+      end
+
       // sink
-      if (rx_valid[e] && rx_pop[e]) begin
+      if (delivered_now[e]) begin
         if (board[PARTNER[e]].id_of(rx_msg[e]) < stale_below[PARTNER[e]]) begin
           $fatal(1, "%s: end %0d delivered message %0d, sent before the route change", test_name,
                  e, board[PARTNER[e]].id_of(rx_msg[e]));
@@ -293,6 +349,7 @@ module tb_link;
         board[PARTNER[e]].check(rx_msg[e], downs[LINK_OF[e]]);
       end
       pop_enable[e] <= $urandom_range(99) < sink_percent[e];
+      claim_enable[e] <= $urandom_range(99) < claim_percent[e];
     end
   end
 
@@ -346,6 +403,13 @@ module tb_link;
       tx_valid[e] = 1'b0;
       tx_msg[e] = '0;
       pop_enable[e] = 1'b0;
+      claim_percent[e] = 0;
+      claim_enable[e] = 1'b0;
+      claim_wait[e] = 0;
+      claims[e] = 0;
+      commits[e] = 0;
+      lapses[e] = 0;
+      early_heads[e] = 0;
       down_count[e] = 0;
       accepted[e] = 0;
       offered_inactive[e] = 0;
@@ -898,7 +962,7 @@ module tb_link;
       if (tx_valid[e] && tx_ready[e] && status[e].state == LINK_ACTIVE) begin
         accept_cycle[e][board[e].id_of(tx_msg[e])] = cycle;
       end
-      if (check_sessions && rx_valid[e] && rx_pop[e]) begin
+      if (check_sessions && delivered_now[e]) begin
         int unsigned id;
         int unsigned sender;
         sender = PARTNER[e];
@@ -965,10 +1029,216 @@ module tb_link;
     report_traffic();
   endtask
 
-  // offer one message and time its first beat on the wire and its arrival at the far end
-  task automatic time_message(output int unsigned first_beat, output int unsigned arrival);
+  // early heads: end A sends, end B claims every early head it is offered
+  task automatic early_start(string name, int unsigned budget);
+    start_test(name, budget);
+    timing[END_A].keepalive = '0;
+    timing[END_B].keepalive = '0;
+    bring_up();
+    claim_percent[END_B] = 100;
+    wait_cycles(20);
+  endtask
+
+  task automatic send_one(int unsigned sender, output msg_t msg);
+    msg = random_msg(sender);
+    #1;
+    tx_msg[sender]   = msg;
+    tx_valid[sender] = 1'b1;
+    @(posedge clk);
+    while (!tx_ready[sender]) @(posedge clk);
+    #1;
+    tx_valid[sender] = 1'b0;
+  endtask
+
+  task automatic expect_claims(int unsigned claimed, int unsigned committed, int unsigned lapsed,
+                               int unsigned delivered);
+    if (claims[END_B] != claimed || commits[END_B] != committed || lapses[END_B] != lapsed ||
+        board[END_A].delivered != delivered) begin
+      $fatal(1, "%s: %0d claims, %0d commits, %0d lapses, %0d delivered (expected %0d %0d %0d %0d)",
+             test_name, claims[END_B], commits[END_B], lapses[END_B], board[END_A].delivered,
+             claimed, committed, lapsed, delivered);
+    end
+  endtask
+
+  // every claim made the cycle after the header beat commits, with the whole operand
+  task automatic test_early_commit();
+    msg_t msg;
+    early_start("link_early_commit", 20000);
+    for (int unsigned count = 1; count <= 20; count++) begin
+      send_one(END_A, msg);
+      wait_cycles(40);
+      expect_claims(count, count, 0, count);
+      if (last_commit[END_B].operand != msg.operand || last_commit[END_B].group != msg.group) begin
+        $fatal(1, "%s: commit %0d carries another message", test_name, count);
+      end
+    end
+    // back to back, each claimed as soon as the store is empty
+    source_mode[END_A] = MODE_SATURATE;
+    wait_cycles(400);
+    drain(500);
+    expect_no_downs();
+    if (commits[END_B] < 40 || lapses[END_B] != 0 || board[END_A].lost != 0) begin
+      $fatal(1, "%s: streaming gave %0d commits and %0d lapses", test_name, commits[END_B],
+             lapses[END_B]);
+    end
+    $display("  %0d claims, %0d commits, %0d delivered whole", claims[END_B], commits[END_B],
+             board[END_A].delivered - commits[END_B]);
+  endtask
+
+  // a claimed flit fails its crc: the claim lapses, a NAK goes back and the replay is delivered once
+  task automatic test_early_bad_crc();
+    msg_t msg;
+    early_start("link_early_bad_crc", 10000);
+    g_end[END_B].u_phy.clear_counts();
+    g_end[END_A].u_phy.corrupt_next_seq = 1'b1;
+    send_one(END_A, msg);
+    wait_cycles(200);
+    expect_claims(2, 1, 1, 1);
+    if (g_end[END_B].u_phy.nak_flits == 0 || status[END_B].crc_errors != 1 ||
+        status[END_A].replays == 0) begin
+      $fatal(1, "%s: %0d NAKs, %0d crc errors, %0d replays", test_name,
+             g_end[END_B].u_phy.nak_flits, status[END_B].crc_errors, status[END_A].replays);
+    end
+    drain(500);
+    expect_no_downs();
+  endtask
+
+  // the header beat of a claimed flit is corrupted, so the claim saw a wrong group; the claim
+  // lapses and the replay is delivered once with the right header
+  task automatic test_early_bad_header();
+    msg_t msg;
+    early_start("link_early_bad_header", 10000);
+    g_end[END_A].u_phy.corrupt_next_header = 1'b1;
+    send_one(END_A, msg);
+    while (claims[END_B] == 0) @(posedge clk);
+    #1;
+    if (claim_header[END_B].group == msg.group) begin
+      $fatal(1, "%s: the claimed header was not corrupted", test_name);
+    end
+    wait_cycles(200);
+    expect_claims(2, 1, 1, 1);
+    if (last_commit[END_B].group != msg.group || status[END_B].crc_errors != 1) begin
+      $fatal(1, "%s: committed group %0x, sent %0x, crc errors %0d", test_name,
+             last_commit[END_B].group, msg.group, status[END_B].crc_errors);
+    end
+    drain(500);
+    expect_no_downs();
+  endtask
+
+  // the transmitter stalls after the header beat, so the rest of the flit arrives after the
+  // decision cycle; the flit is then delivered once as an ordinary head, never offered early again
+  task automatic test_early_stall();
+    msg_t msg;
+    early_start("link_early_stall", 10000);
+    for (int unsigned count = 1; count <= 4; count++) begin
+      g_end[END_A].u_phy.stall_next_seq = 2 + count;
+      send_one(END_A, msg);
+      wait_cycles(80);
+      expect_claims(count, 0, count, count);
+    end
+    if (status[END_B].crc_errors != 0 || status[END_A].replays != 0) begin
+      $fatal(1, "%s: a stalled flit was not received whole", test_name);
+    end
+    drain(500);
+    expect_no_downs();
+  endtask
+
+  // the receiving end goes down between a claim and its decision, by loss of link-up or by a
+  // retrain, so nothing is delivered
+  task automatic test_early_down();
+    msg_t msg;
+    early_start("link_early_down", 20000);
+    for (int unsigned round = 0; round < 6; round++) begin
+      send_one(END_A, msg);
+      // the first or the second cycle after the claim, the decision being in the third
+      do begin
+        @(posedge clk);
+        #1;
+      end while (claim_wait[END_B] != RX_EARLY_LAG);
+      if (round % 3 == 2) begin
+        @(posedge clk);
+        #1;
+      end
+      if (round % 2 == 0) begin
+        link_up[END_B] = 1'b0;
+      end else begin
+        retrain[END_B] = 1'b1;
+      end
+      wait_cycles(8);
+      expect_claims(round + 1, 0, round + 1, 0);
+      if (down_count[END_B] != round + 1) begin
+        $fatal(1, "%s: end B went down %0d times", test_name, down_count[END_B]);
+      end
+      #1;
+      link_up[END_B] = 1'b1;
+      retrain[END_B] = 1'b0;
+      wait_active(3000);
+      wait_cycles(20);
+    end
+    drain(500);
+    if (board[END_A].lost != 6) begin
+      $fatal(1, "%s: %0d messages lost, 6 expected", test_name, board[END_A].lost);
+    end
+  endtask
+
+  // random traffic both ways with random claims against the scoreboard
+  task automatic test_early_random();
+    start_test("link_early_random", 60000);
+    g_end[END_A].u_phy.corrupt_per_mille = 20;
+    g_end[END_A].u_phy.drop_flit_per_mille = 10;
+    g_end[END_A].u_phy.ready_percent = 80;
+    g_end[END_B].u_phy.corrupt_per_mille = 20;
+    g_end[END_B].u_phy.drop_flit_per_mille = 10;
+    g_end[END_B].u_phy.ready_percent = 80;
+    bring_up();
+    for (int phase = 0; phase < 8; phase++) begin
+      for (int e = END_A; e <= END_B; e++) begin
+        source_mode[e] = MODE_RANDOM;
+        source_percent[e] = $urandom_range(5, 40);
+        sink_percent[e] = $urandom_range(20, 100);
+        claim_percent[e] = $urandom_range(10, 100);
+      end
+      for (int step = 0; step < 20; step++) begin
+        if ($urandom_range(1) == 0) begin
+          g_end[END_A].u_phy.stall_next_seq = $urandom_range(1, 6);
+        end else begin
+          g_end[END_B].u_phy.stall_next_seq = $urandom_range(1, 6);
+        end
+        wait_cycles(100);
+      end
+    end
+    drain(5000);
+    expect_no_downs();
+    for (int e = END_A; e <= END_B; e++) begin
+      if (commits[e] < 100 || lapses[e] == 0 || board[PARTNER[e]].delivered <= commits[e]) begin
+        $fatal(1, "%s: end %0d made %0d commits and %0d lapses out of %0d deliveries", test_name,
+               e, commits[e], lapses[e], board[PARTNER[e]].delivered);
+      end
+      $display("  end %0d: %0d early heads, %0d claims, %0d commits, %0d lapses", e,
+               early_heads[e], claims[e], commits[e], lapses[e]);
+    end
+    report_traffic();
+  endtask
+
+  // the header beat of a message, with the sequence number left out
+  function automatic flit_beat0_t header_of(msg_t msg);
+    flit_beat0_t header;
+    header = '0;
+    header.ftype = msg.ftype;
+    header.group = msg.group;
+    header.sense = msg.sense;
+    header.epoch = msg.epoch;
+    header.operand_lo = msg.operand[FLIT_OPERAND_LO_W-1:0];
+    return header;
+  endfunction
+
+  // offer one message and time its header beat on the wire, its early head and its whole head at
+  // the far end
+  task automatic time_message(output int unsigned first_beat, output int unsigned early,
+                              output int unsigned arrival);
     longint unsigned offered;
     msg_t msg;
+    flit_beat0_t header;
     msg = random_msg(END_A);
     #1;
     tx_msg[END_A] = msg;
@@ -979,7 +1249,9 @@ module tb_link;
     tx_valid[END_A] = 1'b0;
     first_beat = 0;
     while (first_beat == 0) begin
-      if (phy_tx_valid[END_A] && phy_tx_data[END_A] == msg.operand[PHY_W-1:0]) begin
+      header = flit_beat0_t'(phy_tx_data[END_A]);
+      header.seq = '0;
+      if (phy_tx_valid[END_A] && header == header_of(msg)) begin
         first_beat = 32'(cycle - offered);
       end
       @(posedge clk);
@@ -988,7 +1260,14 @@ module tb_link;
         $fatal(1, "%s: message never sent", test_name);
       end
     end
-    while (!rx_valid[END_B]) begin
+    early = 0;
+    while (!rx_valid[END_B] || rx_early[END_B]) begin
+      if (early == 0 && rx_valid[END_B] && rx_early[END_B]) begin
+        early = 32'(cycle - offered);
+        if (header_of(rx_msg[END_B]) != header_of(msg)) begin
+          $fatal(1, "%s: early head shows another header", test_name);
+        end
+      end
       @(posedge clk);
       #1;
       if (cycle - offered > 200) begin
@@ -1001,6 +1280,7 @@ module tb_link;
 
   task automatic test_latency();
     int unsigned first_beat;
+    int unsigned early;
     int unsigned arrival;
     int unsigned worst;
     start_test("link_latency", 20000);
@@ -1009,15 +1289,16 @@ module tb_link;
     bring_up();
     for (int sample = 0; sample < 8; sample ++) begin
       wait_cycles(60);
-      time_message(first_beat, arrival);
-      // offered in cycle 0: beats in 2..5, crc beat at the far end in 13, rx_valid in 14
-      if (first_beat != 2 || arrival != 2 + FLIT_BEATS - 1 + 8 + 1) begin
-        $fatal(1, "%s: first beat after %0d cycles, rx_valid after %0d", test_name, first_beat,
-               arrival);
+      time_message(first_beat, early, arrival);
+      // offered in cycle 0: beats in 2..5, header beat at the far end in 10 and the crc beat in
+      // 13, so the early head shows in 11 and the whole head in 14
+      if (first_beat != 2 || early != 2 + 8 + 1 || arrival != 2 + FLIT_BEATS - 1 + 8 + 1) begin
+        $fatal(1, "%s: first beat after %0d cycles, early head after %0d, whole head after %0d",
+               test_name, first_beat, early, arrival);
       end
     end
-    $display(
-        "  idle link: first beat 2 cycles after tx_valid, rx_valid 1 cycle after the crc beat");
+    $display("  idle link: first beat 2 cycles after tx_valid, early head 1 cycle after the header",
+             " beat, whole head 1 cycle after the crc beat");
 
     // with keep-alive nulls on the wire a message waits for at most one flit
     timing[END_A].keepalive = 16'd3;
@@ -1025,7 +1306,7 @@ module tb_link;
     for (int sample = 0; sample < 40; sample ++) begin
       wait_cycles($urandom_range(20, 40));
       #1;
-      time_message(first_beat, arrival);
+      time_message(first_beat, early, arrival);
       if (first_beat > worst) begin
         worst = first_beat;
       end
@@ -1292,6 +1573,29 @@ module tb_link;
     pair_finish();
   endtask
 
+  // route changes while the pair ends claim early heads
+  task automatic test_pair_early();
+    pair_start("link_pair_early", 150000);
+    for (int e = END_PRIMARY; e < ENDS; e++) begin
+      claim_percent[e] = 60;
+    end
+    for (int step = 0; step < 12; step++) begin
+      pair_progress(20);
+      wait_cycles($urandom_range(0, 300));
+      move_route(!route);
+      pair_sources();
+    end
+    pair_progress(20);
+    pair_finish();
+    if (commits[END_PRIMARY] == 0 || commits[END_BACKUP] == 0 || lapses[END_PRIMARY] +
+        lapses[END_BACKUP] == 0) begin
+      $fatal(1, "%s: commits %0d %0d, lapses %0d %0d", test_name, commits[END_PRIMARY],
+             commits[END_BACKUP], lapses[END_PRIMARY], lapses[END_BACKUP]);
+    end
+    $display("  pair commits %0d %0d, lapses %0d %0d", commits[END_PRIMARY], commits[END_BACKUP],
+             lapses[END_PRIMARY], lapses[END_BACKUP]);
+  endtask
+
   initial begin
     string list[$];
     crc_valid = 1'b0;
@@ -1326,7 +1630,14 @@ module tb_link;
           "link_pair_failover",
           "link_pair_route_failover",
           "link_pair_route_software",
-          "link_stale_session"
+          "link_stale_session",
+          "link_early_commit",
+          "link_early_bad_crc",
+          "link_early_bad_header",
+          "link_early_stall",
+          "link_early_down",
+          "link_early_random",
+          "link_pair_early"
       };
     end else begin
       list = '{test_name};
@@ -1347,6 +1658,13 @@ module tb_link;
         "link_pair_route_failover": test_pair_route_failover();
         "link_pair_route_software": test_pair_route_software();
         "link_stale_session": test_stale_session();
+        "link_early_commit": test_early_commit();
+        "link_early_bad_crc": test_early_bad_crc();
+        "link_early_bad_header": test_early_bad_header();
+        "link_early_stall": test_early_stall();
+        "link_early_down": test_early_down();
+        "link_early_random": test_early_random();
+        "link_pair_early": test_pair_early();
         default: $fatal(1, "unknown test %s", list[index]);
       endcase
       $display("PASS %s", list[index]);
