@@ -2,7 +2,7 @@
 Formal verification
 =====================
 
-Four properties of the hub are proved with SymbiYosys on the formal build
+Five properties of the hub are proved with SymbiYosys on the formal build
 (``DDB_SIZE_FORMAL``: 4 groups, 4 members). Each harness instantiates the RTL
 units unchanged, drives their inputs freely within the assumptions listed
 below and states the property as immediate assertions, because Yosys reads
@@ -39,15 +39,16 @@ is not reached within its depth. The cover runs show that the bounded runs
 are deep enough to contain the behaviour that their properties are about.
 
 The link stores are written through ``ddb_clock_gate``, whose latch model
-needs SymbiYosys's multiclock mode, so every link run is a multiclock run.
+needs SymbiYosys's multiclock mode, so link_order, link_order_any and
+link_cover are multiclock runs.
 There the clock is an input, and a wrapper (``ddb_formal_link_clock``) toggles
 it in every step, so one clock cycle takes exactly two steps. The engine
 contains no clock gate and runs in the ordinary mode, one step per cycle.
 
-Times are the wall-clock times that ``make formal`` printed on the 8-core
-development machine with ``FORMAL_JOBS=2``, while other jobs kept the machine
-loaded. The CPU time of each run, from the SymbiYosys summary, is given as
-well, because it is what a 2-core CI machine will take.
+Times are the wall-clock and CPU times of each run, from the SymbiYosys
+summary, in one ``make formal`` on the 8-core development machine with
+``FORMAL_JOBS=2``, while other jobs kept the machine loaded. The CPU time is
+what a 2-core CI machine will take.
 
 .. list-table::
    :header-rows: 1
@@ -65,64 +66,73 @@ well, because it is what a 2-core CI machine will take.
      - prove
      - k-induction
      - smtbmc bitwuzla
-     - 177 s
-     - 59 s
+     - 60 s
+     - 56 s
    * - link_order
-     - p_link_in_order, p_link_reverse_quiet
+     - p_link_in_order, p_link_claim_header, p_link_claim_quiet,
+       p_link_commit_decision, p_link_reverse_quiet
      - bmc, multiclock
      - 36 steps (18 cycles) from ACTIVE
      - abc bmc3
-     - 171 s
-     - 44 s
+     - 26 s
+     - 25 s
    * - link_order_any
-     - p_link_in_order, p_link_reverse_quiet
+     - as link_order
      - bmc, multiclock
      - 36 steps (18 cycles) from ACTIVE
      - abc bmc3
-     - 401 s
-     - 130 s
+     - 484 s
+     - 288 s
    * - link_cover
-     - c_replay_delivery
+     - c_replay_delivery, c_commit, c_lapsed_pop
      - cover, multiclock
      - 40 steps
      - smtbmc yices
-     - 93 s
-     - 24 s
+     - 53 s
+     - 51 s
    * - engine_once
      - p_member_once, p_member_in_mask, p_member_episode, p_child_once,
        p_child_in_mask, p_child_episode, p_job_frees_episode
      - bmc
      - 28 cycles after boot
      - abc bmc3
-     - 664 s
-     - 234 s
+     - 177 s
+     - 101 s
    * - engine_release
      - p_decision_at_write, p_release_complete, p_up_complete,
        p_root_release_bound, p_up_bound
      - bmc
      - 21 cycles after boot
      - abc bmc3
-     - 400 s
-     - 140 s
+     - 234 s
+     - 134 s
    * - engine_stale
      - p_stale_no_write, p_stale_no_output, p_stale_reported
      - prove
      - unbounded
      - abc pdr
-     - 27 s
-     - 7 s
+     - 9 s
+     - 9 s
+   * - engine_kill
+     - p_killed_no_write, p_killed_no_output, p_killed_returns_slots
+     - prove
+     - unbounded
+     - abc pdr
+     - 3 s
+     - 3 s
    * - engine_cover
      - c_root_release, c_up_arrive, c_second_episode, c_second_release,
-       c_stale_flit
+       c_stale_flit, c_killed, c_early_counted
      - cover
      - 24 cycles
      - smtbmc yices
-     - 18 s
+     - 6 s
      - 7 s
 
-Every run passed. The whole of ``make formal`` took 16.3 minutes on the
-development machine, and the CPU times add up to 645 s, so a 2-core
-machine that runs nothing else needs about 5.5 minutes.
+Every run passed. The whole of ``make formal`` took 532 s on the development
+machine, and the CPU times add up to 674 s. Started two at a time in the
+order of ``FORMAL_RUNS``, they keep two cores busy for about 340 s, so a
+2-core machine that runs nothing else needs about 6 minutes.
 
 The cover runs reached every cover statement at these depths.
 
@@ -134,8 +144,14 @@ The cover runs reached every cover statement at these depths.
      - Trace
      - Reached at
    * - c_replay_delivery
-     - a message accepted before a flit arrives corrupted is popped after the
-       replay that follows
+     - a message accepted before a flit arrives corrupted is delivered after
+       the replay that follows
+     - step 25 (cycle 13)
+   * - c_commit
+     - a claimed early head is committed
+     - step 25 (cycle 13)
+   * - c_lapsed_pop
+     - a claim lapses and its message is popped later as a whole head
      - step 25 (cycle 13)
    * - c_root_release
      - release job of group 0, after both members and the child
@@ -152,11 +168,17 @@ The cover runs reached every cover statement at these depths.
    * - c_stale_flit
      - a stale flit at the write stage
      - cycle 5
+   * - c_killed
+     - an early message killed at the write stage
+     - cycle 5
+   * - c_early_counted
+     - a committed early ARRIVE from the child counted
+     - cycle 5
 
 abc pdr was also tried on engine_once for eight minutes and did not converge,
 so the counted-once and release properties stay bounded. It closes the
-stale-flit property in seconds. link_crc is proved faster by bitwuzla than by
-yices or abc pdr.
+stale-flit and killed-message properties in seconds. link_crc is proved
+faster by bitwuzla than by yices or abc pdr.
 
 Link delivery
 =============
@@ -164,11 +186,20 @@ Link delivery
 Property
 --------
 
-Messages accepted by one end of a link are popped at the other end in the
+Messages accepted by one end of a link are delivered at the other end in the
 order in which they were accepted, with none lost, duplicated or changed,
 while the channel between the ends stalls, drops whole flits and corrupts
 at most one beat of any flit. Messages discarded because a link left ACTIVE
 are outside the property, since the link reports them by going down.
+
+A message is delivered either by a pop of a whole head or by the commit of a
+claimed early head. A pop of an early head (``rx_early_o`` high) is a claim.
+The link must hold ``rx_valid_o`` low from the claim to its decision cycle,
+RX_EARLY_LAG (3) cycles later, and ``rx_commit_o`` may rise only in that
+decision cycle, with the whole message on ``rx_msg_o`` and the header that
+was shown at the claim. A claim that lapses delivers nothing, and
+its message is delivered later by a pop, so every message is delivered
+exactly once whether it was claimed or not.
 
 Harness
 -------
@@ -179,10 +210,18 @@ restarts at 0 whenever the end is not ACTIVE, and every field of the message
 that a link carries (type, group, sense, epoch and both operand words) is a
 function of the tag. The operator is not carried and is always OP_NONE. The
 receiving end expects tag 0 in each of its own ACTIVE periods and the next
-tag on every pop, and it compares the whole message. The reverse direction
-carries only NULL and NAK flits, which return the acknowledgments and
-credits, so nothing may ever be popped at the sending end
-(p_link_reverse_quiet).
+tag on every delivery, and it compares the whole message. On a commit it
+compares the type, group, sense and epoch with those shown at the claim
+(p_link_claim_header), and it checks the quiet window (p_link_claim_quiet)
+and the commit cycle (p_link_commit_decision) against its own count of the
+cycles since the claim. The reverse direction carries only NULL and NAK
+flits, which return the acknowledgments and credits, so no whole head and no
+commit may ever appear at the sending end (p_link_reverse_quiet).
+
+The header of an early head is not yet covered by the CRC, so a corrupted
+header beat can raise an early head with a header that was never sent, at
+either end. Such a claim always lapses, which is why p_link_claim_header
+compares the claimed header at the commit and not at the claim.
 
 .. list-table::
    :header-rows: 1
@@ -193,7 +232,7 @@ credits, so nothing may ever be popped at the sending end
    * - ``send_valid_i``
      - a message is offered in any cycle
    * - ``rx_pop_i``
-     - each end pops in any cycle
+     - each end pops or claims in any cycle
    * - ``phy_ready_i``
      - each direction stalls in any cycle, which delays flits arbitrarily
    * - ``drop_i``
@@ -226,8 +265,9 @@ arithmetic. ``link_order_any`` runs the same harness with any 32-bit error
 value.
 
 The shortest trace in which a message is delivered through a replay after a
-corruption takes 13 cycles (c_replay_delivery), so the 18 cycles of the
-bounded runs contain it with 5 cycles to spare.
+corruption takes 13 cycles (c_replay_delivery), and so do the shortest with
+a commit (c_commit) and with a lapsed claim popped later (c_lapsed_pop). The
+18 cycles of the bounded runs contain each of them.
 
 Engine properties
 =================
@@ -241,7 +281,9 @@ Harness
 buffers of child port 0 and of the parent port, the timeout scanner, the
 link-fault sweep and the command queue are free inputs at the scheduler, as
 are the free-slot counts of the parent link and the fan-out queue, and the
-link state of ports 0 and 4. The assumptions are these.
+link state of ports 0 and 4. Each of the two receive buffers can offer an
+early head, and the commit bit of each link is free in every cycle. The
+assumptions are these.
 
 * Arrivals are of kind EV_ARRIVE and name a member below NUM_MEMBERS, and
   commands are of kind EV_CMD.
@@ -254,11 +296,14 @@ link state of ports 0 and 4. The assumptions are these.
   only ports 0 and 4 receive flits, the parent route is the primary port,
   and the other ports are neither active nor faulted. The fold sequencer's
   inputs to the scheduler stay idle with every context free.
+* An early head is also a valid head, and it is an ARRIVE, RELEASE or ABORT.
 * The tick starts at any value and moves forward by at most one per cycle,
   and the three timeout values are constant.
 
 The ``marked`` flag of an arrival, its tenant, the operands, the message
-fields and the command fields are otherwise free.
+fields and the command fields are otherwise free. The operand that the engine
+takes for an early message in its decision cycle is the free operand of that
+port's head in the same cycle.
 
 ``ddb_formal_engine_shadow`` follows the engine from its outputs alone. It
 delays each event by the three cycles from the engine input to the write
@@ -269,7 +314,10 @@ epoch advanced and the sense cleared by an abort), and the members and
 children counted in the open episode. A member is counted when its decision
 says so. A child ARRIVE is counted when it leaves no stale or protocol-error
 pulse, no abort mark and no abort job. Both sets are cleared by the group's
-release job or abort mark.
+release job or abort mark. An early message is killed when the commit bit of
+its port is low in the cycle before its write stage, and a killed message
+counts nothing and changes no shadow state. The shadow takes this from the
+commit bits and the event, not from the engine.
 
 The engine takes about 33 cycles from reset to finish its table sweep and
 execute a CMD_WRITE and a CMD_ENABLE on each group. The proof script
@@ -338,6 +386,16 @@ appear 9 cycles after boot, and its second release 13 cycles after boot
 and engine_release (21 cycles) therefore contain traces with two complete
 episodes of a group.
 
+A killed message changes nothing
+--------------------------------
+
+An early message that its link does not commit writes no group table entry
+at its write stage (``s3_write_q`` stays low, so no later event is forwarded
+from it), and it produces no decision, mark, up job, down job, fold job,
+command response, stale, protocol-error or timeout pulse. It returns exactly
+the up and down-job reservations that its event held, in its write stage. abc
+pdr proves this for every reachable state of the harness.
+
 No stale-epoch flit changes state
 ---------------------------------
 
@@ -352,9 +410,10 @@ every reachable state of the harness, not only to a depth.
 Negative checks
 ===============
 
-Each property was run against a copy of the RTL with one line changed or
-added, in a build folder outside the repository. Every run below failed, at
-the cycle given, counted like the depths above.
+Each property was run against a copy of the RTL of this release with one line
+changed, in the build folder, with the run of its table row. Every run
+below failed at the step given, counted like the depths above (two steps a
+cycle for the link runs). These runs are not part of ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -364,17 +423,27 @@ the cycle given, counted like the depths above.
      - File
      - Change
      - Failed assertion
-     - Cycle
+     - Step
    * - link_order
      - ddb_link_rx.sv
      - CRC compare removed from ``good``
      - p_link_in_order
-     - 7
+     - 25
    * - link_order
      - ddb_link_rx.sv
      - ``in_order`` tied to 1
      - p_link_in_order
-     - 11
+     - 33
+   * - link_order
+     - ddb_link_rx.sv
+     - commit without a whole head in the store
+     - p_link_in_order
+     - 25
+   * - link_order
+     - ddb_link_rx.sv
+     - ``rx_valid_o`` not held low during a claim
+     - p_link_claim_quiet
+     - 25
    * - engine_once
      - ddb_engine_update.sv
      - duplicate child check removed
@@ -408,7 +477,12 @@ the cycle given, counted like the depths above.
    * - engine_stale
      - ddb_engine_update.sv
      - ``current_epoch`` tied to 1
-     - p_stale_no_output, p_stale_reported
+     - p_stale_no_write, p_stale_no_output, p_stale_reported
+     - 5
+   * - engine_kill
+     - ddb_group_engine.sv
+     - a killed message still writes the table
+     - p_killed_no_write
      - 5
 
 Concurrent checkers
@@ -430,17 +504,23 @@ directions of the first link are bound with:
      .tx_ready_i(tx_ready[0]),
      .tx_msg_i  (tx_msg[0]),
      .tx_state_i(status[0].state),
-     .rx_valid_i(rx_valid[1]),
-     .rx_pop_i  (rx_pop[1]),
+     .rx_valid_i((rx_valid[1] && !rx_early[1]) || rx_commit[1]),
+     .rx_pop_i  ((rx_pop[1] && !rx_early[1]) || rx_commit[1]),
      .rx_msg_i  (rx_msg[1]),
      .rx_state_i(status[1].state)
    );
 
-and the same with ends 0 and 1 exchanged. A top-level testbench binds it in
-the same way to the ports of two hubs that face each other.
+and the same with ends 0 and 1 exchanged. An early head is not yet a message,
+so the checker sees whole heads only, and a commit as a pop. A top-level
+testbench binds it in the same way to the ports of two hubs that face each
+other. The claim checks of the proof are made in simulation by the
+receiver's own assertions (``rx_no_pop_while_claimed``,
+``rx_commit_in_decision_cycle``), except the header compare of a claim,
+which only the proof makes.
 
 ``ddb_engine_sva`` reuses ``ddb_formal_engine_shadow`` and states the engine
-properties with implications and sequences. It binds into every
+properties with implications and sequences, including the killed-message
+checks (p_killed_no_write, p_killed_no_output). It binds into every
 ``ddb_group_engine``:
 
 .. code-block:: systemverilog
@@ -464,7 +544,8 @@ properties with implications and sequences. It binds into every
      .cmd_resp_valid_i(cmd_resp_valid_o),
      .cmd_resp_i      (cmd_resp_o),
      .stale_i         (stale_o),
-     .proto_err_i     (proto_err_o)
+     .proto_err_i     (proto_err_o),
+     .rx_commit_i     (rx_commit_i)
    );
 
 The member part of the counted-once check (``p_member_once``) relies on the
@@ -472,15 +553,12 @@ arrival port keeping one arrival pending per member. A unit testbench that
 drives the engine without that rule binds the checker with
 ``#(.CHECK_MEMBERS(1'b0))``.
 
-With both checkers bound, twelve link unit tests (link_random, link_dup_ack,
-link_first_flit_corrupt, link_both_saturated, link_one_way_down,
-link_retrain, link_pair_failover, link_pair_route_failover,
-link_pair_route_software, link_streaming, bringup_corrupt_train and
-link_latency) and all eleven engine unit tests pass on seed 1. Against the
-RTL copies of the negative checks, the engine checker stops the engine tests
-at p_child_once, p_release_complete and p_stale_reported, and the link
-checker stops link_random at p_link_in_order when the CRC compare is
-removed.
+With the engine checker bound, every engine unit test (test ``all``, seed 1)
+passes, including 512 committed and 371 killed early messages. Against the
+RTL copy in which a killed message still writes the table, the checker stops
+the early_kill test at p_killed_no_write. The top-level testbench
+``tb_hub1`` elaborates in Verilator with both checkers bound. The link unit
+tests were not rerun with the checker for this manual.
 
 Limits
 ======

@@ -105,6 +105,6 @@ Each line is a missed target, a feature not yet built or a failing test, with it
 - The flit still carries its header in the third beat, so a receiving hub reads the group entry only after the CRC beat. The plan's allowances of 8 cycles from W acceptance to the first transmitted beat at a leaf, 5 from the last received beat to the first transmitted beat at a mid hub or the root, and 4 from the last received beat to the wake line are not measured separately.
 - The parent pair keeps two CRC units. The unrouted port's TRAIN flits carry alignment flags and a session bit, so its content is not fixed and the units are not shared.
 - The link replay model (`make model`, model link) runs at a bounded size: one fault before faults stop and three messages per session, without sequence-number wrap within a session. The pair model allows one flit per wire and one route change. doc/models.rst says what each leaves out.
-- The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The stale-flit proof and the CRC proof hold unbounded. The same properties run as bound SVA in the engine and link testbenches.
+- The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The same properties run as bound SVA in the engine and link testbenches.
 - CI time: `.ci/run` (`make lint elab test mutants`) took 42.5 minutes on a clean clone on an 8-core machine, over the half hour it aims at. The 21-hub bench, built for the short latency and corruption runs in `make test`, takes about a quarter of it, and a 2-core machine will take longer.
 - The layout has been taken to clock-tree synthesis only, at the pnr size, and has not been routed. The full build has not been laid out, and there is no coverage target yet.
