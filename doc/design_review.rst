@@ -288,4 +288,4 @@ status column says whether the covering test is in the suite yet.
      - The proofs run in multiclock mode and state their depths in its
        steps.
      - make formal
-     - passes (every link run in multiclock mode, in CI)
+     - passes (the link order runs in multiclock mode, in CI)
