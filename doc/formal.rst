@@ -2,7 +2,7 @@
 Formal verification
 =====================
 
-Four properties of the hub are proved with SymbiYosys on the formal build
+Five properties of the hub are proved with SymbiYosys on the formal build
 (``DDB_SIZE_FORMAL``: 4 groups, 4 members). Each harness instantiates the RTL
 units unchanged, drives their inputs freely within the assumptions listed
 below and states the property as immediate assertions, because Yosys reads
@@ -11,74 +11,174 @@ clocked ``assert property`` of one expression. Every property is also written
 as concurrent SVA in a checker module that Verilator binds into the unit and
 top-level testbenches.
 
-Every run is started from the repository root, one per ``.sby`` file::
+Running the proofs
+==================
 
-   sby -f -d build/formal/<name> dv/formal/<name>.sby
+``make formal`` runs every proof and fails if any run fails or cannot start.
+The proofs are the tasks of three SymbiYosys files in dv/formal, and a run is
+named after its file and task (``engine_once`` is task ``once`` of
+``engine.sby``). ``dv/formal/run_proof.sh`` starts one run from the
+repository root::
 
-The ``[files]`` sections name their sources relative to the repository root.
+   sby -f -d build/formal/<run> dv/formal/<file>.sby <task>
+
+and leaves its log in ``build/formal/<run>.log``. The runs are started
+``FORMAL_JOBS`` at a time (2 by default), the longest first, and
+``FORMAL_RUNS`` selects a subset. CI runs ``make formal`` after ``make test``.
 RTL is read with ``SYNTHESIS`` defined, so the units' own concurrent
 assertions are left out of the proofs (they run in simulation).
 
 Results
 =======
 
-Depths are counted in clock cycles from the start state of the search, which
-is described with each harness. A bounded result means that no input sequence
-of that length violates the property. Run times were measured on one core.
+A bounded run (mode bmc) checks every input sequence up to its depth, counted
+from the start state that is described with each harness, and says nothing
+about longer traces. A proof (mode prove) holds in every reachable state. A
+cover run finds the shortest trace to each cover statement and fails if one
+is not reached within its depth. The cover runs show that the bounded runs
+are deep enough to contain the behaviour that their properties are about.
+
+The link stores are written through ``ddb_clock_gate``, whose latch model
+needs SymbiYosys's multiclock mode, so link_order, link_order_any and
+link_cover are multiclock runs.
+There the clock is an input, and a wrapper (``ddb_formal_link_clock``) toggles
+it in every step, so one clock cycle takes exactly two steps. The engine
+contains no clock gate and runs in the ordinary mode, one step per cycle.
+
+Times are the wall-clock and CPU times of each run, from the SymbiYosys
+summary, in one ``make formal`` on the 8-core development machine with
+``FORMAL_JOBS=2``, while other jobs kept the machine loaded. The CPU time is
+what a 2-core CI machine will take.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 34 14 18 10
+   :widths: 16 30 12 14 12 8 8
 
    * - Run
-     - Assertions
+     - Assertions or covers
+     - Mode
+     - Depth
      - Engine
-     - Result
-     - Time
+     - Wall
+     - CPU
    * - link_crc
      - p_crc_detects_beat_error
+     - prove
+     - k-induction
      - smtbmc bitwuzla
-     - proved (k-induction)
-     - 116 s
+     - 60 s
+     - 56 s
    * - link_order
-     - p_link_in_order, p_link_reverse_quiet
+     - p_link_in_order, p_link_claim_header, p_link_claim_quiet,
+       p_link_commit_decision, p_link_reverse_quiet
+     - bmc, multiclock
+     - 36 steps (18 cycles) from ACTIVE
      - abc bmc3
-     - bounded, depth 18 from ACTIVE
-     - 173 s
+     - 26 s
+     - 25 s
    * - link_order_any
-     - p_link_in_order, p_link_reverse_quiet
+     - as link_order
+     - bmc, multiclock
+     - 36 steps (18 cycles) from ACTIVE
      - abc bmc3
-     - bounded, depth 16 from ACTIVE
-     - 195 s
+     - 484 s
+     - 288 s
+   * - link_cover
+     - c_replay_delivery, c_commit, c_lapsed_pop
+     - cover, multiclock
+     - 40 steps
+     - smtbmc yices
+     - 53 s
+     - 51 s
    * - engine_once
      - p_member_once, p_member_in_mask, p_member_episode, p_child_once,
        p_child_in_mask, p_child_episode, p_job_frees_episode
+     - bmc
+     - 28 cycles after boot
      - abc bmc3
-     - bounded, depth 28 after boot
-     - 333 s
+     - 177 s
+     - 101 s
    * - engine_release
      - p_decision_at_write, p_release_complete, p_up_complete,
        p_root_release_bound, p_up_bound
+     - bmc
+     - 21 cycles after boot
      - abc bmc3
-     - bounded, depth 21 after boot
-     - 217 s
+     - 234 s
+     - 134 s
    * - engine_stale
      - p_stale_no_write, p_stale_no_output, p_stale_reported
-     - abc bmc3
-     - bounded, depth 40 after boot
-     - 19 s
+     - prove
+     - unbounded
+     - abc pdr
+     - 9 s
+     - 9 s
+   * - engine_kill
+     - p_killed_no_write, p_killed_no_output, p_killed_returns_slots
+     - prove
+     - unbounded
+     - abc pdr
+     - 3 s
+     - 3 s
+   * - engine_cover
+     - c_root_release, c_up_arrive, c_second_episode, c_second_release,
+       c_stale_flit, c_killed, c_early_counted
+     - cover
+     - 24 cycles
+     - smtbmc yices
+     - 6 s
+     - 7 s
 
-The link stores are written through ddb_clock_gate, so link_order and
-link_order_any read its latch model and run in SymbiYosys's multiclock mode,
-in which one clock cycle takes two steps. Their scripts ask for 36 and 32
-steps, the depths in the table, whose results and times come from the runs
-before the stores were gated. Since then link_order_any has passed at 12
-steps (6 cycles), and link_order reached step 20 in about six minutes without
-completing, so the full-depth runs have not been repeated.
+Every run passed. The whole of ``make formal`` took 532 s on the development
+machine, and the CPU times add up to 674 s. Started two at a time in the
+order of ``FORMAL_RUNS``, they keep two cores busy for about 340 s, so a
+2-core machine that runs nothing else needs about 6 minutes.
 
-abc pdr was tried on the release properties of the engine harness for 14
-minutes and on the link harness for one minute, and converged on neither, so
-those properties are bounded.
+The cover runs reached every cover statement at these depths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Cover
+     - Trace
+     - Reached at
+   * - c_replay_delivery
+     - a message accepted before a flit arrives corrupted is delivered after
+       the replay that follows
+     - step 25 (cycle 13)
+   * - c_commit
+     - a claimed early head is committed
+     - step 25 (cycle 13)
+   * - c_lapsed_pop
+     - a claim lapses and its message is popped later as a whole head
+     - step 25 (cycle 13)
+   * - c_root_release
+     - release job of group 0, after both members and the child
+     - cycle 9
+   * - c_up_arrive
+     - ARRIVE sent up for group 1, after both members and the child
+     - cycle 9
+   * - c_second_episode
+     - the member of group 2 counted in its second episode
+     - cycle 13
+   * - c_second_release
+     - the second release job of group 0
+     - cycle 13
+   * - c_stale_flit
+     - a stale flit at the write stage
+     - cycle 5
+   * - c_killed
+     - an early message killed at the write stage
+     - cycle 5
+   * - c_early_counted
+     - a committed early ARRIVE from the child counted
+     - cycle 5
+
+abc pdr was also tried on engine_once for eight minutes and did not converge,
+so the counted-once and release properties stay bounded. It closes the
+stale-flit and killed-message properties in seconds. link_crc is proved
+faster by bitwuzla than by yices or abc pdr.
 
 Link delivery
 =============
@@ -86,11 +186,20 @@ Link delivery
 Property
 --------
 
-Messages accepted by one end of a link are popped at the other end in the
+Messages accepted by one end of a link are delivered at the other end in the
 order in which they were accepted, with none lost, duplicated or changed,
 while the channel between the ends stalls, drops whole flits and corrupts
 at most one beat of any flit. Messages discarded because a link left ACTIVE
 are outside the property, since the link reports them by going down.
+
+A message is delivered either by a pop of a whole head or by the commit of a
+claimed early head. A pop of an early head (``rx_early_o`` high) is a claim.
+The link must hold ``rx_valid_o`` low from the claim to its decision cycle,
+RX_EARLY_LAG (3) cycles later, and ``rx_commit_o`` may rise only in that
+decision cycle, with the whole message on ``rx_msg_o`` and the header that
+was shown at the claim. A claim that lapses delivers nothing, and
+its message is delivered later by a pop, so every message is delivered
+exactly once whether it was claimed or not.
 
 Harness
 -------
@@ -99,13 +208,20 @@ Harness
 direction. The sending end numbers its messages with an 8-bit tag that
 restarts at 0 whenever the end is not ACTIVE, and every field of the message
 that a link carries (type, group, sense, epoch and both operand words) is a
-function of the tag. The operator is not carried and is always OP_NONE. The receiving end expects tag 0 in each of its own ACTIVE periods
-and the next tag on every delivery, and it compares the whole message. A
-delivery is a pop of a whole head or a commit of a claimed early head, and a
-pop of an early head is a claim. The
-reverse direction carries only NULL and NAK flits, which return the
-acknowledgments and credits, so nothing may ever be popped at the sending end
-(p_link_reverse_quiet).
+function of the tag. The operator is not carried and is always OP_NONE. The
+receiving end expects tag 0 in each of its own ACTIVE periods and the next
+tag on every delivery, and it compares the whole message. On a commit it
+compares the type, group, sense and epoch with those shown at the claim
+(p_link_claim_header), and it checks the quiet window (p_link_claim_quiet)
+and the commit cycle (p_link_commit_decision) against its own count of the
+cycles since the claim. The reverse direction carries only NULL and NAK
+flits, which return the acknowledgments and credits, so no whole head and no
+commit may ever appear at the sending end (p_link_reverse_quiet).
+
+The header of an early head is not yet covered by the CRC, so a corrupted
+header beat can raise an early head with a header that was never sent, at
+either end. Such a claim always lapses, which is why p_link_claim_header
+compares the claimed header at the commit and not at the claim.
 
 .. list-table::
    :header-rows: 1
@@ -133,7 +249,9 @@ Bring-up takes 51 cycles before both ends are ACTIVE, which is beyond the
 depth that the solver reaches. The proof script therefore simulates reset and
 bring-up on a clean channel with no traffic (``sim -n 52 -w``) and starts the
 search from that state, with every input free. Bring-up under corruption is
-left to the link unit testbench.
+left to the link unit testbench. ``ddb_formal_link_clock`` is read after the
+simulation with ``read_verilog -formal``, because it drives the clock from
+``$global_clock``, which ``read_slang`` does not accept.
 
 A corrupted flit must be rejected whatever the corruption, which is a
 question about the CRC alone. ``ddb_formal_crc`` proves it for
@@ -143,8 +261,13 @@ in the CRC beat itself is detected by the compare directly. Once this holds,
 the receiver handles every corrupted flit in the same way (it is dropped, the
 CRC error count rises and a NAK is owed), so ``link_order`` corrupts a beat by
 inverting it (``DDB_FORMAL_INVERT_BEAT``), which keeps the search free of CRC
-arithmetic and reaches further. ``link_order_any`` runs the same harness with
-any 32-bit error value to a smaller depth.
+arithmetic. ``link_order_any`` runs the same harness with any 32-bit error
+value.
+
+The shortest trace in which a message is delivered through a replay after a
+corruption takes 13 cycles (c_replay_delivery), and so do the shortest with
+a commit (c_commit) and with a lapsed claim popped later (c_lapsed_pop). The
+18 cycles of the bounded runs contain each of them.
 
 Engine properties
 =================
@@ -158,7 +281,9 @@ Harness
 buffers of child port 0 and of the parent port, the timeout scanner, the
 link-fault sweep and the command queue are free inputs at the scheduler, as
 are the free-slot counts of the parent link and the fan-out queue, and the
-link state of ports 0 and 4. The assumptions are these.
+link state of ports 0 and 4. Each of the two receive buffers can offer an
+early head, and the commit bit of each link is free in every cycle. The
+assumptions are these.
 
 * Arrivals are of kind EV_ARRIVE and name a member below NUM_MEMBERS, and
   commands are of kind EV_CMD.
@@ -171,11 +296,14 @@ link state of ports 0 and 4. The assumptions are these.
   only ports 0 and 4 receive flits, the parent route is the primary port,
   and the other ports are neither active nor faulted. The fold sequencer's
   inputs to the scheduler stay idle with every context free.
+* An early head is also a valid head, and it is an ARRIVE, RELEASE or ABORT.
 * The tick starts at any value and moves forward by at most one per cycle,
   and the three timeout values are constant.
 
 The ``marked`` flag of an arrival, its tenant, the operands, the message
-fields and the command fields are otherwise free.
+fields and the command fields are otherwise free. The operand that the engine
+takes for an early message in its decision cycle is the free operand of that
+port's head in the same cycle.
 
 ``ddb_formal_engine_shadow`` follows the engine from its outputs alone. It
 delays each event by the three cycles from the engine input to the write
@@ -186,7 +314,10 @@ epoch advanced and the sense cleared by an abort), and the members and
 children counted in the open episode. A member is counted when its decision
 says so. A child ARRIVE is counted when it leaves no stale or protocol-error
 pulse, no abort mark and no abort job. Both sets are cleared by the group's
-release job or abort mark.
+release job or abort mark. An early message is killed when the commit bit of
+its port is low in the cycle before its write stage, and a killed message
+counts nothing and changes no shadow state. The shadow takes this from the
+commit bits and the event, not from the engine.
 
 The engine takes about 33 cycles from reset to finish its table sweep and
 execute a CMD_WRITE and a CMD_ENABLE on each group. The proof script
@@ -249,6 +380,22 @@ counted arrival to the down job. FADD groups are left out of the bound in the
 concurrent checker, because their fold sequencer sends the release or the
 ARRIVE once the sum is done.
 
+The release job of group 0, which needs both members and the child, can
+appear 9 cycles after boot, and its second release 13 cycles after boot
+(c_root_release, c_second_release). The depths of engine_once (28 cycles)
+and engine_release (21 cycles) therefore contain traces with two complete
+episodes of a group.
+
+A killed message changes nothing
+--------------------------------
+
+An early message that its link does not commit writes no group table entry
+at its write stage (``s3_write_q`` stays low, so no later event is forwarded
+from it), and it produces no decision, mark, up job, down job, fold job,
+command response, stale, protocol-error or timeout pulse. It returns exactly
+the up and down-job reservations that its event held, in its write stage. abc
+pdr proves this for every reachable state of the harness.
+
 No stale-epoch flit changes state
 ---------------------------------
 
@@ -257,14 +404,16 @@ epoch differs from the group's epoch does not write the group table (the
 write-stage register ``s3_write_q`` of ``ddb_group_engine``) and produces no
 decision, mark, up job, down job or command response. It raises the stale
 pulse when its port class is legal (no ARRIVE from the parent, no RELEASE
-from a child) and the protocol-error pulse otherwise.
+from a child) and the protocol-error pulse otherwise. abc pdr proves this for
+every reachable state of the harness, not only to a depth.
 
 Negative checks
 ===============
 
-Each property was run against a copy of the RTL with one line changed or
-added, in a build folder outside the repository. Every run below failed, at
-the cycle given, counted like the depths above.
+Each property was run against a copy of the RTL of this release with one line
+changed, in the build folder, with the run of its table row. Every run
+below failed at the step given, counted like the depths above (two steps a
+cycle for the link runs). These runs are not part of ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -274,17 +423,27 @@ the cycle given, counted like the depths above.
      - File
      - Change
      - Failed assertion
-     - Cycle
+     - Step
    * - link_order
      - ddb_link_rx.sv
      - CRC compare removed from ``good``
      - p_link_in_order
-     - 7
+     - 25
    * - link_order
      - ddb_link_rx.sv
      - ``in_order`` tied to 1
      - p_link_in_order
-     - 11
+     - 33
+   * - link_order
+     - ddb_link_rx.sv
+     - commit without a whole head in the store
+     - p_link_in_order
+     - 25
+   * - link_order
+     - ddb_link_rx.sv
+     - ``rx_valid_o`` not held low during a claim
+     - p_link_claim_quiet
+     - 25
    * - engine_once
      - ddb_engine_update.sv
      - duplicate child check removed
@@ -318,7 +477,12 @@ the cycle given, counted like the depths above.
    * - engine_stale
      - ddb_engine_update.sv
      - ``current_epoch`` tied to 1
-     - p_stale_no_output, p_stale_reported
+     - p_stale_no_write, p_stale_no_output, p_stale_reported
+     - 5
+   * - engine_kill
+     - ddb_group_engine.sv
+     - a killed message still writes the table
+     - p_killed_no_write
      - 5
 
 Concurrent checkers
@@ -346,12 +510,17 @@ directions of the first link are bound with:
      .rx_state_i(status[1].state)
    );
 
-and the same with ends 0 and 1 exchanged. An early head is not yet a
-message, so the checker sees only whole heads, and a commit as a pop. A top-level testbench binds it in
-the same way to the ports of two hubs that face each other.
+and the same with ends 0 and 1 exchanged. An early head is not yet a message,
+so the checker sees whole heads only, and a commit as a pop. A top-level
+testbench binds it in the same way to the ports of two hubs that face each
+other. The claim checks of the proof are made in simulation by the
+receiver's own assertions (``rx_no_pop_while_claimed``,
+``rx_commit_in_decision_cycle``), except the header compare of a claim,
+which only the proof makes.
 
 ``ddb_engine_sva`` reuses ``ddb_formal_engine_shadow`` and states the engine
-properties with implications and sequences. It binds into every
+properties with implications and sequences, including the killed-message
+checks (p_killed_no_write, p_killed_no_output). It binds into every
 ``ddb_group_engine``:
 
 .. code-block:: systemverilog
@@ -375,7 +544,8 @@ properties with implications and sequences. It binds into every
      .cmd_resp_valid_i(cmd_resp_valid_o),
      .cmd_resp_i      (cmd_resp_o),
      .stale_i         (stale_o),
-     .proto_err_i     (proto_err_o)
+     .proto_err_i     (proto_err_o),
+     .rx_commit_i     (rx_commit_i)
    );
 
 The member part of the counted-once check (``p_member_once``) relies on the
@@ -383,21 +553,19 @@ arrival port keeping one arrival pending per member. A unit testbench that
 drives the engine without that rule binds the checker with
 ``#(.CHECK_MEMBERS(1'b0))``.
 
-With both checkers bound, twelve link unit tests (link_random, link_dup_ack,
-link_first_flit_corrupt, link_both_saturated, link_one_way_down,
-link_retrain, link_pair_failover, link_pair_route_failover,
-link_pair_route_software, link_streaming, bringup_corrupt_train and
-link_latency) and all eleven engine unit tests pass on seed 1. Against the
-RTL copies of the negative checks, the engine checker stops the engine tests
-at p_child_once, p_release_complete and p_stale_reported, and the link
-checker stops link_random at p_link_in_order when the CRC compare is
-removed.
+With the engine checker bound, every engine unit test (test ``all``, seed 1)
+passes, including 512 committed and 371 killed early messages. Against the
+RTL copy in which a killed message still writes the table, the checker stops
+the early_kill test at p_killed_no_write. The top-level testbench
+``tb_hub1`` elaborates in Verilator with both checkers bound. The link unit
+tests were not rerun with the checker for this manual.
 
 Limits
 ======
 
-The proofs are bounded, so they say nothing about traces longer than their
-depth, and they prove no progress. Link bring-up under corruption, link
+link_order, link_order_any, engine_once and engine_release are bounded, so
+they say nothing about traces longer than their depth, and no run proves
+progress. Link bring-up under corruption, link
 retrain, loss of PHY link-up, the backup parent port and child ports 1 to 3
 are left to simulation, as are the arrival port, the release fan-out and the
 timeout scanner, which the engine harness replaces with free inputs and the

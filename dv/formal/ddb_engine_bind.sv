@@ -18,5 +18,5 @@ bind ddb_group_engine ddb_engine_sva u_engine_sva (
   .cmd_resp_i      (cmd_resp_o),
   .stale_i         (stale_o),
   .proto_err_i     (proto_err_o),
-  .kill_i          (s3_kill_q)
+  .rx_commit_i     (rx_commit_i)
 );

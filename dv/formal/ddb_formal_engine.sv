@@ -5,7 +5,9 @@ module ddb_formal_engine
     input logic                                  arr_valid_i,
     input event_t                                arr_event_i,
     input logic   [   NUM_PORTS-1:0]             rx_valid_i,
+    input logic   [   NUM_PORTS-1:0]             rx_early_i,
     input msg_t   [   NUM_PORTS-1:0]             rx_msg_i,
+    input logic   [   NUM_PORTS-1:0]             rx_commit_i,
     input logic                                  check_valid_i,
     input logic   [     GROUP_W-1:0]             check_group_i,
     input logic                                  sweep_valid_i,
@@ -142,19 +144,31 @@ module ddb_formal_engine
   end
 
   // sources as the scheduler sees them
-  logic                   arr_valid;
-  logic   [NUM_PORTS-1:0] rx_valid;
-  logic                   check_valid;
-  logic                   sweep_valid;
-  logic                   cmd_valid;
-  event_t                 cmd_event;
-  logic   [   SLOT_W-1:0] up_free;
-  logic   [DJ_FREE_W-1:0] dj_free;
-  logic   [NUM_PORTS-1:0] link_active;
-  logic   [NUM_PORTS-1:0] port_fault;
+  logic                               arr_valid;
+  logic   [NUM_PORTS-1:0]             rx_valid;
+  logic   [NUM_PORTS-1:0]             rx_early;
+  logic   [NUM_PORTS-1:0][DATA_W-1:0] rx_operand;
+  logic                               check_valid;
+  logic                               sweep_valid;
+  logic                               cmd_valid;
+  event_t                             cmd_event;
+  logic   [   SLOT_W-1:0]             up_free;
+  logic   [DJ_FREE_W-1:0]             dj_free;
+  logic   [NUM_PORTS-1:0]             link_active;
+  logic   [NUM_PORTS-1:0]             port_fault;
 
   assign arr_valid = !booting && arr_valid_i;
-  assign rx_valid = booting ? '0 : rx_valid_i;
+  assign rx_valid  = booting ? '0 : rx_valid_i;
+  assign rx_early  = booting ? '0 : rx_early_i;
+
+  // an early head is an ARRIVE, RELEASE or ABORT whose operand is still on its way
+  logic [NUM_PORTS-1:0] early_sequenced;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    assign rx_operand[port] = rx_msg_i[port].operand;
+    assign early_sequenced[port] = !rx_early_i[port] ||
+        (rx_msg_i[port].ftype inside {FLIT_ARRIVE, FLIT_RELEASE, FLIT_ABORT});
+  end
   assign check_valid = !booting && check_valid_i;
   assign sweep_valid = !booting && sweep_valid_i;
   assign cmd_valid = booting ? (32'(boot_command_q) < BOOT_COMMANDS) : cmd_valid_i;
@@ -172,7 +186,7 @@ module ddb_formal_engine
       .arr_event_i        (arr_event_i),
       .arr_pop_o          (arr_pop),
       .rx_valid_i         (rx_valid),
-      .rx_early_i         ('0),
+      .rx_early_i         (rx_early),
       .rx_msg_i           (rx_msg_i),
       .rx_pop_o           (rx_pop),
       .check_valid_i      (check_valid),
@@ -216,8 +230,8 @@ module ddb_formal_engine
       .ev_dj_i         (ev_dj),
       .retire_up_o     (retire_up),
       .retire_dj_o     (retire_dj),
-      .rx_operand_i    ('0),
-      .rx_commit_i     ('0),
+      .rx_operand_i    (rx_operand),
+      .rx_commit_i     (rx_commit_i),
       .tick_i          (tick_q),
       .timeout_i       (timeout_i),
       .route_i         (route),
@@ -243,6 +257,7 @@ module ddb_formal_engine
 
   // shadow state
   logic                      s3_valid;
+  logic                      s3_killed;
   event_t                    s3_event;
   logic                      s3_up_live;
   logic   [ NUM_MEMBERS-1:0] member_mask;
@@ -278,8 +293,9 @@ module ddb_formal_engine
       .cmd_resp_i        (cmd_resp),
       .stale_i           (stale),
       .proto_err_i       (proto_err),
-      .kill_i            (u_engine.s3_kill_q),
+      .rx_commit_i       (rx_commit_i),
       .s3_valid_o        (s3_valid),
+      .s3_killed_o       (s3_killed),
       .s3_event_o        (s3_event),
       .s3_up_live_o      (s3_up_live),
       .member_mask_o     (member_mask),
@@ -360,8 +376,25 @@ module ddb_formal_engine
       a_one_child : assume (cmd_event_i.cfg.child_mask[NUM_CHILDREN-1:1] == '0);
       a_no_fadd : assume (cmd_event_i.cfg.op != OP_FADD);
       a_ports_used : assume ((rx_valid_i & ~PORTS_USED) == '0);
+      a_early_valid : assume ((rx_early_i & ~rx_valid_i) == '0);
+      a_early_sequenced : assume (&early_sequenced);
       a_other_ports_idle : assume (((link_active_i | port_fault_i) & ~PORTS_USED) == '0);
       a_timeouts_fixed : assume (timeout_i == timeout_q);
+    end
+  end
+
+  // reach: every kind of episode end within the depth
+  always_comb begin
+    if (started_q) begin
+      c_root_release : cover (dj_valid && (dj.kind == DJ_RELEASE) && (dj.group == GROUP_W'(0)));
+      c_up_arrive :
+      cover (up_valid && (up_msg.ftype == FLIT_ARRIVE) && (up_msg.group == FLIT_GROUP_W'(1)));
+      c_second_episode : cover (count_member && (s3_event.group == GROUP_W'(2)) && sense);
+      c_second_release :
+      cover (dj_valid && (dj.kind == DJ_RELEASE) && (dj.group == GROUP_W'(0)) && sense);
+      c_stale_flit : cover (stale_event);
+      c_killed : cover (s3_killed);
+      c_early_counted : cover (count_child && s3_event.early);
     end
   end
 
@@ -411,6 +444,32 @@ module ddb_formal_engine
         assert (up_valid && (up_msg.ftype == FLIT_ARRIVE) &&
                              (up_msg.group == FLIT_GROUP_W'(s3_event.group)));
       end
+    end
+  end
+`endif
+
+`ifdef DDB_FORMAL_KILL
+  // reservations of each event, as held at its write stage
+  logic [2:0] held_up_q;
+  logic [2:0] held_dj_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      held_up_q <= '0;
+      held_dj_q <= '0;
+    end else begin
+      held_up_q <= {held_up_q[1:0], ev_valid && ev_up};
+      held_dj_q <= {held_dj_q[1:0], ev_valid && ev_dj};
+    end
+  end
+
+  always_comb begin
+    if (started_q && s3_killed) begin
+      p_killed_no_write : assert (!u_engine.s3_write_q);
+      p_killed_no_output :
+      assert (!dj_valid && !up_valid && !mark_valid && !arr_dec_valid && !cmd_resp_valid &&
+              !stale && !proto_err && !fold_valid && !timeout_abort);
+      p_killed_returns_slots : assert ((retire_up == held_up_q[2]) && (retire_dj == held_dj_q[2]));
     end
   end
 `endif

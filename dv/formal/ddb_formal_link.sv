@@ -176,31 +176,116 @@ module ddb_formal_link
     end
   end
 
-  // receiver expects the next number on every pop of a whole head and on every commit of a claim
-  logic [TAG_W-1:0] expected_q;
-  logic             pop;
+  // receiver expects the next number on every delivery, a pop of a whole head or a commit
+  localparam int unsigned LAG_W = $clog2(RX_EARLY_LAG + 1);
 
-  assign pop = (rx_valid[RECEIVER] && rx_pop[RECEIVER] && !rx_early[RECEIVER]) ||
-      rx_commit[RECEIVER];
+  logic [TAG_W-1:0] expected_q;
+  logic [LAG_W-1:0] claim_age_q;
+  logic             pop;
+  logic             claim;
+  logic             commit;
+  logic             deliver;
+  logic             claiming;
+  logic             decision;
+  msg_t             expected_msg;
+  msg_t             claimed_q;
+
+  assign pop = rx_valid[RECEIVER] && rx_pop[RECEIVER] && !rx_early[RECEIVER];
+  assign claim = rx_valid[RECEIVER] && rx_pop[RECEIVER] && rx_early[RECEIVER];
+  assign commit = rx_commit[RECEIVER];
+  assign deliver = pop || commit;
+  assign claiming = claim_age_q != '0;
+  assign decision = claim_age_q == LAG_W'(RX_EARLY_LAG);
+  assign expected_msg = tagged_msg(expected_q);
 
   always_ff @(posedge clk_i) begin
     if (!rst_n || !active[RECEIVER]) begin
       expected_q <= '0;
-    end else if (pop) begin
+    end else if (deliver) begin
       expected_q <= expected_q + TAG_W'(1);
     end
   end
 
-  always_comb begin
-    if (started_q && pop) begin
-      p_link_in_order : assert (rx_msg[RECEIVER] == tagged_msg(expected_q));
+  // cycles since the last claim, up to its decision cycle, and the header it claimed
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      claim_age_q <= '0;
+      claimed_q   <= '0;
+    end else if (claim) begin
+      claim_age_q <= LAG_W'(1);
+      claimed_q   <= rx_msg[RECEIVER];
+    end else if (claiming && !decision) begin
+      claim_age_q <= claim_age_q + LAG_W'(1);
+    end else begin
+      claim_age_q <= '0;
     end
   end
 
-  // nothing sequenced ever goes the other way
   always_comb begin
     if (started_q) begin
-      p_link_reverse_quiet : assert (!rx_valid[SENDER] && !rx_commit[SENDER]);
+      if (deliver) begin
+        p_link_in_order : assert (rx_msg[RECEIVER] == expected_msg);
+      end
+      // a commit delivers the message whose header was claimed
+      if (commit) begin
+        p_link_claim_header :
+        assert ((rx_msg[RECEIVER].ftype == claimed_q.ftype) &&
+                (rx_msg[RECEIVER].group == claimed_q.group) &&
+                (rx_msg[RECEIVER].sense == claimed_q.sense) &&
+                (rx_msg[RECEIVER].epoch == claimed_q.epoch));
+      end
+      p_link_claim_quiet : assert (!claiming || !rx_valid[RECEIVER]);
+      p_link_commit_decision : assert (!commit || decision);
+    end
+  end
+
+  // reach: a message accepted before a corrupted flit arrives, delivered after the replay that
+  // follows, a commit, and a lapsed claim delivered later by a pop
+  logic                    errored_q;
+  logic                    replayed_q;
+  logic                    lapsed_q;
+  logic [       TAG_W-1:0] errored_tag_q;
+  logic [LINK_COUNT_W-1:0] errored_replays_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n || !up_q) begin
+      errored_q <= 1'b0;
+      replayed_q <= 1'b0;
+      errored_tag_q <= '0;
+      errored_replays_q <= '0;
+    end else begin
+      if ((status[RECEIVER].crc_errors != '0) && !errored_q) begin
+        errored_q <= 1'b1;
+        errored_tag_q <= sent_q;
+        errored_replays_q <= status[SENDER].replays;
+      end
+      if (errored_q && (status[SENDER].replays != errored_replays_q)) begin
+        replayed_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n || deliver) begin
+      lapsed_q <= 1'b0;
+    end else if (decision && !commit) begin
+      lapsed_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (started_q) begin
+      c_replay_delivery : cover (deliver && replayed_q && (expected_q < errored_tag_q));
+      c_commit : cover (commit);
+      c_lapsed_pop : cover (pop && lapsed_q);
+    end
+  end
+
+  // Nothing sequenced ever goes the other way. A corrupted header beat can still raise an early
+  // head there, because the CRC is not yet in, so only whole heads and commits are ruled out.
+  always_comb begin
+    if (started_q) begin
+      p_link_reverse_quiet : assert ((!rx_valid[SENDER] || rx_early[SENDER]) && !rx_commit[SENDER]);
     end
   end
 
