@@ -1,0 +1,428 @@
+// per-hub allowances in cycles
+localparam int ALLOW_LEAF = 8;
+localparam int ALLOW_HUB = 5;
+localparam int ALLOW_WAKE = 4;
+localparam int FADD_LEAF_EXTRA = 18;
+localparam int FADD_HUB_EXTRA = 6;
+
+typedef enum int {
+  KIND_LEAF,
+  KIND_MID,
+  KIND_ROOT
+} kind_e;
+
+// episodes of each group per operator, in a variable so that the episode loop is not unrolled
+int episodes = 100;
+int free_members[$];
+
+// measured cases in the order of their first sample
+string case_names[$];
+int    case_bound[string];
+int    case_values[string][$];
+bit    measure_a;
+bit    measure_b;
+bit    measure_c;
+
+function automatic void declare_case(string name, int bound);
+  case_names.push_back(name);
+  case_bound[name] = bound;
+endfunction
+
+function automatic void record(string name, int value);
+  case_values[name].push_back(value);
+endfunction
+
+function automatic int worst_of(string name);
+  int worst = case_values[name][0];
+  foreach (case_values[name][k]) if (case_values[name][k] > worst) worst = case_values[name][k];
+  return worst;
+endfunction
+
+// one line per case with the count of every value seen
+function automatic void report_cases();
+  $display("%-20s %8s %6s %6s %10s  %s", "case", "episodes", "mean", "worst", "allowance", "cycles:episodes");
+  foreach (case_names[i]) begin
+    string name = case_names[i];
+    string spread = "";
+    int count[int];
+    real mean = 0.0;
+    if (case_values[name].size() == 0) begin
+      env.fail($sformatf("%s: no episode measured", name));
+      continue;
+    end
+    foreach (case_values[name][k]) begin
+      count[case_values[name][k]]++;
+      mean += real'(case_values[name][k]);
+    end
+    mean /= real'(case_values[name].size());
+    foreach (count[v]) spread = {spread, $sformatf(" %0d:%0d", v, count[v])};
+    $display("%-20s %8d %6.1f %6d %10d %s", name, case_values[name].size(), mean, worst_of(name), case_bound[name],
+             spread);
+  end
+  foreach (case_names[i])
+    if (case_values[case_names[i]].size() > 0)
+      env.check(worst_of(case_names[i]) <= case_bound[case_names[i]], $sformatf(
+                "%s: worst %0d cycles, allowance %0d", case_names[i], worst_of(case_names[i]),
+                case_bound[case_names[i]]));
+endfunction
+
+function automatic string label(op_e op);
+  string name = op.name();
+  return name.substr(3, name.len() - 1);
+endfunction
+
+// operands and expected values; FADD takes small whole numbers, whose sums are exact in any order
+
+function automatic logic [31:0] fp32_of(int unsigned whole);
+  int top = 0;
+  if (whole == 0) return 32'h0;
+  for (int b = 0; b < 24; b++) if (whole[b]) top = b;
+  return {1'b0, 8'(top + 127), 23'((whole << (23 - top)) & 32'h007F_FFFF)};
+endfunction
+
+function automatic logic [DATA_W-1:0] pick_operand(op_e op, output int unsigned whole);
+  whole = $urandom_range(1000, 1);
+  if (op == OP_FADD) return {32'h0, fp32_of(whole)};
+  return {$urandom, $urandom};
+endfunction
+
+function automatic logic [DATA_W-1:0] expected_value(op_e op, logic [DATA_W-1:0] sum, int unsigned whole);
+  case (op)
+    OP_ADD: return sum;
+    OP_FADD: return {32'h0, fp32_of(whole)};
+    default: return '0;
+  endcase
+endfunction
+
+// setup
+
+task automatic boot();
+  repeat (8) @(posedge clk);
+  @(negedge clk);
+  rst_n = 1'b1;
+  env.monitors_on[0] = 1;
+  env.wait_init(0);
+  for (int p = 0; p < FAR_PORTS; p++) env.reg_write(0, env.link_reg(p, REG_LINK_CTRL), 32'd1);
+  for (int p = 0; p < FAR_PORTS; p++) begin
+    int waited = 0;
+    env.wait_link(0, p, LINK_ACTIVE);
+    while (far_status[p].state != LINK_ACTIVE && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    env.check(far_status[p].state == LINK_ACTIVE, $sformatf("far end of port %0d not ACTIVE", p));
+  end
+  // the parent exists in the model only, with this hub on its port 0
+  env.model.connect(1, 0, 0);
+  for (int m = 0; m < NUM_MEMBERS; m++) free_members.push_back(m);
+  free_members.shuffle();
+endtask
+
+function automatic logic [NUM_MEMBERS-1:0] take_members(int count);
+  logic [NUM_MEMBERS-1:0] mask = '0;
+  repeat (count) mask[free_members.pop_front()] = 1'b1;
+  return mask;
+endfunction
+
+function automatic int pick_group(ref bit used[NUM_GROUPS]);
+  int g;
+  do g = $urandom_range(NUM_GROUPS - 1, 0); while (used[g]);
+  used[g] = 1;
+  return g;
+endfunction
+
+// the model's parent holds its release back on a second port, which the test fills when it sends RELEASE
+task automatic setup_group(int g, kind_e kind, op_e op, logic [NUM_MEMBERS-1:0] members,
+                           logic [NUM_CHILDREN-1:0] children);
+  gcfg_t cfg = '0;
+  cfg.member_mask = members;
+  cfg.child_mask = children;
+  cfg.root = (kind == KIND_ROOT);
+  cfg.op = op;
+  cfg.tenant = TENANT_W'($urandom);
+  env.configure(0, g, cfg);
+  if (kind != KIND_ROOT) begin
+    gcfg_t parent = '0;
+    bit ok;
+    parent.child_mask = 4'b0011;
+    parent.root = 1'b1;
+    parent.op = op;
+    ok = env.model.command(1, g, CMD_WRITE, parent);
+    ok &= env.model.command(1, g, CMD_ENABLE, parent);
+    env.check(ok, $sformatf("model parent of group %0d not enabled", g));
+  end
+endtask
+
+// steps of an episode
+
+task automatic spawn_local(int m, int g, logic [DATA_W-1:0] operand, int delay, bit waiting);
+  env.active_workers++;
+  fork
+    begin
+      logic [1:0] resp;
+      env.workers.push_back(process::self());
+      repeat (delay) @(posedge clk);
+      env.arrive(0, m, g, operand, waiting, resp, env.model.grp[0][g].tenant);
+      env.check(resp == AXI_OKAY, $sformatf("member %0d: arrival to group %0d answered %0d", m, g, resp));
+      if (resp == AXI_OKAY) env.await_outcome(0, m, waiting, 50000);
+      env.active_workers--;
+    end
+  join_none
+  #0;
+endtask
+
+task automatic wait_counted(logic [NUM_MEMBERS-1:0] members);
+  int waited = 0;
+  bit done;
+  do begin
+    done = 1;
+    for (int m = 0; m < NUM_MEMBERS; m++) if (members[m] && !env.model.mem[0][m].counted) done = 0;
+    if (!done) @(posedge clk);
+    waited++;
+  end while (!done && waited < 5000);
+  env.check(done, "local arrivals not accepted");
+endtask
+
+task automatic send_arrive(int p, int g, logic [DATA_W-1:0] operand);
+  msg_t msg = '0;
+  msg.ftype = FLIT_ARRIVE;
+  msg.group = FLIT_GROUP_W'(g);
+  msg.sense = env.model.grp[0][g].sense;
+  msg.epoch = env.model.grp[0][g].epoch;
+  msg.op = OP_NONE;
+  msg.operand = operand;
+  env.model.child_arrive(0, p, g, msg.epoch, msg.sense, operand, env.cycle);
+  far_outbox[p].push_back(msg);
+endtask
+
+// RELEASE from the parent, with the result the model's parent computes
+task automatic send_release(int g, int member, output logic [DATA_W-1:0] result);
+  msg_t msg = '0;
+  int unsigned whole;
+  logic [DATA_W-1:0] extra = pick_operand(env.model.grp[0][g].op, whole);
+  env.model.fadd_expected[1][g] = fp32_of(whole);
+  msg.ftype = FLIT_RELEASE;
+  msg.group = FLIT_GROUP_W'(g);
+  msg.sense = env.model.grp[0][g].sense;
+  msg.epoch = env.model.grp[0][g].epoch;
+  msg.op = OP_NONE;
+  env.model.child_arrive(1, 1, g, env.model.grp[1][g].epoch, env.model.grp[1][g].sense, extra, env.cycle);
+  env.check(env.model.mem[0][member].outcome == OUT_RELEASED, $sformatf("group %0d: model did not release", g));
+  result = env.model.mem[0][member].result;
+  msg.operand = result;
+  far_outbox[PORT_PARENT].push_back(msg);
+endtask
+
+task automatic expect_message(int p, flit_type_e ftype, int g, logic [EPOCH_W-1:0] epoch, logic sense,
+                              logic [DATA_W-1:0] operand);
+  msg_t msg;
+  int waited = 0;
+  while (far_inbox[p].size() == 0 && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (far_inbox[p].size() == 0) begin
+    env.fail($sformatf("port %0d: no %s for group %0d", p, ftype.name(), g));
+    return;
+  end
+  msg = far_inbox[p].pop_front();
+  env.check(msg.ftype == ftype && int'(msg.group) == g && msg.epoch == epoch && msg.sense == sense, $sformatf(
+            "port %0d: %s group %0d epoch %0d sense %0b, expected %s group %0d epoch %0d sense %0b", p,
+            msg.ftype.name(), msg.group, msg.epoch, msg.sense, ftype.name(), g, epoch, sense));
+  env.check(msg.operand == operand, $sformatf("port %0d: %s of group %0d carries %h, expected %h", p, ftype.name(), g,
+                                              msg.operand, operand));
+endtask
+
+function automatic longint first_release_out(int g, logic [NUM_CHILDREN-1:0] children);
+  longint first = -1;
+  for (int p = 0; p < NUM_CHILDREN; p++)
+    if (children[p] && down_tx_start[p][g] >= 0 && (first < 0 || down_tx_start[p][g] < first))
+      first = down_tx_start[p][g];
+  return first;
+endfunction
+
+// a leaf episode: every member arrives, the ARRIVE goes up, the parent releases
+task automatic leaf_episode(int g, logic [NUM_MEMBERS-1:0] members);
+  op_e op = env.model.grp[0][g].op;
+  logic [EPOCH_W-1:0] epoch = env.model.grp[0][g].epoch;
+  logic sense = env.model.grp[0][g].sense;
+  logic [DATA_W-1:0] sum = '0;
+  logic [DATA_W-1:0] result;
+  int unsigned whole = 0;
+  logic [NUM_MEMBERS-1:0] waiting = '0;
+  int first = -1;
+  longint wake = -1;
+
+  up_tx_start[g] = -1;
+  down_rx_end[g] = -1;
+  for (int m = 0; m < NUM_MEMBERS; m++) begin
+    logic [DATA_W-1:0] operand;
+    int unsigned part;
+    if (!members[m]) continue;
+    operand = pick_operand(op, part);
+    sum += operand;
+    whole += part;
+    waiting[m] = (first < 0) || 1'($urandom);
+    if (first < 0) first = m;
+    wake_rise[m] = -1;
+    spawn_local(m, g, operand, $urandom_range(24, 0), waiting[m]);
+  end
+  env.model.fadd_expected[0][g] = fp32_of(whole);
+
+  expect_message(PORT_PARENT, FLIT_ARRIVE, g, epoch, sense, expected_value(op, sum, whole));
+  env.check(up_tx_start[g] > last_w_accept, $sformatf("group %0d: ARRIVE not seen after the last arrival", g));
+  if (measure_a)
+    record($sformatf("A leaf %s", label(op)), int'(up_tx_start[g] - last_w_accept));
+
+  repeat ($urandom_range(40, 0)) @(posedge clk);
+  send_release(g, first, result);
+  env.wait_workers();
+  for (int m = 0; m < NUM_MEMBERS; m++)
+    if (waiting[m] && wake_rise[m] > down_rx_end[g] && (wake < 0 || wake_rise[m] < wake)) wake = wake_rise[m];
+  env.check(down_rx_end[g] >= 0 && wake >= 0, $sformatf("group %0d: no wake after the RELEASE", g));
+  if (measure_c && wake >= 0) record($sformatf("C leaf %s", label(op)), int'(wake - down_rx_end[g]));
+endtask
+
+// a mid hub or root episode: local members arrive first, then the children one by one
+task automatic hub_episode(int g, logic [NUM_MEMBERS-1:0] members, logic [NUM_CHILDREN-1:0] children, bit root);
+  op_e op = env.model.grp[0][g].op;
+  logic [EPOCH_W-1:0] epoch = env.model.grp[0][g].epoch;
+  logic sense = env.model.grp[0][g].sense;
+  logic [DATA_W-1:0] sum = '0;
+  logic [DATA_W-1:0] result;
+  logic [DATA_W-1:0] child_operand[NUM_CHILDREN];
+  int unsigned whole = 0;
+  int order[$];
+  int first = -1;
+  longint out;
+
+  up_tx_start[g] = -1;
+  up_rx_end[g] = -1;
+  down_rx_end[g] = -1;
+  for (int p = 0; p < NUM_CHILDREN; p++) down_tx_start[p][g] = -1;
+  for (int m = 0; m < NUM_MEMBERS; m++) begin
+    logic [DATA_W-1:0] operand;
+    int unsigned part;
+    if (!members[m]) continue;
+    operand = pick_operand(op, part);
+    sum += operand;
+    whole += part;
+    if (first < 0) first = m;
+    spawn_local(m, g, operand, $urandom_range(24, 0), 1'($urandom));
+  end
+  for (int p = 0; p < NUM_CHILDREN; p++) begin
+    int unsigned part;
+    if (!children[p]) continue;
+    child_operand[p] = pick_operand(op, part);
+    sum += child_operand[p];
+    whole += part;
+    order.push_back(p);
+  end
+  order.shuffle();
+  env.model.fadd_expected[0][g] = fp32_of(whole);
+
+  wait_counted(members);
+  repeat ($urandom_range(30, 12)) @(posedge clk);
+  foreach (order[i]) begin
+    if (i > 0) repeat ($urandom_range(30, 8)) @(posedge clk);
+    send_arrive(order[i], g, child_operand[order[i]]);
+  end
+
+  if (!root) begin
+    expect_message(PORT_PARENT, FLIT_ARRIVE, g, epoch, sense, expected_value(op, sum, whole));
+    env.check(up_rx_end[g] >= 0 && up_tx_start[g] > up_rx_end[g], $sformatf(
+              "group %0d: ARRIVE sent before the last child ARRIVE was received", g));
+    if (measure_b) record($sformatf("B mid up %s", label(op)), int'(up_tx_start[g] - up_rx_end[g]));
+    repeat ($urandom_range(40, 0)) @(posedge clk);
+    send_release(g, first, result);
+  end else begin
+    env.check(env.model.mem[0][first].outcome == OUT_RELEASED, $sformatf("group %0d: model did not release", g));
+    result = env.model.mem[0][first].result;
+    env.check(result == expected_value(op, sum, whole), $sformatf("group %0d: model result %h, expected %h", g,
+                                                                  result, expected_value(op, sum, whole)));
+  end
+
+  foreach (order[i]) expect_message(order[i], FLIT_RELEASE, g, epoch, sense, result);
+  out = first_release_out(g, children);
+  if (root) begin
+    env.check(up_rx_end[g] >= 0 && out > up_rx_end[g], $sformatf("group %0d: RELEASE before the last ARRIVE", g));
+    if (measure_b) record($sformatf("B root %s", label(op)), int'(out - up_rx_end[g]));
+  end else begin
+    env.check(down_rx_end[g] >= 0 && out > down_rx_end[g], $sformatf("group %0d: RELEASE out before in", g));
+    if (measure_b) record($sformatf("B mid down %s", label(op)), int'(out - down_rx_end[g]));
+  end
+  env.wait_workers();
+endtask
+
+// groups of one operator and their episodes in random order, one episode at a time
+task automatic run_operator(op_e op, bit leaves, bit hubs);
+  bit used[NUM_GROUPS];
+  int groups[$];
+  kind_e kinds[$];
+  logic [NUM_MEMBERS-1:0] members[$];
+  logic [NUM_CHILDREN-1:0] children[$];
+  int todo[$];
+
+  if (leaves) begin
+    groups.push_back(pick_group(used));
+    kinds.push_back(KIND_LEAF);
+    members.push_back(take_members((op == OP_FADD) ? 1 : $urandom_range(4, 1)));
+    children.push_back('0);
+  end
+  if (hubs)
+    for (int k = 0; k < 4; k++) begin
+      groups.push_back(pick_group(used));
+      kinds.push_back((k < 2) ? KIND_MID : KIND_ROOT);
+      members.push_back(take_members($urandom_range(2, 1)));
+      children.push_back((k % 2 == 0) ? 4'b1111 : NUM_CHILDREN'($urandom_range(15, 1)));
+    end
+  foreach (groups[i]) setup_group(groups[i], kinds[i], op, members[i], children[i]);
+  if (measure_a) declare_case($sformatf("A leaf %s", label(op)), ALLOW_LEAF + ((op == OP_FADD) ? FADD_LEAF_EXTRA : 0));
+  if (measure_b) begin
+    declare_case($sformatf("B mid up %s", label(op)), ALLOW_HUB + ((op == OP_FADD) ? FADD_HUB_EXTRA : 0));
+    declare_case($sformatf("B mid down %s", label(op)), ALLOW_HUB);
+    declare_case($sformatf("B root %s", label(op)), ALLOW_HUB + ((op == OP_FADD) ? FADD_HUB_EXTRA : 0));
+  end
+  if (measure_c) declare_case($sformatf("C leaf %s", label(op)), ALLOW_WAKE);
+
+  foreach (groups[i]) repeat (episodes) todo.push_back(i);
+  todo.shuffle();
+  foreach (todo[k]) begin
+    int i = todo[k];
+    repeat ($urandom_range(60, 0)) @(posedge clk);
+    if (kinds[i] == KIND_LEAF) leaf_episode(groups[i], members[i]);
+    else hub_episode(groups[i], members[i], children[i], kinds[i] == KIND_ROOT);
+  end
+
+  foreach (groups[i]) env.check_group(0, groups[i]);
+  foreach (members[i]) for (int m = 0; m < NUM_MEMBERS; m++) if (members[i][m]) free_members.push_back(m);
+endtask
+
+task automatic run_allowances(bit a, bit b, bit c);
+  op_e ops[$] = '{OP_NONE, OP_ADD};
+  if (FP32_EN) ops.push_back(OP_FADD);
+  env.max_errors = 100;
+  measure_a = a;
+  measure_b = b;
+  measure_c = c;
+  boot();
+  foreach (ops[i]) run_operator(ops[i], a || c, b);
+  env.check_wakes(0);
+  env.reg_expect(0, REG_PROTO_COUNT, 0);
+  env.reg_expect(0, REG_STALE_COUNT, 0);
+  for (int p = 0; p < FAR_PORTS; p++) begin
+    env.reg_expect(0, env.link_reg(p, REG_LINK_STATUS), LINK_ACTIVE, 32'h3);
+    env.check(far_inbox[p].size() == 0, $sformatf("port %0d: %0d messages left over", p, far_inbox[p].size()));
+  end
+  $display("PHY delay %0d, header in beat %0d", PHY_DELAY, HEADER_BEAT);
+  report_cases();
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "allowance_a": run_allowances(1'b1, 1'b0, 1'b0);
+    "allowance_b": run_allowances(1'b0, 1'b1, 1'b0);
+    "allowance_c": run_allowances(1'b0, 1'b0, 1'b1);
+    default: $fatal(1, "FAIL %s: no such test in tb_hub1_latency", name);
+  endcase
+endtask
