@@ -710,6 +710,85 @@ cycles and a hub with local members and four children 7 (see `Fold
 sequencer`_), so the margin of FADD under the bound of 120 is smaller than
 budgeted. A 10-cycle turnaround would cut it further (DR-21).
 
+Measured per hub
+~~~~~~~~~~~~~~~~
+
+The allowances of one hub are measured in the hub1_latency testbench. The
+hub has a far-end link, a ddb_link driven by the testbench, on child ports 0
+to 3 and on the parent port, each joined to the hub through the PHY model
+with a delay of 1 cycle. Every figure is taken at the hub's own pins, so the
+PHY delay is not part of it. An event is counted at the clock edge that
+samples it: a W beat or a transmitted beat at its handshake, a received beat
+at the edge at which ``phy_rx_valid_i`` is high, and a wake line at the edge
+that sets it.
+
+Episodes run one at a time, in random order over the groups, with random
+gaps between them and between their steps. A leaf group has one to four
+members (one for FADD), whose arrivals are spread over 24 cycles. A mid hub
+or root group has one or two local members and all four or a random set of
+children. Its local members are counted before the first child ARRIVE, and
+the child ARRIVEs are 8 to 30 cycles apart, so the last input is always a
+child. The far ends check every ARRIVE and RELEASE against the model, and
+FADD operands are small whole numbers, whose sums are exact in any order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 14 14 14 14
+
+   * - Allowance
+     - Plan
+     - NONE
+     - ADD
+     - FADD
+     - Test
+   * - A, leaf, last W beat to first beat of the ARRIVE
+     - 8, FADD 26
+     - 9 (7.7)
+     - 10 (7.5)
+     - 9 (8.5)
+     - allowance_a
+   * - B, mid hub, last beat of the last child ARRIVE to first beat of the
+       ARRIVE
+     - 5, FADD 11
+     - 11 (7.6)
+     - 11 (7.5)
+     - 17 (12.5)
+     - allowance_b
+   * - B, root, last beat of the last child ARRIVE to first beat of a
+       RELEASE
+     - 5, FADD 11
+     - 9 (8.5)
+     - 9 (8.5)
+     - 16 (15.5)
+     - allowance_b
+   * - B, mid hub, last beat of the RELEASE to first beat of a RELEASE to a
+       child
+     - 5
+     - 9 (8.5)
+     - 9 (8.6)
+     - 11 (8.5)
+     - allowance_b
+   * - C, leaf, last beat of the RELEASE to the wake line
+     - 4
+     - 7 (6.6)
+     - 7 (6.6)
+     - 7 (6.5)
+     - allowance_c
+
+The figures are the worst and, in parentheses, the mean over seed 1 of each
+test, which is 100 leaf episodes and 200 episodes of each mid hub and root
+case per operator. They were measured with the CRC word read before the
+entry. A test is run by ``bash dv/scripts/run_tests.sh allowance_a`` (or
+allowance_b, allowance_c), and ``make test`` runs all three. Each prints its
+cases with the count of every figure seen and fails when a worst case is
+over its allowance.
+
+The worst cases above the usual figure have two causes. A NULL that has
+started on the port holds the first beat for up to 3 cycles, which gives the
+10 and 11 of A and of B at a mid hub. An arrival whose W beat is
+accepted one or two cycles after another member's waits for the engine slot,
+which gives 9 at a leaf.
+
 Throughput
 ----------
 

@@ -513,6 +513,40 @@ Five hubs
        clear at both ends, and the group completes further episodes.
      - passing
 
+One hub with far ends
+---------------------
+
+The hub1_latency bench joins a ddb_link, driven by the testbench, to child
+ports 0 to 3 and to the parent port through PHY models of 1 cycle. The model
+holds a parent of the hub, so that the far ends send and check the tree's
+messages. Each test runs NONE, ADD and FADD, and prints the worst, the mean
+and the count of every figure of each case (see the microarchitecture's
+per-hub latency figures).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 60 18
+
+   * - Test
+     - Covers
+     - Status
+   * - allowance_a
+     - Leaf episodes. From the last accepted W beat to the first
+       transmitted beat of the ARRIVE, at most 8 cycles (26 for FADD with
+       one member).
+     - known issue (worst 9 for NONE, 10 for ADD)
+   * - allowance_b
+     - Mid hub and root episodes whose last input is a child ARRIVE. From
+       its last received beat to the first transmitted beat of the ARRIVE
+       up or of the root's RELEASE, and from the last received beat of the
+       parent's RELEASE to the first transmitted beat of a RELEASE down, at
+       most 5 cycles (11 for FADD on the way up).
+     - known issue (worst 9 to 11, FADD 17 up and 16 at the root)
+   * - allowance_c
+     - Leaf episodes. From the last received beat of the RELEASE to the
+       rise of a waiting member's wake line, at most 4 cycles.
+     - known issue (worst 7)
+
 21 hubs
 -------
 
