@@ -743,9 +743,15 @@ FADD operands are small whole numbers, whose sums are exact in any order.
      - Test
    * - A, leaf, last W beat to first beat of the ARRIVE
      - 8, FADD 26
-     - 9 (7.7)
-     - 10 (7.5)
-     - 9 (8.5)
+     - 11 (7.7)
+     - 11 (7.7)
+     - 9 (8.6)
+     - allowance_a
+   * - A, leaf of 64 members in the fold's worst burst
+     - 26
+     -
+     -
+     - 33 (27.9)
      - allowance_a
    * - B, mid hub, last beat of the last child ARRIVE to first beat of the
        ARRIVE
@@ -777,7 +783,10 @@ FADD operands are small whole numbers, whose sums are exact in any order.
 
 The figures are the worst and, in parentheses, the mean over seed 1 of each
 test, which is 100 leaf episodes and 200 episodes of each mid hub and root
-case per operator. They were measured with the CRC word read before the
+case per operator, and 10 burst episodes. In a burst episode the AXI4 master
+issues the 64 arrivals without delays, and each block of eight member slots
+is completed by one of the last eight, which the hub accepts every second
+cycle. They were measured with the CRC word read before the
 entry. A test is run by ``bash dv/scripts/run_tests.sh allowance_a`` (or
 allowance_b, allowance_c), and ``make test`` runs all three. Each prints its
 cases with the count of every figure seen and fails when a worst case is

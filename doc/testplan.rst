@@ -532,9 +532,10 @@ per-hub latency figures).
      - Status
    * - allowance_a
      - Leaf episodes. From the last accepted W beat to the first
-       transmitted beat of the ARRIVE, at most 8 cycles (26 for FADD with
-       one member).
-     - known issue (worst 9 for NONE, 10 for ADD)
+       transmitted beat of the ARRIVE, at most 8 cycles, and 26 for FADD
+       with one member and in 10 episodes of a 64-member leaf whose last
+       eight arrivals each complete a block of eight slots.
+     - known issue (worst 11 for NONE and ADD, 33 for the FADD burst)
    * - allowance_b
      - Mid hub and root episodes whose last input is a child ARRIVE. From
        its last received beat to the first transmitted beat of the ARRIVE

@@ -13,6 +13,7 @@ typedef enum int {
 
 // episodes of each group per operator, in a variable so that the episode loop is not unrolled
 int episodes = 100;
+int burst_episodes = 10;
 int free_members[$];
 
 // measured cases in the order of their first sample
@@ -242,12 +243,14 @@ function automatic longint first_release_out(int g, logic [NUM_CHILDREN-1:0] chi
 endfunction
 
 // a leaf episode: every member arrives, the ARRIVE goes up, the parent releases
-task automatic leaf_episode(int g, logic [NUM_MEMBERS-1:0] members);
+task automatic leaf_episode(int g, logic [NUM_MEMBERS-1:0] members, bit burst = 1'b0);
   op_e op = env.model.grp[0][g].op;
   logic [EPOCH_W-1:0] epoch = env.model.grp[0][g].epoch;
   logic sense = env.model.grp[0][g].sense;
   logic [DATA_W-1:0] sum = '0;
   logic [DATA_W-1:0] result;
+  logic [DATA_W-1:0] operand[NUM_MEMBERS];
+  int delay[NUM_MEMBERS];
   int unsigned whole = 0;
   logic [NUM_MEMBERS-1:0] waiting = '0;
   int first = -1;
@@ -256,23 +259,24 @@ task automatic leaf_episode(int g, logic [NUM_MEMBERS-1:0] members);
   up_tx_start[g] = -1;
   down_rx_end[g] = -1;
   for (int m = 0; m < NUM_MEMBERS; m++) begin
-    logic [DATA_W-1:0] operand;
     int unsigned part;
     if (!members[m]) continue;
-    operand = pick_operand(op, part);
-    sum += operand;
+    operand[m] = pick_operand(op, part);
+    sum += operand[m];
     whole += part;
     waiting[m] = (first < 0) || 1'($urandom);
+    delay[m] = $urandom_range(24, 0);
     if (first < 0) first = m;
     wake_rise[m] = -1;
-    spawn_local(m, g, operand, $urandom_range(24, 0), waiting[m]);
   end
+  if (burst) burst_order(members, delay);
   env.model.fadd_expected[0][g] = fp32_of(whole);
+  for (int m = 0; m < NUM_MEMBERS; m++) if (members[m]) spawn_local(m, g, operand[m], delay[m], waiting[m]);
 
   expect_message(PORT_PARENT, FLIT_ARRIVE, g, epoch, sense, expected_value(op, sum, whole));
   env.check(up_tx_start[g] > last_w_accept, $sformatf("group %0d: ARRIVE not seen after the last arrival", g));
-  if (measure_a)
-    record($sformatf("A leaf %s", label(op)), int'(up_tx_start[g] - last_w_accept));
+  if (measure_a && burst) record("A leaf FADD burst", int'(up_tx_start[g] - last_w_accept));
+  else if (measure_a) record($sformatf("A leaf %s", label(op)), int'(up_tx_start[g] - last_w_accept));
 
   repeat ($urandom_range(40, 0)) @(posedge clk);
   send_release(g, first, result);
@@ -282,6 +286,25 @@ task automatic leaf_episode(int g, logic [NUM_MEMBERS-1:0] members);
   env.check(down_rx_end[g] >= 0 && wake >= 0, $sformatf("group %0d: no wake after the RELEASE", g));
   if (measure_c && wake >= 0) record($sformatf("C leaf %s", label(op)), int'(wake - down_rx_end[g]));
 endtask
+
+// the fold's worst burst: every block of eight slots completes with one of the last eight arrivals, which
+// queue one a cycle behind the others
+function automatic void burst_order(logic [NUM_MEMBERS-1:0] members, ref int delay[NUM_MEMBERS]);
+  int early[$];
+  int last[$];
+  for (int base = 0; base < NUM_MEMBERS; base += 8) begin
+    int block[$];
+    for (int m = base; m < base + 8; m++) if (members[m]) block.push_back(m);
+    block.shuffle();
+    if (block.size() == 0) continue;
+    last.push_back(block.pop_back());
+    foreach (block[i]) early.push_back(block[i]);
+  end
+  early.shuffle();
+  last.shuffle();
+  foreach (last[i]) early.push_back(last[i]);
+  foreach (early[i]) delay[early[i]] = i;
+endfunction
 
 // a mid hub or root episode: local members arrive first, then the children one by one
 task automatic hub_episode(int g, logic [NUM_MEMBERS-1:0] members, logic [NUM_CHILDREN-1:0] children, bit root);
@@ -398,6 +421,23 @@ task automatic run_operator(op_e op, bit leaves, bit hubs);
   foreach (members[i]) for (int m = 0; m < NUM_MEMBERS; m++) if (members[i][m]) free_members.push_back(m);
 endtask
 
+// a leaf FADD group over every member, with the AXI master issuing without delays
+task automatic run_burst();
+  bit used[NUM_GROUPS];
+  int g = pick_group(used);
+  logic [NUM_MEMBERS-1:0] members = take_members(NUM_MEMBERS);
+  setup_group(g, KIND_LEAF, OP_FADD, members, '0);
+  declare_case("A leaf FADD burst", ALLOW_LEAF + FADD_LEAF_EXTRA);
+  env.axi[0].quiet_timing();
+  for (int e = 0; e < burst_episodes; e++) begin
+    repeat ($urandom_range(60, 0)) @(posedge clk);
+    leaf_episode(g, members, 1'b1);
+  end
+  env.axi[0].random_timing();
+  env.check_group(0, g);
+  for (int m = 0; m < NUM_MEMBERS; m++) if (members[m]) free_members.push_back(m);
+endtask
+
 task automatic run_allowances(bit a, bit b, bit c);
   op_e ops[$] = '{OP_NONE, OP_ADD};
   if (FP32_EN) ops.push_back(OP_FADD);
@@ -407,6 +447,7 @@ task automatic run_allowances(bit a, bit b, bit c);
   measure_c = c;
   boot();
   foreach (ops[i]) run_operator(ops[i], a || c, b);
+  if (a && FP32_EN) run_burst();
   env.check_wakes(0);
   env.reg_expect(0, REG_PROTO_COUNT, 0);
   env.reg_expect(0, REG_STALE_COUNT, 0);
