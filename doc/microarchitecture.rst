@@ -778,7 +778,7 @@ FADD operands are small whole numbers, whose sums are exact in any order.
      - 4
      - 7 (6.6)
      - 7 (6.6)
-     - 7 (6.5)
+     - 8 (6.5)
      - allowance_c
 
 The figures are the worst and, in parentheses, the mean over seed 1 of each

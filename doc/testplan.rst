@@ -546,7 +546,7 @@ per-hub latency figures).
    * - allowance_c
      - Leaf episodes. From the last received beat of the RELEASE to the
        rise of a waiting member's wake line, at most 4 cycles.
-     - known issue (worst 7)
+     - known issue (worst 7, FADD 8)
 
 21 hubs
 -------
