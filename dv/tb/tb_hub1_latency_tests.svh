@@ -15,6 +15,7 @@ typedef enum int {
 int episodes = 100;
 int burst_episodes = 10;
 int free_members[$];
+bit used_groups[NUM_GROUPS];
 
 // measured cases in the order of their first sample
 string case_names[$];
@@ -125,10 +126,10 @@ function automatic logic [NUM_MEMBERS-1:0] take_members(int count);
   return mask;
 endfunction
 
-function automatic int pick_group(ref bit used[NUM_GROUPS]);
+function automatic int pick_group();
   int g;
-  do g = $urandom_range(NUM_GROUPS - 1, 0); while (used[g]);
-  used[g] = 1;
+  do g = $urandom_range(NUM_GROUPS - 1, 0); while (used_groups[g]);
+  used_groups[g] = 1;
   return g;
 endfunction
 
@@ -379,7 +380,6 @@ endtask
 
 // groups of one operator and their episodes in random order, one episode at a time
 task automatic run_operator(op_e op, bit leaves, bit hubs);
-  bit used[NUM_GROUPS];
   int groups[$];
   kind_e kinds[$];
   logic [NUM_MEMBERS-1:0] members[$];
@@ -387,14 +387,14 @@ task automatic run_operator(op_e op, bit leaves, bit hubs);
   int todo[$];
 
   if (leaves) begin
-    groups.push_back(pick_group(used));
+    groups.push_back(pick_group());
     kinds.push_back(KIND_LEAF);
     members.push_back(take_members((op == OP_FADD) ? 1 : $urandom_range(4, 1)));
     children.push_back('0);
   end
   if (hubs)
     for (int k = 0; k < 4; k++) begin
-      groups.push_back(pick_group(used));
+      groups.push_back(pick_group());
       kinds.push_back((k < 2) ? KIND_MID : KIND_ROOT);
       members.push_back(take_members($urandom_range(2, 1)));
       children.push_back((k % 2 == 0) ? 4'b1111 : NUM_CHILDREN'($urandom_range(15, 1)));
@@ -423,8 +423,7 @@ endtask
 
 // a leaf FADD group over every member, with the AXI master issuing without delays
 task automatic run_burst();
-  bit used[NUM_GROUPS];
-  int g = pick_group(used);
+  int g = pick_group();
   logic [NUM_MEMBERS-1:0] members = take_members(NUM_MEMBERS);
   setup_group(g, KIND_LEAF, OP_FADD, members, '0);
   declare_case("A leaf FADD burst", ALLOW_LEAF + FADD_LEAF_EXTRA);
