@@ -15,7 +15,7 @@ DEFS_pnr := DDB_SIZE_PNR
 VERILATOR_LINT := verilator --lint-only -Wall +incdir+rtl rtl/lint.vlt
 SLANG := slang --quiet -Irtl
 
-.PHONY: all lint elab test test-full unit throughput latency corruption mutants formal model synth pnr clean
+.PHONY: all lint elab test test-full unit coverage coverage-report throughput latency corruption mutants formal model synth pnr clean
 
 all: lint elab test
 
@@ -51,6 +51,15 @@ test-full:
 
 unit:
 	@bash dv/scripts/run_tests.sh unit
+
+# the ci runs built with line and user coverage, merged and reported for rtl/
+coverage:
+	@BUILD=$(BUILD) COVERAGE=1 bash dv/scripts/run_tests.sh ci
+	@python3 dv/coverage/report.py $(BUILD)/coverage
+
+# the report alone, on the data of an earlier make test COVERAGE=1
+coverage-report:
+	@python3 dv/coverage/report.py $(BUILD)/coverage
 
 # the measured targets, each a test of dv/tests.txt that prints its figure and fails on a miss
 throughput:

@@ -3,10 +3,21 @@
 # the test named by $1.
 # A run passes when it exits 0, prints a line starting with PASS and reports no %Error. Runs in the known set
 # are run and reported but do not fail the suite.
+# COVERAGE=1 builds with line and user coverage in a separate folder and has every run write its coverage
+# data there, listed in runs.txt for dv/coverage/report.py.
 set -u
 selection=${1:-ci}
 build=${BUILD:-build}/sim
 jobs=${JOBS:-$(nproc)}
+coverage_flags=""
+coverage_sources=""
+if [[ ${COVERAGE:-0} == 1 ]]; then
+  build=${BUILD:-build}/coverage
+  coverage_flags="--coverage-line --coverage-user"
+  coverage_sources="-f dv/coverage/cover.f"
+  rm -rf "$build/data"
+  mkdir -p "$build/data"
+fi
 mkdir -p "$build"
 
 defines_for() {
@@ -44,16 +55,16 @@ while read -r topology test seed set; do
   if [[ -z ${built[$name]:-} ]]; then
     if [[ $bench == unit/* ]]; then
       unit=${bench#unit/}
-      sources="-f dv/unit/$unit/tb.f"
+      sources="-f dv/unit/$unit/tb.f $coverage_sources"
       top=tb_$unit
     else
-      sources="-f rtl/ddb_hub.f -f dv/formal/sva.f -f dv/tb/$bench.f"
+      sources="-f rtl/ddb_hub.f -f dv/formal/sva.f -f dv/tb/$bench.f $coverage_sources"
       top=tb_$bench
     fi
     echo "build $name"
     if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -j "$jobs" +incdir+rtl +incdir+dv/tb \
-      -CFLAGS "-I$PWD/include" -MAKEFLAGS "OPT_SLOW=-O0" $(defines_for "$variant") $sources \
+      -CFLAGS "-I$PWD/include" -MAKEFLAGS "OPT_SLOW=-O0" $coverage_flags $(defines_for "$variant") $sources \
       --top-module "$top" -Mdir "$build/$name" -o "V$top" >"$build/$name.build.log" 2>&1; then
       built[$name]=$build/$name/V$top
     else
@@ -62,10 +73,12 @@ while read -r topology test seed set; do
     fi
   fi
   log=$build/$name.$test.$seed.log
+  coverage_args=()
+  [[ -n $coverage_flags ]] && coverage_args=(+verilator+coverage+file+"$build/data/$name.$test.$seed.dat")
   result=fail
   if [[ ${built[$name]} != failed ]]; then
     timeout 600 "${built[$name]}" +TEST="$test" +SEED="$seed" +verilator+seed+"$seed" \
-      +verilator+rand+reset+2 >"$log" 2>&1
+      +verilator+rand+reset+2 "${coverage_args[@]}" >"$log" 2>&1
     status=$?
     [[ $status -eq 0 ]] && grep -q "^PASS" "$log" && ! grep -q "^%Error" "$log" && result=pass
     [[ $status -eq 124 ]] && echo "  wall-clock time-out"
@@ -81,6 +94,7 @@ while read -r topology test seed set; do
     failures+=("$topology $test $seed")
     echo "FAIL $topology $test $seed (log $log)"
   fi
+  [[ -n $coverage_flags ]] && echo "$name.$test.$seed $set $result" >>"$build/data/runs.txt"
 done <dv/tests.txt
 
 for failure in "${failures[@]}"; do echo "failed: $failure"; done
