@@ -13,7 +13,7 @@ coverage_flags=""
 coverage_sources=""
 if [[ ${COVERAGE:-0} == 1 ]]; then
   build=${BUILD:-build}/coverage
-  coverage_flags="--coverage-line --coverage-user"
+  coverage_flags="--coverage-line --coverage-user dv/coverage/coverage.vlt"
   coverage_sources="-f dv/coverage/cover.f"
   rm -rf "$build/data"
   mkdir -p "$build/data"
