@@ -9,6 +9,8 @@ from collections import defaultdict
 
 TARGET = 90.0
 KINDS = {"line", "branch", "user"}
+# every arm of an if, else-if chain, case or conditional operator is a branch, a plain block only lines
+ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 
 
 def fail(message):
@@ -41,7 +43,8 @@ def read_data(path):
                 if not separator:
                     fail(f"unparsed field on line {number} of {path}: {item[:40]!r}")
                 fields[key] = value
-            if not {"f", "l", "n", "t", "o"} <= fields.keys() or fields["t"] not in KINDS:
+            if not {"f", "l", "n", "t", "o"} <= fields.keys() or fields["t"] not in KINDS or (
+                    fields["t"] != "user" and fields["o"] not in ARMS | {"block"}):
                 fail(f"unparsed point on line {number} of {path}: {text[:80]!r}")
             try:
                 span = parse_span(fields["S"]) if "S" in fields else set()
@@ -173,12 +176,16 @@ def main():
             continue
         for covered_line in span - excluded[file]:
             line_counts[file][covered_line] = max(line_counts[file].get(covered_line, 0), count)
-        if kind == "branch":
+        if name in ARMS:
             branches[file].append((line, column, name, count))
-    for number, file, selector, _ in exclusions:
+    excluded_points = []
+    for number, file, selector, reason in exclusions:
         chosen = excluded_lines([(number, file, selector, "")], arguments.exclusions)[file]
-        if not any((file, line) in used for line in chosen):
+        points = sum(1 for (point_file, line, *_), _ in merged.items()
+                     if point_file == file and line in chosen and (file, line) in used)
+        if not points:
             fail(f"line {number} of {arguments.exclusions}: {file} {selector} excludes no coverage point")
+        excluded_points.append(f"excluded {file} {selector}: {points} points, {reason}")
 
     report = []
     uncovered = []
@@ -201,7 +208,8 @@ def main():
     branch_total = percent(total[2], total[3])
     report.append(f"{'total':34} {line_total:6.1f}% {total[0]:>4}/{total[1]:<4}"
                   f"{branch_total:6.1f}% {total[2]:>4}/{total[3]:<4}")
-    report.append(f"{len(exclusions)} exclusions, {len(data_files)} runs merged")
+    report.append(f"{len(data_files)} runs merged")
+    report.extend(excluded_points)
     for run in without_data:
         report.append(f"no data from the failed known-issue run {run}")
 
