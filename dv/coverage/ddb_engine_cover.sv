@@ -27,6 +27,8 @@ module ddb_engine_cover
   logic [TICK_W-1:0] since_deadline;
   logic expired_s2;
   logic arrival_forwarded;
+  logic arrival_on_release;
+  logic last_source_s2;
 
   assign release_write = s3_write_i && (s3_entry_i.state == GS_ACTIVE) &&
       (s3_entry_i.epoch == s3_epoch_i) && (s3_entry_i.sense != s3_sense_i);
@@ -37,16 +39,17 @@ module ddb_engine_cover
   assign expired_s2 = s2_valid_i && s2_entry_i.armed && !since_deadline[TICK_W-1];
 
   assign arrival_forwarded = s1_valid_i && s1_forward_i && (ev_i.kind == EV_ARRIVE);
+  assign arrival_on_release = arrival_forwarded && release_write;
+  assign last_source_s2 = s2_valid_i && (s2_entry_i.counter == COUNT_W'(1));
 
   // the next episode's arrival reads the entry that the release is writing
-  `DDB_COVER(c_arrival_after_release,
-             arr_dec_valid_i && arr_dec_i.counted && $past(arrival_forwarded && release_write, 2))
+  `DDB_COVER(c_arrival_after_release, arr_dec_valid_i && arr_dec_i.counted && $past
+             (arrival_on_release, 2))
 
   // the last arrival is counted after the deadline has passed but before the check
   `DDB_COVER(c_completion_past_deadline, complete_write && $past(expired_s2))
 
   // the last arrival reads the entry that the timeout abort is writing
-  `DDB_COVER(c_arrival_behind_timeout,
-             arrival_forwarded && s3_timeout_i && ($past(s2_entry_i.counter) == COUNT_W'(1)))
+  `DDB_COVER(c_arrival_behind_timeout, arrival_forwarded && s3_timeout_i && $past(last_source_s2))
 
 endmodule
