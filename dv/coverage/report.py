@@ -238,7 +238,8 @@ def main():
     report.append("")
     report.append(f"{'cover property':36} {'hits':>9} {'runs':>5}  plan")
     missed_points = []
-    for file, name in sorted(cover_total, key=lambda key: (key[1] not in plan, key)):
+    order = list(plan)
+    for file, name in sorted(cover_total, key=lambda key: (order.index(key[1]) if key[1] in plan else len(order), key)):
         hits = cover_total[(file, name)]
         report.append(f"{name:36} {hits:>9} {runs_hitting[(file, name)]:>5}  {plan.get(name, '')}")
         if name in plan and not hits:
