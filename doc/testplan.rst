@@ -791,6 +791,217 @@ left valid and every completion has retired its output reservation once.
      - Up to 16 groups open at once on disjoint members, one in ten
        cancelled
 
+Coverage
+========
+
+``make coverage`` builds every bench of the ``ci`` and ``known`` runs of
+dv/tests.txt a second time with Verilator's line and user coverage
+(``--coverage-line --coverage-user``), runs them as ``make test`` does and
+merges the coverage data of all runs with ``verilator_coverage``. Each run
+passes or fails exactly as in ``make test``. Only rtl/ is measured, because
+dv/coverage/coverage.vlt turns line coverage off for the testbench, whose
+cover properties are still counted. ``make test COVERAGE=1`` leaves the same
+data, and ``make coverage-report`` then merges and reports it without running
+anything. The report goes to build/coverage/report.txt, the uncovered lines
+and branches to build/coverage/uncovered.txt and the annotated sources to
+build/coverage/annotated.
+
+Figures
+-------
+
+Verilator places a counter on every block of statements and on every arm of
+an ``if``, an ``else if`` chain, a ``case`` and a conditional operator. A
+source line is covered when a block or arm that contains it has run. A branch
+is one such arm, including the empty ``else`` of an ``if`` that has none and
+every ``case`` item. Counts are merged by source position, so a line or a
+branch is covered when any instance in any build and run has reached it.
+
+The target is 90 % of the lines and 90 % of the branches of rtl/ in total. A
+total under the target is printed as MISSED and the target still passes. The
+target fails when a run fails, when a passing run has written no data, when
+the merge fails, or when a line of the data, the exclusion list or the cover
+point list cannot be parsed.
+
+Exclusions
+----------
+
+dv/coverage/exclusions.txt holds every exclusion as a file, a line range or a
+pattern (a pair of patterns for a block) and its reason. Only code that
+cannot be part of the measured design is excluded: assertion-only code that
+is left out of synthesis. An exclusion that no longer matches a coverage
+point fails the report, and the report lists each exclusion with the number
+of points it removes.
+
+Cover points
+------------
+
+Each corner case of the requirements has one or two cover properties,
+listed with their case in dv/coverage/cover_points.txt. Those in the
+testbench are bound into the RTL from dv/coverage and built only for
+coverage. The report also counts every other cover property of the RTL and
+of the formal property modules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Property
+     - Module
+     - Hit when
+   * - c_arrival_after_release
+     - ddb_group_engine (testbench)
+     - An arrival reads its group entry through the forwarding path while
+       the release of the previous episode is written, and is counted
+   * - c_duplicate_sequence
+     - ddb_link_rx (testbench)
+     - A good sequenced flit with a number already received is acknowledged
+       again
+   * - c_completion_past_deadline
+     - ddb_group_engine (testbench)
+     - The completing arrival is counted after the deadline has passed and
+       before the check has aborted the group
+   * - c_arrival_behind_timeout
+     - ddb_group_engine (testbench)
+     - An arrival that would complete the episode reads the entry that the
+       timeout abort is writing
+   * - c_waits_for_release
+     - ddb_reconfig
+     - A quiesce finds a complete subtree that waits for its release
+   * - c_inf_minus_inf
+     - ddb_fp32_add (testbench)
+     - The adder takes +inf and -inf
+   * - c_zero_minus_zero
+     - ddb_fp32_add (testbench)
+     - The adder takes +0 and -0
+
+Results
+-------
+
+The figures below were measured with ``make coverage`` over 96 of the 100
+``ci`` and ``known`` runs. The four runs of the 21-hub bench (link_drop and
+the short latency, FADD latency and corruption runs) are not included,
+because its coverage build had not finished when the figures were taken. The
+default, nofp32, nobackup, minimal and pnr builds are all included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branches
+   * - rtl/ddb_arrival_port.sv
+     - 100.0 % (164 of 164)
+     - 100.0 % (52 of 52)
+   * - rtl/ddb_clock_gate.sv
+     - 100.0 % (3 of 3)
+     - 100.0 % (2 of 2)
+   * - rtl/ddb_combine_alu.sv
+     - 100.0 % (26 of 26)
+     - 100.0 % (27 of 27)
+   * - rtl/ddb_crc32.sv
+     - 100.0 % (13 of 13)
+     - 100.0 % (6 of 6)
+   * - rtl/ddb_csr.sv
+     - 99.7 % (296 of 297)
+     - 99.3 % (145 of 146)
+   * - rtl/ddb_engine_update.sv
+     - 97.9 % (230 of 235)
+     - 97.6 % (83 of 85)
+   * - rtl/ddb_event_sched.sv
+     - 100.0 % (170 of 170)
+     - 100.0 % (48 of 48)
+   * - rtl/ddb_failover.sv
+     - 100.0 % (27 of 27)
+     - 100.0 % (13 of 13)
+   * - rtl/ddb_fold_seq.sv
+     - 98.9 % (259 of 262)
+     - 95.5 % (84 of 88)
+   * - rtl/ddb_fold_top.sv
+     - 100.0 % (185 of 185)
+     - 100.0 % (53 of 53)
+   * - rtl/ddb_fp32_add.sv
+     - 100.0 % (54 of 54)
+     - 100.0 % (36 of 36)
+   * - rtl/ddb_group_engine.sv
+     - 100.0 % (117 of 117)
+     - 100.0 % (23 of 23)
+   * - rtl/ddb_hub.sv
+     - 100.0 % (16 of 16)
+     - 100.0 % (6 of 6)
+   * - rtl/ddb_link.sv
+     - 100.0 % (8 of 8)
+     - no branch
+   * - rtl/ddb_link_pair.sv
+     - 100.0 % (19 of 19)
+     - 100.0 % (10 of 10)
+   * - rtl/ddb_link_rx.sv
+     - 100.0 % (129 of 129)
+     - 98.4 % (60 of 61)
+   * - rtl/ddb_link_store.sv
+     - 100.0 % (34 of 34)
+     - 100.0 % (4 of 4)
+   * - rtl/ddb_link_tx.sv
+     - 98.8 % (161 of 163)
+     - 97.7 % (85 of 87)
+   * - rtl/ddb_member_regs.sv
+     - 100.0 % (77 of 77)
+     - 100.0 % (30 of 30)
+   * - rtl/ddb_port_map.sv
+     - 100.0 % (1 of 1)
+     - 100.0 % (2 of 2)
+   * - rtl/ddb_reconfig.sv
+     - 96.8 % (152 of 157)
+     - 95.0 % (76 of 80)
+   * - rtl/ddb_regfile.sv
+     - 100.0 % (11 of 11)
+     - 100.0 % (6 of 6)
+   * - rtl/ddb_release_fanout.sv
+     - 100.0 % (37 of 37)
+     - 100.0 % (10 of 10)
+   * - rtl/ddb_reset_sync.sv
+     - 100.0 % (5 of 5)
+     - 100.0 % (2 of 2)
+   * - rtl/ddb_result_table.sv
+     - 100.0 % (21 of 21)
+     - 100.0 % (18 of 18)
+   * - rtl/ddb_sram_sp.sv
+     - 100.0 % (5 of 5)
+     - 100.0 % (4 of 4)
+   * - rtl/ddb_timeout.sv
+     - 100.0 % (48 of 48)
+     - 100.0 % (23 of 23)
+   * - Total
+     - 99.3 % (2,268 of 2,284)
+     - 98.5 % (908 of 922)
+
+Every cover property of the corner cases was hit. Of the other cover
+properties, c_integer_without_room (ddb_event_sched) and c_port_lost
+(ddb_reconfig) were not hit. The lines and branches left uncovered are:
+
+* ddb_engine_update: a message for a group past the build size, and an
+  ARRIVE from a child whose port is faulted
+* ddb_csr: the default of the link register decode
+* ddb_fold_seq: the fetch of a waiting completion whose row is done, and
+  three arms of the read and step selects
+* ddb_link_rx and ddb_link_tx: the saturation of the idle, replay and
+  keep-alive timers
+* ddb_reconfig: software's quiesce of a group that already holds a slot
+  (answered without the engine), and the drain's wait for the fold
+  sequencer
+
+Run time
+--------
+
+Coverage costs build and run time. The five-hub bench built with coverage
+took 728 s of processor time against 432 s without it (69 % more), and its
+tree_all_ops, link_corrupt and failover runs took 20 % to 33 % more. Because
+the builds take most of the time, CI runs the tests once, in the coverage
+builds (``make test COVERAGE=1``), and then only merges and reports
+(``make coverage-report``). The whole ``make coverage`` ran for more than
+85 minutes at ``JOBS=3`` on an 8-core machine that was shared with other
+builds (load average 20 to 30), and most of it went on the builds.
+
 Known issues
 ============
 
