@@ -816,8 +816,10 @@ is one such arm, including the empty ``else`` of an ``if`` that has none and
 every ``case`` item. Counts are merged by source position, so a line or a
 branch is covered when any instance in any build and run has reached it.
 
-The target is 90 % of the lines and 90 % of the branches of rtl/ in total. A
-total under the target is printed as MISSED and the target still passes. The
+The target is 90 % of the lines and 90 % of the branches of rtl/ in total,
+and every cover property of a corner case hit at least once. A total under
+the target or a corner case not hit is printed as MISSED, and the target
+still passes. The
 target fails when a run fails, when a passing run has written no data, when
 the merge fails, or when a line of the data, the exclusion list or the cover
 point list cannot be parsed.
