@@ -795,7 +795,7 @@ Coverage
 ========
 
 ``make coverage`` builds every bench of the ``ci`` and ``known`` runs of
-dv/tests.txt a second time with Verilator's line and user coverage
+dv/tests.txt with Verilator's line and user coverage
 (``--coverage-line --coverage-user``), runs them as ``make test`` does and
 merges the coverage data of all runs with ``verilator_coverage``. Each run
 passes or fails exactly as in ``make test``. Only rtl/ is measured, because
@@ -815,14 +815,16 @@ source line is covered when a block or arm that contains it has run. A branch
 is one such arm, including the empty ``else`` of an ``if`` that has none and
 every ``case`` item. Counts are merged by source position, so a line or a
 branch is covered when any instance in any build and run has reached it.
+Continuous assignments and port connections carry no counter, so a file made
+mostly of them (ddb_hub.sv) has few lines, while a conditional operator in
+one still counts as two branches.
 
 The target is 90 % of the lines and 90 % of the branches of rtl/ in total,
 and every cover property of a corner case hit at least once. A total under
 the target or a corner case not hit is printed as MISSED, and the target
-still passes. The
-target fails when a run fails, when a passing run has written no data, when
-the merge fails, or when a line of the data, the exclusion list or the cover
-point list cannot be parsed.
+still passes. The target fails when a run fails, when a passing run has
+written no data, when the merge fails, or when a line of the data, the
+exclusion list or the cover point list cannot be parsed.
 
 Exclusions
 ----------
