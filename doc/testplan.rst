@@ -881,11 +881,11 @@ of the formal property modules.
 Results
 -------
 
-The figures below were measured with ``make coverage`` over 96 of the 100
-``ci`` and ``known`` runs. The four runs of the 21-hub bench (link_drop and
-the short latency, FADD latency and corruption runs) are not included,
-because its coverage build had not finished when the figures were taken. The
-default, nofp32, nobackup, minimal and pnr builds are all included.
+The figures below were measured with ``make coverage`` over 97 of the 100
+``ci`` and ``known`` runs. The short latency, FADD latency and corruption
+runs of the 21-hub bench are not included, because they had not finished
+when the figures were taken. The default, nofp32, nobackup, minimal and pnr
+builds are all included.
 
 .. list-table::
    :header-rows: 1
@@ -955,8 +955,8 @@ default, nofp32, nobackup, minimal and pnr builds are all included.
      - 100.0 % (1 of 1)
      - 100.0 % (2 of 2)
    * - rtl/ddb_reconfig.sv
-     - 96.8 % (152 of 157)
-     - 95.0 % (76 of 80)
+     - 98.7 % (155 of 157)
+     - 97.5 % (78 of 80)
    * - rtl/ddb_regfile.sv
      - 100.0 % (11 of 11)
      - 100.0 % (6 of 6)
@@ -976,8 +976,8 @@ default, nofp32, nobackup, minimal and pnr builds are all included.
      - 100.0 % (48 of 48)
      - 100.0 % (23 of 23)
    * - Total
-     - 99.3 % (2,268 of 2,284)
-     - 98.5 % (908 of 922)
+     - 99.4 % (2,271 of 2,284)
+     - 98.7 % (910 of 922)
 
 Every cover property of the corner cases was hit. Of the other cover
 properties, c_integer_without_room (ddb_event_sched) and c_port_lost
@@ -990,9 +990,8 @@ properties, c_integer_without_room (ddb_event_sched) and c_port_lost
   three arms of the read and step selects
 * ddb_link_rx and ddb_link_tx: the saturation of the idle, replay and
   keep-alive timers
-* ddb_reconfig: software's quiesce of a group that already holds a slot
-  (answered without the engine), and the drain's wait for the fold
-  sequencer
+* ddb_reconfig: one arm of the idle state of the command path, and the
+  drain's wait for the fold sequencer
 
 Run time
 --------
@@ -1002,9 +1001,10 @@ took 728 s of processor time against 432 s without it (69 % more), and its
 tree_all_ops, link_corrupt and failover runs took 20 % to 33 % more. Because
 the builds take most of the time, CI runs the tests once, in the coverage
 builds (``make test COVERAGE=1``), and then only merges and reports
-(``make coverage-report``). The whole ``make coverage`` ran for more than
-85 minutes at ``JOBS=3`` on an 8-core machine that was shared with other
-builds (load average 20 to 30), and most of it went on the builds.
+(``make coverage-report``). The whole ``make coverage`` had run for 112
+minutes at ``JOBS=3`` when the figures were taken, on an 8-core machine
+shared with other builds (load average 20 to 30). The coverage build of the
+21-hub bench alone took 58 minutes, and the builds took most of the rest.
 
 Known issues
 ============
