@@ -40,11 +40,9 @@ wanted() {
 }
 
 declare -A built
-passed=0
-failed=0
-known_failed=0
-failures=()
+runs=()
 
+# build every bench the selection needs, one at a time with parallel compiles
 while read -r topology test seed set; do
   [[ -z ${topology:-} || $topology == \#* ]] && continue
   wanted "$set" "$topology" "$test" || continue
@@ -72,17 +70,44 @@ while read -r topology test seed set; do
       echo "  build failed, see $build/$name.build.log"
     fi
   fi
-  log=$build/$name.$test.$seed.log
-  coverage_args=()
+  runs+=("$topology $test $seed $set $name ${built[$name]}")
+done <dv/tests.txt
+
+# one run; prints its verdict line
+run_one() {
+  local topology=$1 test=$2 seed=$3 set=$4 name=$5 binary=$6
+  local log=$build/$name.$test.$seed.log
+  local coverage_args=()
   [[ -n $coverage_flags ]] && coverage_args=(+verilator+coverage+file+"$build/data/$name.$test.$seed.dat")
-  result=fail
-  if [[ ${built[$name]} != failed ]]; then
-    timeout 600 "${built[$name]}" +TEST="$test" +SEED="$seed" +verilator+seed+"$seed" \
+  local result=fail status note=""
+  if [[ $binary != failed ]]; then
+    timeout 600 "$binary" +TEST="$test" +SEED="$seed" +verilator+seed+"$seed" \
       +verilator+rand+reset+2 "${coverage_args[@]}" >"$log" 2>&1
     status=$?
     [[ $status -eq 0 ]] && grep -q "^PASS" "$log" && ! grep -q "^%Error" "$log" && result=pass
-    [[ $status -eq 124 ]] && echo "  wall-clock time-out"
+    [[ $status -eq 124 ]] && note=" (wall-clock time-out)"
   fi
+  echo "$result $topology $test $seed $set $name $log$note"
+}
+export -f run_one
+export build coverage_flags
+
+# the runs go side by side, and their verdicts are read back in the order of dv/tests.txt
+results=$build/results.txt
+printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one >"$results.unsorted"
+: >"$results"
+for run in "${runs[@]}"; do
+  read -r topology test seed set name _ <<<"$run"
+  grep -m 1 -E "^[a-z]+ $topology $test $seed $set " "$results.unsorted" >>"$results" ||
+    echo "fail $topology $test $seed $set $name (no verdict)" >>"$results"
+done
+
+passed=0
+failed=0
+known_failed=0
+failures=()
+while read -r result topology test seed set name log note; do
+  [[ -n ${note:-} ]] && echo "  $topology $test $seed: $note"
   if [[ $result == pass ]]; then
     passed=$((passed + 1))
     echo "pass $topology $test $seed"
@@ -95,7 +120,7 @@ while read -r topology test seed set; do
     echo "FAIL $topology $test $seed (log $log)"
   fi
   [[ -n $coverage_flags ]] && echo "$name.$test.$seed $set $result" >>"$build/data/runs.txt"
-done <dv/tests.txt
+done <"$results"
 
 for failure in "${failures[@]}"; do echo "failed: $failure"; done
 [[ $known_failed -gt 0 ]] && echo "$known_failed known-issue runs failed (listed in the README)"
