@@ -56,8 +56,11 @@ unit:
 throughput:
 	@bash dv/scripts/run_tests.sh throughput
 
+# one run over NONE, ADD and FADD, whose summary of the worst figures is printed
 latency:
-	@bash dv/scripts/run_tests.sh latency; status=$$?; bash dv/scripts/run_tests.sh latency_fadd && exit $$status
+	@bash dv/scripts/run_tests.sh latency; status=$$?; \
+	  awk '/^worst latency/ { shown = 1; print; next } shown && /^  / { print; next } { shown = 0 }' \
+	    $(BUILD)/sim/hub21_default.latency.*.log; exit $$status
 
 corruption:
 	@bash dv/scripts/run_tests.sh latency_corrupt

@@ -41,7 +41,21 @@ module ddb_phy_model #(
   output int          last_seq_ab_o,
   output int          last_seq_ba_o,
   output int unsigned copies_ab_o,
-  output int unsigned copies_ba_o
+  output int unsigned copies_ba_o,
+
+  // single strike on the next sequenced flit
+  input  logic        strike_ab_i,
+  input  logic        strike_ba_i,
+  input  int unsigned strike_beat_ab_i,
+  input  int unsigned strike_beat_ba_i,
+  input  logic [31:0] strike_mask_ab_i,
+  input  logic [31:0] strike_mask_ba_i,
+  output logic        struck_ab_o,
+  output logic        struck_ba_o,
+  output logic [31:0] struck_header_ab_o,
+  output logic [31:0] struck_header_ba_o,
+  output int unsigned strike_missed_ab_o,
+  output int unsigned strike_missed_ba_o
 );
   import ddb_pkg::*;
 
@@ -199,6 +213,23 @@ module ddb_phy_model #(
     return int'(hdr.seq);
   endfunction
 
+  // strike_*_i held high corrupts one beat of the next sequenced flit once; struck_*_o stays high until the
+  // input falls, which rearms it. A beat that has already left the line is counted as missed and the strike
+  // waits for the next flit.
+  function automatic bit strike_flit(inout lane_t lane, input int seq, input bit dropped, input int unsigned beat,
+                                     input logic [31:0] mask, output bit missed);
+    longint index = lane.sent - FLIT_BEATS + longint'(beat);
+    missed = 0;
+    if (seq < 0 || dropped || beat >= FLIT_BEATS) return 0;
+    for (int i = 0; i < DELAY; i++)
+      if (lane.line[i].valid && lane.line[i].index == index) begin
+        lane.line[i].data ^= mask;
+        return 1;
+      end
+    missed = 1;
+    return 0;
+  endfunction
+
   // fixed delay lines; a beat is lost when either end is down
   int ab_seq_q;
   int ba_seq_q;
@@ -236,6 +267,10 @@ module ddb_phy_model #(
       dropped_ab_o <= 0;
       dropped_ba_o <= 0;
       drop_missed_o <= 0;
+      strike_missed_ab_o <= 0;
+      strike_missed_ba_o <= 0;
+      struck_ab_o <= 1'b0;
+      struck_ba_o <= 1'b0;
     end else begin
       lane_t ab_d = ab_q;
       lane_t ba_d = ba_q;
@@ -245,6 +280,12 @@ module ddb_phy_model #(
       bit flit_ba, hit_ba, drop_ba, missed_ba;
       int seq_ab;
       int seq_ba;
+      bit strike_ab, strike_miss_ab;
+      bit strike_ba, strike_miss_ba;
+      strike_ab = 0;
+      strike_ba = 0;
+      strike_miss_ab = 0;
+      strike_miss_ba = 0;
       send_ab = a_tx_valid_i && a_tx_ready_o && a_link_up_o && b_link_up_o;
       send_ba = b_tx_valid_i && b_tx_ready_o && a_link_up_o && b_link_up_o;
 
@@ -257,6 +298,22 @@ module ddb_phy_model #(
       seq_ba = sequenced(ba_d, flit_ba);
       if (seq_ab >= 0) ab_d.last_seq = seq_ab;
       if (seq_ba >= 0) ba_d.last_seq = seq_ba;
+      if (!strike_ab_i) struck_ab_o <= 1'b0;
+      if (!strike_ba_i) struck_ba_o <= 1'b0;
+      if (strike_ab_i && !struck_ab_o) begin
+        strike_ab = strike_flit(ab_d, seq_ab, drop_ab, strike_beat_ab_i, strike_mask_ab_i, strike_miss_ab);
+        if (strike_ab) begin
+          struck_ab_o <= 1'b1;
+          struck_header_ab_o <= ab_d.window[HEADER_BEAT];
+        end
+      end
+      if (strike_ba_i && !struck_ba_o) begin
+        strike_ba = strike_flit(ba_d, seq_ba, drop_ba, strike_beat_ba_i, strike_mask_ba_i, strike_miss_ba);
+        if (strike_ba) begin
+          struck_ba_o <= 1'b1;
+          struck_header_ba_o <= ba_d.window[HEADER_BEAT];
+        end
+      end
       ab_q <= ab_d;
       ba_q <= ba_d;
       ab_seq_q <= drop_ab ? -1 : seq_ab;
@@ -266,8 +323,10 @@ module ddb_phy_model #(
       beats_ba_o <= beats_ba_o + send_ba;
       flits_ab_o <= flits_ab_o + flit_ab;
       flits_ba_o <= flits_ba_o + flit_ba;
-      corrupted_ab_o <= corrupted_ab_o + hit_ab;
-      corrupted_ba_o <= corrupted_ba_o + hit_ba;
+      corrupted_ab_o <= corrupted_ab_o + hit_ab + strike_ab;
+      corrupted_ba_o <= corrupted_ba_o + hit_ba + strike_ba;
+      strike_missed_ab_o <= strike_missed_ab_o + strike_miss_ab;
+      strike_missed_ba_o <= strike_missed_ba_o + strike_miss_ba;
       dropped_ab_o <= dropped_ab_o + drop_ab;
       dropped_ba_o <= dropped_ba_o + drop_ba;
       drop_missed_o <= drop_missed_o + missed_ab + missed_ba;

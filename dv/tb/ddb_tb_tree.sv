@@ -48,6 +48,18 @@ module ddb_tb_tree #(
   int          last_seq_ba[NUM_LINKS];
   int unsigned copies_ab [NUM_LINKS];
   int unsigned copies_ba [NUM_LINKS];
+  logic        strike_ab [NUM_LINKS];
+  logic        strike_ba [NUM_LINKS];
+  int unsigned strike_beat_ab[NUM_LINKS];
+  int unsigned strike_beat_ba[NUM_LINKS];
+  logic [31:0] strike_mask_ab[NUM_LINKS];
+  logic [31:0] strike_mask_ba[NUM_LINKS];
+  logic        struck_ab [NUM_LINKS];
+  logic        struck_ba [NUM_LINKS];
+  logic [31:0] struck_header_ab[NUM_LINKS];
+  logic [31:0] struck_header_ba[NUM_LINKS];
+  int unsigned strike_missed_ab[NUM_LINKS];
+  int unsigned strike_missed_ba[NUM_LINKS];
 
   logic        a_ready  [NUM_LINKS];
   logic [31:0] a_rx_data[NUM_LINKS];
@@ -139,7 +151,19 @@ module ddb_tb_tree #(
       .last_seq_ab_o (last_seq_ab[l]),
       .last_seq_ba_o (last_seq_ba[l]),
       .copies_ab_o   (copies_ab[l]),
-      .copies_ba_o   (copies_ba[l])
+      .copies_ba_o   (copies_ba[l]),
+      .strike_ab_i   (strike_ab[l]),
+      .strike_ba_i   (strike_ba[l]),
+      .strike_beat_ab_i(strike_beat_ab[l]),
+      .strike_beat_ba_i(strike_beat_ba[l]),
+      .strike_mask_ab_i(strike_mask_ab[l]),
+      .strike_mask_ba_i(strike_mask_ba[l]),
+      .struck_ab_o   (struck_ab[l]),
+      .struck_ba_o   (struck_ba[l]),
+      .struck_header_ab_o(struck_header_ab[l]),
+      .struck_header_ba_o(struck_header_ba[l]),
+      .strike_missed_ab_o(strike_missed_ab[l]),
+      .strike_missed_ba_o(strike_missed_ba[l])
     );
   end
 
@@ -154,6 +178,12 @@ module ddb_tb_tree #(
       toggle[l] = 1'b0;
       drop_ack_ab[l] = -1;
       drop_ack_ba[l] = -1;
+      strike_ab[l] = 1'b0;
+      strike_ba[l] = 1'b0;
+      strike_beat_ab[l] = 0;
+      strike_beat_ba[l] = 0;
+      strike_mask_ab[l] = '0;
+      strike_mask_ba[l] = '0;
     end
   endfunction
 

@@ -9,6 +9,7 @@ int saved_delay[SAVED_EPISODES][NUM_HUBS][NUM_MEMBERS];
 
 // episode counts in variables, so that the loops calling timed_episode are not unrolled
 int random_episodes = 12;
+int fadd_random_episodes = 40;
 int burst_episodes = 4;
 int corrupt_target = 200;
 int corrupt_episodes_max = SAVED_EPISODES;
@@ -160,6 +161,7 @@ endtask
 
 task automatic test_latency();
   int g_none, g_add, g_none_single, g_add_single, burst_leaf, latency;
+  load_fadd_cases();
   boot_tree();
   for (int h = 0; h < hub_count; h++) env.axi[h].quiet_timing();
   latency_groups(g_none, g_add, burst_leaf);
@@ -183,6 +185,7 @@ task automatic test_latency();
 
   simultaneous_episodes_of("NONE every leaf together", g_none_single);
   simultaneous_episodes_of("ADD every leaf together", g_add_single);
+  fadd_latency_cases();
   report_worst();
   check_tree();
 endtask
@@ -277,14 +280,10 @@ function automatic void fadd_episode(int g, fadd_kind_e kind, int episode);
   end
 endfunction
 
-task automatic test_latency_fadd();
-  int g_random, g_single, g_burst, burst_leaf, latency;
-  string path;
-  if (!FP32_EN) $fatal(1, "FAIL %s: the build has no FP32 operators", test_name);
-  if (!$value$plusargs("FADD_TREE=%s", path)) path = "dv/tests/cases/fadd_tree_episodes.txt";
-  read_fadd_tree(path);
-  boot_tree();
-  for (int h = 0; h < hub_count; h++) env.axi[h].quiet_timing();
+// the FADD groups and their cases, every leaf together and the adder's worst burst included
+task automatic fadd_latency_cases();
+  int g_random, g_single, g_burst, latency;
+  int burst_leaf = -1;
   g_random = pick_group();
   fadd_group(g_random, FADD_RANDOM, 4'h3);
   g_single = pick_group();
@@ -292,9 +291,12 @@ task automatic test_latency_fadd();
   g_burst = pick_group();
   fadd_group(g_burst, FADD_BURST, 4'h3);
   for (int h = FIRST_LEAF; h < hub_count; h++) if (fadd_mask[FADD_BURST][h] == '1) burst_leaf = h;
+  env.check(burst_leaf >= 0, "no leaf with every member in the FADD burst group");
+  env.check(fadd_count[FADD_RANDOM] >= fadd_random_episodes && fadd_count[FADD_SINGLE] >= burst_episodes &&
+            fadd_count[FADD_BURST] >= burst_episodes, "fewer FADD episodes in the case file than the test runs");
 
   latencies.delete();
-  for (int e = 0; e < random_episodes && e < fadd_count[FADD_RANDOM]; e++) begin
+  for (int e = 0; e < fadd_random_episodes && e < fadd_count[FADD_RANDOM]; e++) begin
     fadd_episode(g_random, FADD_RANDOM, e);
     random_delays(g_random, 60);
     timed_episode(g_random, latency, 1'b1);
@@ -313,14 +315,47 @@ task automatic test_latency_fadd();
 
   // the adder's worst burst: the last eight arrivals at the full leaf each close a block of eight
   latencies.delete();
-  for (int e = 0; e < burst_episodes && e < fadd_count[FADD_BURST]; e++) begin
+  for (int e = 0; e < burst_episodes && e < fadd_count[FADD_BURST] && burst_leaf >= 0; e++) begin
+    int late[NUM_MEMBERS / 8];
     fadd_episode(g_burst, FADD_BURST, e);
     random_delays(g_burst, 60);
-    for (int block = 0; block < NUM_MEMBERS / 8; block++) delay[burst_leaf][8 * block + $urandom_range(7, 0)] = 300;
+    for (int block = 0; block < NUM_MEMBERS / 8; block++) begin
+      late[block] = 8 * block + $urandom_range(7, 0);
+      delay[burst_leaf][late[block]] = 300;
+    end
     timed_episode(g_burst, latency, 1'b1);
     check_latency("FADD burst at a full leaf", latency);
+    check_burst_order(burst_leaf, late);
   end
   report("FADD burst of 8 at a 64-member leaf", latencies);
+endtask
+
+// each late member was accepted after every other member of the leaf
+task automatic check_burst_order(int h, int late[NUM_MEMBERS / 8]);
+  longint last_early = 0;
+  bit is_late[NUM_MEMBERS];
+  for (int m = 0; m < member_count; m++) is_late[m] = 0;
+  foreach (late[block]) is_late[late[block]] = 1;
+  for (int m = 0; m < member_count; m++)
+    if (!is_late[m] && env.accept_cycle[h][m] > last_early) last_early = env.accept_cycle[h][m];
+  foreach (late[block])
+    env.check(env.accept_cycle[h][late[block]] > last_early, $sformatf(
+              "FADD burst: member %0d of hub %0d accepted at %0d, not after the rest of the leaf (%0d)", late[block], h,
+              env.accept_cycle[h][late[block]], last_early));
+endtask
+
+task automatic load_fadd_cases();
+  string path;
+  if (!FP32_EN) $fatal(1, "FAIL %s: the build has no FP32 operators", test_name);
+  if (!$value$plusargs("FADD_TREE=%s", path)) path = "dv/tests/cases/fadd_tree_episodes.txt";
+  read_fadd_tree(path);
+endtask
+
+task automatic test_latency_fadd();
+  load_fadd_cases();
+  boot_tree();
+  for (int h = 0; h < hub_count; h++) env.axi[h].quiet_timing();
+  fadd_latency_cases();
   report_worst();
   check_tree();
 endtask
@@ -422,19 +457,22 @@ endtask
 
 task automatic run_test(string name);
   case (name)
-    "latency": test_latency();
+    "latency": begin
+      burst_episodes = 8;
+      test_latency();
+    end
     "latency_short": begin
       random_episodes = 4;
+      fadd_random_episodes = 6;
       burst_episodes = 2;
       test_latency();
     end
     "latency_fadd": begin
-      random_episodes = 40;
       burst_episodes = 8;
       test_latency_fadd();
     end
     "latency_fadd_short": begin
-      random_episodes = 6;
+      fadd_random_episodes = 6;
       burst_episodes = 2;
       test_latency_fadd();
     end

@@ -33,10 +33,12 @@ module tb_hub5;
   int     seed;
 
   `include "ddb_tree_steps.svh"
+  `include "ddb_strike_steps.svh"
   `include "tb_hub5_link_tests.svh"
   `include "tb_hub5_tests.svh"
   `include "tb_tree_fadd_tests.svh"
   `include "tb_hub5_proto_tests.svh"
+  `include "tb_hub5_early_tests.svh"
 
   initial begin
     u_tree.links_default();

@@ -341,6 +341,10 @@ task automatic run_test(string name);
     "reconfig_release_in_flight": test_reconfig_release_in_flight();
     "reconfig_under_traffic": test_reconfig_under_traffic();
     "link_lost_ack": test_link_lost_ack();
+    "early_arrive": test_early_arrive();
+    "early_release": test_early_release();
+    "early_group_flip": test_early_group_flip();
+    "early_back_to_back": test_early_back_to_back();
     default: $fatal(1, "FAIL %s: no such test in tb_hub5", name);
   endcase
 endtask
