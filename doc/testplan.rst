@@ -512,6 +512,38 @@ Five hubs
        result, REG_PROTO_COUNT and REG_STALE_COUNT stay 0, REG_FAULT stays
        clear at both ends, and the group completes further episodes.
      - passing
+   * - early_arrive
+     - The PHY model corrupts one beat of one chosen ARRIVE: the one a leaf
+       sends when its subtree completes, to the mid hub (hub 4 to hub 1) and
+       to the root (hub 2 to hub 0), with the receiving link idle, so that
+       the receiver takes it on its header. The CRC beat is corrupted in one
+       bit, or the header beat in an operand, the sense or an epoch bit, for
+       ADD and for FADD (sums from dv/tests/cases/fadd_tree_cases.txt). In
+       half of the episodes one member of the receiver arrives only after
+       the replay, and the receiver's group read-back, its pending members'
+       status, REG_STALE_COUNT, REG_PROTO_COUNT, REG_FAULT, irq_o and the
+       wake lines must then show the ARRIVE counted once. Every episode
+       must end with one release at every hub and the right result, and the
+       receiver must count exactly one CRC error.
+     - pending
+   * - early_release
+     - The same for the RELEASE going down, from the root to the mid hub
+       and from the mid hub to the leaf.
+     - pending
+   * - early_group_flip
+     - The header beat of a struck flit has group bit 0 flipped, so that it
+       reads as the header of a second group on the same hubs. Going up,
+       the second group waits at hub 1 for the same child; going down, it
+       waits there for its release. The second group must not change at
+       hub 1, and both groups must then complete once with the right
+       results, for ADD and for FADD.
+     - pending
+   * - early_back_to_back
+     - The last members of leaves 2 and 3 arrive 0 to 3 cycles apart, hub 2
+       first, so that their ARRIVEs reach the root back to back, and the one
+       from hub 2 is corrupted in its CRC beat. The episode must complete
+       once with the right result, for ADD and for FADD.
+     - pending
 
 21 hubs
 -------
@@ -524,26 +556,26 @@ Five hubs
      - Covers
      - Status
    * - latency
-     - NONE and ADD over the whole tree with members at the leaves only.
-       Every episode must take at most 120 cycles from the last accepted
-       leaf arrival to the last wake line, and every member must be
-       released: 12 episodes of random arrivals per operator, a burst of
-       the sixteen members of one leaf arriving last, and one member per
-       leaf with every leaf completing in the same cycle. Mean and worst
-       of each case are printed. latency_short runs 4 and 2 episodes.
-     - passing (worst 89 cycles for NONE and 88 for ADD over random
-       arrivals, 86 for the leaf burst, 99 for NONE and 95 for ADD with
-       every leaf together)
+     - NONE, ADD and FADD over the whole tree with members at the leaves
+       only. Every episode must take at most 120 cycles from the last
+       accepted leaf arrival to the last wake line, and every member must be
+       released with the right result. The cases are 12 episodes of random
+       arrivals for NONE and ADD and 40 for FADD, 8 bursts of the sixteen
+       ADD members of one leaf arriving last, 8 episodes per operator with
+       one member a leaf and every leaf completing in the same cycle, and 8
+       FADD bursts at a leaf with all 64 members, whose last eight arrivals
+       are each the last of their block of eight (the test checks that they
+       were accepted after the rest of the leaf). FADD operands and every
+       hub's expected sum come from dv/tests/cases/fadd_tree_episodes.txt,
+       which dv/scripts/gen_fadd_tree.py writes with softfloatpy in the fixed
+       order. Mean and worst of each case are printed, then the worst of
+       every case in one summary, which make latency shows. latency_short
+       runs 4 random episodes for NONE and ADD, 6 for FADD and 2 of every
+       other case.
+     - pending
    * - latency_fadd
-     - The same bound for FADD, with operands and every hub's expected sum
-       from dv/tests/cases/fadd_tree_episodes.txt, which
-       dv/scripts/gen_fadd_tree.py writes with softfloatpy in the fixed
-       order: 40 episodes of random arrivals with up to four members a
-       leaf, 8 with every leaf completing in the same cycle, and 8 with all
-       64 members at one leaf, whose last eight arrivals are each the last
-       of their block of eight. latency_fadd_short runs 6, 2 and 2.
-     - passing (worst 106 cycles over random arrivals, 116 for the burst
-       at a full leaf, 108 with every leaf together)
+     - The FADD cases of latency alone. latency_fadd_short runs 6, 2 and 2.
+     - pending
    * - latency_corrupt
      - One group over the tree with up to four members a leaf. Episodes of
        random arrivals run with every link corrupting one flit in 1000 in

@@ -11,6 +11,8 @@ int saved_delay[SAVED_EPISODES][NUM_HUBS][NUM_MEMBERS];
 int random_episodes = 12;
 int fadd_random_episodes = 40;
 int burst_episodes = 4;
+// the short run leaves the FADD cases to latency_fadd_short
+bit with_fadd = 1;
 int corrupt_target = 200;
 int corrupt_episodes_max = SAVED_EPISODES;
 real corrupt_tolerance = 0.10;
@@ -161,7 +163,7 @@ endtask
 
 task automatic test_latency();
   int g_none, g_add, g_none_single, g_add_single, burst_leaf, latency;
-  load_fadd_cases();
+  if (with_fadd) load_fadd_cases();
   boot_tree();
   for (int h = 0; h < hub_count; h++) env.axi[h].quiet_timing();
   latency_groups(g_none, g_add, burst_leaf);
@@ -185,7 +187,7 @@ task automatic test_latency();
 
   simultaneous_episodes_of("NONE every leaf together", g_none_single);
   simultaneous_episodes_of("ADD every leaf together", g_add_single);
-  fadd_latency_cases();
+  if (with_fadd) fadd_latency_cases();
   report_worst();
   check_tree();
 endtask
@@ -463,8 +465,8 @@ task automatic run_test(string name);
     end
     "latency_short": begin
       random_episodes = 4;
-      fadd_random_episodes = 6;
       burst_episodes = 2;
+      with_fadd = 0;
       test_latency();
     end
     "latency_fadd": begin
