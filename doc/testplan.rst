@@ -758,8 +758,9 @@ Design-review findings
      - tb_hub1
      - passing
    * - DR-25
-     - burst (fold unit testbench), latency_fadd
-     - tb_hub21
+     - burst (fold unit testbench), latency, latency_fadd, early_arrive,
+       early_release, early_group_flip, early_back_to_back
+     - tb_hub21, tb_hub5
      - burst failing (listed as known): up to 27 cycles against 18 (23
        without table refusals), and 7 against 6 with five top-tree leaves.
        latency_fadd passes the 120-cycle tree bound.
