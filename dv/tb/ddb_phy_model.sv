@@ -213,9 +213,8 @@ module ddb_phy_model #(
     return int'(hdr.seq);
   endfunction
 
-  // strike_*_i held high corrupts one beat of the next sequenced flit once; struck_*_o stays high until the
-  // input falls, which rearms it. A beat that has already left the line is counted as missed and the strike
-  // waits for the next flit.
+  // a strike input held high corrupts one beat of the next sequenced flit, and struck stays high until the
+  // input falls, which rearms it; a beat that has already left the line counts as missed and the strike waits
   function automatic bit strike_flit(inout lane_t lane, input int seq, input bit dropped, input int unsigned beat,
                                      input logic [31:0] mask, output bit missed);
     longint index = lane.sent - FLIT_BEATS + longint'(beat);

@@ -1,5 +1,3 @@
-// a struck flit is taken by the receiving hub on its header and must be killed before it changes anything
-
 localparam logic [31:0] HEADER_SENSE_BIT = 32'h1 << 19;
 localparam logic [31:0] HEADER_EPOCH_BIT = 32'h1 << 16;
 localparam logic [31:0] HEADER_GROUP_BIT = 32'h1 << 20;
