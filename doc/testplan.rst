@@ -525,11 +525,13 @@ Five hubs
        wake lines must then show the ARRIVE counted once. Every episode
        must end with one release at every hub and the right result, and the
        receiver must count exactly one CRC error.
-     - pending
+     - passing on the current design, whose receivers still wait for the
+       CRC beat (seeds 1 and 2)
    * - early_release
      - The same for the RELEASE going down, from the root to the mid hub
        and from the mid hub to the leaf.
-     - pending
+     - passing on the current design, whose receivers still wait for the
+       CRC beat (seeds 1 and 2)
    * - early_group_flip
      - The header beat of a struck flit has group bit 0 flipped, so that it
        reads as the header of a second group on the same hubs. Going up,
@@ -537,13 +539,15 @@ Five hubs
        waits there for its release. The second group must not change at
        hub 1, and both groups must then complete once with the right
        results, for ADD and for FADD.
-     - pending
+     - passing on the current design, whose receivers still wait for the
+       CRC beat (seeds 1 and 2)
    * - early_back_to_back
      - The last members of leaves 2 and 3 arrive 0 to 3 cycles apart, hub 2
        first, so that their ARRIVEs reach the root back to back, and the one
        from hub 2 is corrupted in its CRC beat. The episode must complete
        once with the right result, for ADD and for FADD.
-     - pending
+     - passing on the current design, whose receivers still wait for the
+       CRC beat (seeds 1 and 2)
 
 21 hubs
 -------
