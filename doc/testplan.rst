@@ -576,10 +576,13 @@ Five hubs
        every case in one summary, which make latency shows. latency_short
        runs 4 random episodes for NONE and ADD, 6 for FADD and 2 of every
        other case.
-     - pending
+     - not run in full since the FADD cases joined it; latency_short
+       passing (see below for its figures)
    * - latency_fadd
      - The FADD cases of latency alone. latency_fadd_short runs 6, 2 and 2.
-     - pending
+     - latency_fadd_short passing (worst 104 cycles over random arrivals,
+       108 with every leaf together, 114 for the burst at a full leaf);
+       latency_fadd not rerun
    * - latency_corrupt
      - One group over the tree with up to four members a leaf. Episodes of
        random arrivals run with every link corrupting one flit in 1000 in
