@@ -577,7 +577,9 @@ Five hubs
        runs 4 random episodes for NONE and ADD, 6 for FADD and 2 of every
        other case.
      - not run in full since the FADD cases joined it; latency_short
-       passing (see below for its figures)
+       passing (worst 89 cycles for NONE and 85 for ADD over random
+       arrivals, 86 for the leaf burst, 99 for NONE and 95 for ADD with
+       every leaf together)
    * - latency_fadd
      - The FADD cases of latency alone. latency_fadd_short runs 6, 2 and 2.
      - latency_fadd_short passing (worst 104 cycles over random arrivals,
