@@ -576,10 +576,9 @@ Five hubs
        every case in one summary, which make latency shows. latency_short
        runs 4 random episodes for NONE and ADD, 6 for FADD and 2 of every
        other case.
-     - not run in full since the FADD cases joined it; latency_short
-       passing (worst 89 cycles for NONE and 85 for ADD over random
-       arrivals, 86 for the leaf burst, 99 for NONE and 95 for ADD with
-       every leaf together)
+     - passing (worst 89 cycles for NONE, 88 for ADD and 105 for FADD over
+       random arrivals, 86 for the ADD leaf burst, 116 for the FADD burst
+       at a full leaf, and 99, 95 and 108 with every leaf together)
    * - latency_fadd
      - The FADD cases of latency alone. latency_fadd_short runs 6, 2 and 2.
      - latency_fadd_short passing (worst 104 cycles over random arrivals,
