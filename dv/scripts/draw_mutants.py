@@ -106,12 +106,13 @@ def mutate(code):
     return None
 
 
-def relocated(rows):
+def relocated(rows, dropped):
     kept = []
     for row in rows:
         path, number, old = row[1], int(row[2]), row[4]
         if not os.path.exists(path):
             print(f"{row[0]} dropped: {path} is gone")
+            dropped.append(f"# dropped\t{row[0]}\t{path}\t{number}\tfile gone\n")
             continue
         lines = [line.strip() for line in open(path)]
         if number <= len(lines) and lines[number - 1] == old:
@@ -124,6 +125,7 @@ def relocated(rows):
             kept.append(row[:2] + [str(nearest)] + row[3:])
         else:
             print(f"{row[0]} dropped: its line is gone from {path}")
+            dropped.append(f"# dropped\t{row[0]}\t{path}\t{number}\tline gone\n")
     return kept
 
 
@@ -136,11 +138,14 @@ def main():
     args = parser.parse_args()
 
     existing = []
+    dropped = []
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
-            existing = [line.rstrip("\n").split("\t") for line in handle if not line.startswith("#")][1:]
+            lines = handle.readlines()
+        existing = [line.rstrip("\n").split("\t") for line in lines if not line.startswith("#")][1:]
+        dropped = [line for line in lines if line.startswith("# dropped")]
     if args.relocate:
-        existing = relocated(existing)
+        existing = relocated(existing, dropped)
     taken = {(row[1], row[2]) for row in existing}
 
     pool = shuffled(candidates(args.files), args.seed)
@@ -150,7 +155,9 @@ def main():
         if (path, number) not in taken and len(picks[kind]) < args.count // 2:
             picks[kind].append((path, int(number)))
 
-    next_id = max([int(row[0][1:]) for row in existing], default=0) + 1
+    # ids of dropped rows are never given again
+    used = [row[0] for row in existing] + [line.split("\t")[1] for line in dropped]
+    next_id = max([int(name[1:]) for name in used], default=0) + 1
     rows = []
     for kind in ("control", "data"):
         for path, number in picks[kind]:
@@ -164,6 +171,7 @@ def main():
 
     with open(TABLE, "w") as handle:
         handle.write(NOTE)
+        handle.writelines(dropped)
         handle.write(HEADER)
         for row in existing + rows:
             handle.write("\t".join(row) + "\n")
