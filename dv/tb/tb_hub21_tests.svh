@@ -15,7 +15,6 @@ int burst_episodes = 4;
 bit with_fadd = 1;
 int corrupt_target = 200;
 int corrupt_episodes_max = SAVED_EPISODES;
-real corrupt_tolerance = 0.10;
 
 // worst figures, printed at the end of a latency test
 string worst_names[$];
@@ -416,14 +415,15 @@ task automatic test_latency_corrupt();
       hits_total[d] += hits[d];
     end
   end
+  // the model corrupts each flit at random, so the count is held to four standard deviations
   for (int d = 0; d < 2; d++) begin
     real expected = real'(flits_total[d]) / rate;
-    $display("%s: %0d flits sent, %0d corrupted, 1 in %0.0f (expected %0.1f, tolerance %0.0f %%)", direction[d],
+    real spread = 4.0 * $sqrt(expected);
+    $display("%s: %0d flits sent, %0d corrupted, 1 in %0.0f (expected %0.1f, within %0.1f)", direction[d],
              flits_total[d], hits_total[d], real'(flits_total[d]) / real'((hits_total[d] > 0) ? hits_total[d] : 1),
-             expected, 100.0 * corrupt_tolerance);
+             expected, spread);
     env.check(flits_total[d] > 0, $sformatf("%s: no flit recognized", direction[d]));
-    env.check(real'(hits_total[d]) >= (1.0 - corrupt_tolerance) * expected &&
-              real'(hits_total[d]) <= (1.0 + corrupt_tolerance) * expected,
+    env.check(real'(hits_total[d]) >= expected - spread && real'(hits_total[d]) <= expected + spread,
               $sformatf("%s: %0d flits corrupted of %0d sent", direction[d], hits_total[d], flits_total[d]));
   end
   env.check(hits_total[0] + hits_total[1] >= corrupt_target,
@@ -484,7 +484,6 @@ task automatic run_test(string name);
     "timeout_positions": test_timeout_positions();
     "latency_corrupt_short": begin
       corrupt_target = 20;
-      corrupt_tolerance = 0.40;
       test_latency_corrupt();
     end
     "link_drop": test_link_drop();
