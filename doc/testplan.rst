@@ -881,11 +881,12 @@ of the formal property modules.
 Results
 -------
 
-The figures below were measured with ``make coverage`` over 97 of the 100
-``ci`` and ``known`` runs. The short latency, FADD latency and corruption
-runs of the 21-hub bench are not included, because they had not finished
-when the figures were taken. The default, nofp32, nobackup, minimal and pnr
-builds are all included.
+The figures below were measured with ``make coverage`` over 99 of the 100
+``ci`` and ``known`` runs, in the default, nofp32, nobackup, minimal and pnr
+builds. The run left out is latency_corrupt_short, which failed in the
+coverage build: 6 flits were corrupted of 10,089 sent up the tree, outside
+40 % of one in 1,000. The coverage build has more variables, so Verilator's
+random initial state differs from that of the ``make test`` build.
 
 .. list-table::
    :header-rows: 1
@@ -1001,10 +1002,10 @@ took 728 s of processor time against 432 s without it (69 % more), and its
 tree_all_ops, link_corrupt and failover runs took 20 % to 33 % more. Because
 the builds take most of the time, CI runs the tests once, in the coverage
 builds (``make test COVERAGE=1``), and then only merges and reports
-(``make coverage-report``). The whole ``make coverage`` had run for 112
-minutes at ``JOBS=3`` when the figures were taken, on an 8-core machine
-shared with other builds (load average 20 to 30). The coverage build of the
-21-hub bench alone took 58 minutes, and the builds took most of the rest.
+(``make coverage-report``). The whole ``make coverage`` took 119 minutes
+(91 minutes of user time) at ``JOBS=3`` on an 8-core machine shared with
+other builds (load average 20 to 30). The coverage build of the 21-hub bench
+alone took 58 minutes, and the builds took most of the rest.
 
 Known issues
 ============
