@@ -54,15 +54,13 @@ Downdraft-BRN is a barrier and reduction network hub for a multi-chiplet acceler
 
 ## Building and testing
 
-The test commands, which CI runs, are
+The test command, which CI runs, is
 
 ```
-make lint elab
-make test COVERAGE=1
-make coverage-report mutants
+make lint elab test mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on every shipped build: the default, without FP32 (`DDB_NO_FP32`), without the backup parent (`DDB_NO_BACKUP`), with both left out, and the layout size of 64 groups and 16 members (`DDB_SIZE_PNR`). `make elab` reads every build with Yosys and fails on a latch other than the clock gate's, a combinational loop, an undriven or a multiply driven net. `make test` builds and runs the unit testbenches and the top-level runs marked `ci` in dv/tests.txt, with assertions on and Verilator's random initial state, including short versions of the throughput, latency and corruption runs. `make test-full` runs every listed run. `make coverage` runs the `ci` runs in builds with Verilator line and user coverage, merges their data and reports the line and branch coverage of every RTL file and the hits of every cover property, against a target of 90 % of lines and branches. It prints MISSED when the total is under the target, and fails only when a run fails or no report can be made. CI splits it in two: `make test COVERAGE=1` runs the tests in the coverage builds, and `make coverage-report` merges and reports their data. `make model` runs the protocol models (needs rumur). `make formal` runs the SymbiYosys proofs of doc/formal.rst. `make mutants` applies each deliberate test bug of dv/mutants/mutants.tsv to a copy of the tree and runs the test named for it. `make synth` synthesizes the full default build with the OpenROAD flow for ASAP7, prints the cells of every unit against its budget, names the two macros it leaves out (fakeram7_256x256 and fakeregfile_128x64) and reports the slow-corner slack. It fails when the total is over 60,000 cells, the slack is negative, or a report or an expected macro is missing. `make pnr` takes the pnr build through the OpenROAD flow at the slow and fast corners and fails on negative slack, an illegal placement or a router violation. `PNR_STAGE=cts` stops it after clock-tree synthesis, and `DDB_TOP=ddb_result_table` lays out the result and fold table alone.
+`make lint` runs Verilator `-Wall` and slang on every shipped build: the default, without FP32 (`DDB_NO_FP32`), without the backup parent (`DDB_NO_BACKUP`), with both left out, and the layout size of 64 groups and 16 members (`DDB_SIZE_PNR`). `make elab` reads every build with Yosys and fails on a latch other than the clock gate's, a combinational loop, an undriven or a multiply driven net. `make test` builds and runs the unit testbenches and the top-level runs marked `ci` in dv/tests.txt, with assertions on and Verilator's random initial state, including short versions of the throughput, latency and corruption runs. `make test-full` runs every listed run. `make coverage` runs the `ci` runs in builds with Verilator line and user coverage, merges their data and reports the line and branch coverage of every RTL file and the hits of every cover property, against a target of 90 % of lines and branches. It prints MISSED when the total is under the target, and fails only when a run fails or no report can be made. It can be split in two, so that CI runs the tests once: `make test COVERAGE=1` runs the tests in the coverage builds, and `make coverage-report` merges and reports their data. `make model` runs the protocol models (needs rumur). `make formal` runs the SymbiYosys proofs of doc/formal.rst. `make mutants` applies each deliberate test bug of dv/mutants/mutants.tsv to a copy of the tree and runs the test named for it. `make synth` synthesizes the full default build with the OpenROAD flow for ASAP7, prints the cells of every unit against its budget, names the two macros it leaves out (fakeram7_256x256 and fakeregfile_128x64) and reports the slow-corner slack. It fails when the total is over 60,000 cells, the slack is negative, or a report or an expected macro is missing. `make pnr` takes the pnr build through the OpenROAD flow at the slow and fast corners and fails on negative slack, an illegal placement or a router violation. `PNR_STAGE=cts` stops it after clock-tree synthesis, and `DDB_TOP=ddb_result_table` lays out the result and fold table alone.
 
 ## Measured results
 
