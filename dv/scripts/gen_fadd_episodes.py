@@ -3,57 +3,25 @@
 
 Each episode is one hub's group: the member mask, the operand of every member
 in the mask, the child mask with the child partials, and the expected hub
-value. Sums follow the fixed order of the specification: a balanced pairwise
-tree over member slots 0 to NUM_MEMBERS - 1 with absent slots at -0, then
-((L + C0) + (C1 + C2)) + C3 with absent children at -0. Every addition is
-softfloatpy's f32_add with round to nearest even, and NaN results are written
-as the canonical quiet NaN.
+value, summed in the fixed order by fp32_fold.py.
 """
 
 import argparse
 import pathlib
 import random
+import sys
 
-import softfloatpy as sf
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import fp32_fold as fold  # noqa: E402
 
 SEED = 0xFADD
-QNAN = 0x7FC00000
-NEG_ZERO = 0x80000000
+NEG_ZERO = fold.NEG_ZERO
 POS_INF = 0x7F800000
 NEG_INF = 0xFF800000
-NUM_MEMBERS = 64
-NUM_CHILDREN = 4
+NUM_MEMBERS = fold.NUM_MEMBERS
+NUM_CHILDREN = fold.NUM_CHILDREN
 OUT_FILE = "fadd_episodes.txt"
 SCRIPT = "dv/scripts/gen_fadd_episodes.py"
-
-
-def to_float(x):
-    return sf.Float32.from_bytes(x.to_bytes(4, "big"))
-
-
-def to_bits(f):
-    return int.from_bytes(f.to_bytes(), "big")
-
-
-def is_nan(x):
-    return (x >> 23) & 0xFF == 0xFF and x & 0x007FFFFF
-
-
-def add(a, b):
-    result = to_bits(sf.f32_add(to_float(a), to_float(b)))
-    return QNAN if is_nan(result) else result
-
-
-def local_sum(mask, operands, slots):
-    level = [operands[i] if mask >> i & 1 else NEG_ZERO for i in range(slots)]
-    while len(level) > 1:
-        level = [add(level[2 * i], level[2 * i + 1]) for i in range(len(level) // 2)]
-    return level[0]
-
-
-def hub_value(local, child_mask, partials):
-    c = [partials[p] if child_mask >> p & 1 else NEG_ZERO for p in range(NUM_CHILDREN)]
-    return add(add(add(local, c[0]), add(c[1], c[2])), c[3])
 
 
 def random_operand(rng, kind):
@@ -70,8 +38,8 @@ def random_operand(rng, kind):
 def episode(rng, slots, mask, kinds, child_mask=0):
     operands = [random_operand(rng, rng.choice(kinds)) if mask >> i & 1 else 0 for i in range(slots)]
     partials = [random_operand(rng, rng.choice(kinds)) if child_mask >> p & 1 else 0 for p in range(NUM_CHILDREN)]
-    local = local_sum(mask, operands, slots)
-    return mask, operands, child_mask, partials, hub_value(local, child_mask, partials)
+    local = fold.local_sum(mask, operands, slots)
+    return mask, operands, child_mask, partials, fold.hub_value(local, child_mask, partials)
 
 
 def directed(slots):
@@ -80,12 +48,13 @@ def directed(slots):
     for a, b in ((POS_INF, NEG_INF), (0, NEG_ZERO), (NEG_ZERO, NEG_ZERO), (NEG_ZERO, 0)):
         operands = [0] * slots
         operands[0], operands[1] = a, b
-        cases.append((0b11, operands, 0, [0] * NUM_CHILDREN, hub_value(local_sum(0b11, operands, slots), 0, [0] * 4)))
+        local = fold.local_sum(0b11, operands, slots)
+        cases.append((0b11, operands, 0, [0] * NUM_CHILDREN, fold.hub_value(local, 0, [0] * 4)))
     operands = [0] * slots
     operands[slots - 1] = POS_INF
     partials = [0, NEG_INF, 0, 0]
     cases.append((1 << (slots - 1), operands, 0b0010, partials,
-                  hub_value(local_sum(1 << (slots - 1), operands, slots), 0b0010, partials)))
+                  fold.hub_value(fold.local_sum(1 << (slots - 1), operands, slots), 0b0010, partials)))
     return cases
 
 
@@ -95,7 +64,6 @@ def main():
     parser.add_argument("--count", type=int, default=100, help="random episodes")
     args = parser.parse_args()
 
-    sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
     rng = random.Random(SEED)
     slots = NUM_MEMBERS
     episodes = directed(slots)

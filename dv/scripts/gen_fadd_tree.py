@@ -5,8 +5,7 @@ Hub 0 is the root, hubs 1 to 4 sit on its child ports 0 to 3, and leaf 5 + 4k + 
 sits on port p of mid hub 1 + k. Each group gives the member mask of every hub,
 and each episode gives the operand of every member and the expected value of
 every hub, which is the hub's ARRIVE operand or, at the root, the result. Sums
-follow the fixed order of the specification and use softfloatpy's f32_add with
-round to nearest even, through the functions of gen_fadd_episodes.py.
+come from fp32_fold.py, and the operands from the kinds of gen_fadd_episodes.py.
 """
 
 import argparse
@@ -15,6 +14,7 @@ import random
 import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import fp32_fold as fold  # noqa: E402
 import gen_fadd_episodes as fadd  # noqa: E402
 
 SEED = 0x7AEE
@@ -59,11 +59,11 @@ def episode(rng, masks):
     operands = [[operand(rng) if masks[h] >> m & 1 else 0 for m in range(fadd.NUM_MEMBERS)] for h in range(NUM_HUBS)]
     values = [0] * NUM_HUBS
     for h in reversed(range(NUM_HUBS)):
-        local = fadd.local_sum(masks[h], operands[h], fadd.NUM_MEMBERS)
+        local = fold.local_sum(masks[h], operands[h], fadd.NUM_MEMBERS)
         kids = children(h)
         child_mask = (1 << len(kids)) - 1 if kids else 0
         partials = [values[c] for c in kids] + [0] * (fadd.NUM_CHILDREN - len(kids))
-        values[h] = fadd.hub_value(local, child_mask, partials)
+        values[h] = fold.hub_value(local, child_mask, partials)
     return operands, values
 
 
@@ -72,7 +72,6 @@ def main():
     parser.add_argument("--out", default="dv/tests/cases", help="output folder")
     args = parser.parse_args()
 
-    fadd.sf.set_rounding_mode(fadd.sf.RoundingMode.NEAR_EVEN)
     rng = random.Random(SEED)
     path = pathlib.Path(args.out) / OUT_FILE
     with path.open("w") as out:

@@ -14,8 +14,10 @@ children are random values that must not reach the result.
 import argparse
 import pathlib
 import random
+import sys
 
-import softfloatpy as sf
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import fp32_fold as fold  # noqa: E402
 
 SEED = 0xF01D
 NUM_MEMBERS = 64
@@ -34,34 +36,8 @@ SCRIPT = "dv/scripts/gen_fold_vectors.py"
 CASES_PER_KIND = 40
 
 
-def is_nan(x):
-    return (x & EXP_MASK) == EXP_MASK and (x & FRAC_MASK) != 0
-
-
-def to_float(x):
-    return sf.Float32.from_bytes(x.to_bytes(4, "big"))
-
-
-def to_bits(f):
-    return int.from_bytes(f.to_bytes(), "big")
-
-
-def add(a, b):
-    result = to_bits(sf.f32_add(to_float(a), to_float(b)))
-    return QNAN if is_nan(result) else result
-
-
-def pairwise(values):
-    while len(values) > 1:
-        values = [add(values[2 * i], values[2 * i + 1]) for i in range(len(values) // 2)]
-    return values[0]
-
-
 def expected(mask, children, operands, partials):
-    local = pairwise([operands[m] if mask >> m & 1 else NEG_ZERO for m in range(NUM_MEMBERS)])
-    c = [partials[i] if children >> i & 1 else NEG_ZERO for i in range(NUM_CHILDREN)]
-    value = add(add(add(local, c[0]), add(c[1], c[2])), c[3])
-    return QNAN if is_nan(value) else value
+    return fold.fold(mask, operands, children, partials)
 
 
 def random_normal(rng, low=1, high=254):
