@@ -42,6 +42,7 @@ module tb_hub1;
 
   `include "tb_hub1_tests.svh"
   `include "tb_hub1_storage_tests.svh"
+  `include "tb_hub1_fp32_audit_tests.svh"
 
   initial begin
     loopback = '0;

@@ -13,11 +13,8 @@ fadd_case fadd_cases[$];
 
 // generated sums
 
-task automatic load_fadd_cases();
-  string path = "dv/tests/cases/fadd_hub1_cases.txt";
-  int fd;
-  if (fadd_cases.size() > 0) return;
-  fd = $fopen(path, "r");
+task automatic read_fadd_cases(string path);
+  int fd = $fopen(path, "r");
   if (fd == 0) $fatal(1, "FAIL %s: cannot open %s", test_name, path);
   while (!$feof(fd)) begin
     string line;
@@ -35,6 +32,12 @@ task automatic load_fadd_cases();
     fadd_cases.push_back(entry);
   end
   $fclose(fd);
+endtask
+
+task automatic load_fadd_cases();
+  if (fadd_cases.size() > 0) return;
+  read_fadd_cases("dv/tests/cases/fadd_hub1_cases.txt");
+  read_fadd_cases("dv/tests/cases/fadd_audit_hub1.txt");
   env.check(NUM_MEMBERS == 64, "the generated sums are for 64 member slots");
 endtask
 
@@ -416,6 +419,7 @@ task automatic test_result_read_same_member();
   logic [NUM_MEMBERS-1:0] other_mask = 64'hff << 16;
   logic [DATA_W-1:0] last;
   logic [1:0] resp;
+  int offset_hits[3] = '{0, 0, 0};
   boot();
   load_fadd_cases();
   env.lag_window = 200;
@@ -465,7 +469,10 @@ task automatic test_result_read_same_member();
     wait_requests(requests);
     foreach (requests[i]) begin
       logic [DATA_W-1:0] seen;
+      longint offset;
       if (!requests[i].is_read) continue;
+      offset = requests[i].accept_cycle - write.accept_cycle;
+      if (offset >= -1 && offset <= 1) offset_hits[offset+1]++;
       seen = requests[i].rdata[0];
       env.check(seen == last || seen == 0, $sformatf(
                 "trial %0d: member %0d read %h around its arrival, expected %h or 0 (the other tenant's result is %h)",
@@ -482,6 +489,12 @@ task automatic test_result_read_same_member();
   end
   fold_traffic_stop = 1;
   wait_fold_traffic();
+
+  // AR against W acceptance of the member's arrival
+  $display("result_read_same_member: reads accepted one cycle before, in and one cycle after the arrival: %0d %0d %0d",
+           offset_hits[0], offset_hits[1], offset_hits[2]);
+  foreach (offset_hits[i])
+    env.check(offset_hits[i] > 0, $sformatf("no read accepted %0d cycles from the arrival", i - 1));
   check_all_groups();
 endtask
 

@@ -1259,6 +1259,10 @@ task automatic run_test(string name);
     "fadd_abort_chain": test_fadd_abort_chain();
     "fadd_epoch_wrap": test_fadd_epoch_wrap();
     "reconfig_two_groups": test_reconfig_two_groups();
+    "fadd_every_group": test_fadd_every_group();
+    "fadd_busy_queued": test_fadd_busy_queued();
+    "fadd_level_bursts": test_fadd_level_bursts();
+    "quiesce_aborted": test_quiesce_aborted();
     default: $fatal(1, "FAIL %s: no such test in tb_hub1", name);
   endcase
 endtask

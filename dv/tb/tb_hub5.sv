@@ -36,6 +36,7 @@ module tb_hub5;
   `include "tb_hub5_link_tests.svh"
   `include "tb_hub5_tests.svh"
   `include "tb_tree_fadd_tests.svh"
+  `include "tb_hub5_fp32_audit_tests.svh"
   `include "tb_hub5_proto_tests.svh"
 
   initial begin

@@ -329,6 +329,7 @@ task automatic run_test(string name);
     "fadd_inf_zero": test_tree_fadd_inf_zero();
     "fadd_all_groups": test_fadd_all_groups();
     "fadd_abort_during_fold": test_fadd_abort_during_fold();
+    "quiesce_aborted_tree": test_quiesce_aborted_tree();
     "release_child_down": test_release_child_down();
     "arrive_unmapped_child": test_arrive_unmapped_child();
     "abort_delayed_rearm": test_abort_delayed_rearm();

@@ -18,15 +18,11 @@ int active_threads;
 
 // generated sums
 
-task automatic load_tree_fadd(string bench);
-  string path = "dv/tests/cases/fadd_tree_cases.txt";
+task automatic read_tree_fadd(string bench, string path);
   tree_fadd_config entry;
   tree_fadd_episode episode;
   bit mine = 0;
-  int fd;
-  if (tree_fadd_configs.size() > 0) return;
-  env.check(NUM_MEMBERS == 64, "the generated sums are for 64 member slots");
-  fd = $fopen(path, "r");
+  int fd = $fopen(path, "r");
   if (fd == 0) $fatal(1, "FAIL %s: cannot open %s", test_name, path);
   while (!$feof(fd)) begin
     string line;
@@ -73,6 +69,13 @@ task automatic load_tree_fadd(string bench);
     end
   end
   $fclose(fd);
+endtask
+
+task automatic load_tree_fadd(string bench);
+  if (tree_fadd_configs.size() > 0) return;
+  env.check(NUM_MEMBERS == 64, "the generated sums are for 64 member slots");
+  read_tree_fadd(bench, "dv/tests/cases/fadd_tree_cases.txt");
+  read_tree_fadd(bench, "dv/tests/cases/fadd_audit_tree.txt");
   env.check(tree_fadd_configs.size() > 0, $sformatf("no FADD cases for %s", bench));
 endtask
 
@@ -174,16 +177,18 @@ task automatic test_tree_fp32(string bench);
   check_tree();
 endtask
 
-// infinities and zeros of both signs meeting as child partials at the mid hub and at the root
+// infinities and zeros of both signs meeting as child partials, and child partials meeting a local sum, at
+// the mid hub and at the root
 task automatic test_tree_fadd_inf_zero();
-  tree_fadd_config entry;
-  int g;
+  string names[2] = '{"inf_zero", "inf_zero_local"};
   boot_tree();
   load_tree_fadd("hub5");
-  entry = find_tree_fadd("inf_zero");
-  g = pick_group();
-  tree_fadd_group(g, entry, 4'h3);
-  foreach (entry.episodes[e]) run_tree_fadd(g, entry.episodes[e], 20, $sformatf("inf_zero episode %0d", e));
+  foreach (names[i]) begin
+    tree_fadd_config entry = find_tree_fadd(names[i]);
+    int g = pick_group();
+    tree_fadd_group(g, entry, 4'h3);
+    foreach (entry.episodes[e]) run_tree_fadd(g, entry.episodes[e], 20, $sformatf("%s episode %0d", names[i], e));
+  end
   check_tree();
 endtask
 
@@ -274,28 +279,35 @@ task automatic test_fadd_all_groups();
   end
 endtask
 
-// a quiesce at the root during a burst at the mid hub and during a burst at the root, and a link loss
-// during a burst at the mid hub
+// A quiesce at the root during a burst at the mid hub and during a burst at the root, a link loss during a
+// burst at the mid hub, and a quiesce at the mid hub during its own burst. In the last, hub 4 stays out so
+// that hub 1's episode is still incomplete when the quiesce lands, and hub 1's members enter another group.
 task automatic test_fadd_abort_during_fold();
   tree_fadd_config entry;
   tree_fadd_config next;
+  tree_fadd_config mid_next;
   int g;
   int g_next;
+  int g_mid_next;
   boot_tree();
   load_tree_fadd("hub5");
   entry = find_tree_fadd("fold_abort");
   next = find_tree_fadd("fold_next");
+  mid_next = find_tree_fadd("mid_next");
   g = pick_group();
   tree_fadd_group(g, entry, 4'h6);
   g_next = pick_group();
   tree_fadd_group(g_next, next, 4'h6);
+  g_mid_next = pick_group();
+  tree_fadd_group(g_mid_next, mid_next, 4'h6);
   for (int h = 0; h < hub_count; h++) env.axi[h].quiet_timing();
 
-  for (int trial = 0; trial < 5; trial++) begin
+  for (int trial = 0; trial < 8; trial++) begin
     logic [1:0] resp;
     ddb_axi_req writes[$];
-    int burst_hub = (trial < 2 || trial == 4) ? 1 : 0;
+    int burst_hub = (trial == 2 || trial == 3) ? 0 : 1;
     bit link_fault = (trial == 4);
+    int abort_hub = (trial >= 5) ? 1 : 0;
     int episode = trial % 4;
     int moved = 0;
 
@@ -303,6 +315,7 @@ task automatic test_fadd_abort_during_fold();
     tolerate_aborts(g, 1'b1);
     for (int h = 0; h < hub_count; h++) begin
       if (!tree_hubs[g][h] || (burst_hub == 1 && h == 0) || (burst_hub == 0 && h != 0)) continue;
+      if (abort_hub == 1 && h != 1) continue;
       for (int m = 0; m < member_count; m++) begin
         ddb_axi_req req;
         if (!tree_members[g][h][m]) continue;
@@ -331,8 +344,26 @@ task automatic test_fadd_abort_during_fold();
         join_none
     end
 
-    // a quiesce at the root, or the loss of the link between the root and hub 1
-    env.wait_cycles(trial % 2 ? 6 : 0);
+    // hub 1's members move to the next group as soon as the abort reaches them
+    if (abort_hub == 1) begin
+      tree_fadd_episode mid_episode = mid_next.episodes[trial-5];
+      expect_tree_sums(g_mid_next, mid_episode);
+      for (int m = 0; m < member_count; m++)
+        fork
+          automatic int member = m;
+          begin
+            logic [1:0] move_resp;
+            while (env.axi_vif[1].wake[member] !== 1'b1) @(negedge clk);
+            env.arrive(1, member, g_mid_next, {$urandom, mid_episode.operand[1][member]}, 1'b0, move_resp, 4'h6);
+            env.check(move_resp == AXI_OKAY, $sformatf("trial %0d: hub 1 member %0d refused by the next group", trial,
+                                                       member));
+            moved++;
+          end
+        join_none
+    end
+
+    // a quiesce at the root or at hub 1, or the loss of the link between the root and hub 1
+    env.wait_cycles(abort_hub == 1 ? 3 * (trial - 5) : (trial % 2 ? 6 : 0));
     if (link_fault) begin
       u_tree.link_en[0] = 1'b0;
       env.wait_link_lost(0, 0);
@@ -342,10 +373,18 @@ task automatic test_fadd_abort_during_fold();
       u_tree.link_en[0] = 1'b1;
       wait_link_active(0, 20000);
     end else begin
-      quiesce_now(0, g, resp);
+      quiesce_now(abort_hub, g, resp);
       env.wait_cycles(600);
     end
     tolerate_aborts(g, 1'b0);
+    if (abort_hub == 1) begin
+      while (moved < member_count) @(posedge clk);
+      for (int m = 0; m < member_count; m++) begin
+        env.await_outcome(1, m, 1'b0);
+        tree_expect_result(1, m, {32'h0, mid_next.episodes[trial-5].value[0]}, $sformatf("trial %0d next group",
+                                                                                        trial));
+      end
+    end
     if (burst_hub == 0) begin
       while (moved < member_count) @(posedge clk);
       for (int m = 0; m < member_count; m++) begin
@@ -355,12 +394,12 @@ task automatic test_fadd_abort_during_fold();
     end
     for (int h = 1; h < hub_count; h++)
       for (int m = 0; m < member_count; m++)
-        if (tree_members[g][h][m] && burst_hub == 1) env.await_outcome(h, m, 1'b1);
+        if (tree_members[g][h][m] && burst_hub == 1 && abort_hub == 0) env.await_outcome(h, m, 1'b1);
     for (int h = 0; h < hub_count; h++) if (tree_hubs[g][h]) env.check_group(h, g);
 
-    // one epoch for the tree, the root re-enabled last, then an episode that must be exact
+    // one epoch for the tree, the quiesced hub re-enabled last, then an episode that must be exact
     realign(g);
-    if (!link_fault) env.group_cmd(0, g, CMD_REENABLE);
+    if (!link_fault) env.group_cmd(abort_hub, g, CMD_REENABLE);
     run_tree_fadd(g, entry.episodes[episode], 10, $sformatf("trial %0d after the abort", trial));
   end
   check_tree();
