@@ -400,6 +400,7 @@ task automatic test_fadd_abort_during_fold();
     // one epoch for the tree, the quiesced hub re-enabled last, then an episode that must be exact
     realign(g);
     if (!link_fault) env.group_cmd(abort_hub, g, CMD_REENABLE);
+    if (link_fault) realign(g_mid_next);
     run_tree_fadd(g, entry.episodes[episode], 10, $sformatf("trial %0d after the abort", trial));
   end
   check_tree();
