@@ -13,9 +13,7 @@ module tb_hub1_latency;
       idle_down: IDLE_DOWN_RESET
   };
 
-  // the header moved to beat 0 together with the TRAIN marker whose top nibble reads FLIT_TRAIN
-  localparam bit HEADER_FIRST = (TRAIN_MARKER[31:28] == FLIT_TRAIN);
-  localparam int unsigned HEADER_BEAT = HEADER_FIRST ? FLIT_HEADER_BEAT : 2;
+  localparam int unsigned HEADER_BEAT = FLIT_HEADER_BEAT;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
