@@ -318,7 +318,9 @@ The fan-out keeps DJ_DEPTH (4) jobs in order. A job's member write
 (member_release_t) is offered from the first cycle the job is at the head of
 the queue and is taken once, when the arrival port can write the result row.
 Its child flits go out on every port of the job in the same
-cycle, once all of those links have a free replay entry. A link that is not
+cycle, once all of those links have a free replay entry. A release that
+arrives at an empty queue while those links have room sends its flits in the
+cycle it arrives and then waits at the head for its member write only. A link that is not
 ACTIVE accepts and drops its flit, so a down port never holds a job. The member
 write matches the epoch, and for a release also the sense, of the counted
 members, so a job that waits behind a slow child link cannot touch a member
@@ -855,32 +857,31 @@ last beat, so the event reaches S3 two cycles after the last beat.
      - 5
    * - Root, or mid hub on the way down, last received beat to first
        transmitted beat of the RELEASE
-     - S3 2 after the last beat, fan-out queue 1, replay write 1, beat
-       build 2
-     - 6
+     - S3 2 after the last beat, replay write 1, beat build 2
+     - 5
      - 5
    * - Leaf, last received beat to wake line
      - S3 2 after the last beat, fan-out queue 1, member write 1
      - 4
      - 4
    * - Path
-     - 8 + 4 × 11 + 5 + 6 + 6 + 4
-     - 73
+     - 8 + 4 × 11 + 5 + 5 + 5 + 4
+     - 71
      - 71
 
-The release path counts one cycle more than its budget at the root and at
-the mid hub, because a down job is written into the fan-out's job queue
-at S3 and reaches the child link in the next cycle, while an up job goes
-straight into the parent link's replay buffer.
+A release whose down job finds the fan-out's job queue empty sends its child
+flits from S3, in the cycle the job arrives, and only its member write waits
+at the head of the queue. A release behind another job, and every abort, is
+sent from the head of the queue one cycle later or more.
 
 When every leaf completes in the same cycle, the four ARRIVEs at a mid hub
 and the four at the root queue for the engine, and the last of each waits
 three slots (6 cycles). Each child port has its own receive store, so every
-one of them is still taken on its header. That gives 85 cycles for the
+one of them is still taken on its header. That gives 83 cycles for the
 operators other than FADD.
 
 The budget allows FADD 18 cycles at the leaf and 6 at each of the mid hub
-and the root on the way up. As built, the leaf's worst burst takes up to 27
+and the root on the way up. As built, the leaf's worst burst takes up to 20
 cycles and a hub with local members and four children 7 (see `Fold
 sequencer`_), so the margin of FADD under the bound of 120 is smaller than
 budgeted. A 10-cycle turnaround would cut it further (DR-21).
