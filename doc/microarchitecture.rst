@@ -510,12 +510,10 @@ fan-out and from the reconfiguration drain, with whether it holds any work
 of a group.
 
 The row valid bits are cleared by consumption, by a member's next counted
-arrival, and by the clear_members_i input, which is meant to carry the
-members that a release or an abort applies to. The member state does not
-provide that set yet, so the hub ties the input off. A row left valid by an
-aborted episode is then rejected by its tag until the group's 3-bit epoch
-comes round again with the same sense, which takes eight aborts of the group
-without that member arriving anywhere.
+arrival, and by clear_members_i, which carries the members that a release or
+an abort applies to in the cycle the arrival port applies it (rel_members_o).
+A partial of an aborted episode therefore never outlives it, even after the
+group's 3-bit epoch comes round again.
 
 .. list-table::
    :header-rows: 1
