@@ -501,8 +501,6 @@ Tests from the counterexamples
      - flit committed with a body it never received (model, ``OLD_PAIR``),
        and in the link testbench a flit from before the change delivered
        after it (link_pair_route_failover, link_pair_route_software)
-     - the peer's flit from an abandoned session accepted (model with
-       ``OLD_STALE``, and the hub before the session bit)
    * - forwarding
      - Two members of one group granted on consecutive engine slots
      - counter decremented twice

@@ -503,6 +503,7 @@ Five hubs
        results are checked throughout, and their releases during 5,000
        cycles from the quiesce must be at least 85 % of those in the 5,000
        cycles before.
+     - passing
    * - link_lost_ack
      - Every flit from hub 1 to hub 4 that acknowledges hub 4's ARRIVE is
        dropped by the PHY model until hub 4 has replayed it, so hub 1
@@ -801,15 +802,12 @@ Design-review findings
      - tb_hub1
      - passing
    * - DR-25
-     - burst (fold unit testbench), latency_fadd
-     - tb_hub21
-     - burst failing (listed as known): up to 20 cycles against 18 (16
      - burst (fold unit testbench), latency, latency_fadd, early_arrive,
        early_release, early_group_flip, early_back_to_back
      - tb_hub21, tb_hub5
-     - burst failing (listed as known): up to 27 cycles against 18 (23
+     - burst failing (listed as known): up to 20 cycles against 18 (16
        without table refusals), and 7 against 6 with five top-tree leaves.
-       latency_fadd passes the 120-cycle tree bound.
+       latency and latency_fadd pass the 120-cycle tree bound.
    * - DR-26
      - cancel (fold unit testbench), fadd_abort_chain,
        fadd_abort_during_fold, fadd_epoch_wrap
