@@ -917,42 +917,42 @@ FADD operands are small whole numbers, whose sums are exact in any order.
      - Test
    * - A, leaf, last W beat to first beat of the ARRIVE
      - 8, FADD 26
+     - 11 (7.6)
      - 11 (7.7)
-     - 11 (7.7)
-     - 9 (8.6)
+     - 9 (8.5)
      - allowance_a
    * - A, leaf of 64 members in the fold's worst burst
      - 26
      -
      -
-     - 33 (27.9)
+     - 26 (25.2)
      - allowance_a
    * - B, mid hub, last beat of the last child ARRIVE to first beat of the
        ARRIVE
      - 5, FADD 11
-     - 11 (7.6)
-     - 11 (7.5)
-     - 17 (12.5)
+     - 8 (4.6)
+     - 7 (4.6)
+     - 13 (9.6)
      - allowance_b
    * - B, root, last beat of the last child ARRIVE to first beat of a
        RELEASE
      - 5, FADD 11
-     - 9 (8.5)
-     - 9 (8.5)
-     - 16 (15.5)
+     - 8 (5.3)
+     - 5 (4.5)
+     - 12 (11.5)
      - allowance_b
    * - B, mid hub, last beat of the RELEASE to first beat of a RELEASE to a
        child
      - 5
-     - 9 (8.5)
-     - 9 (8.6)
-     - 11 (8.5)
+     - 5 (4.5)
+     - 5 (4.4)
+     - 5 (4.5)
      - allowance_b
    * - C, leaf, last beat of the RELEASE to the wake line
      - 4
-     - 7 (6.6)
-     - 7 (6.6)
-     - 8 (6.5)
+     - 4 (3.4)
+     - 4 (3.4)
+     - 5 (3.5)
      - allowance_c
 
 The figures are the worst and, in parentheses, the mean over seed 1 of each
@@ -960,17 +960,19 @@ test, which is 100 leaf episodes and 200 episodes of each mid hub and root
 case per operator, and 10 burst episodes. In a burst episode the AXI4 master
 issues the 64 arrivals without delays, and each block of eight member slots
 is completed by one of the last eight, which the hub accepts every second
-cycle. They were measured with the CRC word read before the
-entry. A test is run by ``bash dv/scripts/run_tests.sh allowance_a`` (or
+cycle. They were measured on this release, with the entry read on the
+header beat. A test is run by ``bash dv/scripts/run_tests.sh allowance_a`` (or
 allowance_b, allowance_c), and ``make test`` runs all three. Each prints its
 cases with the count of every figure seen and fails when a worst case is
 over its allowance.
 
 The worst cases above the usual figure have two causes. A NULL that has
 started on the port holds the first beat for up to 3 cycles, which gives the
-10 and 11 of A and of B at a mid hub. An arrival whose W beat is
-accepted one or two cycles after another member's waits for the engine slot,
-which gives 9 at a leaf.
+10 and 11 of A and the 7 and 8 of B. An arrival whose W beat is accepted one
+or two cycles after another member's waits for the engine slot, which gives
+9 at a leaf. An event that becomes ready in the read phase of the engine's
+two-cycle cadence waits one cycle more than the counted figure, which gives
+the 6 seen in about half of the NONE episodes at the root.
 
 Throughput
 ----------

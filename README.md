@@ -62,18 +62,18 @@ make test COVERAGE=1
 make coverage-report formal mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on every shipped build: the default, without FP32 (`DDB_NO_FP32`), without the backup parent (`DDB_NO_BACKUP`), with both left out, and the layout size of 64 groups and 16 members (`DDB_SIZE_PNR`). `make elab` reads every build with Yosys and fails on a latch other than the clock gate's, a combinational loop, an undriven or a multiply driven net. `make test` builds and runs the unit testbenches and the top-level runs marked `ci` in dv/tests.txt, with assertions on and Verilator's random initial state, including short versions of the throughput, latency and corruption runs. `make test-full` runs every listed run. `make coverage` runs the `ci` runs in builds with Verilator line and user coverage, merges their data and reports the line and branch coverage of every RTL file and the hits of every cover property, against a target of 90 % of lines and branches. It prints MISSED when the total is under the target, and fails only when a run fails or no report can be made. CI splits it in two: `make test COVERAGE=1` runs the tests in the coverage builds, and `make coverage-report` merges and reports their data. `make model` runs the protocol models (needs rumur). `make formal` runs the SymbiYosys proofs and cover runs of doc/formal.rst, two at a time (`FORMAL_JOBS`), and fails on any run that fails or cannot start. `make mutants` applies each deliberate test bug of dv/mutants/mutants.tsv to a copy of the tree and runs the test named for it. `make synth` synthesizes the full default build with the OpenROAD flow for ASAP7, prints the cells of every unit against its budget, names the two macros it leaves out (fakeram7_256x256 and fakeregfile_128x64) and reports the slow-corner slack. It fails when the total is over 60,000 cells, the slack is negative, or a report or an expected macro is missing. `make pnr` takes the pnr build through the OpenROAD flow at the slow and fast corners and fails on negative slack, an illegal placement or a router violation. `PNR_STAGE=cts` stops it after clock-tree synthesis, and `DDB_TOP=ddb_result_table` lays out the result and fold table alone.
+`make lint` runs Verilator `-Wall` and slang on every shipped build: the default, without FP32 (`DDB_NO_FP32`), without the backup parent (`DDB_NO_BACKUP`), with both left out, and the layout size of 64 groups and 16 members (`DDB_SIZE_PNR`). `make elab` reads every build with Yosys and fails on a latch other than the clock gate's, a combinational loop, an undriven or a multiply driven net. `make test` builds and runs the unit testbenches and the top-level runs marked `ci` in dv/tests.txt, with assertions on and Verilator's random initial state, including short versions of the throughput, latency and corruption runs. `make test-full` runs every listed run. `make coverage` runs the `ci` runs in builds with Verilator line and user coverage, merges their data and reports the line and branch coverage of every RTL file and the hits of every cover property, against a target of 90 % of lines and branches. It prints MISSED when the total is under the target, and fails only when a run fails or no report can be made. CI splits it in two: `make test COVERAGE=1` runs the tests in the coverage builds, and `make coverage-report` merges and reports their data. `make model` runs the protocol models (needs rumur). `make formal` runs the SymbiYosys proofs and cover runs of doc/formal.rst, two at a time (`FORMAL_JOBS`), and fails on any run that fails or cannot start. `make mutants` applies each deliberate test bug of dv/mutants/mutants.tsv to a copy of the tree and runs the test named for it. `make synth` synthesizes the full default build with the OpenROAD flow for ASAP7, prints the cells of every unit against its budget, names the two macros it leaves out (fakeram7_256x256 and fakeregfile_128x64) and reports the slow-corner slack. It fails when the total is over 60,000 cells, the slack is negative, or a report or an expected macro is missing. `make pnr` takes the pnr build through the OpenROAD flow at the slow and fast corners and fails on negative slack, an illegal placement or a router violation. `PNR_STAGE=cts` stops it after clock-tree synthesis, and `DDB_TOP` lays out one unit alone (for example `DDB_TOP=ddb_csr`).
 
 ## Measured results
 
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
-| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 89 cycles over random episodes, 86 for a burst of sixteen members of one leaf, 99 when every leaf completes in the same cycle | at most 120 | `make latency` |
-| The same for FADD | worst 106 cycles over random episodes, 116 for the adder's worst burst at a 64-member leaf, 108 when every leaf completes in the same cycle | at most 120 | `make latency` |
+| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 75 (NONE) and 76 (ADD) cycles over random episodes, 74 for a burst of sixteen members of one leaf, 83 when every leaf completes in the same cycle | at most 120 | `make latency` |
+| The same for FADD | worst 93 cycles over random episodes, 104 for the adder's worst burst at a 64-member leaf, 96 when every leaf completes in the same cycle | at most 120 | `make latency` |
 | Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 0.9 % over the same 2,233 episodes each way (mean 85.1 against 84.4 cycles), 200 of 193,026 flits corrupted (109 of 102,991 down, 91 of 90,035 up) | at most 15 % | `make corruption` |
-| Standard cells of the default build, SRAM excluded | 89,635 | at most 60,000 | `make synth` |
-| Worst setup slack at the slow corner, after synthesis, without wires | +456 ps | at least 0 ps at 3,000 ps | `make synth` |
+| Standard cells of the default build, SRAM excluded | 87,901 | at most 60,000 | `make synth` |
+| Worst setup slack at the slow corner, after synthesis, without wires | +278.7 ps | at least 0 ps at 3,000 ps | `make synth` |
 | Worst setup and hold slack of the pnr build after clock-tree synthesis, slow corner | +91.9 ps, +35.0 ps | at least 0 ps | `make pnr PNR_STAGE=cts` |
 | Worst setup and hold slack of the pnr build after clock-tree synthesis, fast corner | +1,476.9 ps, +9.7 ps | at least 0 ps | `make pnr PNR_STAGE=cts` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
@@ -83,18 +83,28 @@ The synthesis slack leaves out the paths from the reset synchronizer, because th
 
 | Unit | Cells | Budget |
 | --- | --- | --- |
-| Each child link (4) | 5,522 to 5,571 | 5,200 |
-| Parent and backup links | 9,325 | 7,800 |
-| Arrival port with the member state and the table's arbitration | 16,441 | 6,000 |
-| Fold sequencer with the FP32 adder | 16,635 | 5,000 |
-| Engine with ALU, update and port map | 8,384 | 6,500 |
-| Event scheduler | 8,866 | 3,500 |
-| Configuration registers | 3,737 | 3,500 |
-| Release fan-out | 1,466 | 2,000 |
-| Timeout, failover and reconfiguration | 2,083 | 2,500 |
+| Each child link (4) | 5,537 to 5,568 | 5,200 |
+| Parent and backup links | 9,314 | 7,800 |
+| Arrival port with the member state and the table's arbitration | 16,357 | 6,000 |
+| Fold sequencer with the FP32 adder | 14,570 | 5,000 |
+| Engine with ALU, update and port map | 8,629 | 6,500 |
+| Event scheduler | 8,939 | 3,500 |
+| Configuration registers | 3,738 | 3,500 |
+| Release fan-out | 1,644 | 2,000 |
+| Timeout, failover and reconfiguration | 2,068 | 2,500 |
 | Top level | 463 | 1,000 |
 
-The layout was taken through floorplan, placement and clock-tree synthesis at the pnr size (64 groups, 16 members), and nothing has been routed. That run used the design before the training-session and quiesce changes of this release. It has 86,757 standard cells after clock-tree synthesis (10,847 of them hold buffers), 292 integrated clock gates and the fakeram7_64x256 group table, and the clock tree was built through every gated row clock. The result and fold table was also laid out alone to the same stage, at the pnr size (32 row clock gates, 7,695 cells) and at the full size (the fakeregfile_128x64 macro and 1,123 cells), and both passed every check of `make pnr` at both corners.
+The pnr build has 86,757 standard cells after clock-tree synthesis, more than the 40,000 at which the flow takes a block whole, so it is laid out unit by unit at the pnr size from the one configuration and SDC of syn/ (`make pnr DDB_TOP=<unit> DDB_SIZE=pnr`). The whole hub was taken to clock-tree synthesis in an earlier release, on the design before the training-session and quiesce changes (the two CTS lines above, 292 integrated clock gates, the clock tree built through every gated row clock). The unit runs below were made at the start of this release's work. The RTL of the routed units has not changed since, except that the command event of ddb_csr gained the one-bit early field, and ddb_release_fanout has changed. The other units have not been laid out alone.
+
+| Unit | Standard cells | Result | Slow corner setup, hold | Fast corner setup, hold |
+| --- | --- | --- | --- | --- |
+| ddb_csr | 4,786 | routed, no router violation | +1,468.8 ps, +17.4 ps | +1,965.3 ps, +31.2 ps |
+| ddb_timeout | 663 | routed, no router violation | +1,707.3 ps, +15.3 ps | +1,756.9 ps, +33.5 ps |
+| ddb_failover | 41 | routed, no router violation | +2,186.8 ps, +28.9 ps | +2,303.6 ps, +43.3 ps |
+| ddb_result_table, pnr and full size | 7,695 and 1,123 | clock-tree synthesis, every check passed (earlier release) | | |
+| ddb_arrival_port | 6,528 after synthesis | detailed routing stopped after 100 minutes with 193 violations left, when the machine ran out of memory | | |
+| ddb_release_fanout | | clock-tree synthesis stopped: repair reached its buffer limit on the small die | | |
+| ddb_reconfig | | floorplan stopped: 881 I/O pins do not fit the die at 45 % utilization | | |
 
 `make mutants` tries the 31 deliberate test bugs of dv/mutants/mutants.tsv, drawn across the units with half in control logic. 25 are caught by the test named for them, 4 are proved equivalent to the design by eqy, and 2 are waived with their reasons in the table.
 
