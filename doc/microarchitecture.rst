@@ -970,9 +970,8 @@ The worst cases above the usual figure have two causes. A NULL that has
 started on the port holds the first beat for up to 3 cycles, which gives the
 10 and 11 of A and the 7 and 8 of B. An arrival whose W beat is accepted one
 or two cycles after another member's waits for the engine slot, which gives
-9 at a leaf. An event that becomes ready in the read phase of the engine's
-two-cycle cadence waits one cycle more than the counted figure, which gives
-the 6 seen in about half of the NONE episodes at the root.
+9 at a leaf. About half of the NONE episodes at the root take 6 cycles
+against 4 or 5 for ADD, and that difference has not been traced.
 
 Throughput
 ----------
