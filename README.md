@@ -34,7 +34,7 @@ Downdraft-BRN is a barrier and reduction network hub for a multi-chiplet acceler
 - Group engine: read-modify-write pipeline taking one event every two cycles, with forwarding so back-to-back events on one group are each counted. Completion, upward arrival, release, abort with epochs and causes, stale-flit discard, timeout checks by table scan and the link-fault sweep.
 - Combine ALU: ADD, MIN and MAX signed and unsigned, AND, OR, XOR and FP32 max, combined as each operand arrives.
 - FP32 sum in a fixed order: a pipelined FP32 adder (round to nearest even, subnormals, canonical NaN) and a fold sequencer without per-group state, so every group can have an FP32 sum open at once. Partials live in the fold rows of the result and fold table. The sequencer folds a balanced pairwise tree over the member slots as operands arrive, then a fixed tree over the local sum and the child partials, so results are reproducible.
-- Link layer on every port: bring-up with TRAIN flits that carry alignment flags and a session bit, CRC-32 as zlib computes it, go-back-N replay from an 8-entry buffer, 8 receive credits, NULL and NAK flits, link-down at both ends. The parent and backup ports share one replay store and one receive store, and the port that is not the parent route exchanges only TRAIN and NULL flits.
+- Link layer on every port: bring-up with TRAIN flits that carry alignment flags and a session bit, CRC-32 as zlib computes it, go-back-N replay from an 8-entry buffer, 8 receive credits, NULL and NAK flits, link-down at both ends. The header travels in the first beat, so a receiving hub reads the group entry while the rest of the operand and the CRC arrive, and an event whose flit then fails is killed before its write slot with its reservations returned. The parent and backup ports share one replay store and one receive store, and the port that is not the parent route exchanges only TRAIN and NULL flits.
 - Timeouts by table scan on free engine slots, abort broadcast with epochs, and a link-fault sweep that aborts every group using a lost port at both ends.
 - Failover: on loss of the primary parent, once the sweep has aborted the groups that used it, the route moves to the backup parent if that link is up, and both parent ports retrain.
 - Reconfiguration: a quiesce aborts an open episode of one group, or waits for the release of a complete subtree, then drains its queued jobs, fold work and unacknowledged flits and lets software rewrite and re-enable it while the other groups keep running. Up to four quiesces are in progress at once, and none is refused for being busy.
@@ -112,11 +112,14 @@ The pnr build has 86,757 standard cells after clock-tree synthesis, more than th
 
 Each line is a missed target, a feature not yet built or a failing test, with its reason.
 
-- Area: the default build synthesizes to 89,635 standard cells against a target of 60,000 (`make synth`, which fails on it), down from 117,435 before the storage revision. Every unit but the release fan-out, the timeout group and the top level is over its budget, most of all the member state (12,002 cells), the fold sequencer (16,635) and the event scheduler (8,866). The event from the scheduler to the engine still carries separate fields for the arrival's operand, the message's operand and the command's configuration, not one 64-bit payload.
-- FADD fold latency: in the worst burst at a 64-member hub (the last eight arrivals each the last of its block of eight) the fold finishes up to 20 cycles after the last member with table refusals (16 without), against 18, and a hub with local members and four children takes 7 cycles after a last child, against 6 (fold testbench, test burst, listed as known). With the arrivals two cycles apart and no refusals, one two-cycle adder behind a table read finishes the 31 adds at best 21 cycles after the last member, and the measured figure is lower only because the arrivals wait up to 13 cycles for fold work items. After a last child, the local sum is read from its fold row before three dependent adds, so 7 is the least without a per-group register. The 21-hub tree stays within its 120-cycle bound with FADD (`make latency`).
-- The flit still carries its header in the third beat, so a receiving hub reads the group entry only after the CRC beat. The plan's allowances of 8 cycles from W acceptance to the first transmitted beat at a leaf, 5 from the last received beat to the first transmitted beat at a mid hub or the root, and 4 from the last received beat to the wake line are not measured separately.
+- Area: the default build synthesizes to 87,901 standard cells against a target of 60,000 (`make synth`, which fails on it), down from 117,435 before the storage revision. Every unit but the release fan-out, the timeout group and the top level is over its budget, most of all the arrival port with the member state (16,357 cells), the fold sequencer (14,570) and the event scheduler (8,939). The event from the scheduler to the engine still carries separate fields for the arrival's operand, the message's operand and the command's configuration, not one 64-bit payload.
+- FADD fold latency: in the worst burst at a 64-member hub (the last eight arrivals each the last of its block of eight) the fold finishes up to 20 cycles after the last member with table refusals (16 without), against 18, and a hub with local members and four children takes 7 cycles after a last child, against 6 (fold testbench, test burst, listed as known). With the arrivals two cycles apart and no refusals, one two-cycle adder behind a table read finishes the 31 adds at best 21 cycles after the last member, and the measured figure is lower only because the arrivals wait up to 13 cycles for fold work items. After a last child, the local sum is read from its fold row before three dependent adds, so 7 is the least without a per-group register. The sequencer serves the lowest level first, not the nearest-the-root-first order of the plan, because that order measured up to 27 cycles on the same burst. The 21-hub tree stays within its 120-cycle bound with FADD (`make latency`, 104 worst).
+- Per-hub latency allowances (hub1_latency, tests allowance_a, allowance_b and allowance_c, listed as known): a leaf takes up to 11 cycles from the last W beat to its first ARRIVE beat against 8, a mid hub up to 8 (NONE) and 7 (ADD) from the last received beat to the first ARRIVE beat against 5, the root up to 8 for NONE against 5, FADD 13 and 12 against 11 at a mid hub and the root, and an FADD leaf 5 cycles to the wake line against 4. The excess comes from a NULL already on the wire, which holds the first beat up to 3 cycles, and from two arrivals in adjacent cycles sharing the engine. About half of the NONE episodes at the root take 6 cycles, which has not been traced. The mean figures are within the allowances (doc/microarchitecture.rst).
+- An early header is not covered by the CRC when the scheduler acts on it, so a corrupted first beat can take an engine slot and its reservations, and hold its group for a slot, before the link kills it. Nothing of it reaches the table or an output.
 - The parent pair keeps two CRC units. The unrouted port's TRAIN flits carry alignment flags and a session bit, so its content is not fixed and the units are not shared.
 - The link replay model (`make model`, model link) runs at a bounded size: one fault before faults stop and three messages per session, without sequence-number wrap within a session. The pair model allows one flit per wire and one route change. doc/models.rst says what each leaves out.
 - The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The same properties run as bound SVA in the engine and link testbenches.
-- CI time: `.ci/run` (`make lint elab test mutants`) took 42.5 minutes on a clean clone on an 8-core machine, over the half hour it aims at. The 21-hub bench, built for the short latency and corruption runs in `make test`, takes about a quarter of it, and a 2-core machine will take longer.
-- The layout has been taken to clock-tree synthesis only, at the pnr size, and has not been routed. The full build has not been laid out, and there is no coverage target yet.
+- The reference model refuses a quiesce of a non-root group whose subtree is complete, where the specification accepts it and waits for the release or abort. No test reaches that case yet. The specification does not say what REG_GRD_ACC reads for an open FADD episode, so the tests compare it only once the episode has ended.
+- Two cover properties of the RTL are never hit in the `ci` runs: c_integer_without_room (event scheduler) and c_port_lost (reconfiguration).
+- CI_TIME_LINE
+- Layout: the pnr build is laid out unit by unit, and only ddb_csr, ddb_timeout and ddb_failover have been routed (table above). ddb_arrival_port ran out of memory in detailed routing, ddb_release_fanout stopped at its buffer limit in clock-tree synthesis, ddb_reconfig has more I/O pins than its die at the shared 45 % utilization, and the links, the parent pair, the engine, the scheduler and the fold sequencer have not been laid out alone. The gate-level test of the synthesized netlist from X in Icarus has not been run. The full build has not been laid out.
