@@ -2134,10 +2134,13 @@ The hub is measured against these targets.
   exactly once and the mean barrier latency rises by no more than 15 %.
 
 The latency budget per hub is 8 cycles from the acceptance of the last W beat
-to the first transmitted beat at a leaf, 8 cycles from the last received beat
-to the first transmitted beat at a mid hub or the root, and 6 cycles from the
-last received beat to the wake line at a leaf. A hop takes 11 cycles from the
-first beat sent to the last beat received.
+to the first transmitted beat at a leaf, 5 cycles from the last received beat
+to the first transmitted beat at a mid hub or the root, and 4 cycles from the
+last received beat to the wake line at a leaf, for an episode whose event
+finds the engine and the port idle. A NULL flit already being sent on the
+port adds up to 3 cycles, and an event that waits for the engine adds its
+wait. A hop takes 11 cycles from the first beat sent to the last beat
+received.
 
 FADD takes longer, because the fold finishes after the last input. The fold
 takes up to 20 cycles after the last member in the worst burst at a hub of
