@@ -326,6 +326,8 @@ module tb_arrival;
   // model: fan-out
   down_job_t job_model[$];
   bit job_written;
+  // the head's flits left when its job arrived at an empty queue
+  bit job_sent;
 
   // logs for directed checks
   typedef struct {
@@ -379,6 +381,7 @@ module tb_arrival;
     r_model.delete();
     job_model.delete();
     job_written = 1'b0;
+    job_sent = 1'b0;
     writes_open = 0;
     engine_queue.delete();
     last_due = 0;
@@ -461,6 +464,8 @@ module tb_arrival;
     bit w_end;
     bit head_valid;
     bit children_ready;
+    bit bypass;
+    down_job_t flit_job;
     bit members_ok;
     down_job_t head;
     logic [NUM_CHILDREN-1:0] exp_child;
@@ -541,7 +546,10 @@ module tb_arrival;
     // fan-out and the release write
     head_valid = job_model.size() > 0;
     head = head_valid ? job_model[0] : '0;
-    children_ready = &(child_ready | ~head.child_ports);
+    children_ready = job_sent || (&(child_ready | ~head.child_ports));
+    bypass = dj_valid && (job_model.size() == 0) && (dj.kind == DJ_RELEASE) &&
+        (&(child_ready | ~dj.child_ports));
+    flit_job = bypass ? dj : head;
     exp_rel = head_valid && head.local_members && !job_written;
     rel_model = '0;
     rel_hits = '0;
@@ -575,16 +583,17 @@ module tb_arrival;
         fail($sformatf("release write to row %0d, which is not free", res_wr_row));
     end
     members_ok = !head.local_members || job_written || rel_fire;
-    exp_child  = (head_valid && children_ready && members_ok) ? head.child_ports : '0;
+    exp_child  = bypass ? dj.child_ports :
+        ((head_valid && children_ready && members_ok && !job_sent) ? head.child_ports : '0);
     if (child_valid !== exp_child)
       fail($sformatf("child_valid %b expected %b", child_valid, exp_child));
     if (dj_free !== DJ_FREE_W'(DJ_DEPTH - job_model.size())) fail("dj_free mismatch");
     for (int p = 0; p < NUM_CHILDREN; p++) begin
       if (exp_child[p]) begin
-        if (child_msg[p].ftype != (head.kind == DJ_RELEASE ? FLIT_RELEASE : FLIT_ABORT) ||
-            child_msg[p].group != FLIT_GROUP_W'(head.group) || child_msg[p].epoch != head.epoch ||
-            child_msg[p].sense != head.sense || child_msg[p].op != head.op ||
-            child_msg[p].operand != head.result)
+        if (child_msg[p].ftype != (flit_job.kind == DJ_RELEASE ? FLIT_RELEASE : FLIT_ABORT) ||
+            child_msg[p].group != FLIT_GROUP_W'(flit_job.group) ||
+            child_msg[p].epoch != flit_job.epoch || child_msg[p].sense != flit_job.sense ||
+            child_msg[p].op != flit_job.op || child_msg[p].operand != flit_job.result)
           fail($sformatf("child %0d flit mismatch", p));
         child_flits[p]++;
         child_cycle[p] = cycle;
@@ -799,6 +808,7 @@ module tb_arrival;
       if (children_ready && members_ok) begin
         void'(job_model.pop_front());
         job_written = 1'b0;
+        job_sent = 1'b0;
       end else if (rel_fire) begin
         job_written = 1'b1;
       end
@@ -807,6 +817,7 @@ module tb_arrival;
       if (job_model.size() >= DJ_DEPTH) fail("job pushed into a full queue");
       job_model.push_back(dj);
       dj_cycle = cycle;
+      if (bypass) job_sent = 1'b1;
     end
 
     // edges for the latency report
@@ -1331,6 +1342,12 @@ module tb_arrival;
     if (child_cycle[0] != child_cycle[1] || child_cycle[0] != child_cycle[3])
       fail("fanout: flits of one job in different cycles");
     if (child_cycle[2] <= child_cycle[0]) fail("fanout: job order");
+
+    // a release that reaches an empty queue sends its flits in the cycle it arrives
+    push_job(DJ_RELEASE, 52, 2, 1'b0, OUT_RELEASED, 1'b0, 4'b0110, 64'h5252);
+    wait_idle("fanout at an empty queue");
+    if (child_cycle[1] != dj_cycle || child_cycle[2] != dj_cycle)
+      fail("fanout: release at an empty queue held back");
     $display("test fanout done");
   endtask
 
