@@ -869,6 +869,12 @@ left valid and every completion has retired its output reservation once.
    * - many
      - Up to 16 groups open at once on disjoint members, one in ten
        cancelled
+   * - late_child
+     - A group of one to six members whose local sum waits in its row is
+       completed by a child while another group's chains keep the table's
+       read port busy under result traffic, so that the first read of the
+       local sum is refused and retried. The test fails when no such read
+       was refused.
 
 Coverage
 ========

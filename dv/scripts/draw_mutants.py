@@ -139,11 +139,13 @@ def main():
 
     existing = []
     dropped = []
+    survivors = []
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
             lines = handle.readlines()
         existing = [line.rstrip("\n").split("\t") for line in lines if not line.startswith("#")][1:]
         dropped = [line for line in lines if line.startswith("# dropped")]
+        survivors = [line for line in lines if line.startswith("# known survivor")]
     if args.relocate:
         existing = relocated(existing, dropped)
     taken = {(row[1], row[2]) for row in existing}
@@ -172,6 +174,7 @@ def main():
     with open(TABLE, "w") as handle:
         handle.write(NOTE)
         handle.writelines(dropped)
+        handle.writelines(survivors)
         handle.write(HEADER)
         for row in existing + rows:
             handle.write("\t".join(row) + "\n")

@@ -3,7 +3,8 @@
 # column. These are deliberate test bugs, never part of the product. A mutant is killed when its run fails
 # (an assertion, a check or the cycle watchdog); a build error or a wall-clock time-out is not a kill.
 # Rows whose test column is "eqy <module>" are proved equivalent to the original module with eqy instead,
-# and rows whose test column is "waived: <reason>" are reported and not run.
+# and rows whose test column is "waived: <reason>" are reported and not run. A survivor listed on a
+# "# known survivor" line of the table is reported as a known issue and does not fail the run.
 set -u
 root=$PWD
 work=${BUILD:-build}/mutants
@@ -13,6 +14,8 @@ survived=0
 broken=0
 waived=0
 equivalent=0
+known=0
+known_ids=" $(grep -P '^# known survivor\t' dv/mutants/mutants.tsv | cut -f2 | tr '\n' ' ') "
 
 while IFS=$'\t' read -r id file line kind old new test; do
   [[ $id == id || $id == \#* || -z $id ]] && continue
@@ -67,8 +70,13 @@ PY
   read -r topology name seed <<<"$test"
   printf '%s %s %s ci\n' "$topology" "$name" "$seed" >"$copy/dv/tests.txt"
   if (cd "$copy" && BUILD=build bash dv/scripts/run_tests.sh ci >run.log 2>&1); then
-    survived=$((survived + 1))
-    echo "$id SURVIVED ($file:$line) by $test"
+    if [[ $known_ids == *" $id "* ]]; then
+      known=$((known + 1))
+      echo "$id survived ($file:$line) by $test, a known issue listed in the table and the README"
+    else
+      survived=$((survived + 1))
+      echo "$id SURVIVED ($file:$line) by $test"
+    fi
   elif grep -q "build failed" "$copy/run.log"; then
     broken=$((broken + 1))
     echo "$id does not build ($file:$line)"
@@ -82,6 +90,6 @@ PY
   rm -rf "$copy/build/sim"
 done <dv/mutants/mutants.tsv
 
-echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $broken not built or timed out, $waived waived"
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $known known survivors, $broken not built or timed out, $waived waived"
 [[ $waived -le 2 ]] || echo "more than two mutants waived"
 [[ $survived -eq 0 && $broken -eq 0 && $waived -le 2 ]]

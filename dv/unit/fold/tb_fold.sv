@@ -207,7 +207,11 @@ module tb_fold;
   int rd_refused = 0;
   int wr_refused = 0;
 
+  // first reads of a local sum that the table refused, which the completion must retry
+  int fetch_refused = 0;
+
   always @(posedge clk) begin
+    if (rst_n && u_dut.alloc_fetch && !fold_rd_ready) fetch_refused++;
     if (rst_n && fold_rd_valid && !fold_rd_ready) rd_refused++;
     if (rst_n && fold_wr_valid && !fold_wr_ready) wr_refused++;
   end
@@ -620,6 +624,63 @@ module tb_fold;
     job_gap = 2;
   endtask
 
+  // a child completes an episode whose local sum waits in its row, while another group's
+  // chains keep the table's read port busy, so that the first read of the local sum can be refused
+  task automatic test_late_child();
+    int rounds;
+    rounds = 0;
+    table_pressure = 95;
+    for (int round = 0; round < 40; round++) begin
+      int a_index;
+      int b_index;
+      int found[$];
+      int a_order[$];
+      int b_order[$];
+      int members[$];
+      int children[$];
+      episode_c a;
+      episode_c b;
+      found.delete();
+      foreach (cases[i]) begin
+        if ($countones(cases[i].mask) inside {[1 : 6]} && cases[i].children != '0) found.push_back(i);
+      end
+      if (found.size() == 0) $fatal(1, "no vector with few members and children");
+      a_index = found[$urandom_range(0, found.size() - 1)];
+      found.delete();
+      foreach (cases[i]) begin
+        if (cases[i].children == '0 && $countones(cases[i].mask) >= 16 &&
+            (cases[i].mask & cases[a_index].mask) == '0)
+          found.push_back(i);
+      end
+      if (found.size() == 0) continue;
+      b_index = found[$urandom_range(0, found.size() - 1)];
+      random_order(a_index, a_order);
+      foreach (a_order[k]) begin
+        if (a_order[k] >= 0) members.push_back(a_order[k]);
+        else children.push_back(a_order[k]);
+      end
+      a_order = {members, children};
+      a = open_episode(a_index, free_group(), a_order);
+      a.hold_at = a_order.size() - 1;
+      job_gap = 1;
+      settle(a);
+      random_order(b_index, b_order);
+      b = open_episode(b_index, free_group(), b_order);
+      a.hold_at = -1;
+      // the held child waits behind half of the other group's members
+      b.hold_at = b_order.size() / 2 + (round % 8);
+      repeat (2 * b_order.size()) step();
+      b.hold_at = -1;
+      run_until_idle();
+      rounds++;
+    end
+    if (rounds < 10) fail($sformatf("late child: only %0d rounds found vectors", rounds));
+    $display("late child: %0d rounds, %0d first reads of a local sum refused", rounds, fetch_refused);
+    if (fetch_refused == 0) fail("late child: no first read of a local sum was refused");
+    job_gap = 2;
+    table_pressure = 0;
+  endtask
+
   // the worst burst: the last eight arrivals each the last of its block of eight
   task automatic test_burst();
     int quiet_worst;
@@ -789,6 +850,10 @@ module tb_fold;
     if (test_name inside {"all", "siblings"}) begin
       $display("test siblings at cycle %0d", cycle);
       test_siblings();
+    end
+    if (test_name inside {"all", "late_child"}) begin
+      $display("test late_child at cycle %0d", cycle);
+      test_late_child();
     end
     if (test_name inside {"all", "burst"}) begin
       $display("test burst at cycle %0d", cycle);

@@ -106,7 +106,7 @@ The pnr build has 86,757 standard cells after clock-tree synthesis, more than th
 | ddb_release_fanout | | clock-tree synthesis stopped: repair reached its buffer limit on the small die | | |
 | ddb_reconfig | | floorplan stopped: 881 I/O pins do not fit the die at 45 % utilization | | |
 
-`make mutants` tries the 31 deliberate test bugs of dv/mutants/mutants.tsv, drawn across the units with half in control logic. 25 are caught by the test named for them, 4 are proved equivalent to the design by eqy, and 2 are waived with their reasons in the table.
+`make mutants` tries the 31 deliberate test bugs of dv/mutants/mutants.tsv, drawn across the units with half in control logic. Four rows whose lines this release removed were dropped and four were drawn anew (M39 to M42). MUTANT_FIGURES
 
 ## Known issues
 
@@ -120,6 +120,7 @@ Each line is a missed target, a feature not yet built or a failing test, with it
 - The link replay model (`make model`, model link) runs at a bounded size: one fault before faults stop and three messages per session, without sequence-number wrap within a session. The pair model allows one flit per wire and one route change. doc/models.rst says what each leaves out.
 - The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The same properties run as bound SVA in the engine and link testbenches.
 - The reference model refuses a quiesce of a non-root group whose subtree is complete, where the specification accepts it and waits for the release or abort. No test reaches that case yet. The specification does not say what REG_GRD_ACC reads for an open FADD episode, so the tests compare it only once the episode has ended.
+- Mutant M41 (ddb_fold_top, the completion entry's fetch flag set instead of cleared when an entry opens) survives every test tried, the fold testbench's late_child included, which makes the table refuse the first read of a waiting local sum and still passes with the fault. It is listed as a known survivor in the table, so `make mutants` reports it without failing, and it has neither a killing test nor an equivalence proof (eqy fails on the flag's own partition).
 - Two cover properties of the RTL are never hit in the `ci` runs: c_integer_without_room (event scheduler) and c_port_lost (reconfiguration).
 - CI time: CI now also runs the coverage builds, `make coverage-report` and `make formal`. On a shared 8-core machine the test phase alone took 52 minutes, over the half hour CI aims at, and a 2-core machine will take much longer. The 21-hub bench built with coverage is the largest single part.
 - Layout: the pnr build is laid out unit by unit, and only ddb_csr, ddb_timeout and ddb_failover have been routed (table above). ddb_arrival_port ran out of memory in detailed routing, ddb_release_fanout stopped at its buffer limit in clock-tree synthesis, ddb_reconfig has more I/O pins than its die at the shared 45 % utilization, and the links, the parent pair, the engine, the scheduler and the fold sequencer have not been laid out alone. The gate-level test of the synthesized netlist from X in Icarus has not been run. The full build has not been laid out.
