@@ -71,7 +71,7 @@ make coverage-report formal mutants
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
 | Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 75 (NONE) and 76 (ADD) cycles over random episodes, 74 for a burst of sixteen members of one leaf, 83 when every leaf completes in the same cycle | at most 120 | `make latency` |
 | The same for FADD | worst 93 cycles over random episodes, 104 for the adder's worst burst at a 64-member leaf, 96 when every leaf completes in the same cycle | at most 120 | `make latency` |
-| Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 0.9 % over the same 2,233 episodes each way (mean 85.1 against 84.4 cycles), 200 of 193,026 flits corrupted (109 of 102,991 down, 91 of 90,035 up) | at most 15 % | `make corruption` |
+| Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 0.9 % over the same 2,418 episodes each way (mean 72.8 against 72.1 cycles), 200 of 203,775 flits corrupted (109 of 106,688 down, 91 of 97,087 up) | at most 15 % | `make corruption` |
 | Standard cells of the default build, SRAM excluded | 87,901 | at most 60,000 | `make synth` |
 | Worst setup slack at the slow corner, after synthesis, without wires | +278.7 ps | at least 0 ps at 3,000 ps | `make synth` |
 | Worst setup and hold slack of the pnr build after clock-tree synthesis, slow corner | +91.9 ps, +35.0 ps | at least 0 ps | `make pnr PNR_STAGE=cts` |
