@@ -106,7 +106,7 @@ The pnr build has 86,757 standard cells after clock-tree synthesis, more than th
 | ddb_release_fanout | | clock-tree synthesis stopped: repair reached its buffer limit on the small die | | |
 | ddb_reconfig | | floorplan stopped: 881 I/O pins do not fit the die at 45 % utilization | | |
 
-`make mutants` tries the 31 deliberate test bugs of dv/mutants/mutants.tsv, drawn across the units with half in control logic. Four rows whose lines this release removed were dropped and four were drawn anew (M39 to M42). MUTANT_FIGURES
+`make mutants` tries the 31 deliberate test bugs of dv/mutants/mutants.tsv, drawn across the units with half in control logic. Four rows whose lines this release removed were dropped and four were drawn anew (M39 to M42). 24 are caught by the test named for them, 4 are proved equivalent to the design by eqy, 2 are waived with their reasons in the table, and one (M41) survives and is listed below as a known issue.
 
 ## Known issues
 
