@@ -76,6 +76,7 @@ make coverage-report formal mutants
 | Worst setup slack at the slow corner, after synthesis, without wires | +278.7 ps | at least 0 ps at 3,000 ps | `make synth` |
 | Worst setup and hold slack of the pnr build after clock-tree synthesis, slow corner | +91.9 ps, +35.0 ps | at least 0 ps | `make pnr PNR_STAGE=cts` |
 | Worst setup and hold slack of the pnr build after clock-tree synthesis, fast corner | +1,476.9 ps, +9.7 ps | at least 0 ps | `make pnr PNR_STAGE=cts` |
+| RTL line and branch coverage over the `ci` runs, every exclusion with its reason in dv/coverage/exclusions.txt | 99.7 % of lines (2,372 of 2,380), 99.3 % of branches (968 of 975) | at least 90 % | `make coverage` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | Result read behind continuous FP32 fold traffic, AR accepted to R valid | worst 4 cycles | at most 7 cycles (specification) | `make test` (result_read_fold_traffic) |
 
@@ -122,5 +123,5 @@ Each line is a missed target, a feature not yet built or a failing test, with it
 - The reference model refuses a quiesce of a non-root group whose subtree is complete, where the specification accepts it and waits for the release or abort. No test reaches that case yet. The specification does not say what REG_GRD_ACC reads for an open FADD episode, so the tests compare it only once the episode has ended.
 - Mutant M41 (ddb_fold_top, the completion entry's fetch flag set instead of cleared when an entry opens) survives every test tried, the fold testbench's late_child included, which makes the table refuse the first read of a waiting local sum and still passes with the fault. It is listed as a known survivor in the table, so `make mutants` reports it without failing, and it has neither a killing test nor an equivalence proof (eqy fails on the flag's own partition).
 - Two cover properties of the RTL are never hit in the `ci` runs: c_integer_without_room (event scheduler) and c_port_lost (reconfiguration).
-- CI time: CI now also runs the coverage builds, `make coverage-report` and `make formal`. On a shared 8-core machine the test phase alone took 52 minutes, over the half hour CI aims at, and a 2-core machine will take much longer. The 21-hub bench built with coverage is the largest single part.
+- CI time: CI now also runs the coverage builds, `make coverage-report` and `make formal`. On a clean clone on an 8-core machine shared with other work, `.ci/run` reached the end of `make test COVERAGE=1` after 58 minutes, with 119 runs passed and the 4 known runs failed, and `make mutants` took 19 minutes in a separate run of the same table. That is well over the half hour CI aims at, and a 2-core machine will take much longer. The 21-hub bench built with coverage is the largest single part.
 - Layout: the pnr build is laid out unit by unit, and only ddb_csr, ddb_timeout and ddb_failover have been routed (table above). ddb_arrival_port ran out of memory in detailed routing, ddb_release_fanout stopped at its buffer limit in clock-tree synthesis, ddb_reconfig has more I/O pins than its die at the shared 45 % utilization, and the links, the parent pair, the engine, the scheduler and the fold sequencer have not been laid out alone. The gate-level test of the synthesized netlist from X in Icarus has not been run. The full build has not been laid out.
