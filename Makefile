@@ -15,7 +15,7 @@ DEFS_pnr := DDB_SIZE_PNR
 VERILATOR_LINT := verilator --lint-only -Wall +incdir+rtl rtl/lint.vlt
 SLANG := slang --quiet -Irtl
 
-.PHONY: all lint elab test test-full unit coverage coverage-report throughput latency corruption mutants formal model synth pnr clean
+.PHONY: all lint elab test test-full unit coverage coverage-report throughput latency corruption mutants formal model synth pnr gatesim clean
 
 all: lint elab test
 
@@ -101,12 +101,17 @@ model:
 	done; \
 	if [ -n "$$failed" ]; then echo "models failed:$$failed"; exit 1; fi
 
+# flat synthesis checked against the cell and path targets, then a hierarchical one for cells per unit
 synth:
 	@bash syn/run_synth.sh
 
-# the pnr build through the OpenROAD flow, PNR_STAGE=cts stops after clock-tree synthesis
+# the whole hub at the pnr size through the OpenROAD flow, DDB_TOP=<unit> lays out one unit alone
 pnr:
 	@bash syn/run_pnr.sh
+
+# the flat netlist of the pnr build in Icarus with the cell and macro models, not run in CI
+gatesim:
+	@bash dv/gate/run_gatesim.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -21,18 +21,27 @@ export VERILOG_FILES = $(addprefix $(DDB_ROOT)/,$(shell grep -v '^\s*\(#\|$$\)' 
 export VERILOG_INCLUDE_DIRS = $(DDB_ROOT)/rtl
 export SDC_FILE = $(DDB_ROOT)/syn/constraints.sdc
 
+# Yosys's own front end reads only part of SystemVerilog, so slang reads the RTL
 export SYNTH_HDL_FRONTEND = slang
+# the generic abc pass of synth is skipped because the flow maps with abc after dfflibmap anyway
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 1
-# keep every unit above a clock gate in size, so that make synth can count cells per unit
+# Placement starts from the flat netlist, which the platform's default gives. make synth
+# runs a second synthesis with SYNTH_HIERARCHICAL=1 on the command line to count cells per
+# unit, and the keep size below applies to that run only. It keeps every unit larger than
+# a clock gate, so the clock gate wrappers fold into their unit.
+export SYNTH_HIERARCHICAL ?= 0
 export SYNTH_MINIMUM_KEEP_SIZE = 50
+# adders are left to abc in simple gates rather than mapped to the platform's full-adder cell,
+# so that abc can restructure and size the carry paths
 export ADDER_MAP_FILE :=
 
-# each macro has one Liberty file, used at both corners
+# The macros are not in the platform's lists. Each has one Liberty file, used at both corners.
 export ADDITIONAL_LEFS = $(foreach macro,$(DDB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(DDB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+# the fake macros have no layout, so their GDS cells stay empty
 export GDS_ALLOW_EMPTY = fake.*
 
+# sign-off at the slow corner, hold also checked at the fast corner
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -43,7 +52,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # config.mk is read after this file and would otherwise put ICG* back.
 override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
-# the 33.6 um tall register file needs a larger core than its unit alone would get
+# The platform sets no utilization. 45 % leaves room for repair buffers, and the 33.6 um tall
+# register file needs a larger core than its unit alone would get.
 ifeq ($(DDB_TOP),ddb_result_table)
 export CORE_UTILIZATION = 20
 else
@@ -54,5 +64,10 @@ endif
 # the worst input-port hold paths a few tens of femtoseconds short.
 export HOLD_SLACK_MARGIN = 10
 
+# below the platform's 0.60, to leave room for the buffers of timing and hold repair
 export PLACE_DENSITY = 0.55
+
+# The group table is placed by hand at the lower left of the core, pins facing the core,
+# and every macro keeps a 2 um halo free of standard cells for its pin escape.
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(DDB_ROOT)/syn/macro_place.tcl

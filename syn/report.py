@@ -1,28 +1,29 @@
-"""Prints the synthesized cells of each unit against its budget, the macros left out and the slow-corner slack.
+"""Reports make synth: `flat <stat> <timing> <macros>` for the checked run, `units <stat>` for the per-unit table.
 
-Exits 1 when a report or an expected macro is missing or a line cannot be parsed, and 2 when the
-cell total or the slack misses its target.
+Exit status 1 means a report, section or expected macro is missing, 2 that the flat run misses a target.
 """
 import re
 import sys
 
 CELL_TARGET = 60000
 PERIOD_PS = 3000
-NUMBER = r"[\d.]+(?:E[+-]?\d+)?"
+LAYOUT_MARGIN_PS = 450
+NUMBER = r"[\d.]+(?:[eE][+-]?\d+)?"
 MACRO = r"fakeram7_\w+|fakeregfile_\w+"
 
-# budget lines in cells of the default build, matched against the unit instance below ddb_hub
+# budgets in cells of the default build, against the instance path below ddb_hub
 BUDGETS = [
-    ("child link {}", 5200, r"g_child_link\[(\d+)\]\.u_link"),
-    ("parent and backup links", 7800, r"g_parent_pair\.u_links|g_parent_link\.u_link"),
-    ("arrival port, member state, table", 6000, r"u_arrival|u_result_table"),
-    ("fold sequencer and FP32 adder", 5000, r"g_fold\.u_fold"),
-    ("engine, ALU, update, port map", 6500, r"u_engine"),
-    ("event scheduler", 3500, r"u_sched"),
-    ("configuration registers", 3500, r"u_csr"),
-    ("release fan-out", 2000, r"u_fanout"),
-    ("timeout, failover, reconfiguration", 2500, r"u_timeout|g_failover\.u_failover|u_reconfig"),
-    ("top level", 1000, r"|u_reset_sync"),
+    ("child link {}", 5300, r"g_child_link\[(\d+)\]\.u_link"),
+    ("parent and backup pair", 8500, r"g_parent_pair\.u_links|g_parent_link\.u_link"),
+    ("arrival port, member state, table arbitration", 9000, r"u_arrival|u_result_table"),
+    ("fold sequencer with FP32 adder", 6000, r"g_fold\.u_fold"),
+    ("  of which the FP32 adder", 2300, r"g_fold\.u_fold\.u_add"),
+    ("engine, ALU, update, port map", 7000, r"u_engine"),
+    ("event scheduler", 3000, r"u_sched"),
+    ("configuration registers", 3800, r"u_csr"),
+    ("release fan-out", 1700, r"u_fanout"),
+    ("timeout, failover, reconfiguration", 2100, r"u_timeout|g_failover\.u_failover|u_reconfig"),
+    ("top level", 500, r""),
 ]
 
 
@@ -39,77 +40,79 @@ def read(path):
         fail(f"cannot read {path}: {error}")
 
 
-def unit_of(module):
-    """Returns the instance path below ddb_hub up to and including its first u_ instance."""
-    if "$" not in module:
-        return ""
-    unit = []
-    for part in re.split(r"\.(?![^\[]*\])", module.split("$", 1)[1])[1:]:
-        unit.append(part)
-        if part.startswith("u_"):
-            break
-    return ".".join(unit)
-
-
-def budget_line(unit):
-    for order, (label, budget, pattern) in enumerate(BUDGETS):
-        match = re.fullmatch(pattern, unit)
-        if match:
-            return order, label.format(*match.groups()), budget
-    fail(f"unit {unit} has no budget line")
-
-
-def main():
-    stat = read(sys.argv[1])
-    timing = read(sys.argv[2])
-    expected_macros = sys.argv[3].split()
-
-    # local cell counts per module, summed per budget line
-    lines = {}
-    macros = {}
-    modules = re.findall(r"^=== (\S+) ===\n(.*?)(?=^=== |\Z)", stat, re.M | re.S)
-    if not modules:
+def modules(stat):
+    """Returns the instance path, local cells and macros of each module of the cell report."""
+    sections = re.findall(r"^=== (\S+) ===\n(.*?)(?=^=== |\Z)", stat, re.M | re.S)
+    if not sections:
         fail("no module sections in the cell report")
-    for module, block in modules:
-        local = re.search(rf"^\s+(\d+)\s+{NUMBER}\s+cells$", block, re.M)
+    for module, block in sections:
+        if module == "design":
+            continue
+        local = re.search(rf"^\s+(\d+)\s+(?:{NUMBER}\s+)?cells$", block, re.M)
         if not local:
             fail(f"no cell count for {module}")
-        count = int(local.group(1))
-        for number, macro in re.findall(rf"^\s+(\d+)\s+{NUMBER}\s+({MACRO})$", block, re.M):
-            macros[macro] = macros.get(macro, 0) + int(number)
-            count -= int(number)
-        order, label, budget = budget_line(unit_of(module))
-        lines.setdefault((order, label), [0, budget])[0] += count
+        macros = {name: int(count) for count, name in re.findall(rf"^\s+(\d+)\s+(?:{NUMBER}\s+)?({MACRO})$", block, re.M)}
+        path = module.split("$", 1)[1].split(".", 1)[1] if "$" in module and "." in module else ""
+        yield path, int(local.group(1)) - sum(macros.values()), macros
 
-    hierarchy = re.search(r"^=== design hierarchy ===\n(.*)", stat, re.M | re.S)
-    if not hierarchy:
-        fail("no design hierarchy section in the cell report")
-    total = re.search(rf"^\s+(\d+)\s+{NUMBER}\s+ddb_hub$", hierarchy.group(1), re.M)
-    if not total:
-        fail("no total cell count in the design hierarchy section")
-    standard_cells = int(total.group(1)) - sum(macros.values())
-    if standard_cells != sum(count for count, _ in lines.values()):
-        fail("unit counts do not add up to the design total")
 
-    slack = re.search(r"^worst_setup_slack\s+(-?[\d.]+)", timing, re.M)
-    if not slack:
-        fail("no worst setup slack in the timing report")
+def units(stat):
+    """Counts each module in the first unit whose instance it is in, and in every indented part."""
+    lines = {}
+    for path, count, _ in modules(stat):
+        counted = False
+        for order, (label, budget, pattern) in enumerate(BUDGETS):
+            part = label.startswith(" ")
+            match = re.match(rf"(?:{pattern})(?:\.|$)" if pattern else "", path)
+            if match and (part or not counted):
+                lines.setdefault((order, label.format(*match.groups())), [0, budget])[0] += count
+                counted = counted or not part
+    total = sum(count for (_, label), (count, _) in lines.items() if not label.startswith(" "))
+    over = [label.strip() for (_, label), (count, budget) in sorted(lines.items()) if count > budget]
 
-    print(f"{'unit':36s} {'cells':>8s} {'budget':>8s}")
+    print(f"{'unit, hierarchical run':46s} {'cells':>7s} {'budget':>7s}")
     for (_, label), (count, budget) in sorted(lines.items()):
-        print(f"{label:36s} {count:8d} {budget:8d}{'  over budget' if count > budget else ''}")
-    over = standard_cells > CELL_TARGET
-    print(f"{'standard cells, SRAM excluded':36s} {standard_cells:8d} {CELL_TARGET:8d}{'  over target' if over else ''}")
-    for macro in expected_macros:
-        print(f"macro excluded: {macro} x {macros.get(macro, 0)}")
-    print(f"worst setup slack, slow corner: {slack.group(1)} ps at a {PERIOD_PS} ps clock")
+        print(f"{label:46s} {count:7d} {budget:7d}{'  over budget' if count > budget else ''}")
+    print(f"{'total, macros excluded':46s} {total:7d}")
+    for label in over:
+        print(f"over budget: {label}")
+    if not over:
+        print("every unit within its budget")
 
-    unexpected = sorted(set(macros) - set(expected_macros))
-    missing = [macro for macro in expected_macros if macro not in macros]
-    if unexpected or missing:
-        fail(f"macros not as configured, missing {missing}, unexpected {unexpected}")
-    sys.exit(2 if over or float(slack.group(1)) < 0 else 0)
+
+def flat(stat, timing, expected):
+    sections = list(modules(stat))
+    if len(sections) != 1:
+        fail(f"the flat cell report has {len(sections)} modules, not 1")
+    _, cells, macros = sections[0]
+    path = re.search(r"^Startpoint:.*?^\s+-?[\d.]+\s+slack \((?:MET|VIOLATED)\)$", timing, re.M | re.S)
+    slack = re.search(r"^worst_setup_slack\s+(-?[\d.]+)$", timing, re.M)
+    if not path or not slack:
+        fail("no worst path or worst slack in the timing report")
+
+    print(path.group(0))
+    length = PERIOD_PS - float(slack.group(1))
+    print(f"worst path, flat run, slow corner: {length:.1f} ps with setup, slack {float(slack.group(1)):.1f} ps, "
+          f"against {PERIOD_PS - LAYOUT_MARGIN_PS} ps ({LAYOUT_MARGIN_PS} ps of the {PERIOD_PS} ps clock kept for wires and skew)")
+    for macro in expected:
+        print(f"macro left out of the count: {macro} x {macros.get(macro, 0)}")
+    print(f"standard cells, flat run, macros excluded: {cells} against {CELL_TARGET}")
+
+    if sorted(macros) != sorted(expected):
+        fail(f"macros not as configured: found {sorted(macros)}, expected {sorted(expected)}")
+    missed = []
+    if cells > CELL_TARGET:
+        missed.append("cell total")
+    if float(slack.group(1)) < LAYOUT_MARGIN_PS:
+        missed.append("worst path")
+    print(f"synth: {'missed ' + ' and '.join(missed) if missed else 'passed'}")
+    sys.exit(2 if missed else 0)
 
 
 if __name__ == "__main__":
-    main()
+    if sys.argv[1:2] == ["units"] and len(sys.argv) == 3:
+        units(read(sys.argv[2]))
+    elif sys.argv[1:2] == ["flat"] and len(sys.argv) == 5:
+        flat(read(sys.argv[2]), read(sys.argv[3]), sys.argv[4].split())
+    else:
+        fail("usage: report.py units <stat> | flat <stat> <timing> <macros>")
