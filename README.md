@@ -62,7 +62,7 @@ make test COVERAGE=1
 make coverage-report formal mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on every shipped build: the default, without FP32 (`DDB_NO_FP32`), without the backup parent (`DDB_NO_BACKUP`), with both left out, and the layout size of 64 groups and 16 members (`DDB_SIZE_PNR`). `make elab` reads every build with Yosys and fails on a latch other than the clock gate's, a combinational loop, an undriven or a multiply driven net. `make test` builds and runs the unit testbenches and the top-level runs marked `ci` in dv/tests.txt, with assertions on and Verilator's random initial state, including short versions of the throughput, latency and corruption runs. `make test-full` runs every listed run. `make coverage` runs the `ci` runs in builds with Verilator line and user coverage, merges their data and reports the line and branch coverage of every RTL file and the hits of every cover property, against a target of 90 % of lines and branches. It prints MISSED when the total is under the target, and fails only when a run fails or no report can be made. CI splits it in two: `make test COVERAGE=1` runs the tests in the coverage builds, and `make coverage-report` merges and reports their data. `make model` runs the protocol models (needs rumur). `make formal` runs the SymbiYosys proofs and cover runs of doc/formal.rst, two at a time (`FORMAL_JOBS`), and fails on any run that fails or cannot start. `make mutants` applies each deliberate test bug of dv/mutants/mutants.tsv to a copy of the tree and runs the test named for it. `make synth` synthesizes the full default build with the OpenROAD flow for ASAP7, prints the cells of every unit against its budget, names the two macros it leaves out (fakeram7_256x256 and fakeregfile_128x64) and reports the slow-corner slack. It fails when the total is over 60,000 cells, the slack is negative, or a report or an expected macro is missing. `make pnr` takes the pnr build through the OpenROAD flow at the slow and fast corners and fails on negative slack, an illegal placement or a router violation. `PNR_STAGE=cts` stops it after clock-tree synthesis, and `DDB_TOP` lays out one unit alone (for example `DDB_TOP=ddb_csr`).
+`make lint` runs Verilator `-Wall` and slang on every shipped build: the default, without FP32 (`DDB_NO_FP32`), without the backup parent (`DDB_NO_BACKUP`), with both left out, and the layout size of 64 groups and 16 members (`DDB_SIZE_PNR`). `make elab` reads every build with Yosys and fails on a latch other than the clock gate's, a combinational loop, an undriven or a multiply driven net. `make test` builds and runs the unit testbenches and the top-level runs marked `ci` in dv/tests.txt, with assertions on and Verilator's random initial state, including short versions of the throughput, latency and corruption runs. `make test-full` runs every listed run. `make coverage` runs the `ci` runs in builds with Verilator line and user coverage, merges their data and reports the line and branch coverage of every RTL file and the hits of every cover property, against a target of 90 % of lines and branches. It prints MISSED when the total is under the target, and fails only when a run fails or no report can be made. CI splits it in two: `make test COVERAGE=1` runs the tests in the coverage builds, and `make coverage-report` merges and reports their data. `make model` runs the protocol models (needs rumur). `make formal` runs the SymbiYosys proofs and cover runs of doc/formal.rst, two at a time (`FORMAL_JOBS`), and fails on any run that fails or cannot start. `make mutants` applies each deliberate test bug of dv/mutants/mutants.tsv to a copy of the tree and runs the test named for it. `make synth` synthesizes the default build twice with the OpenROAD flow for ASAP7, from the one flow configuration of syn/ with only the hierarchy setting changed. The flat run (SYNTH_HIERARCHICAL = 0, the flow's default) is the one checked, because its netlist is the one that placement starts from and the one whose timing layout has to close. It prints the worst slow-corner path of the flat netlist and its standard-cell total, and names the two macros left out of the count (fakeram7_256x256 and fakeregfile_128x64). It fails when the total is over 60,000 cells, when the worst path with its setup time takes more than 2,550 ps of the 3,000 ps clock (450 ps are kept for wires and clock skew in layout), or when a report, a section or one of the two macros is missing. The hierarchical run (SYNTH_HIERARCHICAL = 1) keeps every unit as its own module and gives the cells of each unit against its budget. It cannot optimize across unit boundaries, so its total is higher than the flat one, and a unit over its budget is listed without failing the target. With `SYNTH_PATHS=450` the flat run also lists the worst path of each of the 40 worst endpoint groups and every path between two top-level units with less than 450 ps of slack (synth_paths.txt in the flat run's reports). `make pnr` lays out the whole hub at the pnr size from its flat netlist, and `DDB_TOP=<unit>` lays out one unit alone as a diagnostic (for example `DDB_TOP=ddb_csr`). `PNR_STAGE=<stage>` stops the flow early (for example `cts`), and the target then fails, because its report needs the finished layout. After the flow it reads the flow's reports and prints the standard cells, area, utilization, worst setup and hold slack at the slow (WC) and fast (BC) corners, unrouted nets and router violations. It fails on negative slack, an unrouted net or a router violation, and on any report or section it cannot find or read. `make gatesim`, which CI does not run, simulates the flat netlist of the pnr build in Icarus Verilog with the ASAP7 cell models and the macro models of dv/models, from X and without initial values. Its plain testbench (dv/gate/tb_gate.sv) drives the top ports only: it configures two groups over AXI4-Lite, arrives at both, checks the wake lines of each release and reads every result against the sum and minimum it computes from the operands, and checks every cycle after reset that the wake lines, the interrupt, the AXI valid and ready outputs and the PHY transmit valids are known.
 
 ## Measured results
 
@@ -72,30 +72,32 @@ make coverage-report formal mutants
 | Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 75 (NONE) and 76 (ADD) cycles over random episodes, 74 for a burst of sixteen members of one leaf, 83 when every leaf completes in the same cycle | at most 120 | `make latency` |
 | The same for FADD | worst 93 cycles over random episodes, 104 for the adder's worst burst at a 64-member leaf, 96 when every leaf completes in the same cycle | at most 120 | `make latency` |
 | Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 0.9 % over the same 2,418 episodes each way (mean 72.8 against 72.1 cycles), 200 of 203,775 flits corrupted (109 of 106,688 down, 91 of 97,087 up) | at most 15 % | `make corruption` |
-| Standard cells of the default build, SRAM excluded | 87,901 | at most 60,000 | `make synth` |
-| Worst setup slack at the slow corner, after synthesis, without wires | +278.7 ps | at least 0 ps at 3,000 ps | `make synth` |
-| Worst setup and hold slack of the pnr build after clock-tree synthesis, slow corner | +91.9 ps, +35.0 ps | at least 0 ps | `make pnr PNR_STAGE=cts` |
-| Worst setup and hold slack of the pnr build after clock-tree synthesis, fast corner | +1,476.9 ps, +9.7 ps | at least 0 ps | `make pnr PNR_STAGE=cts` |
+| Standard cells of the default build, flat synthesis, macros excluded | 76,855 | at most 60,000 | `make synth` |
+| Worst path at the slow corner after flat synthesis, with setup, without wires | 2,551.3 ps (slack 448.7 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
+| Worst setup and hold slack of the pnr build after clock-tree synthesis, slow corner | +91.9 ps, +35.0 ps | at least 0 ps | `make pnr`, earlier release |
+| Worst setup and hold slack of the pnr build after clock-tree synthesis, fast corner | +1,476.9 ps, +9.7 ps | at least 0 ps | `make pnr`, earlier release |
 | RTL line and branch coverage over the `ci` runs, every exclusion with its reason in dv/coverage/exclusions.txt | 99.7 % of lines (2,372 of 2,380), 99.3 % of branches (968 of 975) | at least 90 % | `make coverage` |
+| Gate-level test of the pnr build's flat netlist from X in Icarus | passed | passes | `make gatesim` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | Result read behind continuous FP32 fold traffic, AR accepted to R valid | worst 4 cycles | at most 7 cycles (specification) | `make test` (result_read_fold_traffic) |
 
-The synthesis slack leaves out the paths from the reset synchronizer, because that net is unbuffered before placement. The cells of each unit from the same run are below. The group table macro (fakeram7_256x256) and the result and fold table macro (fakeregfile_128x64) are left out of the count. The failover unit is below the size at which synthesis keeps a module's hierarchy, so its cells are counted in the top level.
+The worst path runs from the engine's command response register (u_engine.cmd_resp_o) to the enable of a member's clock gate in the arrival port, 1.3 ps over. The timing of the synthesized netlist leaves out the paths from the reset synchronizer, because that net is unbuffered until placement. The cells of each unit below come from the hierarchical run of the same `make synth`, which comes to 87,901 cells against the flat run's 76,855. The group table macro (fakeram7_256x256) and the result and fold table macro (fakeregfile_128x64) are left out of both counts. The failover unit is below the size at which the hierarchical run keeps a module, so its cells are counted in the top level.
 
 | Unit | Cells | Budget |
 | --- | --- | --- |
-| Each child link (4) | 5,537 to 5,568 | 5,200 |
-| Parent and backup links | 9,314 | 7,800 |
-| Arrival port with the member state and the table's arbitration | 16,357 | 6,000 |
-| Fold sequencer with the FP32 adder | 14,570 | 5,000 |
-| Engine with ALU, update and port map | 8,629 | 6,500 |
-| Event scheduler | 8,939 | 3,500 |
-| Configuration registers | 3,738 | 3,500 |
-| Release fan-out | 1,644 | 2,000 |
-| Timeout, failover and reconfiguration | 2,068 | 2,500 |
-| Top level | 463 | 1,000 |
+| Each child link (4) | 5,537 to 5,568 | 5,300 |
+| Parent and backup pair | 9,314 | 8,500 |
+| Arrival port with the member state and the table's arbitration | 16,357 | 9,000 |
+| Fold sequencer with the FP32 adder | 14,570 | 6,000 |
+| The FP32 adder alone | 2,266 | 2,300 |
+| Engine with ALU, update and port map | 8,629 | 7,000 |
+| Event scheduler | 8,939 | 3,000 |
+| Configuration registers | 3,738 | 3,800 |
+| Release fan-out | 1,644 | 1,700 |
+| Timeout, failover and reconfiguration | 2,068 | 2,100 |
+| Top level | 463 | 500 |
 
-The pnr build has 86,757 standard cells after clock-tree synthesis, more than the 40,000 at which the flow takes a block whole, so it is laid out unit by unit at the pnr size from the one configuration and SDC of syn/ (`make pnr DDB_TOP=<unit> DDB_SIZE=pnr`). The whole hub was taken to clock-tree synthesis in an earlier release, on the design before the training-session and quiesce changes (the two CTS lines above, 292 integrated clock gates, the clock tree built through every gated row clock). The unit runs below were made at the start of this release's work. The RTL of the routed units has not changed since, except that the command event of ddb_csr gained the one-bit early field, and ddb_release_fanout has changed. The other units have not been laid out alone.
+`make pnr` lays out the whole pnr build from its flat netlist, which has 65,031 standard cells after synthesis, with the group table macro (fakeram7_64x256) placed at the lower left corner of the core inside a 2 um halo. It has not yet been run to the end in this form. The whole hub was taken to clock-tree synthesis in an earlier release, on the design before the training-session and quiesce changes (the two CTS lines above, 292 integrated clock gates, the clock tree built through every gated row clock). The unit runs below were made with `DDB_TOP` at the start of this release's work, with the earlier constraints, which gave every port a fifth of the cycle. The RTL of the routed units has not changed since, except that the command event of ddb_csr gained the one-bit early field, and ddb_release_fanout has changed. The other units have not been laid out alone.
 
 | Unit | Standard cells | Result | Slow corner setup, hold | Fast corner setup, hold |
 | --- | --- | --- | --- | --- |
@@ -113,7 +115,8 @@ The pnr build has 86,757 standard cells after clock-tree synthesis, more than th
 
 Each line is a missed target, a feature not yet built or a failing test, with its reason.
 
-- Area: the default build synthesizes to 87,901 standard cells against a target of 60,000 (`make synth`, which fails on it), down from 117,435 before the storage revision. Every unit but the release fan-out, the timeout group and the top level is over its budget, most of all the arrival port with the member state (16,357 cells), the fold sequencer (14,570) and the event scheduler (8,939). The event from the scheduler to the engine still carries separate fields for the arrival's operand, the message's operand and the command's configuration, not one 64-bit payload.
+- Area: the default build synthesizes flat to 76,855 standard cells against a target of 60,000 (`make synth`, which fails on it). In the hierarchical run of the same build, 87,901 cells, every unit but the configuration registers, the release fan-out, the timeout group, the FP32 adder and the top level is over its budget, most of all the arrival port with the member state (16,357 cells against 9,000), the fold sequencer (14,570 against 6,000) and the event scheduler (8,939 against 3,000). The event from the scheduler to the engine still carries separate fields for the arrival's operand, the message's operand and the command's configuration, not one 64-bit payload.
+- Timing after synthesis: the worst path of the flat netlist at the slow corner takes 2,551.3 ps with setup, 1.3 ps more than the 2,550 ps allowed before layout (`make synth`, which fails on it). It runs from the engine's command response register to the clock-gate enables of the member flags in the arrival port.
 - FADD fold latency: in the worst burst at a 64-member hub (the last eight arrivals each the last of its block of eight) the fold finishes up to 20 cycles after the last member with table refusals (16 without), against 18, and a hub with local members and four children takes 7 cycles after a last child, against 6 (fold testbench, test burst, listed as known). With the arrivals two cycles apart and no refusals, one two-cycle adder behind a table read finishes the 31 adds at best 21 cycles after the last member, and the measured figure is lower only because the arrivals wait up to 13 cycles for fold work items. After a last child, the local sum is read from its fold row before three dependent adds, so 7 is the least without a per-group register. The sequencer serves the lowest level first, not the nearest-the-root-first order of the plan, because that order measured up to 27 cycles on the same burst. The 21-hub tree stays within its 120-cycle bound with FADD (`make latency`, 104 worst).
 - Per-hub latency allowances (hub1_latency, tests allowance_a, allowance_b and allowance_c, listed as known): a leaf takes up to 11 cycles from the last W beat to its first ARRIVE beat against 8, a mid hub up to 8 (NONE) and 7 (ADD) from the last received beat to the first ARRIVE beat against 5, the root up to 8 for NONE against 5, FADD 13 and 12 against 11 at a mid hub and the root, and an FADD leaf 5 cycles to the wake line against 4. The excess comes from a NULL already on the wire, which holds the first beat up to 3 cycles, and from two arrivals in adjacent cycles sharing the engine. About half of the NONE episodes at the root take 6 cycles, which has not been traced. The mean figures are within the allowances (doc/microarchitecture.rst).
 - An early header is not covered by the CRC when the scheduler acts on it, so a corrupted first beat can take an engine slot and its reservations, and hold its group for a slot, before the link kills it. Nothing of it reaches the table or an output.
@@ -124,4 +127,4 @@ Each line is a missed target, a feature not yet built or a failing test, with it
 - Mutant M41 (ddb_fold_top, the completion entry's fetch flag set instead of cleared when an entry opens) survives every test tried, the fold testbench's late_child included, which makes the table refuse the first read of a waiting local sum and still passes with the fault. It is listed as a known survivor in the table, so `make mutants` reports it without failing, and it has neither a killing test nor an equivalence proof (eqy fails on the flag's own partition).
 - Two cover properties of the RTL are never hit in the `ci` runs: c_integer_without_room (event scheduler) and c_port_lost (reconfiguration).
 - CI time: CI now also runs the coverage builds, `make coverage-report` and `make formal`. On a clean clone on an 8-core machine shared with other work, `.ci/run` reached the end of `make test COVERAGE=1` after 58 minutes, with 119 runs passed and the 4 known runs failed, and `make mutants` took 19 minutes in a separate run of the same table. That is well over the half hour CI aims at, and a 2-core machine will take much longer. The 21-hub bench built with coverage is the largest single part.
-- Layout: the pnr build is laid out unit by unit, and only ddb_csr, ddb_timeout and ddb_failover have been routed (table above). ddb_arrival_port ran out of memory in detailed routing, ddb_release_fanout stopped at its buffer limit in clock-tree synthesis, ddb_reconfig has more I/O pins than its die at the shared 45 % utilization, and the links, the parent pair, the engine, the scheduler and the fold sequencer have not been laid out alone. The gate-level test of the synthesized netlist from X in Icarus has not been run. The full build has not been laid out.
+- Layout: `make pnr` now lays out the whole pnr build, and that run has not been finished with the current RTL and constraints. Of the units laid out alone, only ddb_csr, ddb_timeout and ddb_failover have been routed (table above). ddb_arrival_port ran out of memory in detailed routing, ddb_release_fanout stopped at its buffer limit in clock-tree synthesis, ddb_reconfig has more I/O pins than its die at the shared 45 % utilization, and the links, the parent pair, the engine, the scheduler and the fold sequencer have not been laid out alone. The full build has not been laid out. The gate-level test (`make gatesim`) has been run on the synthesized netlist of the pnr build, not yet on a routed one.
