@@ -38,10 +38,12 @@ export ADDER_MAP_FILE :=
 # The macros are not in the platform's lists. Each has one Liberty file, used at both corners.
 export ADDITIONAL_LEFS = $(foreach macro,$(DDB_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(DDB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-# the fake macros have no layout, so their GDS cells stay empty
+# The fake macros have no layout. The platform allows this for fakeram only, and fake.*
+# covers the register file as well.
 export GDS_ALLOW_EMPTY = fake.*
 
-# sign-off at the slow corner, hold also checked at the fast corner
+# The platform times at its fast corner (BC) by default. Setup is signed off at the slow
+# corner, and both corners are analysed, each with the macros' Liberty added to its cells.
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -67,7 +69,8 @@ export HOLD_SLACK_MARGIN = 10
 # below the platform's 0.60, to leave room for the buffers of timing and hold repair
 export PLACE_DENSITY = 0.55
 
-# The group table is placed by hand at the lower left of the core, pins facing the core,
-# and every macro keeps a 2 um halo free of standard cells for its pin escape.
+# The group table is placed by hand at the lower left of the core, pins facing the core.
+# Every macro keeps a 2 um halo for its pin escape instead of the platform's 10 um, which
+# would take several percent of the core of the pnr build.
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(DDB_ROOT)/syn/macro_place.tcl

@@ -7,7 +7,12 @@ read_sdc $::env(DDB_SDC)
 
 # The synchronized reset is one unbuffered net with thousands of loads until placement
 # buffers it, so its paths are timed in the layout run and left out here.
-set_false_path -from [get_cells {u_reset_sync.sync_q*}]
+set reset_flops [get_cells -quiet {u_reset_sync.sync_q*}]
+if { [llength $reset_flops] == 0 } {
+  puts "no reset synchronizer flops in the netlist"
+  exit 1
+}
+set_false_path -from $reset_flops
 
 report_checks -path_delay max -format full_clock_expanded -digits 1
 puts "worst_setup_slack [sta::format_time [sta::worst_slack_cmd max] 1]"

@@ -1,7 +1,6 @@
 `timescale 1ns / 1ps
 
-// Drives the top ports of a synthesized pnr build from the specification alone, so that it
-// runs in Icarus on the gate-level netlist with the cell and macro models.
+// A plain testbench on the top ports, because Icarus runs none of the class-based benches
 module tb_gate;
 
   localparam int unsigned NUM_MEMBERS = 16;
@@ -166,13 +165,26 @@ module tb_gate;
   always @(negedge clk) begin
     if (checking) begin
       if ((^{wake, irq, phy_tx_valid}) === 1'bx)
-        error($sformatf("wake 0x%h, irq %b or PHY transmit valid %b unknown", wake, irq, phy_tx_valid));
+        error($sformatf(
+              "wake 0x%h, irq %b or PHY transmit valid %b unknown", wake, irq, phy_tx_valid));
       if ((^{s_axi_awready, s_axi_wready, s_axi_bvalid, s_axi_arready, s_axi_rvalid}) === 1'bx)
-        error($sformatf("AXI4 AW ready %b, W ready %b, B valid %b, AR ready %b or R valid %b unknown",
-                        s_axi_awready, s_axi_wready, s_axi_bvalid, s_axi_arready, s_axi_rvalid));
+        error($sformatf(
+              "AXI4 AW ready %b, W ready %b, B valid %b, AR ready %b or R valid %b unknown",
+              s_axi_awready,
+              s_axi_wready,
+              s_axi_bvalid,
+              s_axi_arready,
+              s_axi_rvalid
+              ));
       if ((^{cfg_awready, cfg_wready, cfg_bvalid, cfg_arready, cfg_rvalid}) === 1'bx)
-        error($sformatf("AXI4-Lite AW ready %b, W ready %b, B valid %b, AR ready %b or R valid %b unknown",
-                        cfg_awready, cfg_wready, cfg_bvalid, cfg_arready, cfg_rvalid));
+        error($sformatf(
+              "AXI4-Lite AW ready %b, W ready %b, B valid %b, AR ready %b or R valid %b unknown",
+              cfg_awready,
+              cfg_wready,
+              cfg_bvalid,
+              cfg_arready,
+              cfg_rvalid
+              ));
       if (s_axi_bvalid && (^{s_axi_bid, s_axi_bresp}) === 1'bx) error("AXI4 B payload unknown");
       if (s_axi_rvalid && (^{s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}) === 1'bx)
         error("AXI4 R payload unknown");
@@ -208,7 +220,9 @@ module tb_gate;
   task automatic wait_for(input handshake_e handshake, input string what);
     int cycles;
     cycles = 0;
-    while (ready(handshake) !== 1'b1) begin
+    while (ready(
+        handshake
+    ) !== 1'b1) begin
       @(negedge clk);
       if (++cycles == TIMEOUT_CYCLES) begin
         error({"timed out waiting for ", what});
@@ -218,7 +232,8 @@ module tb_gate;
   endtask
 
   // configuration slave
-  task automatic lite_write(input logic [11:0] address, input logic [31:0] data, output logic [1:0] resp);
+  task automatic lite_write(input logic [11:0] address, input logic [31:0] data,
+                            output logic [1:0] resp);
     bit address_done;
     bit data_done;
     bit address_taken;
@@ -256,7 +271,8 @@ module tb_gate;
     cfg_bready = 1'b0;
   endtask
 
-  task automatic lite_read(input logic [11:0] address, output logic [31:0] data, output logic [1:0] resp);
+  task automatic lite_read(input logic [11:0] address, output logic [31:0] data,
+                           output logic [1:0] resp);
     @(negedge clk);
     cfg_arvalid = 1'b1;
     cfg_araddr  = address;
@@ -274,7 +290,8 @@ module tb_gate;
   task automatic write_register(input logic [11:0] address, input logic [31:0] data);
     logic [1:0] resp;
     lite_write(address, data, resp);
-    if (resp !== 2'b00) error($sformatf("write of 0x%08h to 0x%03h answered %0d", data, address, resp));
+    if (resp !== 2'b00)
+      error($sformatf("write of 0x%08h to 0x%03h answered %0d", data, address, resp));
   endtask
 
   task automatic check_register(input logic [11:0] address, input logic [31:0] mask,
@@ -283,8 +300,14 @@ module tb_gate;
     logic [ 1:0] resp;
     lite_read(address, data, resp);
     if (resp !== 2'b00 || (data & mask) !== expected)
-      error($sformatf("register 0x%03h read 0x%08h resp %0d, expected 0x%08h under mask 0x%08h",
-                      address, data, resp, expected, mask));
+      error($sformatf(
+            "register 0x%03h read 0x%08h resp %0d, expected 0x%08h under mask 0x%08h",
+            address,
+            data,
+            resp,
+            expected,
+            mask
+            ));
   endtask
 
   // group set-up: member_mask, child_mask 0, root, operator, tenant 0, no timeout
@@ -338,13 +361,19 @@ module tb_gate;
     s_axi_bready = 1'b1;
     wait_for(AXI_B, "arrival B");
     if (s_axi_bresp !== 2'b00 || s_axi_bid !== 4'(member))
-      error($sformatf("arrival of member %0d at group %0d answered resp %0d id %0d", member, group,
-                      s_axi_bresp, s_axi_bid));
+      error($sformatf(
+            "arrival of member %0d at group %0d answered resp %0d id %0d",
+            member,
+            group,
+            s_axi_bresp,
+            s_axi_bid
+            ));
     @(negedge clk);
     s_axi_bready = 1'b0;
   endtask
 
-  task automatic member_read(input logic [15:0] address, input int member, output logic [63:0] data);
+  task automatic member_read(input logic [15:0] address, input int member,
+                             output logic [63:0] data);
     @(negedge clk);
     s_axi_arvalid = 1'b1;
     s_axi_arid    = 4'(member);
@@ -357,8 +386,14 @@ module tb_gate;
     wait_for(AXI_R, "member read R");
     data = s_axi_rdata;
     if (s_axi_rresp !== 2'b00 || s_axi_rlast !== 1'b1 || s_axi_rid !== 4'(member))
-      error($sformatf("read 0x%04h of member %0d answered resp %0d last %b id %0d", address, member,
-                      s_axi_rresp, s_axi_rlast, s_axi_rid));
+      error($sformatf(
+            "read 0x%04h of member %0d answered resp %0d last %b id %0d",
+            address,
+            member,
+            s_axi_rresp,
+            s_axi_rlast,
+            s_axi_rid
+            ));
     @(negedge clk);
     s_axi_rready = 1'b0;
   endtask
@@ -367,7 +402,8 @@ module tb_gate;
     logic [63:0] data;
     member_read(RESULT, member, data);
     if (data !== expected)
-      error($sformatf("result of member %0d read 0x%016h, expected 0x%016h", member, data, expected));
+      error($sformatf("result of member %0d read 0x%016h, expected 0x%016h", member, data, expected
+            ));
     else $display("gate: result of member %0d is 0x%016h as expected", member, data);
   endtask
 
@@ -392,8 +428,8 @@ module tb_gate;
     // operands from a fixed seed, and the reductions worked out here
     for (int member = 0; member < 6; member++) operand[member] = {$random(seed), $random(seed)};
     operand[4][63] = 1'b1;
-    expected_sum = operand[0] + operand[1] + operand[2];
-    expected_min = operand[3];
+    expected_sum   = operand[0] + operand[1] + operand[2];
+    expected_min   = operand[3];
     for (int member = 4; member < 6; member++) begin
       if ($signed(operand[member]) < $signed(expected_min)) expected_min = operand[member];
     end
@@ -407,7 +443,7 @@ module tb_gate;
     check_register(REG_BUILD, 32'hFFFF_FFFF, BUILD_PNR);
     begin : init_sweep
       logic [31:0] data;
-      logic [ 1:0] resp;
+      logic [1:0] resp;
       int polls;
       polls = 0;
       do begin
@@ -430,18 +466,22 @@ module tb_gate;
     if (wake !== '0) error($sformatf("wake lines 0x%04h before any release", wake));
     arrive_and_wait(GROUP_SUM, 2, operand[2]);
     repeat (20) @(negedge clk);
-    if (wake !== 16'h0007) error($sformatf("wake lines 0x%04h after the sum release, expected 0x0007", wake));
+    if (wake !== 16'h0007)
+      error($sformatf("wake lines 0x%04h after the sum release, expected 0x0007", wake));
 
     check_result(1, expected_sum);
-    if (wake !== 16'h0005) error($sformatf("wake lines 0x%04h after member 1 read, expected 0x0005", wake));
+    if (wake !== 16'h0005)
+      error($sformatf("wake lines 0x%04h after member 1 read, expected 0x0005", wake));
     member_read(STATUS, 0, status);
     if (status[15:12] !== 4'd1 || status[16] !== 1'b0 || status[7:0] !== 8'(GROUP_SUM))
       error($sformatf("status of member 0 is 0x%016h", status));
-    if (wake !== 16'h0004) error($sformatf("wake lines 0x%04h after member 0 status read, expected 0x0004", wake));
+    if (wake !== 16'h0004)
+      error($sformatf("wake lines 0x%04h after member 0 status read, expected 0x0004", wake));
 
     arrive_and_wait(GROUP_MIN, 5, operand[5]);
     repeat (20) @(negedge clk);
-    if (wake !== 16'h003C) error($sformatf("wake lines 0x%04h after the minimum release, expected 0x003C", wake));
+    if (wake !== 16'h003C)
+      error($sformatf("wake lines 0x%04h after the minimum release, expected 0x003C", wake));
     check_result(0, expected_sum);
     check_result(2, expected_sum);
     check_result(3, expected_min);
