@@ -74,3 +74,7 @@ export PLACE_DENSITY = 0.55
 # would take several percent of the core of the pnr build.
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(DDB_ROOT)/syn/macro_place.tcl
+
+# the flow's final report gives slack over all corners only, so a hook adds each corner's
+# worst slack and the count of unrouted nets (6_corners.rpt) for make pnr
+export POST_FINAL_REPORT_TCL = $(DDB_ROOT)/syn/final_corners.tcl

@@ -16,43 +16,41 @@ proc output_delays { ports max min } {
 }
 
 # A unit laid out alone (DDB_TOP) has only internal signals at its ports, which are given a
-# fifth of the cycle on each side as in the hub before they reach the unit.
+# fifth of the cycle on each side, as before they reach the unit in the hub.
 if { [llength [get_ports -quiet s_axi_awvalid_i]] == 0 } {
   set unit_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
   input_delays $unit_inputs [expr {0.2 * $clock_period}] 40
   output_delays [all_outputs] [expr {0.2 * $clock_period}] -20
-  set_false_path -from [get_ports rst_ni]
-  return
-}
+} else {
+  # AXI4 arrival slave, registered in the interconnect's register slice beside the hub
+  input_delays [get_ports -filter "direction == input" s_axi_*] 600 40
+  output_delays [get_ports -filter "direction == output" s_axi_*] 600 -20
 
-# AXI4 arrival slave, registered in the interconnect's register slice beside the hub
-input_delays [get_ports -filter "direction == input" s_axi_*] 600 40
-output_delays [get_ports -filter "direction == output" s_axi_*] 600 -20
+  # The AXI4-Lite slave is driven by the peripheral bridge, which is placed away from the hub
+  # without a register slice on this side, so its route takes more of the cycle.
+  input_delays [get_ports -filter "direction == input" cfg_*] 1000 40
+  output_delays [get_ports -filter "direction == output" cfg_*] 1000 -20
 
-# The AXI4-Lite slave is driven by the peripheral bridge, which is placed away from the hub
-# without a register slice on this side, so its route takes more of the cycle.
-input_delays [get_ports -filter "direction == input" cfg_*] 1000 40
-output_delays [get_ports -filter "direction == output" cfg_*] 1000 -20
+  # wake lines and interrupt, captured by the cores' wait logic and the interrupt controller
+  # across the chiplet
+  output_delays {wake_o* irq_o} 1200 -20
 
-# wake lines and interrupt, captured by the cores' wait logic and the interrupt controller
-# across the chiplet
-output_delays {wake_o* irq_o} 1200 -20
-
-# PHY transmit and receive of each port, registered in that port's die-to-die adapter at the
-# die edge. The beats are 32-bit slices of the packed port arrays.
-foreach port {0 1 2 3 4 5} {
-  set transmit [list "phy_tx_valid_o\[$port\]"]
-  set receive [list "phy_rx_valid_i\[$port\]"]
-  for {set bit [expr {32 * $port}]} {$bit < 32 * ($port + 1)} {incr bit} {
-    lappend transmit "phy_tx_data_o\[$bit\]"
-    lappend receive "phy_rx_data_i\[$bit\]"
+  # PHY transmit and receive of each port, registered in that port's die-to-die adapter at the
+  # die edge. The beats are 32-bit slices of the packed port arrays.
+  foreach port {0 1 2 3 4 5} {
+    set transmit [list "phy_tx_valid_o\[$port\]"]
+    set receive [list "phy_rx_valid_i\[$port\]"]
+    for {set bit [expr {32 * $port}]} {$bit < 32 * ($port + 1)} {incr bit} {
+      lappend transmit "phy_tx_data_o\[$bit\]"
+      lappend receive "phy_rx_data_i\[$bit\]"
+    }
+    output_delays $transmit 700 -20
+    input_delays $receive 700 40
   }
-  output_delays $transmit 700 -20
-  input_delays $receive 700 40
-}
 
-# link-up and PHY-ready, from the adapters' state flops
-input_delays {phy_link_up_i* phy_tx_ready_i*} 700 40
+  # link-up and PHY-ready, from the adapters' state flops
+  input_delays {phy_link_up_i* phy_tx_ready_i*} 700 40
+}
 
 # Reset is asserted asynchronously and released through ddb_reset_sync, whose last flop
 # drives the hub's reset, so the port itself carries no timed path.

@@ -41,21 +41,27 @@ def main():
     utilization = metric(final, "finish__design__instance__utilization", final_path)
     print(f"standard cells {cells}, area {area:.1f} um2, utilization {100 * utilization:.1f} %")
 
+    corners = read(f"{reports}/6_corners.rpt")
     failed = []
     for corner in CORNERS:
         slacks = []
         for check in ("setup", "hold"):
-            slack = metric(final, f"finish__timing__{check}__ws__corner:{corner}", final_path)
-            slacks.append(f"{check} {slack:+.1f} ps")
-            if slack < 0:
+            found = re.search(rf"^{corner} {check} worst slack (-?[\d.]+) ps$", corners, re.M)
+            if not found:
+                fail(f"no {check} slack at corner {corner} in 6_corners.rpt")
+            slacks.append(f"{check} {float(found.group(1)):+.1f} ps")
+            if float(found.group(1)) < 0:
                 failed.append(f"{check} at {corner}")
         print(f"{corner} worst slack: {', '.join(slacks)}")
 
-    unrouted = metric(route, "detailedroute__route__net__unrouted", route_path)
+    unrouted = re.search(r"^unrouted nets (\d+)$", corners, re.M)
+    if not unrouted:
+        fail("no unrouted net count in 6_corners.rpt")
+    unrouted = int(unrouted.group(1))
     violations = metric(route, "detailedroute__route__drc_errors", route_path)
     listed = len(re.findall(r"violation type", drc))
     if listed != violations:
-        fail(f"the router reports {violations} violations and lists {listed}")
+        fail(f"the router counts {violations} violations and its report lists {listed}")
     print(f"unrouted nets {unrouted}, router violations {violations}")
     if unrouted:
         failed.append("unrouted nets")

@@ -103,7 +103,7 @@ The worst path runs from the engine's command response register (u_engine.cmd_re
 | --- | --- | --- | --- | --- |
 | ddb_csr | 4,786 | routed, no router violation | +1,468.8 ps, +17.4 ps | +1,965.3 ps, +31.2 ps |
 | ddb_timeout | 663 | routed, no router violation | +1,707.3 ps, +15.3 ps | +1,756.9 ps, +33.5 ps |
-| ddb_failover | 41 | routed, no router violation | +2,186.8 ps, +28.9 ps | +2,303.6 ps, +43.3 ps |
+| ddb_failover | 60 with tap and tie cells, run again with this release's constraints | routed, no router violation, no unrouted net | +2,186.5 ps, +18.7 ps | +2,303.6 ps, +26.9 ps |
 | ddb_result_table, pnr and full size | 7,695 and 1,123 | clock-tree synthesis, every check passed (earlier release) | | |
 | ddb_arrival_port | 6,528 after synthesis | detailed routing stopped after 100 minutes with 193 violations left, when the machine ran out of memory | | |
 | ddb_release_fanout | | clock-tree synthesis stopped: repair reached its buffer limit on the small die | | |
