@@ -97,7 +97,7 @@ The worst path runs from the engine's command response register (u_engine.cmd_re
 | Timeout, failover and reconfiguration | 2,068 | 2,100 |
 | Top level | 463 | 500 |
 
-`make pnr` lays out the whole pnr build from its flat netlist, which has 65,031 standard cells after synthesis, with the group table macro (fakeram7_64x256) placed at the lower left corner of the core inside a 2 um halo. It has not yet been run to the end in this form. The whole hub was taken to clock-tree synthesis in an earlier release, on the design before the training-session and quiesce changes (the two CTS lines above, 292 integrated clock gates, the clock tree built through every gated row clock). The unit runs below were made with `DDB_TOP` at the start of this release's work, with the earlier constraints, which gave every port a fifth of the cycle. The RTL of the routed units has not changed since, except that the command event of ddb_csr gained the one-bit early field, and ddb_release_fanout has changed. The other units have not been laid out alone.
+`make pnr` lays out the whole pnr build from its flat netlist, which has 65,031 standard cells after synthesis, with the group table macro (fakeram7_64x256) placed at the lower left corner of the core inside a 2 um halo. It has not yet been run to the end in this form. The hand placement of the table was checked through the floorplan stage on ddb_group_engine alone. The whole hub was taken to clock-tree synthesis in an earlier release, on the design before the training-session and quiesce changes (the two CTS lines above, 292 integrated clock gates, the clock tree built through every gated row clock). The unit runs below were made with `DDB_TOP` at the start of this release's work, with the earlier constraints, which gave every port a fifth of the cycle. The RTL of the routed units has not changed since, except that the command event of ddb_csr gained the one-bit early field, and ddb_release_fanout has changed. The other units have not been laid out alone.
 
 | Unit | Standard cells | Result | Slow corner setup, hold | Fast corner setup, hold |
 | --- | --- | --- | --- | --- |
