@@ -46,8 +46,6 @@ def modules(stat):
     if not sections:
         fail("no module sections in the cell report")
     for module, block in sections:
-        if module == "design":
-            continue
         local = re.search(rf"^\s+(\d+)\s+(?:{NUMBER}\s+)?cells$", block, re.M)
         if not local:
             fail(f"no cell count for {module}")
@@ -59,7 +57,9 @@ def modules(stat):
 def units(stat):
     """Counts each module in the first unit whose instance it is in, and in every indented part."""
     lines = {}
-    for path, count, _ in modules(stat):
+    macros = 0
+    for path, count, found in modules(stat):
+        macros += sum(found.values())
         counted = False
         for order, (label, budget, pattern) in enumerate(BUDGETS):
             part = label.startswith(" ")
@@ -68,6 +68,9 @@ def units(stat):
                 lines.setdefault((order, label.format(*match.groups())), [0, budget])[0] += count
                 counted = counted or not part
     total = sum(count for (_, label), (count, _) in lines.items() if not label.startswith(" "))
+    design = re.search(rf"^=== design hierarchy ===$.*?^\s+(\d+)\s+(?:{NUMBER}\s+)?ddb_hub$", stat, re.M | re.S)
+    if not design or int(design.group(1)) - macros != total:
+        fail("the units do not add up to the design total of the cell report")
     over = [label.strip() for (_, label), (count, budget) in sorted(lines.items()) if count > budget]
 
     print(f"{'unit, hierarchical run':46s} {'cells':>7s} {'budget':>7s}")
