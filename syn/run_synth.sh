@@ -9,7 +9,7 @@ build=${BUILD:-$root/build}
 synthesize() {
   work=$build/synth-$size-$1
   mkdir -p "$work"
-  flow="make -C $work -f $FLOW_HOME/Makefile DESIGN_CONFIG=$root/syn/config.mk DDB_SIZE=$size WORK_HOME=$work NUM_CORES=${NUM_CORES:-2} SYNTH_HIERARCHICAL=$2"
+  flow="make -C $work -f $FLOW_HOME/Makefile DESIGN_CONFIG=$root/syn/config.mk DDB_SIZE=$size WORK_HOME=$work NUM_CORES=${NUM_CORES:-$(nproc)} SYNTH_HIERARCHICAL=$2"
   $flow synth
   results=$work/results/asap7/ddb_hub/base
   reports=$work/reports/asap7/ddb_hub/base
