@@ -81,8 +81,7 @@ module ddb_arrival_port
     input  logic [      DATA_W-1:0] table_rd_data_i,
     output logic                    res_wr_valid_o,
     input  logic                    res_wr_ready_i,
-    output logic [RESULT_ROW_W-1:0] res_wr_row_o,
-    output logic [      DATA_W-1:0] res_wr_data_o
+    output logic [RESULT_ROW_W-1:0] res_wr_row_o
 );
 
   localparam int unsigned BEAT_SIZE = $clog2(AXI_STRB_W);
@@ -134,6 +133,8 @@ module ddb_arrival_port
     logic                valid;
     logic [AXI_ID_W-1:0] id;
     read_kind_e          kind;
+    logic [MEMBER_W-1:0] member;
+    logic                clear;
     logic                row_valid;
     member_status_t      status;
     logic                last;
@@ -152,12 +153,8 @@ module ddb_arrival_port
 
   // member state
   logic park_valid;
-  logic sample_valid;
-  logic [MEMBER_W-1:0] sample_member;
-  member_state_t sample_state;
-  logic [NUM_MEMBERS-1:0] member_pending;
-  logic [NUM_MEMBERS-1:0] member_counted;
-  logic [NUM_MEMBERS-1:0][GROUP_W-1:0] member_group;
+  logic park_busy;
+  member_view_t read_view;
 
   write_slot_t [ARR_OUTSTANDING-1:0] slots;
   logic [ARR_OUTSTANDING-1:0] done_d;
@@ -229,7 +226,7 @@ module ddb_arrival_port
   assign s_axi_wready_o = live_q && (w_ptr_q != aw_ptr_q) && (32'(queue_count_q) < ARR_WAITING_MAX);
   assign w_fire = s_axi_wvalid_i && s_axi_wready_o;
   assign w_end = w_fire && s_axi_wlast_i;
-  assign w_busy = member_pending[w_slot.member];
+  assign w_busy = park_busy;
   assign w_accept = w_end && w_slot.arrival && (&s_axi_wstrb_i) && !w_busy;
   assign park_valid = w_accept;
 
@@ -438,12 +435,9 @@ module ddb_arrival_port
 
   // a result read takes the member's row and status in the cycle the table grants it
   assign res_rd_valid_o = head_valid && (head_req.kind == READ_RESULT) && read_room;
-  assign res_rd_row_o = sample_state.row;
+  assign res_rd_row_o = read_view.row;
   assign take = head_valid && read_room && ((head_req.kind != READ_RESULT) || res_rd_ready_i);
   assign req_pop = take && head_last;
-
-  assign sample_member = head_req.member;
-  assign sample_valid = take && (head_req.kind != READ_ERROR);
 
   always_comb begin
     req_d = req_q;
@@ -464,23 +458,32 @@ module ddb_arrival_port
   end
 
   // sampled state
+  // A read that shows the member idle clears its wake line one cycle later, from the sample
+  // register, so that the table's grant never reaches the member clock gates. A read of the same
+  // member in that cycle sees the line already cleared.
+  logic clear_ahead;
+
+  assign clear_ahead = sample_q.clear && (sample_q.member == head_req.member);
+
   always_comb begin
     sample_d = '0;
     sample_d.valid = take;
     sample_d.id = head_req.id;
     sample_d.kind = head_req.kind;
+    sample_d.member = head_req.member;
     sample_d.last = head_last;
     if (head_req.kind != READ_ERROR) begin
-      sample_d.row_valid = sample_state.flags.row_valid;
-      sample_d.status.tenant = sample_state.entry.tenant;
-      sample_d.status.wake = sample_state.flags.wake;
-      sample_d.status.waiting = sample_state.entry.waiting;
-      sample_d.status.counted = sample_state.flags.counted;
-      sample_d.status.pending = sample_state.flags.pending;
-      sample_d.status.outcome = sample_state.flags.outcome;
-      sample_d.status.sense = sample_state.episode.sense;
-      sample_d.status.epoch = sample_state.episode.epoch;
-      sample_d.status.group = FLIT_GROUP_W'(sample_state.entry.group);
+      sample_d.clear = take && !read_view.flags.pending;
+      sample_d.row_valid = read_view.flags.row_valid;
+      sample_d.status.tenant = read_view.tenant;
+      sample_d.status.wake = read_view.flags.wake && !clear_ahead;
+      sample_d.status.waiting = read_view.entry.waiting;
+      sample_d.status.counted = read_view.flags.counted;
+      sample_d.status.pending = read_view.flags.pending;
+      sample_d.status.outcome = read_view.flags.outcome;
+      sample_d.status.sense = read_view.episode.sense;
+      sample_d.status.epoch = read_view.episode.epoch;
+      sample_d.status.group = FLIT_GROUP_W'(read_view.entry.group);
     end
   end
 
@@ -565,30 +568,28 @@ module ddb_arrival_port
   assign unused_w_id = ^w_slot.id;
 
   ddb_member_regs u_members (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .park_valid_i   (park_valid),
-      .park_member_i  (w_slot.member),
-      .park_group_i   (w_slot.group),
-      .park_tenant_i  (w_slot.tenant),
-      .park_waiting_i (w_slot.waiting),
-      .dec_valid_i    (dec_valid_i),
-      .dec_i          (dec_i),
-      .rel_valid_i    (rel_valid_i),
-      .rel_ready_o    (rel_ready_o),
-      .rel_i          (rel_i),
-      .rel_members_o  (rel_members_o),
-      .res_wr_valid_o (res_wr_valid_o),
-      .res_wr_ready_i (res_wr_ready_i),
-      .res_wr_row_o   (res_wr_row_o),
-      .res_wr_data_o  (res_wr_data_o),
-      .sample_valid_i (sample_valid),
-      .sample_member_i(sample_member),
-      .sample_state_o (sample_state),
-      .pending_o      (member_pending),
-      .counted_o      (member_counted),
-      .group_o        (member_group),
-      .wake_o         (wake_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .park_valid_i  (park_valid),
+      .park_member_i (w_slot.member),
+      .park_group_i  (w_slot.group),
+      .park_tenant_i (w_slot.tenant),
+      .park_waiting_i(w_slot.waiting),
+      .park_busy_o   (park_busy),
+      .dec_valid_i   (dec_valid_i),
+      .dec_i         (dec_i),
+      .rel_valid_i   (rel_valid_i),
+      .rel_ready_o   (rel_ready_o),
+      .rel_i         (rel_i),
+      .rel_members_o (rel_members_o),
+      .res_wr_valid_o(res_wr_valid_o),
+      .res_wr_ready_i(res_wr_ready_i),
+      .res_wr_row_o  (res_wr_row_o),
+      .read_member_i (head_req.member),
+      .read_view_o   (read_view),
+      .clear_valid_i (sample_q.clear),
+      .clear_member_i(sample_q.member),
+      .wake_o        (wake_o)
   );
 
   // axi handshakes
@@ -634,12 +635,6 @@ module ddb_arrival_port
   `DDB_ASSERT(a_beat_bound, head_valid |-> beat_q <= head_req.len)
 
   for (genvar i = 0; i < ARR_WAITING_MAX; i++) begin : g_queue_check
-    logic [MEMBER_W-1:0] member;
-    assign member = queue_q[i].arrival.member[MEMBER_W-1:0];
-
-    `DDB_ASSERT(a_queued_pending,
-                32'(queue_count_q) > i |-> member_pending[member] && !member_counted[member] &&
-                (member_group[member] == queue_q[i].group))
     `DDB_ASSERT(a_queued_undecided,
                 32'(queue_count_q) > i && dec_valid_i |-> dec_i.tag != queue_q[i].arrival.tag)
 

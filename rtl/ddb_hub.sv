@@ -93,7 +93,6 @@ module ddb_hub
   logic res_wr_valid;
   logic res_wr_ready;
   logic [RESULT_ROW_W-1:0] res_wr_row;
-  logic [DATA_W-1:0] res_wr_data;
   logic [DATA_W-1:0] table_rd_data;
 
   // group commands
@@ -294,8 +293,7 @@ module ddb_hub
       .table_rd_data_i(table_rd_data),
       .res_wr_valid_o (res_wr_valid),
       .res_wr_ready_i (res_wr_ready),
-      .res_wr_row_o   (res_wr_row),
-      .res_wr_data_o  (res_wr_data)
+      .res_wr_row_o   (res_wr_row)
   );
 
   ddb_result_table u_result_table (
@@ -314,7 +312,7 @@ module ddb_hub
       .res_wr_valid_i  (res_wr_valid),
       .res_wr_ready_o  (res_wr_ready),
       .res_wr_row_i    (res_wr_row),
-      .res_wr_data_i   (res_wr_data),
+      .res_wr_data_i   (rel.result),
       .rd_data_o       (table_rd_data)
   );
 

@@ -10,11 +10,12 @@ module ddb_member_regs
     /* verilator lint_on SYNCASYNCNET */
 
     // accepted arrival
-    input logic                park_valid_i,
-    input logic [MEMBER_W-1:0] park_member_i,
-    input logic [ GROUP_W-1:0] park_group_i,
-    input logic [TENANT_W-1:0] park_tenant_i,
-    input logic                park_waiting_i,
+    input  logic                park_valid_i,
+    input  logic [MEMBER_W-1:0] park_member_i,
+    input  logic [ GROUP_W-1:0] park_group_i,
+    input  logic [TENANT_W-1:0] park_tenant_i,
+    input  logic                park_waiting_i,
+    output logic                park_busy_o,
 
     // engine decision
     input logic          dec_valid_i,
@@ -30,20 +31,39 @@ module ddb_member_regs
     output logic                    res_wr_valid_o,
     input  logic                    res_wr_ready_i,
     output logic [RESULT_ROW_W-1:0] res_wr_row_o,
-    output logic [      DATA_W-1:0] res_wr_data_o,
 
-    // state of the member at the head of the read queue
-    input  logic                         sample_valid_i,
-    input  logic          [MEMBER_W-1:0] sample_member_i,
-    output member_state_t                sample_state_o,
+    // member at the head of the read queue
+    input  logic         [MEMBER_W-1:0] read_member_i,
+    output member_view_t                read_view_o,
 
-    output logic [NUM_MEMBERS-1:0]              pending_o,
-    output logic [NUM_MEMBERS-1:0]              counted_o,
-    output logic [NUM_MEMBERS-1:0][GROUP_W-1:0] group_o,
-    output logic [NUM_MEMBERS-1:0]              wake_o
+    // wake clear by the read sampled in the previous cycle
+    input logic                clear_valid_i,
+    input logic [MEMBER_W-1:0] clear_member_i,
+
+    output logic [NUM_MEMBERS-1:0] wake_o
 );
 
-  member_state_t [NUM_MEMBERS-1:0] state;
+  member_flags_t [NUM_MEMBERS-1:0] flags;
+  member_entry_t [NUM_MEMBERS-1:0] entry;
+  member_episode_t [NUM_MEMBERS-1:0] episode;
+  logic [NUM_MEMBERS-1:0][RESULT_ROW_W-1:0] row;
+  member_view_t [NUM_MEMBERS-1:0] views;
+  logic [NUM_MEMBERS-1:0] pending;
+
+  // one-hot member selects, shared by the per-member writes and the read multiplexers
+  logic [NUM_MEMBERS-1:0] park_select;
+  logic [NUM_MEMBERS-1:0] dec_select;
+  logic [NUM_MEMBERS-1:0] read_select;
+  logic [NUM_MEMBERS-1:0] clear_select;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
+      park_select[m]  = park_member_i == MEMBER_W'(m);
+      dec_select[m]   = dec_i.member[MEMBER_W-1:0] == MEMBER_W'(m);
+      read_select[m]  = read_member_i == MEMBER_W'(m);
+      clear_select[m] = clear_member_i == MEMBER_W'(m);
+    end
+  end
 
   logic [MEMBER_W-1:0] dec_member;
   logic dec_count;
@@ -56,16 +76,16 @@ module ddb_member_regs
   assign dec_count = dec_valid_i && dec_i.counted;
   assign rel_released = rel_i.outcome == OUT_RELEASED;
 
-  // the response slot of a decision is the port's business
-  logic unused_dec_tag;
-  assign unused_dec_tag = ^dec_i.tag;
+  // the response slot of a decision is the port's business, and the result goes to the table
+  logic unused_fields;
+  assign unused_fields = ^{dec_i.tag, rel_i.result};
 
   // members of the released or aborted episode
   always_comb begin
     for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      rel_hit[m] = rel_valid_i && state[m].flags.counted &&
-          (state[m].entry.group == rel_i.group) && (state[m].episode.epoch == rel_i.epoch) &&
-          (!rel_i.match_sense || (state[m].episode.sense == rel_i.sense));
+      rel_hit[m] = rel_valid_i && flags[m].counted && (entry[m].group == rel_i.group) &&
+          (episode[m].epoch == rel_i.epoch) &&
+          (!rel_i.match_sense || (episode[m].sense == rel_i.sense));
     end
   end
 
@@ -86,7 +106,6 @@ module ddb_member_regs
   // an abort writes no row, so it never waits for the table
   assign res_wr_valid_o = rel_valid_i && rel_released && (rel_hit != '0);
   assign res_wr_row_o = free_row;
-  assign res_wr_data_o = rel_i.result;
   assign rel_ready_o = !res_wr_valid_o || res_wr_ready_i;
   assign rel_apply = rel_valid_i && rel_ready_o;
   assign alloc = res_wr_valid_o && res_wr_ready_i;
@@ -100,13 +119,22 @@ module ddb_member_regs
   logic [NUM_MEMBERS-1:0] drop_shared;
   logic drop_free;
 
-  assign drop = dec_count && state[dec_member].flags.row_valid;
-  assign drop_row = state[dec_member].row;
+  logic drop_held;
+
+  always_comb begin
+    drop_held = 1'b0;
+    drop_row  = '0;
+    for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
+      drop_held = drop_held | (dec_select[m] & flags[m].row_valid);
+      drop_row  = drop_row | ({RESULT_ROW_W{dec_select[m]}} & row[m]);
+    end
+  end
+
+  assign drop = dec_count && drop_held;
 
   always_comb begin
     for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      drop_shared[m] = state[m].flags.row_valid && (state[m].row == drop_row) &&
-          (dec_member != MEMBER_W'(m));
+      drop_shared[m] = flags[m].row_valid && (row[m] == drop_row) && !dec_select[m];
     end
   end
 
@@ -130,16 +158,16 @@ module ddb_member_regs
     end
   end
 
-  // The gates open during reset so that the gated flops see a clock edge while it is asserted.
-  // Simulation applies an asynchronous reset only on its falling edge, which never happens when
-  // reset starts low, and the gated clock would otherwise stay quiet.
+  // The gates of reset fields open during reset so that their flops see a clock edge while it is
+  // asserted. Simulation applies an asynchronous reset only on its falling edge, which never
+  // happens when reset starts low, and the gated clock would otherwise stay quiet.
   logic reset_open;
   assign reset_open = !rst_ni;
 
   // per-member state
   // A park needs an idle member while decisions and releases need a pending one, so at most one
-  // of them hits a member in any cycle. A raised wake line implies an idle member, so a read
-  // clears it only when the state it samples shows the outcome.
+  // of them hits a member in any cycle. The arrival fields and the row are not reset, because
+  // they are read only while the flags say that they were written.
   for (genvar m = 0; m < NUM_MEMBERS; m++) begin : g_member
     logic park_hit;
     logic dec_hit;
@@ -149,17 +177,17 @@ module ddb_member_regs
     member_flags_t flags_q;
     member_entry_t entry_q;
     member_episode_t episode_q;
+    logic [TENANT_W-1:0] tenant_q;
     logic [RESULT_ROW_W-1:0] row_q;
     logic flags_clk;
     logic entry_clk;
     logic episode_clk;
     logic row_clk;
 
-    assign park_hit = park_valid_i && (park_member_i == MEMBER_W'(m));
-    assign dec_hit = dec_valid_i && (dec_member == MEMBER_W'(m));
+    assign park_hit = park_valid_i && park_select[m];
+    assign dec_hit = dec_valid_i && dec_select[m];
     assign rel_take = rel_apply && rel_hit[m];
-    assign read_clear = sample_valid_i && (sample_member_i == MEMBER_W'(m)) &&
-        !state[m].flags.pending;
+    assign read_clear = clear_valid_i && clear_select[m];
 
     // flags
     always_comb begin
@@ -209,20 +237,17 @@ module ddb_member_regs
       end
     end
 
-    // arrival fields
+    // arrival fields, with the tenant that only the status read uses
     ddb_clock_gate u_entry_gate (
         .clk_i    (clk_i),
-        .en_i     (park_hit || reset_open),
+        .en_i     (park_hit),
         .test_en_i(1'b0),
         .clk_o    (entry_clk)
     );
 
-    always_ff @(posedge entry_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        entry_q <= '0;
-      end else begin
-        entry_q <= '{waiting: park_waiting_i, tenant: park_tenant_i, group: park_group_i};
-      end
+    always_ff @(posedge entry_clk) begin
+      entry_q  <= '{waiting: park_waiting_i, group: park_group_i};
+      tenant_q <= park_tenant_i;
     end
 
     // episode of the counted arrival
@@ -244,51 +269,62 @@ module ddb_member_regs
     // result row
     ddb_clock_gate u_row_gate (
         .clk_i    (clk_i),
-        .en_i     ((rel_take && rel_released) || reset_open),
+        .en_i     (rel_take && rel_released),
         .test_en_i(1'b0),
         .clk_o    (row_clk)
     );
 
-    always_ff @(posedge row_clk or negedge rst_ni) begin
-      if (!rst_ni) begin
-        row_q <= '0;
-      end else begin
-        row_q <= free_row;
-      end
+    always_ff @(posedge row_clk) begin
+      row_q <= free_row;
     end
 
-    assign state[m] = '{flags: flags_q, entry: entry_q, episode: episode_q, row: row_q};
+    assign flags[m] = flags_q;
+    assign entry[m] = entry_q;
+    assign episode[m] = episode_q;
+    assign row[m] = row_q;
+    assign views[m] = '{
+            flags: flags_q,
+            entry: entry_q,
+            episode: episode_q,
+            tenant: tenant_q,
+            row: row_q
+        };
+    assign pending[m] = flags_q.pending;
+    assign wake_o[m] = flags_q.wake;
 
+    `DDB_ASSERT(a_counted_pending, flags_q.counted |-> flags_q.pending)
+    `DDB_ASSERT(a_wake_idle, flags_q.wake |-> !flags_q.pending)
     `DDB_ASSERT(a_counted_no_row, flags_q.counted |-> !flags_q.row_valid)
     `DDB_ASSERT(a_held_not_free, flags_q.row_valid |-> !free_q[row_q])
   end
 
-  // read view and member vectors
-  always_comb begin
-    sample_state_o = '0;
-    for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      if (sample_member_i == MEMBER_W'(m)) begin
-        sample_state_o = state[m];
-      end
-    end
-  end
+  assign park_busy_o = (pending & park_select) != '0;
+
+  // read view
+  // The arrival fields read as 0 until the member's first accepted arrival, which leaves it
+  // pending or with an outcome from then on.
+  member_view_t view;
+  logic view_written;
 
   always_comb begin
+    view = '0;
     for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      pending_o[m] = state[m].flags.pending;
-      counted_o[m] = state[m].flags.counted;
-      group_o[m] = state[m].entry.group;
-      wake_o[m] = state[m].flags.wake;
+      view = view | ({$bits(member_view_t){read_select[m]}} & views[m]);
+    end
+    view_written = view.flags.pending || (view.flags.outcome != OUT_NONE);
+    read_view_o = view;
+    if (!view_written) begin
+      read_view_o.entry  = '0;
+      read_view_o.tenant = '0;
     end
   end
 
   // checks
-  `DDB_ASSERT(a_counted_pending, (counted_o & ~pending_o) == '0)
-  `DDB_ASSERT(a_wake_idle, (wake_o & pending_o) == '0)
-  `DDB_ASSERT(a_park_idle, park_valid_i |-> !pending_o[park_member_i])
+  `DDB_ASSERT(a_park_idle, park_valid_i |-> !pending[park_member_i])
   `DDB_ASSERT(a_dec_range, dec_valid_i |-> (32'(dec_i.member) < NUM_MEMBERS))
-  `DDB_ASSERT(a_dec_queued, dec_valid_i |-> pending_o[dec_member] && !counted_o[dec_member])
-  `DDB_ASSERT(a_dec_group, dec_valid_i && dec_i.counted |-> group_o[dec_member] == dec_i.group)
+  `DDB_ASSERT(a_dec_queued,
+              dec_valid_i |-> flags[dec_member].pending && !flags[dec_member].counted)
+  `DDB_ASSERT(a_dec_group, dec_valid_i && dec_i.counted |-> entry[dec_member].group == dec_i.group)
   `DDB_ASSERT(a_dec_park, dec_valid_i |-> !(park_valid_i && (park_member_i == dec_member)))
   `DDB_ASSERT(a_rel_outcome, rel_valid_i |-> rel_i.outcome != OUT_NONE)
   `DDB_ASSERT(a_rel_dec, !(dec_valid_i && rel_hit[dec_member]))
@@ -305,8 +341,8 @@ module ddb_member_regs
   always_comb begin
     held_rows = '0;
     for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      if (state[m].flags.row_valid) begin
-        held_rows[state[m].row] = 1'b1;
+      if (flags[m].row_valid) begin
+        held_rows[row[m]] = 1'b1;
       end
     end
   end

@@ -529,11 +529,10 @@ package ddb_pkg;
     outcome_e outcome;
   } member_flags_t;
 
-  // written when an arrival is accepted; the tenant is kept for the status word
+  // written when an arrival is accepted, and not reset
   typedef struct packed {
-    logic                waiting;
-    logic [TENANT_W-1:0] tenant;
-    logic [GROUP_W-1:0]  group;
+    logic               waiting;
+    logic [GROUP_W-1:0] group;
   } member_entry_t;
 
   // written when the engine counts the arrival
@@ -542,11 +541,13 @@ package ddb_pkg;
     logic               sense;
   } member_episode_t;
 
+  // one member as a read sees it
   typedef struct packed {
     member_flags_t           flags;
     member_entry_t           entry;
     member_episode_t         episode;
+    logic [TENANT_W-1:0]     tenant;
     logic [RESULT_ROW_W-1:0] row;
-  } member_state_t;
+  } member_view_t;
 
 endpackage

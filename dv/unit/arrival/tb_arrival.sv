@@ -143,9 +143,10 @@ module tb_arrival;
       .table_rd_data_i(table_rd_data),
       .res_wr_valid_o (res_wr_valid),
       .res_wr_ready_i (res_wr_ready),
-      .res_wr_row_o   (res_wr_row),
-      .res_wr_data_o  (res_wr_data)
+      .res_wr_row_o   (res_wr_row)
   );
+
+  assign res_wr_data = rel.result;
 
   ddb_result_table u_table (
       .clk_i           (clk),
@@ -358,6 +359,10 @@ module tb_arrival;
   int unsigned wake_rise_cycle;
   logic ev_valid_prev;
   logic [NUM_MEMBERS-1:0] wake_prev;
+  // a read clears the wake line one cycle after it is sampled
+  bit clear_lag;
+  int clear_lag_member;
+  bit clear_lag_wake;
 
   function automatic void fail(string msg);
     $fatal(1, "cycle %0d: %s", cycle, msg);
@@ -382,6 +387,7 @@ module tb_arrival;
     job_model.delete();
     job_written = 1'b0;
     job_sent = 1'b0;
+    clear_lag = 1'b0;
     writes_open = 0;
     engine_queue.delete();
     last_due = 0;
@@ -507,8 +513,11 @@ module tb_arrival;
 
     // wake lines
     for (int m = 0; m < NUM_MEMBERS; m++) begin
-      if (wake[m] !== member[m].wake) fail($sformatf("wake %0d is %b", m, wake[m]));
+      bit line;
+      line = member[m].wake || (clear_lag && m == clear_lag_member && clear_lag_wake);
+      if (wake[m] !== line) fail($sformatf("wake %0d is %b", m, wake[m]));
     end
+    clear_lag = 1'b0;
 
     // result rows: the port's free mask against the model's own count
     free_before = free_model;
@@ -743,7 +752,12 @@ module tb_arrival;
       b_tail++;
     end
 
-    if (read_clear) member[read_member].wake = 1'b0;
+    if (read_clear) begin
+      clear_lag = 1'b1;
+      clear_lag_member = read_member;
+      clear_lag_wake = member[read_member].wake;
+      member[read_member].wake = 1'b0;
+    end
 
     // engine decision; a counted arrival drops the member's row
     if (dec_valid) begin
@@ -1603,6 +1617,58 @@ module tb_arrival;
     $display("test read_wait done (behind random fold reads at most %0d cycles)", seen_max);
   endtask
 
+  // A release of one waiting and one plain member, with a status read of either member sampled in
+  // the cycle after it. The word must show the outcome, the wait flag and the wake line that the
+  // release set, never pending cleared beside an older outcome.
+  task automatic test_release_status();
+    int members[2];
+    int hits[2];
+    members[0] = mi(40);
+    members[1] = mi(41);
+    hits = '{0, 0};
+    fold_rd_pct = 0;
+    fold_wr_pct = 0;
+    group_epoch[47] = 3'd5;
+    group_sense[47] = 1'b1;
+    for (int target = 0; target < 2; target++) begin
+      for (int offset = -4; offset <= 4; offset++) begin
+        int first;
+        int m;
+        member_status_t word;
+        m = members[target];
+        arrive(members[0], 47, 64'h4700 + 64'(offset), 1'b1);
+        arrive(members[1], 47, 64'h4780 + 64'(offset), 1'b0);
+        wait_idle("release status: arrivals");
+        first = r_log.size();
+        if (offset < 0) begin
+          read(target, ADDR_STATUS, m);
+          step(-offset);
+          push_job(DJ_RELEASE, 47, 5, 1, OUT_RELEASED, 1'b1, '0, 64'h47);
+        end else begin
+          push_job(DJ_RELEASE, 47, 5, 1, OUT_RELEASED, 1'b1, '0, 64'h47);
+          step(offset);
+          read(target, ADDR_STATUS, m);
+        end
+        wait_idle("release status");
+        if (r_log.size() != first + 1) fail("release status: read lost");
+        if (sample_cycle[m] != rel_cycle + 1) continue;
+        hits[target]++;
+        word = member_status_t'(r_log[first].data);
+        if (word.pending || word.counted || word.outcome != OUT_RELEASED ||
+            word.waiting != (target == 0) || word.wake != (target == 0) ||
+            word.group != FLIT_GROUP_W'(47) || word.epoch != 3'd5 || !word.sense)
+          fail($sformatf("release status: member %0d read %h after the release", m, word));
+        read_members(40, 41);
+      end
+    end
+    defaults();
+    if (hits[0] == 0 || hits[1] == 0)
+      fail($sformatf("release status: reads in the cycle after the release %0d and %0d", hits[0],
+                     hits[1]));
+    $display("test release_status done (%0d and %0d reads in the cycle after the release)",
+             hits[0], hits[1]);
+  endtask
+
   task automatic test_reset();
     engine_on = 1'b0;
     for (int m = 10; m < 14; m++) arrive(m, 61, 64'(m), 1'b1, m);
@@ -1693,6 +1759,7 @@ module tb_arrival;
     test_read_events();
     test_read_race();
     test_read_wait();
+    test_release_status();
     test_reset();
     $display("fold reads %0d, result reads refused %0d times, release writes %0d times",
              fold_reads, result_read_refusals, release_write_refusals);
