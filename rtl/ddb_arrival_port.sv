@@ -480,7 +480,7 @@ module ddb_arrival_port
       sample_d.status.waiting = read_view.entry.waiting;
       sample_d.status.counted = read_view.flags.counted;
       sample_d.status.pending = read_view.flags.pending;
-      sample_d.status.outcome = read_view.flags.outcome;
+      sample_d.status.outcome = read_view.outcome;
       sample_d.status.sense = read_view.episode.sense;
       sample_d.status.epoch = read_view.episode.epoch;
       sample_d.status.group = FLIT_GROUP_W'(read_view.entry.group);

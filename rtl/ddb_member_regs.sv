@@ -71,10 +71,17 @@ module ddb_member_regs
   logic [NUM_MEMBERS-1:0] rel_hit;
   logic rel_apply;
   logic alloc;
+  logic dec_refuse;
+  outcome_e outcome_in;
 
   assign dec_member = dec_i.member[MEMBER_W-1:0];
   assign dec_count = dec_valid_i && dec_i.counted;
   assign rel_released = rel_i.outcome == OUT_RELEASED;
+
+  // The engine's refusals and the releases share one outcome bus, so a release waits for a cycle
+  // without a refusal.
+  assign dec_refuse = dec_valid_i && !dec_i.counted;
+  assign outcome_in = dec_refuse ? dec_i.outcome : rel_i.outcome;
 
   // the response slot of a decision is the port's business, and the result goes to the table
   logic unused_fields;
@@ -104,9 +111,9 @@ module ddb_member_regs
   end
 
   // an abort writes no row, so it never waits for the table
-  assign res_wr_valid_o = rel_valid_i && rel_released && (rel_hit != '0);
+  assign res_wr_valid_o = rel_valid_i && rel_released && (rel_hit != '0) && !dec_refuse;
   assign res_wr_row_o = free_row;
-  assign rel_ready_o = !res_wr_valid_o || res_wr_ready_i;
+  assign rel_ready_o = !dec_refuse && (!res_wr_valid_o || res_wr_ready_i);
   assign rel_apply = rel_valid_i && rel_ready_o;
   assign alloc = res_wr_valid_o && res_wr_ready_i;
   assign rel_members_o = rel_apply ? rel_hit : '0;
@@ -175,11 +182,13 @@ module ddb_member_regs
     logic read_clear;
     member_flags_t flags_d;
     member_flags_t flags_q;
+    outcome_e outcome_q;
     member_entry_t entry_q;
     member_episode_t episode_q;
     logic [TENANT_W-1:0] tenant_q;
     logic [RESULT_ROW_W-1:0] row_q;
     logic flags_clk;
+    logic outcome_clk;
     logic entry_clk;
     logic episode_clk;
     logic row_clk;
@@ -200,7 +209,6 @@ module ddb_member_regs
         flags_d.pending = 1'b1;
         flags_d.counted = 1'b0;
         flags_d.wake = 1'b0;
-        flags_d.outcome = OUT_NONE;
       end
 
       if (dec_hit) begin
@@ -209,14 +217,12 @@ module ddb_member_regs
           flags_d.row_valid = 1'b0;
         end else begin
           flags_d.pending = 1'b0;
-          flags_d.outcome = dec_i.outcome;
         end
       end
 
       if (rel_take) begin
         flags_d.pending = 1'b0;
         flags_d.counted = 1'b0;
-        flags_d.outcome = rel_i.outcome;
         flags_d.wake = entry_q.waiting;
         flags_d.row_valid = rel_released;
       end
@@ -234,6 +240,22 @@ module ddb_member_regs
         flags_q <= '0;
       end else begin
         flags_q <= flags_d;
+      end
+    end
+
+    // outcome of the last decided arrival, which reads as OUT_NONE while the member is pending
+    ddb_clock_gate u_outcome_gate (
+        .clk_i    (clk_i),
+        .en_i     ((dec_hit && !dec_i.counted) || rel_take || reset_open),
+        .test_en_i(1'b0),
+        .clk_o    (outcome_clk)
+    );
+
+    always_ff @(posedge outcome_clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        outcome_q <= OUT_NONE;
+      end else begin
+        outcome_q <= outcome_in;
       end
     end
 
@@ -284,6 +306,7 @@ module ddb_member_regs
     assign row[m] = row_q;
     assign views[m] = '{
             flags: flags_q,
+            outcome: outcome_q,
             entry: entry_q,
             episode: episode_q,
             tenant: tenant_q,
@@ -302,7 +325,8 @@ module ddb_member_regs
 
   // read view
   // The arrival fields read as 0 until the member's first accepted arrival, which leaves it
-  // pending or with an outcome from then on.
+  // pending or with an outcome from then on. An outcome is kept while the next arrival is
+  // pending, and reads as OUT_NONE until that arrival is decided.
   member_view_t view;
   logic view_written;
 
@@ -311,8 +335,11 @@ module ddb_member_regs
     for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
       view = view | ({$bits(member_view_t){read_select[m]}} & views[m]);
     end
-    view_written = view.flags.pending || (view.flags.outcome != OUT_NONE);
+    view_written = view.flags.pending || (view.outcome != OUT_NONE);
     read_view_o = view;
+    if (view.flags.pending) begin
+      read_view_o.outcome = OUT_NONE;
+    end
     if (!view_written) begin
       read_view_o.entry  = '0;
       read_view_o.tenant = '0;

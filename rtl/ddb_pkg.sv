@@ -522,11 +522,10 @@ package ddb_pkg;
   localparam int unsigned RESULT_ROW_W = MEMBER_W;
 
   typedef struct packed {
-    logic     pending;
-    logic     counted;
-    logic     wake;
-    logic     row_valid;
-    outcome_e outcome;
+    logic pending;
+    logic counted;
+    logic wake;
+    logic row_valid;
   } member_flags_t;
 
   // written when an arrival is accepted, and not reset
@@ -544,6 +543,7 @@ package ddb_pkg;
   // one member as a read sees it
   typedef struct packed {
     member_flags_t           flags;
+    outcome_e                outcome;
     member_entry_t           entry;
     member_episode_t         episode;
     logic [TENANT_W-1:0]     tenant;

@@ -91,6 +91,7 @@ module tb_arrival;
   int unsigned                        fold_reads;
   int unsigned                        result_read_refusals;
   int unsigned                        release_write_refusals;
+  int unsigned                        release_refusal_waits;
 
   ddb_arrival_port u_port (
       .clk_i          (clk),
@@ -486,6 +487,7 @@ module tb_arrival;
     int read_member;
     bit take;
     bit res_grant;
+    bit dec_refuse;
 
     hs_aw = awvalid && awready;
     hs_w  = wvalid && wready;
@@ -571,12 +573,15 @@ module tb_arrival;
       rel_model.result = head.result;
       for (int m = 0; m < NUM_MEMBERS; m++) rel_hits[m] = rel_matches(m, rel_model);
     end
-    exp_write = exp_rel && rel_model.outcome == OUT_RELEASED && rel_hits != '0;
+    // a refusal and a release share the outcome bus, so the release waits
+    dec_refuse = dec_valid && !dec.counted;
+    if (exp_rel && dec_refuse) release_refusal_waits++;
+    exp_write = exp_rel && rel_model.outcome == OUT_RELEASED && rel_hits != '0 && !dec_refuse;
     if (rel_valid !== exp_rel) fail($sformatf("rel_valid %b expected %b", rel_valid, exp_rel));
     if (exp_rel && rel !== rel_model) fail("member release mismatch");
     if (res_wr_valid !== exp_write)
       fail($sformatf("release write %b expected %b", res_wr_valid, exp_write));
-    if (rel_ready !== (!exp_write || res_wr_ready)) fail("rel_ready mismatch");
+    if (rel_ready !== (!dec_refuse && (!exp_write || res_wr_ready))) fail("rel_ready mismatch");
     if (exp_rel && !rel_valid_prev) rel_valid_cycle = cycle;
     rel_valid_prev = exp_rel;
     rel_fire = exp_rel && rel_ready;
@@ -1669,6 +1674,39 @@ module tb_arrival;
              hits[0], hits[1]);
   endtask
 
+  // a release meets a refusal of another member, which takes the outcome bus first
+  task automatic test_release_refusal();
+    int a;
+    int c;
+    int unsigned waits;
+    a = mi(42);
+    c = mi(43);
+    waits = release_refusal_waits;
+    group_epoch[48] = 3'd2;
+    group_sense[48] = 1'b0;
+    group_refuse[49] = OUT_REF_TENANT;
+    for (int offset = -4; offset <= 4; offset++) begin
+      arrive(a, 48, 64'h4800 + 64'(offset), 1'b1);
+      wait_idle("release refusal: arrival");
+      if (offset < 0) begin
+        arrive(c, 49, 64'h4900);
+        step(-offset);
+        push_job(DJ_RELEASE, 48, 2, 1'b0, OUT_RELEASED, 1'b1, '0, 64'h48 + 64'(offset));
+      end else begin
+        push_job(DJ_RELEASE, 48, 2, 1'b0, OUT_RELEASED, 1'b1, '0, 64'h48 + 64'(offset));
+        step(offset);
+        arrive(c, 49, 64'h4900);
+      end
+      wait_idle("release refusal");
+      if (member[a].outcome != OUT_RELEASED || member[c].outcome != OUT_REF_TENANT)
+        fail("release refusal: outcomes");
+      read_members(42, 43);
+    end
+    group_refuse[49] = OUT_NONE;
+    if (release_refusal_waits == waits) fail("release refusal: the two never met");
+    $display("test release_refusal done (%0d releases waited)", release_refusal_waits - waits);
+  endtask
+
   task automatic test_reset();
     engine_on = 1'b0;
     for (int m = 10; m < 14; m++) arrive(m, 61, 64'(m), 1'b1, m);
@@ -1760,9 +1798,11 @@ module tb_arrival;
     test_read_race();
     test_read_wait();
     test_release_status();
+    test_release_refusal();
     test_reset();
-    $display("fold reads %0d, result reads refused %0d times, release writes %0d times",
-             fold_reads, result_read_refusals, release_write_refusals);
+    $display(
+        "fold reads %0d, result reads refused %0d times, release writes %0d times, releases behind a refusal %0d times",
+        fold_reads, result_read_refusals, release_write_refusals, release_refusal_waits);
     $display("longest read from AR to R valid %0d cycles, longest release wait %0d cycles",
              read_latency_max, rel_wait_max);
     if (result_read_refusals == 0) fail("no result read ever waited for a fold read");
