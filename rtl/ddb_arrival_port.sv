@@ -409,7 +409,10 @@ module ddb_arrival_port
   logic head_valid;
   logic head_last;
   logic take;
-  logic req_pop;
+  logic take_local;
+  logic granted_pop;
+  logic local_pop;
+  logic [REQ_COUNT_W-1:0] req_pops;
 
   read_sample_t sample_d;
   read_sample_t sample_q;
@@ -426,8 +429,12 @@ module ddb_arrival_port
   assign s_axi_arready_o = live_q && (32'(req_count_q) < REQ_DEPTH);
   assign ar_fire = s_axi_arvalid_i && s_axi_arready_o;
 
-  assign head_req = req_q[0];
-  assign head_valid = req_count_q != '0;
+  // A result read leaves the request queue in the cycle after its grant, from the sample
+  // register, so the table's grant reaches only the sample register. The request behind it is
+  // the head in that cycle.
+  assign granted_pop = sample_q.valid && (sample_q.kind == READ_RESULT);
+  assign head_req = granted_pop ? req_q[1] : req_q[0];
+  assign head_valid = 32'(req_count_q) > 32'(granted_pop);
   assign head_last = (head_req.kind != READ_ERROR) || (beat_q == head_req.len);
 
   // Room is counted from registers only, so no R handshake reaches the table arbitration.
@@ -436,18 +443,20 @@ module ddb_arrival_port
   // a result read takes the member's row and status in the cycle the table grants it
   assign res_rd_valid_o = head_valid && (head_req.kind == READ_RESULT) && read_room;
   assign res_rd_row_o = read_view.row;
-  assign take = head_valid && read_room && ((head_req.kind != READ_RESULT) || res_rd_ready_i);
-  assign req_pop = take && head_last;
+  assign take_local = head_valid && read_room && (head_req.kind != READ_RESULT);
+  assign take = take_local || (res_rd_valid_o && res_rd_ready_i);
+  assign local_pop = take_local && head_last;
+  assign req_pops = REQ_COUNT_W'(granted_pop) + REQ_COUNT_W'(local_pop);
 
   always_comb begin
     req_d = req_q;
-    if (req_pop) begin
-      for (int unsigned i = 0; i + 1 < REQ_DEPTH; i++) begin
-        req_d[i] = req_q[i+1];
+    for (int unsigned i = 0; i < REQ_DEPTH; i++) begin
+      if (32'(i) + 32'(req_pops) < REQ_DEPTH) begin
+        req_d[i] = req_q[32'(i)+32'(req_pops)];
       end
     end
 
-    req_level = req_count_q - REQ_COUNT_W'(req_pop);
+    req_level = req_count_q - req_pops;
     for (int unsigned i = 0; i < REQ_DEPTH; i++) begin
       if (ar_fire && (req_level == REQ_COUNT_W'(i))) begin
         req_d[i] = ar_req;
@@ -495,9 +504,9 @@ module ddb_arrival_port
     end else begin
       req_count_q <= req_count_d;
       sample_q <= sample_d;
-      if (req_pop) begin
+      if (local_pop) begin
         beat_q <= '0;
-      end else if (take) begin
+      end else if (take_local) begin
         beat_q <= beat_q + 1'b1;
       end
     end
@@ -633,6 +642,7 @@ module ddb_arrival_port
   `DDB_ASSERT(a_push_room, read_push |-> (32'(read_count_q) < READ_DEPTH) || read_pop)
   `DDB_ASSERT(a_res_read_held, res_rd_valid_o && !res_rd_ready_i |=> res_rd_valid_o)
   `DDB_ASSERT(a_beat_bound, head_valid |-> beat_q <= head_req.len)
+  `DDB_ASSERT(a_granted_queued, granted_pop |-> req_count_q != '0)
 
   for (genvar i = 0; i < ARR_WAITING_MAX; i++) begin : g_queue_check
     `DDB_ASSERT(a_queued_undecided,
