@@ -71,17 +71,10 @@ module ddb_member_regs
   logic [NUM_MEMBERS-1:0] rel_hit;
   logic rel_apply;
   logic alloc;
-  logic dec_refuse;
-  outcome_e outcome_in;
 
   assign dec_member = dec_i.member[MEMBER_W-1:0];
   assign dec_count = dec_valid_i && dec_i.counted;
   assign rel_released = rel_i.outcome == OUT_RELEASED;
-
-  // The engine's refusals and the releases share one outcome bus, so a release waits for a cycle
-  // without a refusal.
-  assign dec_refuse = dec_valid_i && !dec_i.counted;
-  assign outcome_in = dec_refuse ? dec_i.outcome : rel_i.outcome;
 
   // the response slot of a decision is the port's business, and the result goes to the table
   logic unused_fields;
@@ -111,9 +104,9 @@ module ddb_member_regs
   end
 
   // an abort writes no row, so it never waits for the table
-  assign res_wr_valid_o = rel_valid_i && rel_released && (rel_hit != '0) && !dec_refuse;
+  assign res_wr_valid_o = rel_valid_i && rel_released && (rel_hit != '0);
   assign res_wr_row_o = free_row;
-  assign rel_ready_o = !dec_refuse && (!res_wr_valid_o || res_wr_ready_i);
+  assign rel_ready_o = !res_wr_valid_o || res_wr_ready_i;
   assign rel_apply = rel_valid_i && rel_ready_o;
   assign alloc = res_wr_valid_o && res_wr_ready_i;
   assign rel_members_o = rel_apply ? rel_hit : '0;
@@ -178,6 +171,7 @@ module ddb_member_regs
   for (genvar m = 0; m < NUM_MEMBERS; m++) begin : g_member
     logic park_hit;
     logic dec_hit;
+    logic dec_refuse;
     logic rel_take;
     logic read_clear;
     member_flags_t flags_d;
@@ -195,6 +189,7 @@ module ddb_member_regs
 
     assign park_hit = park_valid_i && park_select[m];
     assign dec_hit = dec_valid_i && dec_select[m];
+    assign dec_refuse = dec_hit && !dec_i.counted;
     assign rel_take = rel_apply && rel_hit[m];
     assign read_clear = clear_valid_i && clear_select[m];
 
@@ -246,7 +241,7 @@ module ddb_member_regs
     // outcome of the last decided arrival, which reads as OUT_NONE while the member is pending
     ddb_clock_gate u_outcome_gate (
         .clk_i    (clk_i),
-        .en_i     ((dec_hit && !dec_i.counted) || rel_take || reset_open),
+        .en_i     (dec_refuse || rel_take || reset_open),
         .test_en_i(1'b0),
         .clk_o    (outcome_clk)
     );
@@ -255,7 +250,7 @@ module ddb_member_regs
       if (!rst_ni) begin
         outcome_q <= OUT_NONE;
       end else begin
-        outcome_q <= outcome_in;
+        outcome_q <= dec_refuse ? dec_i.outcome : rel_i.outcome;
       end
     end
 

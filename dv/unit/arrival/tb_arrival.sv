@@ -91,7 +91,7 @@ module tb_arrival;
   int unsigned                        fold_reads;
   int unsigned                        result_read_refusals;
   int unsigned                        release_write_refusals;
-  int unsigned                        release_refusal_waits;
+  int unsigned                        release_refusal_meetings;
 
   ddb_arrival_port u_port (
       .clk_i          (clk),
@@ -573,15 +573,15 @@ module tb_arrival;
       rel_model.result = head.result;
       for (int m = 0; m < NUM_MEMBERS; m++) rel_hits[m] = rel_matches(m, rel_model);
     end
-    // a refusal and a release share the outcome bus, so the release waits
+    // a refusal of another member in the cycle of a release
     dec_refuse = dec_valid && !dec.counted;
-    if (exp_rel && dec_refuse) release_refusal_waits++;
-    exp_write = exp_rel && rel_model.outcome == OUT_RELEASED && rel_hits != '0 && !dec_refuse;
+    if (exp_rel && dec_refuse) release_refusal_meetings++;
+    exp_write = exp_rel && rel_model.outcome == OUT_RELEASED && rel_hits != '0;
     if (rel_valid !== exp_rel) fail($sformatf("rel_valid %b expected %b", rel_valid, exp_rel));
     if (exp_rel && rel !== rel_model) fail("member release mismatch");
     if (res_wr_valid !== exp_write)
       fail($sformatf("release write %b expected %b", res_wr_valid, exp_write));
-    if (rel_ready !== (!dec_refuse && (!exp_write || res_wr_ready))) fail("rel_ready mismatch");
+    if (rel_ready !== (!exp_write || res_wr_ready)) fail("rel_ready mismatch");
     if (exp_rel && !rel_valid_prev) rel_valid_cycle = cycle;
     rel_valid_prev = exp_rel;
     rel_fire = exp_rel && rel_ready;
@@ -1674,14 +1674,14 @@ module tb_arrival;
              hits[0], hits[1]);
   endtask
 
-  // a release meets a refusal of another member, which takes the outcome bus first
+  // a release meets a refusal of another member, and each takes its own outcome
   task automatic test_release_refusal();
     int a;
     int c;
-    int unsigned waits;
+    int unsigned meetings;
     a = mi(42);
     c = mi(43);
-    waits = release_refusal_waits;
+    meetings = release_refusal_meetings;
     group_epoch[48] = 3'd2;
     group_sense[48] = 1'b0;
     group_refuse[49] = OUT_REF_TENANT;
@@ -1703,8 +1703,8 @@ module tb_arrival;
       read_members(42, 43);
     end
     group_refuse[49] = OUT_NONE;
-    if (release_refusal_waits == waits) fail("release refusal: the two never met");
-    $display("test release_refusal done (%0d releases waited)", release_refusal_waits - waits);
+    if (release_refusal_meetings == meetings) fail("release refusal: the two never met");
+    $display("test release_refusal done (%0d meetings)", release_refusal_meetings - meetings);
   endtask
 
   task automatic test_reset();
@@ -1801,8 +1801,8 @@ module tb_arrival;
     test_release_refusal();
     test_reset();
     $display(
-        "fold reads %0d, result reads refused %0d times, release writes %0d times, releases behind a refusal %0d times",
-        fold_reads, result_read_refusals, release_write_refusals, release_refusal_waits);
+        "fold reads %0d, result reads refused %0d times, release writes %0d times, releases beside a refusal %0d times",
+        fold_reads, result_read_refusals, release_write_refusals, release_refusal_meetings);
     $display("longest read from AR to R valid %0d cycles, longest release wait %0d cycles",
              read_latency_max, rel_wait_max);
     if (result_read_refusals == 0) fail("no result read ever waited for a fold read");
