@@ -782,7 +782,10 @@ Wake lines
   returned word shows pending 0.
 
 A read sampled before the outcome does not clear the wake line, even when
-its data is returned after the outcome.
+its data is returned after the outcome. A read that clears the line takes
+effect in the cycle after it is sampled, so the line is low from the second
+cycle after that sample. A read of the same member sampled in the cycle in
+between already shows wake 0.
 
 Configuration registers
 =======================

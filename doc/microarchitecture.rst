@@ -341,11 +341,16 @@ in that cycle included.
 Member state
 ------------
 
-ddb_member_regs holds the fields below for each member. Each group of fields
-is written through its own clock gate, so no field has a hold multiplexer
-except the flags, which several events share. Every field is reset, and the
-gates are open during reset so that the gated flops see a clock edge while
-reset is asserted. The tenant is kept only because the status word shows it.
+ddb_member_regs keeps in per-member flops only the fields that a release,
+an abort, a decision, a wake line or the row drop must see for every member
+at once. Each group of fields is written through its own clock gate, so no
+field has a hold multiplexer except the flags, which several events share.
+The flags, the outcome and the episode are reset, and their gates are open
+during reset so that the gated flops see a clock edge while reset is
+asserted. The arrival fields, the tenant and the row are not reset. A read
+shows the arrival fields and the tenant as 0 until the member's first
+accepted arrival, which leaves it pending or with an outcome from then on,
+and the row is used only while row valid is set.
 
 .. list-table::
    :header-rows: 1
@@ -354,12 +359,18 @@ reset is asserted. The tenant is kept only because the status word shows it.
    * - Fields
      - Bits
      - Written when
-   * - pending, counted, wake, row valid, outcome
-     - 8
+   * - pending, counted, wake, row valid
+     - 4
      - An arrival is accepted or decided, a release or abort applies, or a
        read clears the wake line
-   * - waiting, tenant, group
-     - 13
+   * - outcome
+     - 4
+     - The engine refuses the arrival, or a release or abort applies
+   * - waiting, group
+     - 9
+     - An arrival is accepted
+   * - tenant
+     - 4
      - An arrival is accepted
    * - epoch, sense
      - 4
@@ -368,9 +379,20 @@ reset is asserted. The tenant is kept only because the status word shows it.
      - 6
      - A release applies
 
-That is 31 bits and four clock gates per member in the default build. The 16
-write slots and the DJ_DEPTH entries of the fan-out's job queue also have one
-clock gate each.
+That is 31 bits and five clock gates per member in the default build. The
+tenant shares the gate of the arrival fields and is read only by the status
+read. The outcome is not cleared when an arrival is accepted. The status
+read shows OUT_NONE while the member is pending, which is what the word held
+before. A refusal and a release can apply to two members in one cycle, so
+each member selects the refusal's or the release's outcome, and neither
+waits for the other.
+
+The port sees the member state through two narrow paths: the busy bit of the
+member named by the W beat, and the view of the member at the head of the
+read queue. The only per-member vectors that leave ddb_member_regs are the
+wake lines and the members that a release or abort applied to, which the
+fold sequencer needs to clear their fold rows. The state of a queued arrival
+is checked by assertions where the engine decides it.
 
 Result rows
 -----------
@@ -378,7 +400,8 @@ Result rows
 A free mask of NUM_MEMBERS bits, all set at reset, tracks the result rows of
 the table. A release with local members takes the lowest free row, writes
 the result through the table's release write port and records the row in
-every released member in the same cycle. When the engine counts the arrival
+every released member in the same cycle. The result goes from the fan-out to
+the table directly, and the arrival port drives only the row. When the engine counts the arrival
 of a member that holds a row, that row is compared with the row of every
 other member, and it returns to the free mask if no other member holds it.
 The engine counts at most one arrival per cycle, so one comparator bank
@@ -397,6 +420,19 @@ The sample stage holds the member's status and row-valid bit for the cycle
 in which the table returns the row, and the beat then enters the R buffer.
 Room is counted from registers only, so RREADY never reaches the table's
 arbitration.
+
+The table's read grant depends on the fold sequencer's read request in the
+same cycle, and it ends at the sample register. A granted result read leaves
+the request queue in the next cycle, from the sample register, and the
+request behind it is the head in that cycle, so reads keep their pace. A
+read that found the member not pending clears the wake line in the cycle
+after it is sampled, also from the sample register. A read of the same
+member in that cycle is sampled with the wake bit already clear, so the
+status word is the same as if the clear had been immediate, and only the
+wake line falls a cycle later. No path from the engine, the fold sequencer
+or the table reaches a member clock gate except through registers of the
+engine and the fan-out and the table's write grant, which the fold
+sequencer drives from registers.
 
 Fold sequencer
 ==============
