@@ -22,10 +22,10 @@ module ddb_member_regs
     input arr_decision_t dec_i,
 
     // episode release or abort
-    input  logic            rel_valid_i,
-    output logic            rel_ready_o,
-    input  member_release_t rel_i,
-    output logic [NUM_MEMBERS-1:0] rel_members_o,
+    input  logic                              rel_valid_i,
+    output logic                              rel_ready_o,
+    input  member_release_t                   rel_i,
+    output logic            [NUM_MEMBERS-1:0] rel_members_o,
 
     // release write into a free result row
     output logic                    res_wr_valid_o,
@@ -328,10 +328,10 @@ module ddb_member_regs
   always_comb begin
     view = '0;
     for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      view = view | ({$bits(member_view_t){read_select[m]}} & views[m]);
+      view = view | ({$bits(member_view_t) {read_select[m]}} & views[m]);
     end
     view_written = view.flags.pending || (view.outcome != OUT_NONE);
-    read_view_o = view;
+    read_view_o  = view;
     if (view.flags.pending) begin
       read_view_o.outcome = OUT_NONE;
     end
@@ -344,8 +344,7 @@ module ddb_member_regs
   // checks
   `DDB_ASSERT(a_park_idle, park_valid_i |-> !pending[park_member_i])
   `DDB_ASSERT(a_dec_range, dec_valid_i |-> (32'(dec_i.member) < NUM_MEMBERS))
-  `DDB_ASSERT(a_dec_queued,
-              dec_valid_i |-> flags[dec_member].pending && !flags[dec_member].counted)
+  `DDB_ASSERT(a_dec_queued, dec_valid_i |-> flags[dec_member].pending && !flags[dec_member].counted)
   `DDB_ASSERT(a_dec_group, dec_valid_i && dec_i.counted |-> entry[dec_member].group == dec_i.group)
   `DDB_ASSERT(a_dec_park, dec_valid_i |-> !(park_valid_i && (park_member_i == dec_member)))
   `DDB_ASSERT(a_rel_outcome, rel_valid_i |-> rel_i.outcome != OUT_NONE)

@@ -519,7 +519,7 @@ module tb_arrival;
       line = member[m].wake || (clear_lag && m == clear_lag_member && clear_lag_wake);
       if (wake[m] !== line) fail($sformatf("wake %0d is %b", m, wake[m]));
     end
-    clear_lag = 1'b0;
+    clear_lag   = 1'b0;
 
     // result rows: the port's free mask against the model's own count
     free_before = free_model;
@@ -1668,8 +1668,8 @@ module tb_arrival;
     end
     defaults();
     if (hits[0] == 0 || hits[1] == 0)
-      fail($sformatf("release status: reads in the cycle after the release %0d and %0d", hits[0],
-                     hits[1]));
+      fail($sformatf(
+           "release status: reads in the cycle after the release %0d and %0d", hits[0], hits[1]));
     $display("test release_status done (%0d and %0d reads in the cycle after the release)",
              hits[0], hits[1]);
   endtask
