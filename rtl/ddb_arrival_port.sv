@@ -363,13 +363,8 @@ module ddb_arrival_port
     queue_q <= queue_d;
   end
 
-  always_comb begin
-    ev_o = '0;
-    ev_o.kind = EV_ARRIVE;
-    ev_o.group = queue_q[0].group;
-    ev_o.arrival = queue_q[0].arrival;
-    ev_o.cmd = CMD_NOP;
-  end
+  // the scheduler adds the FADD bit of the group at the grant
+  assign ev_o = arrival_event(queue_q[0].group, queue_q[0].arrival);
 
   assign ev_valid_o = queue_count_q != '0;
 

@@ -495,13 +495,7 @@ module ddb_csr
 
   assign cmd_valid_o = gcmd_state_q == GCMD_ISSUE;
 
-  always_comb begin
-    cmd_event_o       = '0;
-    cmd_event_o.kind  = EV_CMD;
-    cmd_event_o.group = GROUP_W'(gcmd_q.group);
-    cmd_event_o.cmd   = gcmd_q.cmd;
-    cmd_event_o.cfg   = gcfg_q;
-  end
+  assign cmd_event_o = cmd_event(GROUP_W'(gcmd_q.group), gcmd_q.cmd, gcfg_q);
 
   // fault status
   always_comb begin

@@ -44,6 +44,14 @@ module ddb_engine_update
   logic   [      TICK_W-1:0] since_deadline;
   logic                      expired;
   logic   [      TICK_W-1:0] timeout_ticks;
+  logic                      op_mismatch;
+  ev_arrival_t               arrival;
+  ev_msg_t                   msg;
+  ev_cmd_t                   cmd;
+
+  assign arrival = ev_arrival_t'(event_i.ctrl[EV_ARRIVAL_W-1:0]);
+  assign msg = ev_msg_t'(event_i.ctrl[EV_MSG_W-1:0]);
+  assign cmd = ev_cmd_t'(event_i.ctrl[EV_CMD_W-1:0]);
 
   logic                      count;
   logic                      count_child;
@@ -63,8 +71,9 @@ module ddb_engine_update
   assign port_bit = from_parent ? '0 : NUM_CHILDREN'(1) << event_i.port[$clog2(NUM_CHILDREN)-1:0];
   assign child_in_map = |(port_bit & entry_i.child_mask);
   assign parent_in_map = from_parent && !entry_i.root && (event_i.port == parent_port_i);
-  assign group_in_range = 32'(event_i.msg.group) < NUM_GROUPS;
-  assign current_epoch = event_i.msg.epoch == entry_i.epoch;
+  assign group_in_range = !msg.out_of_range;
+  assign current_epoch = msg.epoch == entry_i.epoch;
+  assign op_mismatch = msg.fadd != (entry_i.op == OP_FADD);
 
   assign config_state = (entry_i.state == GS_DISABLED) || (entry_i.state == GS_ABORTED) ||
       (entry_i.state == GS_QUIESCED);
@@ -84,9 +93,9 @@ module ddb_engine_update
     parked_park = entry_i.park;
     for (int unsigned i = 0; i < NUM_CHILDREN; i++) begin
       if (port_bit[i] && (i < 2)) begin
-        parked_acc[FP_W*(i%2)+:FP_W] = event_i.msg.operand[FP_W-1:0];
+        parked_acc[FP_W*(i%2)+:FP_W] = event_i.payload[FP_W-1:0];
       end else if (port_bit[i]) begin
-        parked_park[FP_W*(i%2)+:FP_W] = event_i.msg.operand[FP_W-1:0];
+        parked_park[FP_W*(i%2)+:FP_W] = event_i.payload[FP_W-1:0];
       end
     end
   end
@@ -97,8 +106,8 @@ module ddb_engine_update
     result_o = '0;
     arr_o = 1'b0;
     dec_o = '0;
-    dec_o.tag = event_i.arrival.tag;
-    dec_o.member = event_i.arrival.member;
+    dec_o.tag = arrival.tag;
+    dec_o.member = arrival.member;
     dec_o.outcome = OUT_NONE;
     dec_o.group = event_i.group;
     dec_o.epoch = entry_i.epoch;
@@ -132,9 +141,9 @@ module ddb_engine_update
     unique case (event_i.kind)
       EV_ARRIVE: begin
         arr_o = 1'b1;
-        if (event_i.arrival.marked) begin
+        if (arrival.marked) begin
           dec_o.outcome = OUT_REF_MARKED;
-        end else if (event_i.arrival.tenant != entry_i.tenant) begin
+        end else if (arrival.tenant != entry_i.tenant) begin
           dec_o.outcome = OUT_REF_TENANT;
         end else if (!member_in_i) begin
           dec_o.outcome = OUT_REF_MEMBER;
@@ -157,15 +166,15 @@ module ddb_engine_update
       EV_MSG: begin
         if (!group_in_range) begin
           proto_o = 1'b1;
-        end else if ((event_i.msg.ftype == FLIT_ARRIVE) && from_parent) begin
+        end else if ((msg.ftype == FLIT_ARRIVE) && from_parent) begin
           proto_o = 1'b1;
-        end else if ((event_i.msg.ftype == FLIT_RELEASE) && !from_parent) begin
+        end else if ((msg.ftype == FLIT_RELEASE) && !from_parent) begin
           proto_o = 1'b1;
-        end else if (!(event_i.msg.ftype inside {FLIT_ARRIVE, FLIT_RELEASE, FLIT_ABORT})) begin
+        end else if (!(msg.ftype inside {FLIT_ARRIVE, FLIT_RELEASE, FLIT_ABORT})) begin
           proto_o = 1'b1;
         end else if (!current_epoch) begin
           stale_o = 1'b1;
-        end else if (event_i.msg.ftype == FLIT_ARRIVE) begin
+        end else if (msg.ftype == FLIT_ARRIVE) begin
           if (!child_in_map) begin
             // a sender outside the map is told to give up, and the group is left alone
             dj_o = 1'b1;
@@ -175,21 +184,25 @@ module ddb_engine_update
             dj_ports_o = port_bit;
           end else if (entry_i.state != GS_ACTIVE) begin
             abort = 1'b1;
+          end else if (op_mismatch) begin
+            // the sender is aborted along with the group, so neither side waits for the other
+            abort = 1'b1;
+            proto_o = 1'b1;
           end else if (fault_i) begin
             abort = 1'b1;
             abort_cause = CAUSE_LINK;
-          end else if ((event_i.msg.sense != entry_i.sense) ||
+          end else if ((msg.sense != entry_i.sense) ||
                        (|(port_bit & entry_i.child_arrived))) begin
             proto_o = 1'b1;
           end else begin
             count = 1'b1;
             count_child = 1'b1;
           end
-        end else if (event_i.msg.ftype == FLIT_RELEASE) begin
+        end else if (msg.ftype == FLIT_RELEASE) begin
           if (parent_in_map && (entry_i.state == GS_ACTIVE) && (entry_i.counter == '0) &&
-              (event_i.msg.sense == entry_i.sense)) begin
+              (msg.sense == entry_i.sense)) begin
             release_episode = 1'b1;
-            result_o = event_i.msg.operand;
+            result_o = event_i.payload;
           end else begin
             proto_o = 1'b1;
           end
@@ -224,34 +237,34 @@ module ddb_engine_update
 
       EV_CMD: begin
         cmd_o = 1'b1;
-        unique case (event_i.cmd)
+        unique case (cmd.cmd)
           CMD_NOP, CMD_READ: begin
             cmd_ok_o = 1'b1;
           end
           CMD_WRITE: begin
-            if (config_state && op_supported(event_i.cfg.op)) begin
+            if (config_state && op_supported(cmd.op)) begin
               cmd_ok_o = 1'b1;
               write_o = 1'b1;
-              entry_o.member_mask = event_i.cfg.member_mask;
-              entry_o.child_mask = event_i.cfg.child_mask;
-              entry_o.root = event_i.cfg.root;
-              entry_o.op = event_i.cfg.op;
-              entry_o.tenant = event_i.cfg.tenant;
-              entry_o.timeout_sel = event_i.cfg.timeout_sel;
+              entry_o.member_mask = event_i.payload[NUM_MEMBERS-1:0];
+              entry_o.child_mask = cmd.child_mask;
+              entry_o.root = cmd.root;
+              entry_o.op = cmd.op;
+              entry_o.tenant = cmd.tenant;
+              entry_o.timeout_sel = cmd.timeout_sel;
             end
           end
           CMD_SET_EPOCH: begin
             if (config_state) begin
               cmd_ok_o = 1'b1;
               write_o = 1'b1;
-              entry_o.epoch = event_i.cfg.epoch;
-              entry_o.sense = event_i.cfg.sense;
+              entry_o.epoch = cmd.epoch;
+              entry_o.sense = cmd.sense;
             end
           end
           CMD_ENABLE, CMD_REARM, CMD_REENABLE: begin
-            if (((event_i.cmd == CMD_ENABLE) && (entry_i.state == GS_DISABLED)) ||
-                ((event_i.cmd == CMD_REARM) && (entry_i.state == GS_ABORTED)) ||
-                ((event_i.cmd == CMD_REENABLE) && (entry_i.state == GS_QUIESCED))) begin
+            if (((cmd.cmd == CMD_ENABLE) && (entry_i.state == GS_DISABLED)) ||
+                ((cmd.cmd == CMD_REARM) && (entry_i.state == GS_ABORTED)) ||
+                ((cmd.cmd == CMD_REENABLE) && (entry_i.state == GS_QUIESCED))) begin
               cmd_ok_o = 1'b1;
               write_o = 1'b1;
               entry_o.state = GS_ACTIVE;
@@ -374,9 +387,10 @@ module ddb_engine_update
     end
   end
 
-  // the engine has already put the operand of an early message in place
+  // the engine has already put the operand of an early message in place, and the FADD bit is
+  // checked against the entry at s2
   logic unused_early;
-  assign unused_early = event_i.early;
+  assign unused_early = ^{event_i.early, arrival.waiting, arrival.fadd};
 
   // the update has no clock, so its checks are deferred immediate assertions
 `ifndef SYNTHESIS

@@ -82,7 +82,7 @@ module ddb_event_sched
   typedef struct packed {
     logic               valid;
     logic [GROUP_W-1:0] group;
-    logic               fadd;
+    logic               write;
   } cmd_track_t;
 
   logic                                      slot_q;
@@ -134,11 +134,16 @@ module ddb_event_sched
   logic                                      item_need;
   logic                                      done_need;
 
-  // operator of every group
+  // FADD bit of every group, read only for the arrival at the head of the queue
   logic       [ NUM_GROUPS-1:0]              fadd_q;
   cmd_track_t [   FOLD_LAG-1:0]              cmd_track_q;
   cmd_track_t                                cmd_track_d;
-  logic       [NUM_GROUPED-1:0]              source_fadd;
+  logic                                      arr_fadd;
+  logic                                      arr_behind_write;
+  ev_arrival_t                               arr_fields;
+  ev_cmd_t                                   cmd_fields;
+  logic       [NUM_SOURCES-1:0]              source_fadd;
+  logic       [NUM_GROUPED-1:0]              source_behind;
   logic       [NUM_SOURCES-1:0]              source_item;
   logic       [NUM_SOURCES-1:0]              source_done;
 
@@ -146,17 +151,6 @@ module ddb_event_sched
   logic                                      grant_parent;
   logic                                      grant_other;
   logic                                      grant;
-
-  function automatic event_t msg_event(logic [PORT_W-1:0] port, logic early, msg_t msg);
-    event_t event_out;
-    event_out = '0;
-    event_out.kind = EV_MSG;
-    event_out.group = msg.group[GROUP_W-1:0];
-    event_out.port = port;
-    event_out.early = early;
-    event_out.msg = msg;
-    return event_out;
-  endfunction
 
   // early heads claimed and not yet decided
   logic [RX_EARLY_LAG-1:0][NUM_PORTS-1:0] claim_q;
@@ -208,26 +202,51 @@ module ddb_event_sched
     source_group[SRC_CHECK] = check_group_i;
   end
 
-  // A WRITE in flight that sets FADD counts as FADD until its response is in the table, because an
-  // older response to the same group would otherwise clear the bit for one slot.
+  // The arrival's FADD bit is exact only once every WRITE granted before it has its response in
+  // the array. A WRITE may yet be refused, so the arrival waits for the response instead of
+  // guessing the outcome.
   always_comb begin
-    for (int source = 0; source < NUM_GROUPED; source++) begin
-      source_fadd[source] = fadd_q[source_group[source]];
-      for (int stage = 1; stage < FOLD_LAG; stage += 2) begin
-        if (cmd_track_q[stage].valid && cmd_track_q[stage].fadd &&
-            (cmd_track_q[stage].group == source_group[source])) begin
-          source_fadd[source] = 1'b1;
-        end
+    arr_behind_write = 1'b0;
+    for (int stage = 1; stage < FOLD_LAG; stage += 2) begin
+      if (cmd_track_q[stage].valid && cmd_track_q[stage].write &&
+          (cmd_track_q[stage].group == arr_event_i.group)) begin
+        arr_behind_write = 1'b1;
       end
-      source_fadd[source] = FP32_EN && source_fadd[source];
+    end
+  end
+
+  assign arr_fadd = FP32_EN && fadd_q[arr_event_i.group];
+
+  // a child ARRIVE brings its own FADD bit
+  always_comb begin
+    source_fadd = '0;
+    source_fadd[SRC_ARRIVE] = arr_fadd;
+    for (int child = 0; child < NUM_CHILDREN; child++) begin
+      source_fadd[SRC_CHILD+child] = FP32_EN && (rx_msg_i[child].op == OP_FADD);
+    end
+  end
+
+  // sources that can abort or release an FADD group
+  always_comb begin
+    source_behind = '0;
+    source_behind[SRC_ARRIVE] = arr_fadd;
+    for (int child = 0; child < NUM_CHILDREN; child++) begin
+      source_behind[SRC_CHILD+child] = (rx_msg_i[child].ftype == FLIT_ABORT) ||
+          ((rx_msg_i[child].ftype == FLIT_ARRIVE) && source_fadd[SRC_CHILD+child]);
+    end
+    source_behind[SRC_SWEEP] = 1'b1;
+    source_behind[SRC_CMD] = 1'b1;
+    for (int parent = 0; parent < NUM_PARENTS; parent++) begin
+      source_behind[SRC_PARENT+parent] = 1'b1;
     end
   end
 
   // An event waits while its group has a completion in the fold sequencer, so that nothing
-  // overtakes the fold's output. The completion becomes visible in the sequencer only a cycle
-  // after s3, so the completing job itself is matched too. An event that can abort or release
-  // also waits behind the event granted two cycles earlier on its group, which the engine may
-  // have found complete without the sequencer knowing yet. Work items never hold a group.
+  // overtakes the fold's output. Completion entries exist only for FADD groups, so the match needs
+  // no operator. The completion becomes visible in the sequencer only a cycle after s3, so the
+  // completing job itself is matched too. An event that can abort or release an FADD group also
+  // waits behind the event granted two cycles earlier on its group, which the engine may have
+  // found complete without the sequencer knowing yet. Work items never hold a group.
   always_comb begin
     source_held = '0;
     for (int source = 0; source < NUM_GROUPED; source++) begin
@@ -240,10 +259,10 @@ module ddb_event_sched
           complete_hit = 1'b1;
         end
       end
-      behind = granted_q[1] && (ev_q.group == source_group[source]) &&
-          ((source == SRC_SWEEP) || (source == SRC_CMD) || (source >= SRC_PARENT));
-      source_held[source] = FP32_EN && source_fadd[source] && (complete_hit || behind);
+      behind = granted_q[1] && (ev_q.group == source_group[source]) && source_behind[source];
+      source_held[source] = FP32_EN && (complete_hit || behind);
     end
+    source_held[SRC_ARRIVE] = source_held[SRC_ARRIVE] || (FP32_EN && arr_behind_write);
   end
 
   // A counted FADD member needs a work item, and a counted FADD source may complete the episode
@@ -268,8 +287,8 @@ module ddb_event_sched
   always_comb begin
     source_item = '0;
     source_done = '0;
-    source_item[SRC_ARRIVE] = source_fadd[SRC_ARRIVE];
-    source_done[SRC_ARRIVE] = source_fadd[SRC_ARRIVE];
+    source_item[SRC_ARRIVE] = arr_fadd;
+    source_done[SRC_ARRIVE] = arr_fadd;
     for (int child = 0; child < NUM_CHILDREN; child++) begin
       source_done[SRC_CHILD+child] = source_fadd[SRC_CHILD+child] &&
           (rx_msg_i[child].ftype == FLIT_ARRIVE);
@@ -331,6 +350,11 @@ module ddb_event_sched
     rx_pop_o[PORT_BACKUP] = grant_parent && parent_pick[1];
   end
 
+  always_comb begin
+    arr_fields = ev_arrival_t'(arr_event_i.ctrl[EV_ARRIVAL_W-1:0]);
+    arr_fields.fadd = arr_fadd;
+  end
+
   // granted event
   always_comb begin
     ev_d = '0;
@@ -343,6 +367,7 @@ module ddb_event_sched
           msg_event(PORT_W'(PORT_PARENT), rx_early_i[PORT_PARENT], rx_msg_i[PORT_PARENT]);
     end else if (other_pick[SRC_ARRIVE]) begin
       ev_d = arr_event_i;
+      ev_d.ctrl = EV_CTRL_W'(arr_fields);
     end else if (other_pick[SRC_SWEEP]) begin
       ev_d.kind  = EV_SWEEP;
       ev_d.group = sweep_group_i;
@@ -361,12 +386,14 @@ module ddb_event_sched
   assign item_need = grant_other && (|(other_pick & source_item));
   assign done_need = grant_other && (|(other_pick & source_done));
 
-  // operator bit from the command responses, in grant order
+  assign cmd_fields = ev_cmd_t'(cmd_event_i.ctrl[EV_CMD_W-1:0]);
+
+  // commands in flight, whose responses carry the group's operator in grant order
   always_comb begin
     cmd_track_d = '0;
     cmd_track_d.valid = grant_other && other_pick[SRC_CMD];
     cmd_track_d.group = cmd_event_i.group;
-    cmd_track_d.fadd = (cmd_event_i.cmd == CMD_WRITE) && (cmd_event_i.cfg.op == OP_FADD);
+    cmd_track_d.write = cmd_fields.cmd == CMD_WRITE;
   end
 
   // arbitration state
@@ -469,7 +496,7 @@ module ddb_event_sched
   assign ev_dj_o = ev_dj_q;
 
   logic unused_cmd_resp;
-  assign unused_cmd_resp = ^cmd_resp_i;
+  assign unused_cmd_resp = ^{cmd_resp_i, cmd_fields};
 
   // checks
   `DDB_ASSERT(a_one_grant_per_two_cycles, ev_valid_o |=> !ev_valid_o)
@@ -491,8 +518,9 @@ module ddb_event_sched
   `DDB_ASSERT(a_done_resv_bounded, 32'(done_resv) <= FOLD_LAG / 2)
   `DDB_ASSERT(a_cmd_resp_tracked, cmd_resp_valid_i |-> cmd_track_q[FOLD_LAG-1].valid)
   `DDB_ASSERT(a_cmd_tracked_resp, cmd_track_q[FOLD_LAG-1].valid |-> cmd_resp_valid_i)
-  `DDB_ASSERT(a_fold_only_fadd, done_need |-> (|(other_pick & source_fadd[NUM_SOURCES-1:0])))
+  `DDB_ASSERT(a_fold_only_fadd, done_need |-> (|(other_pick & source_fadd)))
   `DDB_ASSERT(a_fold_no_grant_held, grant_other |-> !(|(other_pick & source_held[NUM_SOURCES-1:0])))
+  `DDB_ASSERT(a_arrival_not_behind_write, arr_pop_o |-> !(FP32_EN && arr_behind_write))
   `DDB_ASSERT(a_up_resv_bounded, up_resv_q <= SLOT_W'(REPLAY_DEPTH))
   `DDB_ASSERT(a_dj_resv_bounded, dj_resv_q <= DJ_FREE_W'(DJ_DEPTH))
   `DDB_ASSERT(a_grant_has_dj_room, grant |-> (dj_free_i > dj_resv_q))
@@ -506,6 +534,9 @@ module ddb_event_sched
   `DDB_COVER(c_fold_item_room, slot && arr_valid_i && !item_room)
   `DDB_COVER(c_fold_done_room, slot && arr_valid_i && !done_room)
   `DDB_COVER(c_integer_without_room,
-             grant_other && other_pick[SRC_ARRIVE] && !item_room && !source_fadd[SRC_ARRIVE])
+             grant_other && other_pick[SRC_ARRIVE] && !item_room && !arr_fadd)
+  `DDB_COVER(c_arrival_behind_write, slot && arr_valid_i && arr_behind_write)
+  `DDB_COVER(c_child_abort_behind, slot && rx_offered[0] && (rx_msg_i[0].ftype == FLIT_ABORT) &&
+             source_held[SRC_CHILD])
 
 endmodule

@@ -67,6 +67,8 @@ module ddb_group_engine
   entry_t                             s1_entry;
   logic          [MEMBER_COUNT_W-1:0] s1_member_count;
   logic          [       COUNT_W-1:0] s1_reload;
+  ev_arrival_t                        s1_arrival;
+  logic          [  MEMBER_IDX_W-1:0] s1_member;
   logic                               s1_member_in;
   logic                               s1_fault;
   logic                               s1_parent_valid;
@@ -203,8 +205,9 @@ module ddb_group_engine
   assign s1_member_count = member_tree[MEMBER_LEVELS][0];
   assign s1_reload = COUNT_W'(s1_member_count) + COUNT_W'($countones(s1_entry.child_mask));
 
-  assign s1_member_in = (32'(ev_i.arrival.member) < NUM_MEMBERS) &&
-      s1_entry.member_mask[ev_i.arrival.member[MEMBER_W-1:0]];
+  assign s1_arrival = ev_arrival_t'(ev_i.ctrl[EV_ARRIVAL_W-1:0]);
+  assign s1_member = s1_arrival.member;
+  assign s1_member_in = (32'(s1_member) < NUM_MEMBERS) && s1_entry.member_mask[s1_member[MEMBER_W-1:0]];
 
   ddb_port_map u_port_map (
       .child_mask_i  (s1_entry.child_mask),
@@ -237,12 +240,12 @@ module ddb_group_engine
   always_comb begin
     s2_event = s2_event_q;
     if (s2_early) begin
-      s2_event.msg.operand = s2_early_operand;
+      s2_event.payload = s2_early_operand;
     end
   end
 
   // s2: combine and next entry
-  assign s2_operand = (s2_event.kind == EV_MSG) ? s2_event.msg.operand : s2_event.arrival.operand;
+  assign s2_operand = s2_event.payload;
 
   ddb_combine_alu u_alu (
       .op_i     (s2_entry_q.op),
@@ -432,8 +435,12 @@ module ddb_group_engine
   assign proto_err_o = s3_proto_q;
   assign timeout_abort_o = s3_timeout_q;
 
+  ev_arrival_t s2_arrival;
+  assign s2_arrival = ev_arrival_t'(s2_event_q.ctrl[EV_ARRIVAL_W-1:0]);
+
   logic unused_engine;
-  assign unused_engine = ^{sram_rdata[SRAM_W-1:ENTRY_W], s1_parent_valid, s1_children};
+  assign unused_engine = ^{sram_rdata[SRAM_W-1:ENTRY_W], s1_parent_valid, s1_children, s1_arrival,
+                           s2_arrival};
 
   // pipeline checks
   logic s3_output;
@@ -452,6 +459,9 @@ module ddb_group_engine
               fold_valid_o && fold_o.count |-> arr_dec_valid_o && arr_dec_o.counted)
   `DDB_ASSERT(a_early_only_msg, (ev_valid_i && ev_i.early) |-> (ev_i.kind == EV_MSG))
   `DDB_ASSERT(a_early_port_onehot, $onehot0(s2_early_port_q))
+  // the scheduler reads an arrival's FADD bit after every earlier WRITE has its response
+  `DDB_ASSERT(a_arrival_fadd_agrees, (s2_valid_q && (s2_event_q.kind == EV_ARRIVE)) |->
+              (s2_arrival.fadd == (FP32_EN && (s2_entry_q.op == OP_FADD))))
   `DDB_ASSERT(a_killed_writes_nothing, s3_kill_q |-> !s3_write_q && !s1_forward)
   `DDB_ASSERT(a_killed_emits_nothing, s3_kill_q |-> !s3_output)
   `DDB_ASSERT(a_killed_returns_slots,

@@ -409,6 +409,7 @@ package ddb_pkg;
     EV_CMD    = 3'd4
   } ev_kind_e;
 
+  // a local arrival as the arrival port queues it
   typedef struct packed {
     logic [MEMBER_IDX_W-1:0] member;
     logic [TENANT_W-1:0]     tenant;
@@ -418,17 +419,107 @@ package ddb_pkg;
     logic [DATA_W-1:0]       operand;
   } arrival_t;
 
+  // control fields of an event, one set per kind, with the operand or member mask in the payload
+  typedef struct packed {
+    logic [MEMBER_IDX_W-1:0] member;
+    logic [TENANT_W-1:0]     tenant;
+    logic                    waiting;
+    logic                    marked;
+    logic [ARR_TAG_W-1:0]    tag;
+    logic                    fadd;
+  } ev_arrival_t;
+
+  // a receive store keeps only the FADD bit of a flit's operator
+  typedef struct packed {
+    flit_type_e         ftype;
+    logic               sense;
+    logic [EPOCH_W-1:0] epoch;
+    logic               fadd;
+    logic               out_of_range;
+  } ev_msg_t;
+
+  typedef struct packed {
+    cmd_e                     cmd;
+    logic [EPOCH_W-1:0]       epoch;
+    logic                     sense;
+    logic [TIMEOUT_SEL_W-1:0] timeout_sel;
+    logic [TENANT_W-1:0]      tenant;
+    op_e                      op;
+    logic                     root;
+    logic [NUM_CHILDREN-1:0]  child_mask;
+  } ev_cmd_t;
+
+  localparam int unsigned EV_ARRIVAL_W = $bits(ev_arrival_t);
+  localparam int unsigned EV_MSG_W = $bits(ev_msg_t);
+  localparam int unsigned EV_CMD_W = $bits(ev_cmd_t);
+  localparam int unsigned EV_CTRL_W = (EV_ARRIVAL_W > EV_CMD_W) ?
+      ((EV_ARRIVAL_W > EV_MSG_W) ? EV_ARRIVAL_W : EV_MSG_W) :
+      ((EV_CMD_W > EV_MSG_W) ? EV_CMD_W : EV_MSG_W);
+
   // an early message is granted on its header, and its operand is taken at s2
   typedef struct packed {
-    ev_kind_e           kind;
-    logic [GROUP_W-1:0] group;
-    logic [PORT_W-1:0]  port;
-    logic               early;
-    msg_t               msg;
-    arrival_t           arrival;
-    cmd_e               cmd;
-    gcfg_t              cfg;
+    ev_kind_e             kind;
+    logic [GROUP_W-1:0]   group;
+    logic [PORT_W-1:0]    port;
+    logic                 early;
+    logic [EV_CTRL_W-1:0] ctrl;
+    logic [DATA_W-1:0]    payload;
   } event_t;
+
+  function automatic event_t arrival_event(logic [GROUP_W-1:0] group, arrival_t arrival);
+    ev_arrival_t fields;
+    event_t event_out;
+    fields = '0;
+    fields.member = arrival.member;
+    fields.tenant = arrival.tenant;
+    fields.waiting = arrival.waiting;
+    fields.marked = arrival.marked;
+    fields.tag = arrival.tag;
+    event_out = '0;
+    event_out.kind = EV_ARRIVE;
+    event_out.group = group;
+    event_out.ctrl = EV_CTRL_W'(fields);
+    event_out.payload = arrival.operand;
+    return event_out;
+  endfunction
+
+  function automatic event_t cmd_event(logic [GROUP_W-1:0] group, cmd_e cmd, gcfg_t cfg);
+    ev_cmd_t fields;
+    event_t event_out;
+    fields.cmd = cmd;
+    fields.epoch = cfg.epoch;
+    fields.sense = cfg.sense;
+    fields.timeout_sel = cfg.timeout_sel;
+    fields.tenant = cfg.tenant;
+    fields.op = cfg.op;
+    fields.root = cfg.root;
+    fields.child_mask = cfg.child_mask;
+    event_out = '0;
+    event_out.kind = EV_CMD;
+    event_out.group = group;
+    event_out.ctrl = EV_CTRL_W'(fields);
+    event_out.payload = DATA_W'(cfg.member_mask);
+    return event_out;
+  endfunction
+
+  // a group beyond GROUP_W is kept as a flag, so the engine can refuse it
+  function automatic event_t msg_event(logic [PORT_W-1:0] port, logic early, msg_t msg);
+    ev_msg_t fields;
+    event_t event_out;
+    fields.ftype = msg.ftype;
+    fields.sense = msg.sense;
+    fields.epoch = msg.epoch;
+    fields.fadd = msg.op == OP_FADD;
+    fields.out_of_range = 32'(msg.group) >= NUM_GROUPS;
+    event_out = '0;
+    event_out.kind = EV_MSG;
+    event_out.group = msg.group[GROUP_W-1:0];
+    event_out.port = port;
+    event_out.early = early;
+    event_out.ctrl = EV_CTRL_W'(fields);
+    event_out.payload = msg.operand;
+    return event_out;
+  endfunction
 
   // engine decision on a local arrival
   typedef struct packed {

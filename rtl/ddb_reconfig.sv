@@ -89,6 +89,7 @@ module ddb_reconfig
   logic                                  waiting;
   logic                                  start;
   logic                                  finish;
+  ev_cmd_t                               csr_cmd;
   event_t                                drain_event;
   event_t                                retry_event;
 
@@ -144,7 +145,8 @@ module ddb_reconfig
 
   // command path: one command at the engine at a time. Software goes first, the drain's final
   // command next, and a retry of a quiesce that waits for its release goes last.
-  assign csr_quiesce = csr_cmd_valid_i && (csr_cmd_event_i.cmd == CMD_QUIESCE);
+  assign csr_cmd = ev_cmd_t'(csr_cmd_event_i.ctrl[EV_CMD_W-1:0]);
+  assign csr_quiesce = csr_cmd_valid_i && (csr_cmd.cmd == CMD_QUIESCE);
   // a quiesce of a group already in a slot is answered here, because the engine would take
   // a second quiesce of a QUIESCING group for the drain's final command
   assign present_known = (path_q == PATH_IDLE) && csr_quiesce && |slot_known;
@@ -157,14 +159,8 @@ module ddb_reconfig
   assign present_retry = (path_q == PATH_IDLE) && !present_csr && !present_known &&
       !present_drain && retry_due && (slot_q[retry_index_q].state == SLOT_WAIT);
 
-  always_comb begin
-    drain_event = '0;
-    drain_event.kind = EV_CMD;
-    drain_event.group = group_q;
-    drain_event.cmd = CMD_QUIESCE;
-    retry_event = drain_event;
-    retry_event.group = slot_q[retry_index_q].group;
-  end
+  assign drain_event = cmd_event(group_q, CMD_QUIESCE, '0);
+  assign retry_event = cmd_event(slot_q[retry_index_q].group, CMD_QUIESCE, '0);
 
   assign cmd_valid_o = present_csr || present_drain || present_retry;
   always_comb begin
@@ -227,7 +223,7 @@ module ddb_reconfig
     end else begin
       path_q <= path_d;
       if (present_csr && cmd_pop_i) begin
-        issued_quiesce_q <= csr_cmd_event_i.cmd == CMD_QUIESCE;
+        issued_quiesce_q <= csr_cmd.cmd == CMD_QUIESCE;
         issued_group_q   <= csr_cmd_event_i.group;
         issued_slot_q    <= free_index;
       end else if (present_retry && cmd_pop_i) begin
@@ -399,6 +395,9 @@ module ddb_reconfig
   end
 
   assign busy_o = (drain_q != DRAIN_IDLE) || !(&slot_free);
+
+  logic unused_csr_cmd;
+  assign unused_csr_cmd = ^csr_cmd;
 
   // checks
   `DDB_ASSERT(a_pop_valid, cmd_pop_i |-> cmd_valid_o)

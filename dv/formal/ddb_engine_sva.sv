@@ -91,6 +91,13 @@ module ddb_engine_sva
 
   logic arrival;
   logic message;
+  ev_arrival_t ev_arrival_fields;
+  ev_arrival_t s3_arrival;
+  ev_msg_t s3_msg;
+
+  assign ev_arrival_fields = ev_arrival_t'(ev_i.ctrl[EV_ARRIVAL_W-1:0]);
+  assign s3_arrival = ev_arrival_t'(s3_event.ctrl[EV_ARRIVAL_W-1:0]);
+  assign s3_msg = ev_msg_t'(s3_event.ctrl[EV_MSG_W-1:0]);
   logic counts;
 
   assign arrival = ev_valid_i && (ev_i.kind == EV_ARRIVE);
@@ -103,11 +110,11 @@ module ddb_engine_sva
   `DDB_ASSERT(p_member_in_mask, count_member |-> ((member_mask & member_bit) != '0))
   `DDB_ASSERT(
       p_member_episode,
-      count_member |-> ((arr_dec_i.group == s3_event.group) && (arr_dec_i.member == s3_event.arrival.member) && (arr_dec_i.epoch == epoch) && (arr_dec_i.sense == sense)))
+      count_member |-> ((arr_dec_i.group == s3_event.group) && (arr_dec_i.member == s3_arrival.member) && (arr_dec_i.epoch == epoch) && (arr_dec_i.sense == sense)))
   `DDB_ASSERT(p_child_once, count_child |-> ((children_counted & child_bit) == '0))
   `DDB_ASSERT(p_child_in_mask, count_child |-> ((child_mask & child_bit) != '0))
   `DDB_ASSERT(p_child_episode,
-              count_child |-> ((s3_event.msg.epoch == epoch) && (s3_event.msg.sense == sense)))
+              count_child |-> ((s3_msg.epoch == epoch) && (s3_msg.sense == sense)))
   `DDB_ASSERT(
       p_job_frees_episode,
       (dj_valid_i && dj_i.local_members) |-> (s3_valid && (dj_i.group == s3_event.group) && (dj_i.epoch == epoch) && ((dj_i.kind == DJ_ABORT) || (dj_i.sense == sense))))
@@ -116,7 +123,7 @@ module ddb_engine_sva
   // for FADD, whose fold sequencer sends the release or the ARRIVE when the sum is done
   `DDB_ASSERT(p_decision_bound,
               arrival |-> ##WRITE_STAGE(arr_dec_valid_i && (arr_dec_i.member == $past
-              (ev_i.arrival.member, WRITE_STAGE))))
+              (ev_arrival_fields.member, WRITE_STAGE))))
   `DDB_ASSERT(p_decision_has_arrival, arr_dec_valid_i |-> $past(arrival, WRITE_STAGE))
   `DDB_ASSERT(
       p_release_complete,

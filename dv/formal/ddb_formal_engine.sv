@@ -135,13 +135,9 @@ module ddb_formal_engine
     end
   end
 
-  always_comb begin
-    boot_event = '0;
-    boot_event.kind = EV_CMD;
-    boot_event.group = GROUP_W'(boot_command_q >> 1);
-    boot_event.cmd = boot_command_q[0] ? CMD_ENABLE : CMD_WRITE;
-    boot_event.cfg = boot_cfg(32'(boot_command_q >> 1));
-  end
+  assign boot_event = cmd_event(GROUP_W'(boot_command_q >> 1),
+                                boot_command_q[0] ? CMD_ENABLE : CMD_WRITE,
+                                boot_cfg(32'(boot_command_q >> 1)));
 
   // sources as the scheduler sees them
   logic                               arr_valid;
@@ -324,7 +320,16 @@ module ddb_formal_engine
   logic [   MEMBER_W-1:0]              arrival_member;
   logic [   MEMBER_W-1:0]              decision_member;
 
-  assign arrival_member  = arr_event_i.arrival.member[MEMBER_W-1:0];
+  ev_arrival_t arrival_fields;
+  ev_cmd_t     command_fields;
+  ev_arrival_t s3_arrival;
+  ev_msg_t     s3_msg;
+
+  assign arrival_fields = ev_arrival_t'(arr_event_i.ctrl[EV_ARRIVAL_W-1:0]);
+  assign command_fields = ev_cmd_t'(cmd_event_i.ctrl[EV_CMD_W-1:0]);
+  assign s3_arrival = ev_arrival_t'(s3_event.ctrl[EV_ARRIVAL_W-1:0]);
+  assign s3_msg = ev_msg_t'(s3_event.ctrl[EV_MSG_W-1:0]);
+  assign arrival_member  = arrival_fields.member[MEMBER_W-1:0];
   assign decision_member = arr_dec.member[MEMBER_W-1:0];
 
   always_ff @(posedge clk_i) begin
@@ -370,11 +375,11 @@ module ddb_formal_engine
   always_comb begin
     if (started_q) begin
       a_arrival_kind : assume (!arr_valid_i || (arr_event_i.kind == EV_ARRIVE));
-      a_arrival_member : assume (!arr_valid_i || (32'(arr_event_i.arrival.member) < NUM_MEMBERS));
+      a_arrival_member : assume (!arr_valid_i || (32'(arrival_fields.member) < NUM_MEMBERS));
       a_arrival_not_pending : assume (!arr_valid_i || !pending_q[arrival_member]);
       a_command_kind : assume (!cmd_valid_i || (cmd_event_i.kind == EV_CMD));
-      a_one_child : assume (cmd_event_i.cfg.child_mask[NUM_CHILDREN-1:1] == '0);
-      a_no_fadd : assume (cmd_event_i.cfg.op != OP_FADD);
+      a_one_child : assume (command_fields.child_mask[NUM_CHILDREN-1:1] == '0);
+      a_no_fadd : assume (command_fields.op != OP_FADD);
       a_ports_used : assume ((rx_valid_i & ~PORTS_USED) == '0);
       a_early_valid : assume ((rx_early_i & ~rx_valid_i) == '0);
       a_early_sequenced : assume (&early_sequenced);
@@ -406,13 +411,13 @@ module ddb_formal_engine
         p_member_in_mask : assert ((member_mask & member_bit) != '0);
         p_member_episode :
         assert ((arr_dec.group == s3_event.group) &&
-                                   (arr_dec.member == s3_event.arrival.member) &&
+                                   (arr_dec.member == s3_arrival.member) &&
                                    (arr_dec.epoch == epoch) && (arr_dec.sense == sense));
       end
       if (count_child) begin
         p_child_once : assert ((children_counted & child_bit) == '0);
         p_child_in_mask : assert ((child_mask & child_bit) != '0);
-        p_child_episode : assert ((s3_event.msg.epoch == epoch) && (s3_event.msg.sense == sense));
+        p_child_episode : assert ((s3_msg.epoch == epoch) && (s3_msg.sense == sense));
       end
       if (dj_valid && dj.local_members) begin
         p_job_frees_episode :

@@ -93,7 +93,9 @@ module ddb_formal_engine_shadow
   logic [NUM_GROUPS-1:0][NUM_CHILDREN-1:0] children_counted_q;
 
   logic [   GROUP_W-1:0]                   group;
-  msg_t                                    msg;
+  ev_msg_t                                 msg;
+  ev_arrival_t                             arrival;
+  ev_cmd_t                                 command;
   logic                                    message;
   logic                                    sequenced;
   logic                                    group_in_range;
@@ -101,11 +103,13 @@ module ddb_formal_engine_shadow
   logic                                    command_ok;
 
   assign group = s3_event_o.group;
-  assign msg = s3_event_o.msg;
+  assign msg = ev_msg_t'(s3_event_o.ctrl[EV_MSG_W-1:0]);
+  assign arrival = ev_arrival_t'(s3_event_o.ctrl[EV_ARRIVAL_W-1:0]);
+  assign command = ev_cmd_t'(s3_event_o.ctrl[EV_CMD_W-1:0]);
   assign message = s3_valid_o && (s3_event_o.kind == EV_MSG);
   assign sequenced = (msg.ftype == FLIT_ARRIVE) || (msg.ftype == FLIT_RELEASE) ||
       (msg.ftype == FLIT_ABORT);
-  assign group_in_range = 32'(msg.group) < NUM_GROUPS;
+  assign group_in_range = !msg.out_of_range;
   assign from_child = 32'(s3_event_o.port) < NUM_CHILDREN;
   assign command_ok = s3_valid_o && (s3_event_o.kind == EV_CMD) && cmd_resp_valid_i &&
       cmd_resp_i.ok;
@@ -120,8 +124,8 @@ module ddb_formal_engine_shadow
   assign children_counted_o = children_counted_q[group];
 
   // what the event at the write stage counts
-  assign member_bit_o = (32'(s3_event_o.arrival.member) < NUM_MEMBERS) ?
-      NUM_MEMBERS'(1) << s3_event_o.arrival.member[MEMBER_W-1:0] : '0;
+  assign member_bit_o = (32'(arrival.member) < NUM_MEMBERS) ?
+      NUM_MEMBERS'(1) << arrival.member[MEMBER_W-1:0] : '0;
   assign child_bit_o = from_child ? NUM_CHILDREN'(1) << s3_event_o.port[CHILD_W-1:0] : '0;
 
   assign count_member_o = s3_valid_o && (s3_event_o.kind == EV_ARRIVE) && arr_dec_valid_i &&
@@ -153,15 +157,15 @@ module ddb_formal_engine_shadow
       members_counted_q <= '0;
       children_counted_q <= '0;
     end else if (s3_valid_o) begin
-      if (command_ok && (s3_event_o.cmd == CMD_WRITE)) begin
-        member_mask_q[group] <= s3_event_o.cfg.member_mask;
-        child_mask_q[group] <= s3_event_o.cfg.child_mask;
-        root_q[group] <= s3_event_o.cfg.root;
-        fadd_q[group] <= s3_event_o.cfg.op == OP_FADD;
+      if (command_ok && (command.cmd == CMD_WRITE)) begin
+        member_mask_q[group] <= s3_event_o.payload[NUM_MEMBERS-1:0];
+        child_mask_q[group] <= command.child_mask;
+        root_q[group] <= command.root;
+        fadd_q[group] <= command.op == OP_FADD;
       end
-      if (command_ok && (s3_event_o.cmd == CMD_SET_EPOCH)) begin
-        epoch_q[group] <= s3_event_o.cfg.epoch;
-        sense_q[group] <= s3_event_o.cfg.sense;
+      if (command_ok && (command.cmd == CMD_SET_EPOCH)) begin
+        epoch_q[group] <= command.epoch;
+        sense_q[group] <= command.sense;
       end
 
       members_counted_q[group]  <= members_after;

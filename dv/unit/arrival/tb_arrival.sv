@@ -53,6 +53,9 @@ module tb_arrival;
   // engine side
   logic                               ev_valid;
   event_t                             ev;
+  ev_arrival_t                        ev_fields;
+
+  assign ev_fields = ev_arrival_t'(ev.ctrl[EV_ARRIVAL_W-1:0]);
   logic                               ev_pop;
   logic                               dec_valid;
   arr_decision_t                      dec;
@@ -490,14 +493,14 @@ module tb_arrival;
       fail($sformatf("ev_valid %b, model holds %0d", ev_valid, ev_model.size()));
     if (ev_valid) begin
       if (ev.kind != EV_ARRIVE || ev.group != ev_model[0].group ||
-          ev.arrival.member != ev_model[0].member || ev.arrival.tenant != ev_model[0].tenant ||
-          ev.arrival.waiting != ev_model[0].waiting || ev.arrival.marked != ev_model[0].marked ||
-          ev.arrival.operand != ev_model[0].operand)
+          ev_fields.member != ev_model[0].member || ev_fields.tenant != ev_model[0].tenant ||
+          ev_fields.waiting != ev_model[0].waiting || ev_fields.marked != ev_model[0].marked ||
+          ev.payload != ev_model[0].operand || ev_fields.fadd)
         fail($sformatf(
              "event mismatch: group %0d member %0d marked %b",
              ev.group,
-             ev.arrival.member,
-             ev.arrival.marked
+             ev_fields.member,
+             ev_fields.marked
              ));
     end
     if (hs_aw && writes_open >= ARR_OUTSTANDING) fail("AW accepted past the outstanding limit");
@@ -799,7 +802,7 @@ module tb_arrival;
 
     // grant
     if (ev_pop) begin
-      tag_to_b[ev.arrival.tag] = ev_model[0].b_seq;
+      tag_to_b[ev_fields.tag] = ev_model[0].b_seq;
       void'(ev_model.pop_front());
     end
 
@@ -908,13 +911,15 @@ module tb_arrival;
     dec_valid = 1'b0;
     if (engine_queue.size() > 0 && engine_queue[0].due <= cycle) begin
       engine_item_t item;
+      ev_arrival_t item_fields;
       item = engine_queue.pop_front();
+      item_fields = ev_arrival_t'(item.ev.ctrl[EV_ARRIVAL_W-1:0]);
       dec_valid = 1'b1;
       dec = '0;
-      dec.tag = item.ev.arrival.tag;
-      dec.member = item.ev.arrival.member;
+      dec.tag = item_fields.tag;
+      dec.member = item_fields.member;
       dec.group = item.ev.group;
-      if (item.ev.arrival.marked) begin
+      if (item_fields.marked) begin
         dec.outcome = OUT_REF_MARKED;
       end else if (group_refuse[item.ev.group] != OUT_NONE) begin
         dec.outcome = group_refuse[item.ev.group];
@@ -1171,7 +1176,7 @@ module tb_arrival;
     if (ev_model.size() != 2) fail("marking: two arrivals should wait");
     mark_queue.push_back(GROUP_W'(7));
     step(3);
-    if (!ev.arrival.marked) fail("marking: head not marked");
+    if (!ev_fields.marked) fail("marking: head not marked");
     engine_on = 1'b1;
     wait_idle("marking");
     expect_b(3, 2, "marking");

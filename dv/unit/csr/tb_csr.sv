@@ -500,18 +500,21 @@ module tb_csr;
 
   function automatic event_t expected_event(logic [FLIT_GROUP_W-1:0] group, cmd_e cmd);
     event_t expected;
+    ev_cmd_t fields;
+    fields = '0;
+    fields.cmd = cmd;
+    fields.child_mask = m_gcfg[3:0];
+    fields.root = m_gcfg[4];
+    fields.op = op_e'(m_gcfg[11:8]);
+    fields.tenant = m_gcfg[15:12];
+    fields.timeout_sel = m_gcfg[17:16];
+    fields.epoch = m_gcfg[22:20];
+    fields.sense = m_gcfg[23];
     expected = '0;
     expected.kind = EV_CMD;
     expected.group = GROUP_W'(group);
-    expected.cmd = cmd;
-    expected.cfg.member_mask = m_gmask[NUM_MEMBERS-1:0];
-    expected.cfg.child_mask = m_gcfg[3:0];
-    expected.cfg.root = m_gcfg[4];
-    expected.cfg.op = op_e'(m_gcfg[11:8]);
-    expected.cfg.tenant = m_gcfg[15:12];
-    expected.cfg.timeout_sel = m_gcfg[17:16];
-    expected.cfg.epoch = m_gcfg[22:20];
-    expected.cfg.sense = m_gcfg[23];
+    expected.ctrl = EV_CTRL_W'(fields);
+    expected.payload = DATA_W'(m_gmask[NUM_MEMBERS-1:0]);
     return expected;
   endfunction
 

@@ -104,6 +104,8 @@ task automatic test_early_kill();
   int fadd = 30;
   entry_t entry_before;
   entry_t entry_after;
+  bit replayed;
+  int arrivals_first;
   rx_item_t item;
   msg_t m;
   test_name = "early_kill";
@@ -133,30 +135,43 @@ task automatic test_early_kill();
     item = plan_item(m, (mode == 0) ? RX_EARLY_LATE : (mode == 1) ? RX_EARLY_CRC :
                      RX_EARLY_HEADER);
     if (mode >= 2) begin
-      item.header.ftype = (mode == 3) ? FLIT_ABORT : FLIT_ARRIVE;
+      // a child ABORT would wait a slot behind the first arrival, so the other type is RELEASE
+      item.header.ftype = (mode == 3) ? FLIT_RELEASE : FLIT_ARRIVE;
       item.header.group = FLIT_GROUP_W'(group);
     end
 
-    // the kill is read forwarded from the first arrival, and the read after it sees that
-    // arrival's entry
+    // the kill is read forwarded from the first arrival, and the event in the next slot reads the
+    // first arrival's entry forwarded past the kill; with FP32 the read waits a slot behind the
+    // kill, as every command does, so the second arrival and a message that came again at once
+    // may be in it
     watch(group);
     arrive(group, 0, 64'd1);
     rx_q[0].push_back(item);
-    send_cmd(group, CMD_READ);
     arrive(group, 1, 64'd2);
+    send_cmd(group, CMD_READ);
     while (group_s0.size() < 4) @(negedge clk_i);
     wait_idle();
-    expect_back_to_back(4, "kill between events");
+    expect_back_to_back(3, "kill between events");
     expect_true(group_ev[1].early && group_ev[1].kind == EV_MSG, "killed event not early");
     expect_true(early_kills == kills + 1, "message not killed");
     expect_true(seen_dec.size() == 2 && seen_dec[0].counted && seen_dec[1].counted,
                 "arrivals around the kill");
     entry_after = seen_cmd[0].entry;
+    replayed = entry_after.child_arrived[0] && !entry_before.child_arrived[0];
+    arrivals_first = 0;
+    foreach (group_ev[i]) begin
+      if (group_ev[i].kind == EV_CMD) break;
+      if (group_ev[i].kind == EV_ARRIVE) arrivals_first++;
+    end
+    expect_true(arrivals_first inside {1, 2}, "arrivals before the read");
     expect_true(
-        entry_after.counter == entry_before.counter - 1 && entry_after.acc == entry_before.acc + 64'd1 &&
-                    entry_after.child_arrived == entry_before.child_arrived && entry_after.state == GS_ACTIVE &&
+        entry_after.counter == entry_before.counter - COUNT_W'(arrivals_first) - COUNT_W'(replayed) &&
+                    entry_after.acc == entry_before.acc + ((arrivals_first == 2) ? 64'd3 : 64'd1) +
+                    (replayed ? m.operand : '0) &&
+                    entry_after.child_arrived == (entry_before.child_arrived | NUM_CHILDREN'(replayed)) &&
+                    entry_after.state == GS_ACTIVE &&
                     entry_after.epoch == entry_before.epoch && entry_after.sense == entry_before.sense,
-        "entry after the kill is not the first arrival's");
+        "entry after the kill is not the arrivals'");
     expect_true(seen_dj.size() == 0 && seen_up.size() == 0 && seen_mark == 0 && seen_proto == 0 &&
                     seen_stale == 0 && seen_fold.size() == 0, "output of a killed message");
     expect_slots_free();

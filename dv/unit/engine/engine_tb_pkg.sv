@@ -19,6 +19,65 @@ package engine_tb_pkg;
     fold_job_t     fold;
   } expect_t;
 
+  // an event as the bench builds it, with every field of its kind in full
+  typedef struct packed {
+    ev_kind_e           kind;
+    logic [GROUP_W-1:0] group;
+    logic [PORT_W-1:0]  port;
+    logic               early;
+    msg_t               msg;
+    arrival_t           arrival;
+    cmd_e               cmd;
+    gcfg_t              cfg;
+  } tb_event_t;
+
+  // the compact event the scheduler is expected to grant, with the arrival's FADD bit given
+  function automatic event_t to_event(tb_event_t t, logic fadd);
+    event_t ev = '0;
+    ev.kind = t.kind;
+    ev.group = t.group;
+    ev.port = t.port;
+    ev.early = t.early;
+    case (t.kind)
+      EV_ARRIVE: begin
+        ev_arrival_t a = '0;
+        a.member = t.arrival.member;
+        a.tenant = t.arrival.tenant;
+        a.waiting = t.arrival.waiting;
+        a.marked = t.arrival.marked;
+        a.tag = t.arrival.tag;
+        a.fadd = fadd;
+        ev.ctrl = EV_CTRL_W'(a);
+        ev.payload = t.arrival.operand;
+      end
+      EV_MSG: begin
+        ev_msg_t m = '0;
+        m.ftype = t.msg.ftype;
+        m.sense = t.msg.sense;
+        m.epoch = t.msg.epoch;
+        m.fadd = t.msg.op == OP_FADD;
+        m.out_of_range = int'(t.msg.group) >= NUM_GROUPS;
+        ev.ctrl = EV_CTRL_W'(m);
+        ev.payload = t.msg.operand;
+      end
+      EV_CMD: begin
+        ev_cmd_t c = '0;
+        c.cmd = t.cmd;
+        c.epoch = t.cfg.epoch;
+        c.sense = t.cfg.sense;
+        c.timeout_sel = t.cfg.timeout_sel;
+        c.tenant = t.cfg.tenant;
+        c.op = t.cfg.op;
+        c.root = t.cfg.root;
+        c.child_mask = t.cfg.child_mask;
+        ev.ctrl = EV_CTRL_W'(c);
+        ev.payload = DATA_W'(t.cfg.member_mask);
+      end
+      default: ;
+    endcase
+    return ev;
+  endfunction
+
   function automatic bit fp_is_nan(logic [FP_W-1:0] value);
     return (value[30:23] == 8'hFF) && (value[22:0] != 0);
   endfunction
@@ -140,7 +199,7 @@ package engine_tb_pkg;
     endfunction
 
     // FADD: child partials are parked and every counted member and the completion go to the fold
-    function void do_fold(ref entry_t e, input int group, input event_t ev, input int child,
+    function void do_fold(ref entry_t e, input int group, input tb_event_t ev, input int child,
                           input logic [TICK_W-1:0] tick,
                           input logic [NUM_TIMEOUTS-1:0][TICK_W-1:0] timeouts, input bit up_ok,
                           inout expect_t x);
@@ -208,7 +267,7 @@ package engine_tb_pkg;
       end
     endfunction
 
-    function expect_t step(event_t ev, logic [TICK_W-1:0] tick,
+    function expect_t step(tb_event_t ev, logic [TICK_W-1:0] tick,
                            logic [NUM_TIMEOUTS-1:0][TICK_W-1:0] timeouts, bit route,
                            logic [NUM_PORTS-1:0] fault, bit up_ok);
       expect_t x;
@@ -272,7 +331,11 @@ package engine_tb_pkg;
               x.dj.child_ports[port] = 1;
               x.dj.op = e.op;
             end else if (e.state != GS_ACTIVE) do_abort(e, group, CAUSE_REMOTE, -1, up_ok, x);
-            else if (faulted) do_abort(e, group, CAUSE_LINK, -1, up_ok, x);
+            else if ((m.op == OP_FADD) != (e.op == OP_FADD)) begin
+              // only the FADD bit of a received operator is kept
+              x.proto = 1;
+              do_abort(e, group, CAUSE_REMOTE, -1, up_ok, x);
+            end else if (faulted) do_abort(e, group, CAUSE_LINK, -1, up_ok, x);
             else if (m.sense != e.sense || e.child_arrived[port]) x.proto = 1;
             else begin
               e.child_arrived[port] = 1;

@@ -63,6 +63,7 @@ task automatic reset_dut();
   auto_parent = 0;
   parent_abort_pct = 0;
   tag_next = 0;
+  foreach (group_op[g]) group_op[g] = OP_NONE;
   route = 1'b0;
   link_active = '1;
   port_fault = '0;
@@ -117,7 +118,8 @@ function automatic bit fold_busy();
 endfunction
 
 task automatic send_cmd(int group, cmd_e cmd, gcfg_t cfg = '0);
-  event_t e = '0;
+  tb_event_t e = '0;
+  if (cmd == CMD_WRITE) group_op[group] = cfg.op;
   e.kind  = EV_CMD;
   e.group = GROUP_W'(group);
   e.cmd   = cmd;
@@ -154,7 +156,7 @@ endtask
 
 task automatic arrive(int group, int member, logic [DATA_W-1:0] operand,
                       logic [TENANT_W-1:0] tenant = 4'd3);
-  event_t e = '0;
+  tb_event_t e = '0;
   e.kind = EV_ARRIVE;
   e.group = GROUP_W'(group);
   e.arrival.member = MEMBER_IDX_W'(member);
@@ -166,9 +168,11 @@ task automatic arrive(int group, int member, logic [DATA_W-1:0] operand,
   if (member < NUM_MEMBERS) member_pending[member] = 1;
 endtask
 
+// a flit carries the group's operator unless the test gives another
 task automatic send_msg(int port, flit_type_e ftype, int group, int epoch, bit sense,
-                        logic [DATA_W-1:0] operand = '0);
+                        logic [DATA_W-1:0] operand = '0, int op = -1);
   msg_t m = '0;
+  m.op      = (op < 0) ? group_op[group % NUM_GROUPS] : op_e'(op);
   m.ftype   = ftype;
   m.group   = FLIT_GROUP_W'(group);
   m.epoch   = EPOCH_W'(epoch);
@@ -179,8 +183,9 @@ endtask
 
 // a message the link offers on its header, with the decision it will take
 task automatic send_early(int port, rx_plan_e plan, flit_type_e ftype, int group, int epoch,
-                          bit sense, logic [DATA_W-1:0] operand = '0);
+                          bit sense, logic [DATA_W-1:0] operand = '0, int op = -1);
   msg_t m = '0;
+  m.op      = (op < 0) ? group_op[group % NUM_GROUPS] : op_e'(op);
   m.ftype   = ftype;
   m.group   = FLIT_GROUP_W'(group);
   m.epoch   = EPOCH_W'(epoch);
@@ -754,9 +759,9 @@ task automatic test_random(int cycles);
       entry_t e = model.get(g);
       if ($urandom_range(99) < 4) begin
         send_msg(c, flit_type_e'($urandom_range(5)), g, $urandom_range(7), 1'($urandom), {
-                 $urandom, $urandom});
+                 $urandom, $urandom}, $urandom_range(10));
       end else if (e.child_mask[c] && !child_busy[g][c] && e.state == GS_ACTIVE) begin
-        send_msg(c, FLIT_ARRIVE, g, e.epoch, e.sense, {$urandom, $urandom});
+        send_msg(c, FLIT_ARRIVE, g, e.epoch, e.sense, {$urandom, $urandom}, e.op);
         child_busy[g][c] = 1;
       end
     end

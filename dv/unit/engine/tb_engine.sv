@@ -26,7 +26,8 @@ module tb_engine;
   } rx_item_t;
 
   typedef struct {
-    event_t ev;
+    tb_event_t ev;
+    bit     fadd;
     bit     up;
     longint s0;
     bit     early;
@@ -200,15 +201,15 @@ module tb_engine;
   longint                      cycle;
   string                       test_name;
 
-  event_t                      arr_q            [        $];
+  tb_event_t                   arr_q            [        $];
   rx_item_t                    rx_q             [NUM_PORTS] [$];
   logic          [GROUP_W-1:0] sweep_q          [        $];
-  event_t                      cmd_q            [        $];
+  tb_event_t                   cmd_q            [        $];
   int                          check_budget;
   longint                      last_check_cycle;
   longint                      max_check_gap;
   int                          check_next;
-  event_t                      grant_q          [        $];
+  tb_event_t                   grant_q          [        $];
   bit                          grant_parent_q   [        $];
   rx_item_t                    grant_item_q     [        $];
 
@@ -299,12 +300,15 @@ module tb_engine;
   bit                          track_gaps;
   bit                          flush_request;
 
+  // operator each group was last written with, carried by the children's flits
+  op_e                         group_op         [    NUM_GROUPS];
+
   function automatic int route_port();
     return (BACKUP_EN && route) ? PORT_BACKUP : PORT_PARENT;
   endfunction
 
-  function automatic event_t msg_event(int port, msg_t msg, bit early);
-    event_t e = '0;
+  function automatic tb_event_t bench_msg_event(int port, msg_t msg, bit early);
+    tb_event_t e = '0;
     e.kind  = EV_MSG;
     e.group = msg.group[GROUP_W-1:0];
     e.port  = PORT_W'(port);
@@ -334,7 +338,7 @@ module tb_engine;
     return rx_plan_e'($urandom_range(int'(RX_EARLY_LATE), int'(RX_EARLY_HEADER)));
   endfunction
 
-  function automatic int source_index(event_t e);
+  function automatic int source_index(tb_event_t e);
     case (e.kind)
       EV_ARRIVE: return 0;
       EV_MSG: return 1 + int'(e.port);
@@ -485,6 +489,11 @@ module tb_engine;
         p.ev.msg = p.msg;
         early_commits++;
       end
+      // the group's operator after every earlier event, against the bit that came with the arrival
+      if (p.ev.kind == EV_ARRIVE &&
+          p.fadd != (FP32_EN && model.get(int'(p.ev.group)).op == OP_FADD))
+        $fatal(1, "%s: arrival on group %0d granted with FADD bit %0d", test_name, p.ev.group,
+               p.fadd);
       x = model.step(
           p.ev, tick, timeouts, route, port_fault, p.up && link_active[route_port()]
       );
@@ -689,19 +698,19 @@ module tb_engine;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (rx_pop[p] && rx_early[p]) begin
         // the head stays in the link until its decision cycle
-        grant_q.push_back(msg_event(p, rx_q[p][0].header, 1'b1));
+        grant_q.push_back(bench_msg_event(p, rx_q[p][0].header, 1'b1));
         grant_parent_q.push_back(p >= NUM_CHILDREN);
         grant_item_q.push_back(rx_q[p][0]);
         claim_decision[p] = cycle + RX_EARLY_LAG;
       end else if (rx_pop[p]) begin
         rx_item_t item = rx_q[p].pop_front();
-        grant_q.push_back(msg_event(p, item.msg, 1'b0));
+        grant_q.push_back(bench_msg_event(p, item.msg, 1'b0));
         grant_parent_q.push_back(p >= NUM_CHILDREN);
         grant_item_q.push_back(item);
       end
     end
     if (check_pop) begin
-      event_t e = '0;
+      tb_event_t e = '0;
       if (check_budget > 0) check_budget--;
       if (cycle - last_check_cycle > max_check_gap) max_check_gap = cycle - last_check_cycle;
       last_check_cycle = cycle;
@@ -713,7 +722,7 @@ module tb_engine;
       check_next = (check_next + 1) % NUM_GROUPS;
     end
     if (sweep_pop) begin
-      event_t e = '0;
+      tb_event_t e = '0;
       e.kind  = EV_SWEEP;
       e.group = sweep_q.pop_front();
       grant_q.push_back(e);
@@ -752,8 +761,14 @@ module tb_engine;
       pending_t p;
       bit parent;
       int source;
+      ev_arrival_t arrival_fields;
+      bit granted_fadd;
       if (grant_q.size() != 1) $fatal(1, "%s: grant without exactly one pop", test_name);
-      if (ev !== grant_q[0]) $fatal(1, "%s: granted %p, popped %p", test_name, ev, grant_q[0]);
+      // the arrival's FADD bit is the scheduler's own and is checked against the model at s2
+      arrival_fields = ev_arrival_t'(ev.ctrl[EV_ARRIVAL_W-1:0]);
+      granted_fadd = (ev.kind == EV_ARRIVE) && arrival_fields.fadd;
+      if (ev !== to_event(grant_q[0], granted_fadd))
+        $fatal(1, "%s: granted %p, popped %p", test_name, ev, grant_q[0]);
       parent = grant_parent_q.pop_front();
       if (ev_up !== (!parent && link_active[route_port()]))
         $fatal(1, "%s: up reservation %0d for a parent event %0d", test_name, ev_up, parent);
@@ -767,6 +782,7 @@ module tb_engine;
             grant_q[0].group
         );
       p.ev = grant_q.pop_front();
+      p.fadd = granted_fadd;
       p.up = ev_up;
       p.s0 = cycle;
       begin
@@ -827,7 +843,7 @@ module tb_engine;
     if (!rst_ni) tick <= '0;
     else if (cycle % TICK_DIV == 0) tick <= tick + 1'b1;
     arr_valid <= arr_q.size() != 0;
-    arr_event <= arr_q.size() != 0 ? arr_q[0] : '0;
+    arr_event <= arr_q.size() != 0 ? to_event(arr_q[0], 1'b0) : '0;
     // a claimed port shows nothing until its decision cycle, where a commit shows the whole
     // flit; the commit bit is noise in every other cycle
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -853,7 +869,7 @@ module tb_engine;
     sweep_valid <= sweep_q.size() != 0;
     sweep_group <= sweep_q.size() != 0 ? sweep_q[0] : '0;
     cmd_valid <= cmd_q.size() != 0;
-    cmd_event <= cmd_q.size() != 0 ? cmd_q[0] : '0;
+    cmd_event <= cmd_q.size() != 0 ? to_event(cmd_q[0], 1'b0) : '0;
     up_free <= link_active[route_port()] ? SLOT_W'(up_count) : '0;
     dj_free <= DJ_FREE_W'(DJ_DEPTH - dj_queue.size());
     cycle <= cycle + 1;
