@@ -1576,7 +1576,8 @@ are filled last.
      - Epoch of the group
    * - [15:12]
      - op
-     - Reserved. Sent as 0 and ignored by the receiver
+     - Operator of the group (op_e). The receiver keeps only whether it is
+       OP_FADD (see `Tree protocol`_)
    * - [11:8]
      - seq
      - Sequence number, modulo 16
@@ -1634,8 +1635,8 @@ are filled last.
        defined and are ignored by the receiver.
 
 Codes 6 to 15 are not used. A flit with an unused code is handled as a flit
-with a bad CRC. A message delivered by a link has op OP_NONE, whatever the
-sender's unit put in it.
+with a bad CRC. A message delivered by a link has op OP_FADD when the flit's
+op field is OP_FADD and OP_NONE otherwise.
 
 .. list-table:: TRAIN beat 1
    :header-rows: 1
@@ -1860,9 +1861,9 @@ ABORT. The rules for one group at one hub are these.
    epoch is stale. It is dropped, counted in REG_STALE_COUNT and changes
    nothing.
 2. An ARRIVE from a child port in child_mask, with the current epoch and
-   sense, in state ACTIVE, is counted once and its operand combined. A second
-   ARRIVE from the same child in one episode, or one with the wrong sense, is
-   a protocol error.
+   sense and the group's operator, in state ACTIVE, is counted once and its
+   operand combined. A second ARRIVE from the same child in one episode, or
+   one with the wrong sense, is a protocol error.
 3. When the count reaches zero the subtree is complete and the deadline is
    disarmed. A root hub releases at once. A non-root hub sends an ARRIVE with
    its value to the current parent route and waits.
@@ -1874,9 +1875,10 @@ ABORT. The rules for one group at one hub are these.
    it completes. A RELEASE with the current epoch in any other case is a
    protocol error.
 5. An ABORT with the current epoch aborts the group, and so does every local
-   cause: a timeout, a link fault, a quiesce of an incomplete episode, and an
+   cause: a timeout, a link fault, a quiesce of an incomplete episode, an
    ARRIVE with the current epoch from a mapped child to a group that is not
-   ACTIVE. The hub sets state ABORTED with the cause (a DISABLED, QUIESCING or
+   ACTIVE, and an ARRIVE with the current epoch from a mapped child to an
+   ACTIVE group whose operator differs from the group's. The hub sets state ABORTED with the cause (a DISABLED, QUIESCING or
    QUIESCED group keeps its state), advances the epoch by one modulo 8, sets
    the sense to 0 and applies the abort to its counted members. It then sends
    ABORT with the old epoch to every neighbour of the group, which means
@@ -1910,11 +1912,20 @@ in REG_PROTO_COUNT and set REG_FAULT bit 9.
 * An ARRIVE on a parent port, or a RELEASE on a child port
 * A flit whose group is not below NUM_GROUPS
 * The cases named in rules 2 and 4
+* An ARRIVE with the current epoch from a mapped child to an ACTIVE group
+  whose operator differs from the group's, which also aborts the group
+  (rule 5)
 * A RELEASE or ABORT on a parent port for a root group, and an ABORT from a
   child port that is not in child_mask
 
 The port class and the group range are checked before the epoch, so these
-flits are not counted as stale.
+flits are not counted as stale. An ARRIVE with the current epoch is then
+checked in this order: the sender in child_mask (rule 9), the state ACTIVE
+(rule 5), the operator (rule 5), a fault on a port of the group (rule 5,
+cause LINK), and the sense and a repeat from the same child (rule 2). The
+receiver compares only the FADD bit of the operator field, that is whether
+op is OP_FADD on both sides, because a receive buffer keeps no more of it.
+Any two other operators, for example OP_ADD and OP_MAX_U, match.
 
 Recovery after link loss
 ------------------------

@@ -150,6 +150,57 @@ counted.
 After reset the engine writes every entry DISABLED, one per write slot, and
 accepts no event before that init sweep is done.
 
+Events
+------
+
+An event (event_t) has a kind, a group, a port, the early flag, a control
+field and one 64-bit payload. The control field holds one of three structs,
+chosen by the kind. Sweep visits and timeout checks use neither the control
+field nor the payload.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 64
+
+   * - Kind
+     - Control field
+     - Contents
+   * - EV_ARRIVE
+     - ev_arrival_t
+     - Member index, tenant, wait flag, abort mark, response tag and the FADD
+       bit of the group. The payload is the operand.
+   * - EV_MSG
+     - ev_msg_t
+     - Flit type, sense, epoch, the FADD bit of the flit's operator and a
+       flag for a group index at or above NUM_GROUPS. The payload is the
+       operand.
+   * - EV_CMD
+     - ev_cmd_t
+     - Command code and every group configuration field except the member
+       mask. The payload is the member mask.
+
+The group field is GROUP_W bits wide. A flit's group field is 8 bits, so
+the scheduler keeps the out-of-range flag for the engine, which counts such
+a flit as a protocol error. The arrival port leaves the FADD bit at 0 and the
+scheduler fills it in at the grant (see `Event scheduler`_). At S2 the
+engine asserts that an arrival's FADD bit equals whether the entry's
+operator is OP_FADD.
+
+The scheduler registers only the granted event, and the engine's S2 register
+holds the same form. The S2 and S3 data registers have no load enable,
+because each stage's data is used only in the cycle its valid bit is set and
+the event stays on ``ev_o`` until the next grant. The checks of
+ddb_engine_update are qualified by the S2 valid bit for that reason.
+
+A received ARRIVE with the current epoch is checked in the order of the
+interface document: the sender in child_mask, the state, the operator, a
+fault on the group's ports, then the sense and a repeat. The operator check
+compares the FADD bit of the flit with whether the entry's operator is
+OP_FADD. A mismatch aborts the group as an ARRIVE to a group that is not
+ACTIVE does, with the ABORT sent to every child in child_mask including the
+sender and up for a non-root group, and it also raises the protocol error
+pulse.
+
 Early messages
 --------------
 
@@ -157,7 +208,7 @@ A link can offer a sequenced flit as soon as its header beat has arrived, with
 ``rx_early`` set for that port. The scheduler grants such a head like any
 other (see `Event scheduler`_) and the event enters the engine with
 ``event_t.early`` set, carrying type, group, sense and epoch from the header
-and no valid operand. The link decides the flit RX_EARLY_LAG (3) cycles after
+and no valid payload. The link decides the flit RX_EARLY_LAG (3) cycles after
 the pop, which is the event's S2. In that cycle the link raises ``rx_commit``
 when the flit has arrived whole with a good CRC, and its receive head then
 carries the full operand.
@@ -186,7 +237,7 @@ carries the full operand.
 At S1 the engine registers a one-hot select of the early message's port, so
 at S2 the operand path is the link's head register, an and-or port select and
 the ALU into the S3 registers. The combine, the FADD parking and a parent's
-RELEASE result all use this operand in place of the event's. The commit bit
+RELEASE result all use this operand in place of the event's payload. The commit bit
 reaches only the S3 enable flops and never the 64-bit data.
 
 An early message whose commit is low is killed. Its S3 performs no table
@@ -227,9 +278,9 @@ everything it can produce, so the units after the engine never stall it.
        commands
      - One free replay entry of the parent route link and one fan-out job
        slot
-   * - FADD local arrivals
+   * - Local arrivals with the FADD bit of their group set
      - One fold work item and one completion entry as well
-   * - FADD child ARRIVEs
+   * - Child ARRIVEs whose flit carries OP_FADD
      - One completion entry as well
 
 An up job is written straight into the replay buffer of the current parent
@@ -282,21 +333,31 @@ waiting one, so an eligible round-robin source is granted within 63 grants,
 not counting forced checks (at most one in 33 slots).
 
 The scheduler keeps one bit per group that is set when the group's operator
-is FADD. It is written from the engine's command responses. A CMD_WRITE that
-sets FADD counts as FADD while it is in flight, so that an older response to
-the same group cannot clear the bit for one slot. With FP32_EN set, the
-scheduler holds an event in these cases:
+is OP_FADD, written from the engine's command responses in grant order. It
+has a single read port, at the group of the arrival at the head of the
+arrival queue, and the value read at the grant travels in the event. A
+CMD_WRITE can still be refused by the engine, so while a CMD_WRITE to the
+same group is between its grant and its response the arrival is not granted.
+The bit it then reads is exact, which the engine checks. A child ARRIVE's
+FADD bit comes from its own flit. With FP32_EN set, the scheduler holds an
+event in these cases:
 
 * its group has a completion in the fold sequencer, or a completing fold job
-  at S3, so that nothing overtakes the fold's output,
-* the event is a parent message, a check, a sweep visit or a group command
-  behind an event on its own group granted two cycles earlier, because that
-  event may complete the episode before the sequencer shows the completion.
+  at S3, so that nothing overtakes the fold's output. Completion entries and
+  completing jobs exist only for FADD groups, so no operator is looked up,
+* the event is behind an event on its own group granted two cycles earlier,
+  which may complete an FADD episode before the sequencer shows the
+  completion, and the event can abort or release such an episode. That
+  covers parent messages, checks, sweep visits, group commands and child
+  ABORTs on any group, and local arrivals and child ARRIVEs with the FADD
+  bit set. A local arrival that finds a port of its group down aborts at
+  once, and an FADD child ARRIVE can complete the episode,
+* the event is a local arrival and a CMD_WRITE to its group is in flight.
 
-Work items never hold a group, so the arrivals of one FADD group are not
-serialized. Local arrivals and child ARRIVEs need no hold behind an earlier
-event, because every member of a completed episode is still pending and the
-children wait for the release.
+Work items never hold a group, so the arrivals of one FADD group wait at
+most one slot each behind one another. An integer ARRIVE that reaches an
+FADD group is aborted by the engine for its operator (see `Events`_), and
+is not held.
 
 Because of the last hold a forced check can wait one more slot, so
 SCAN_GAP_MAX is SCAN_FORCE_CYCLES + 4 (68 cycles) and PRESCALE_MIN is taken

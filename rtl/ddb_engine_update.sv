@@ -3,6 +3,8 @@
 module ddb_engine_update
   import ddb_pkg::*;
 (
+    // qualifies the checks only, because the combine stage registers load in every cycle
+    input  logic                                         valid_i,
     input  event_t                                       event_i,
     input  entry_t                                       entry_i,
     input  logic          [     COUNT_W-1:0]             reload_i,
@@ -395,7 +397,7 @@ module ddb_engine_update
   // the update has no clock, so its checks are deferred immediate assertions
 `ifndef SYNTHESIS
   always_comb begin
-    if (!$isunknown({count, abort, release_episode})) begin
+    if (valid_i && !$isunknown({count, abort, release_episode})) begin
       a_count_not_below_zero :
       assert final (!count || (entry_i.counter != '0))
       else $error("%m: a source counted with the counter at zero");

@@ -239,6 +239,7 @@ module ddb_event_sched
     for (int parent = 0; parent < NUM_PARENTS; parent++) begin
       source_behind[SRC_PARENT+parent] = 1'b1;
     end
+    source_behind[SRC_CHECK] = 1'b1;
   end
 
   // An event waits while its group has a completion in the fold sequencer, so that nothing

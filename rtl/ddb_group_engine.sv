@@ -255,6 +255,7 @@ module ddb_group_engine
   );
 
   ddb_engine_update u_update (
+      .valid_i        (s2_valid_q),
       .event_i        (s2_event),
       .entry_i        (s2_entry_q),
       .reload_i       (s2_reload_q),
@@ -331,41 +332,38 @@ module ddb_group_engine
       s3_timeout_q <= s2_live && next_timeout;
       s3_resv_up_q <= s2_valid_q && s2_up_q;
       s3_resv_dj_q <= s2_valid_q && s2_dj_q;
-      if (s2_valid_q) begin
-        s3_group_q <= s2_event_q.group;
-      end
+      s3_group_q <= s2_event_q.group;
     end
   end
 
   // pipeline data
+  // Each stage's data is used only in the cycle its valid bit is set, so the registers load in
+  // every cycle. The event and the read data stay in place for the cycle of s1, and the
+  // forwarding and the outputs are qualified by the s3 valid bits.
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      s2_event_q <= ev_i;
-      s2_entry_q <= s1_entry;
-      s2_reload_q <= s1_reload;
-      s2_member_in_q <= s1_member_in;
-      s2_fault_q <= s1_fault;
-      s2_parent_port_q <= s1_parent_port;
-      s2_parent_live_q <= s1_parent_live;
-      s2_up_q <= ev_up_i;
-      s2_dj_q <= ev_dj_i;
-    end
-    if (s2_valid_q) begin
-      s3_entry_q <= next_entry;
-      s3_result_q <= next_result;
-      s3_dec_q <= next_dec;
-      s3_up_type_q <= next_up_type;
-      s3_dj_kind_q <= next_dj_kind;
-      s3_dj_outcome_q <= next_dj_outcome;
-      s3_dj_local_q <= next_dj_local;
-      s3_dj_ports_q <= next_dj_ports;
-      s3_cmd_ok_q <= next_cmd_ok;
-      s3_epoch_q <= s2_entry_q.epoch;
-      s3_sense_q <= s2_entry_q.sense;
-      // a completion is sent up only when the event held its up slot towards a live parent
-      s3_fold_send_q <= s2_entry_q.root || (s2_up_q && s2_parent_live_q);
-      s3_fold_operand_q <= s2_operand[FP_W-1:0];
-    end
+    s2_event_q <= ev_i;
+    s2_entry_q <= s1_entry;
+    s2_reload_q <= s1_reload;
+    s2_member_in_q <= s1_member_in;
+    s2_fault_q <= s1_fault;
+    s2_parent_port_q <= s1_parent_port;
+    s2_parent_live_q <= s1_parent_live;
+    s2_up_q <= ev_up_i;
+    s2_dj_q <= ev_dj_i;
+    s3_entry_q <= next_entry;
+    s3_result_q <= next_result;
+    s3_dec_q <= next_dec;
+    s3_up_type_q <= next_up_type;
+    s3_dj_kind_q <= next_dj_kind;
+    s3_dj_outcome_q <= next_dj_outcome;
+    s3_dj_local_q <= next_dj_local;
+    s3_dj_ports_q <= next_dj_ports;
+    s3_cmd_ok_q <= next_cmd_ok;
+    s3_epoch_q <= s2_entry_q.epoch;
+    s3_sense_q <= s2_entry_q.sense;
+    // a completion is sent up only when the event held its up slot towards a live parent
+    s3_fold_send_q <= s2_entry_q.root || (s2_up_q && s2_parent_live_q);
+    s3_fold_operand_q <= s2_operand[FP_W-1:0];
   end
 
   // s3 outputs

@@ -881,6 +881,7 @@ module tb_engine;
 
   `include "engine_fold_tests.svh"
   `include "engine_early_tests.svh"
+  `include "engine_operator_tests.svh"
   `include "engine_tests.svh"
 
 endmodule

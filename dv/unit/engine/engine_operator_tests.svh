@@ -1,0 +1,153 @@
+// slots in which the arrival at the head of the queue waited behind a WRITE in flight
+int write_waits;
+
+always @(posedge clk_i) begin
+  if (!rst_ni) write_waits <= 0;
+  else if (u_sched.slot && arr_valid && u_sched.arr_behind_write) write_waits <= write_waits + 1;
+end
+
+function automatic int completions_of(int group);
+  int n = 0;
+  foreach (seen_fold[i]) if (seen_fold[i].complete && int'(seen_fold[i].group) == group) n++;
+  return n;
+endfunction
+
+// both completion entries taken by other FADD groups for a long while
+task automatic fill_fold(int first, int second);
+  fold_delay = 150;
+  arrive(first, 0, 64'h3F80_0000);
+  arrive(second, 1, 64'h3F80_0000);
+  while (!(ctx[0].valid && ctx[1].valid)) @(negedge clk_i);
+endtask
+
+// an arrival queued the moment a WRITE to its group is granted, so it reaches the head of the
+// queue with the WRITE in flight
+task automatic race_write(int group, gcfg_t cfg, cmd_e after, int member,
+                          logic [DATA_W-1:0] operand);
+  int waits = write_waits;
+  send_cmd(group, CMD_WRITE, cfg);
+  if (after != CMD_NOP) send_cmd(group, after);
+  while (!(cmd_pop && cmd_q.size() != 0 && cmd_q[0].cmd == CMD_WRITE)) @(negedge clk_i);
+  arrive(group, member, operand);
+  wait_idle();
+  expect_true(!FP32_EN || write_waits > waits, "arrival never waited behind the WRITE");
+endtask
+
+// an arrival's FADD bit is read at its grant after every WRITE before it is answered
+task automatic test_fadd_bit();
+  int group = 40;
+  int first = 41;
+  int second = 42;
+  test_name = "fadd_bit";
+  reset_dut();
+  wait_init();
+  if (FP32_EN) begin
+    configure(first, 64'h1, 4'b0000, 1, OP_FADD);
+    configure(second, 64'h2, 4'b0000, 1, OP_FADD);
+  end
+  wait_idle();
+
+  if (FP32_EN) begin
+    // WRITE to FADD and ENABLE: the one-member episode completes, so the arrival must wait for
+    // a completion entry, which the bench checks
+    clear_seen();
+    fill_fold(first, second);
+    race_write(group, make_cfg(64'h4, 4'b0000, 1, OP_FADD, 4'd3, 2'd0), CMD_ENABLE, 2,
+               64'h4000_0000);
+    expect_true(seen_dec.size() == 3 && seen_dec[2].counted, "FADD arrival not counted");
+    expect_true(completions_of(group) == 1 && fold_outputs == 3,
+                "FADD arrival did not complete through the fold");
+
+    // back to ADD through a quiesce, with the entries full again; the arrival needs none
+    send_cmd(group, CMD_QUIESCE);
+    send_cmd(group, CMD_QUIESCE);
+    wait_idle();
+    clear_seen();
+    fill_fold(first, second);
+    race_write(group, make_cfg(64'h4, 4'b0000, 1, OP_ADD, 4'd3, 2'd0), CMD_REENABLE, 2, 64'd5);
+    expect_true(seen_dec.size() == 3 && seen_dec[2].counted, "ADD arrival not counted");
+    expect_true(completions_of(group) == 0, "ADD arrival went to the fold");
+    expect_true(seen_dj.size() == 1 && seen_dj[0].result == 64'd5, "ADD arrival not released");
+    fold_delay = 6;
+  end else begin
+    configure(group, 64'h4, 4'b0000, 1, OP_ADD);
+    wait_idle();
+  end
+
+  // a WRITE to FADD refused because the group is ACTIVE leaves the arrival's bit at 0
+  clear_seen();
+  race_write(group, make_cfg(64'h4, 4'b0000, 1, OP_FADD, 4'd3, 2'd0), CMD_NOP, 2, 64'd7);
+  expect_true(seen_cmd.size() == 1 && !seen_cmd[0].ok, "WRITE to an ACTIVE group accepted");
+  expect_true(seen_dec.size() == 1 && seen_dec[0].counted && completions_of(group) == 0 &&
+                  seen_dj.size() == 1 && seen_dj[0].result == 64'd7,
+              "arrival after the refused WRITE");
+  finish_test();
+endtask
+
+// only the FADD bit of a received operator is compared, after the state and the epoch
+task automatic test_op_mismatch();
+  int root = 44;
+  int mid = 45;
+  int fadd = 46;
+  entry_t e;
+  test_name = "op_mismatch";
+  reset_dut();
+  wait_init();
+  configure(root, 64'h3, 4'b0011, 1, OP_ADD);
+  configure(mid, 64'h4, 4'b0101, 0, OP_MAX_U);
+  if (FP32_EN) configure(fadd, 64'h8, 4'b0010, 1, OP_FADD);
+  wait_idle();
+
+  // another operator with the same FADD bit is counted
+  clear_seen();
+  send_msg(0, FLIT_ARRIVE, root, 0, 0, 64'd10, OP_MIN_S);
+  wait_idle();
+  expect_true(seen_proto == 0 && seen_dj.size() == 0 && model.get(root).child_arrived == 4'b0001,
+              "ARRIVE with another integer operator not counted");
+
+  // FADD to an ACTIVE ADD group: abort to every neighbour, the sender included
+  clear_seen();
+  send_msg(1, FLIT_ARRIVE, root, 0, 0, 64'd20, OP_FADD);
+  wait_idle();
+  e = model.get(root);
+  expect_true(seen_proto == 1 && seen_mark == 1, "mismatch not counted as a protocol error");
+  expect_true(seen_dj.size() == 1 && seen_dj[0].kind == DJ_ABORT &&
+                  seen_dj[0].child_ports == 4'b0011 && seen_dj[0].outcome == OUT_ABORT_REMOTE &&
+                  seen_dj[0].epoch == 0, "abort of the root not sent to both children");
+  expect_true(e.state == GS_ABORTED && e.epoch == 1 && e.cause == CAUSE_REMOTE,
+              "root not aborted");
+
+  // a stale ARRIVE is dropped before its operator is looked at
+  clear_seen();
+  send_msg(0, FLIT_ARRIVE, root, 0, 0, 64'd30, OP_FADD);
+  wait_idle();
+  expect_true(seen_stale == 1 && seen_proto == 0 && seen_dj.size() == 0,
+              "stale ARRIVE with another operator not dropped as stale");
+
+  // a non-root group also sends the abort up
+  clear_seen();
+  send_msg(2, FLIT_ARRIVE, mid, 0, 0, 64'd40, OP_FADD);
+  wait_idle();
+  expect_true(seen_proto == 1 && seen_dj.size() == 1 && seen_dj[0].child_ports == 4'b0101 &&
+                  seen_up.size() == 1 && seen_up[0].ftype == FLIT_ABORT && seen_up[0].epoch == 0,
+              "abort of the mid group");
+
+  // the ARRIVE of a re-armed group with another operator finds the group ABORTED first
+  clear_seen();
+  send_msg(0, FLIT_ARRIVE, mid, 1, 0, 64'd50, OP_FADD);
+  wait_idle();
+  expect_true(seen_proto == 0 && seen_dj.size() == 1 && seen_dj[0].child_ports == 4'b0101 &&
+                  model.get(mid).epoch == 2, "ARRIVE to an ABORTED group not aborted as rule 5");
+
+  // an integer ARRIVE to an FADD group
+  if (FP32_EN) begin
+    clear_seen();
+    arrive(fadd, 3, 64'h3F80_0000);
+    send_msg(1, FLIT_ARRIVE, fadd, 0, 0, 64'd60, OP_ADD);
+    wait_idle();
+    expect_true(seen_proto == 1 && seen_dj.size() == 1 && seen_dj[0].kind == DJ_ABORT &&
+                    seen_dj[0].child_ports == 4'b0010 && completions_of(fadd) == 0 &&
+                    model.get(fadd).state == GS_ABORTED, "abort of the FADD group");
+  end
+  finish_test();
+endtask
