@@ -354,12 +354,13 @@ event in these cases:
   once, and an FADD child ARRIVE can complete the episode,
 * the event is a local arrival and a CMD_WRITE to its group is in flight.
 
-Work items never hold a group, so the arrivals of one FADD group wait at
-most one slot each behind one another. An integer ARRIVE that reaches an
-FADD group is aborted by the engine for its operator (see `Events`_), and
-is not held.
+Work items never hold a group. Because of the second hold, arrivals of one
+FADD group are granted at most in every second slot. An integer ARRIVE that
+reaches an FADD group is aborted by the engine for its operator (see
+`Events`_) and is not held.
 
-Because of the last hold a forced check can wait one more slot, so
+Because of the hold behind an earlier event a forced check can wait one
+more slot, so
 SCAN_GAP_MAX is SCAN_FORCE_CYCLES + 4 (68 cycles) and PRESCALE_MIN is taken
 from it.
 

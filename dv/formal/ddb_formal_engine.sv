@@ -135,7 +135,7 @@ module ddb_formal_engine
     end
   end
 
-  assign boot_event = cmd_event(GROUP_W'(boot_command_q >> 1),
+  assign boot_event = ddb_pkg::cmd_event(GROUP_W'(boot_command_q >> 1),
                                 boot_command_q[0] ? CMD_ENABLE : CMD_WRITE,
                                 boot_cfg(32'(boot_command_q >> 1)));
 
