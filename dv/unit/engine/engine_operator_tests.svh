@@ -151,3 +151,57 @@ task automatic test_op_mismatch();
   end
   finish_test();
 endtask
+
+// s0 of the first event of a kind on the watched group
+function automatic longint first_s0(ev_kind_e kind);
+  foreach (group_ev[i]) if (group_ev[i].kind == kind) return group_s0[i];
+  return -1;
+endfunction
+
+// an event that can abort an FADD group waits behind the event that completes it
+task automatic test_fadd_hold();
+  int group = 48;
+  longint abort_s0;
+  test_name = "fadd_hold";
+  reset_dut();
+  wait_init();
+  configure(group, 64'h3, 4'b0001, 1, OP_FADD);
+  wait_idle();
+
+  // a child ABORT queued with the completing arrival
+  clear_seen();
+  send_msg(0, FLIT_ARRIVE, group, 0, 0, 64'h3F80_0000);
+  arrive(group, 0, 64'h3F80_0000);
+  wait_idle();
+  watch(group);
+  arrive(group, 1, 64'h4000_0000);
+  send_msg(0, FLIT_ABORT, group, 0, 0);
+  wait_idle();
+  abort_s0 = first_s0(EV_MSG);
+  expect_true(abort_s0 > fold_free_cycle[group], "child ABORT granted before the sum left");
+  expect_true(fold_outputs == 1 && fold_cancels == 0 && seen_mark == 1,
+              "completed episode not released before the abort");
+
+  // a local arrival that aborts at once on a faulted port
+  send_cmd(group, CMD_REARM);
+  wait_idle();
+  clear_seen();
+  send_msg(0, FLIT_ARRIVE, group, 1, 0, 64'h3F80_0000);
+  arrive(group, 0, 64'h3F80_0000);
+  wait_idle();
+  watch(group);
+  arrive(group, 1, 64'h4000_0000);
+  arrive(group, 0, 64'h4040_0000);
+  // the fault comes once the completion is in the fold, while the second arrival waits
+  while (!fold_busy()) @(negedge clk_i);
+  port_fault[0] = 1'b1;
+  wait_idle();
+  port_fault[0] = 1'b0;
+  expect_true(group_s0.size() == 2 && group_s0[1] > fold_free_cycle[group],
+              "arrival on a faulted port granted before the sum left");
+  expect_true(fold_outputs == 1 && fold_cancels == 0 && seen_mark == 1 &&
+                  seen_dec.size() == 3 && seen_dec[2].outcome == OUT_REF_ABORTED,
+              "arrival on a faulted port did not abort the next episode");
+  watch(-1);
+  finish_test();
+endtask

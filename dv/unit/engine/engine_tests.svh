@@ -1063,7 +1063,7 @@ initial begin
   if (!(which inside {"all", "init", "commands", "back_to_back", "next_episode", "timeout_race",
                       "child_errors", "parent", "sweep_fault", "starvation", "throughput", "fadd",
                       "fold_contexts", "quiesce", "early_commit", "early_kill", "fadd_bit",
-                      "op_mismatch", "random"}))
+                      "op_mismatch", "fadd_hold", "random"}))
     $fatal(1, "unknown test %s", which);
   if (which inside {"all", "init"}) test_init();
   if (which inside {"all", "commands"}) test_commands();
@@ -1082,6 +1082,7 @@ initial begin
   if (which inside {"all", "early_kill"}) test_early_kill();
   if (which inside {"all", "fadd_bit"}) test_fadd_bit();
   if (which inside {"all", "op_mismatch"}) test_op_mismatch();
+  if (which inside {"all", "fadd_hold"} && FP32_EN) test_fadd_hold();
   if (which inside {"all", "random"}) test_random(40000);
   $display("PASS tb_engine %s", which);
   $finish;
