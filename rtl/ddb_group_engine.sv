@@ -139,7 +139,6 @@ module ddb_group_engine
   logic                               s3_resv_dj_q;
   logic          [       GROUP_W-1:0] s3_group_q;
   entry_t                             s3_entry_q;
-  logic          [   NUM_MEMBERS-1:0] s3_fold_members_q;
   logic          [        DATA_W-1:0] s3_result_q;
   arr_decision_t                      s3_dec_q;
   flit_type_e                         s3_up_type_q;
@@ -352,9 +351,6 @@ module ddb_group_engine
     s2_up_q <= ev_up_i;
     s2_dj_q <= ev_dj_i;
     s3_entry_q <= next_entry;
-    // the fold's copy of the member mask keeps the table write and the command response off the
-    // fold's long paths into the result table and the member registers
-    s3_fold_members_q <= next_entry.member_mask;
     s3_result_q <= next_result;
     s3_dec_q <= next_dec;
     s3_up_type_q <= next_up_type;
@@ -417,7 +413,7 @@ module ddb_group_engine
     fold_o.group = s3_group_q;
     fold_o.epoch = s3_epoch_q;
     fold_o.sense = s3_sense_q;
-    fold_o.member_mask = s3_fold_members_q;
+    fold_o.member_mask = s3_entry_q.member_mask;
     fold_o.count = s3_arr_q;
     fold_o.member = s3_dec_q.member[MEMBER_W-1:0];
     fold_o.operand = s3_fold_operand_q;
