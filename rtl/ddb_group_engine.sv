@@ -67,6 +67,8 @@ module ddb_group_engine
   entry_t                             s1_entry;
   logic          [MEMBER_COUNT_W-1:0] s1_member_count;
   logic          [       COUNT_W-1:0] s1_reload;
+  ev_arrival_t                        s1_arrival;
+  logic          [  MEMBER_IDX_W-1:0] s1_member;
   logic                               s1_member_in;
   logic                               s1_fault;
   logic                               s1_parent_valid;
@@ -203,8 +205,9 @@ module ddb_group_engine
   assign s1_member_count = member_tree[MEMBER_LEVELS][0];
   assign s1_reload = COUNT_W'(s1_member_count) + COUNT_W'($countones(s1_entry.child_mask));
 
-  assign s1_member_in = (32'(ev_i.arrival.member) < NUM_MEMBERS) &&
-      s1_entry.member_mask[ev_i.arrival.member[MEMBER_W-1:0]];
+  assign s1_arrival = ev_arrival_t'(ev_i.ctrl[EV_ARRIVAL_W-1:0]);
+  assign s1_member = s1_arrival.member;
+  assign s1_member_in = (32'(s1_member) < NUM_MEMBERS) && s1_entry.member_mask[s1_member[MEMBER_W-1:0]];
 
   ddb_port_map u_port_map (
       .child_mask_i  (s1_entry.child_mask),
@@ -237,12 +240,12 @@ module ddb_group_engine
   always_comb begin
     s2_event = s2_event_q;
     if (s2_early) begin
-      s2_event.msg.operand = s2_early_operand;
+      s2_event.payload = s2_early_operand;
     end
   end
 
   // s2: combine and next entry
-  assign s2_operand = (s2_event.kind == EV_MSG) ? s2_event.msg.operand : s2_event.arrival.operand;
+  assign s2_operand = s2_event.payload;
 
   ddb_combine_alu u_alu (
       .op_i     (s2_entry_q.op),
@@ -252,6 +255,7 @@ module ddb_group_engine
   );
 
   ddb_engine_update u_update (
+      .valid_i        (s2_valid_q),
       .event_i        (s2_event),
       .entry_i        (s2_entry_q),
       .reload_i       (s2_reload_q),
@@ -328,41 +332,38 @@ module ddb_group_engine
       s3_timeout_q <= s2_live && next_timeout;
       s3_resv_up_q <= s2_valid_q && s2_up_q;
       s3_resv_dj_q <= s2_valid_q && s2_dj_q;
-      if (s2_valid_q) begin
-        s3_group_q <= s2_event_q.group;
-      end
+      s3_group_q <= s2_event_q.group;
     end
   end
 
   // pipeline data
+  // Each stage's data is used only in the cycle its valid bit is set, so the registers load in
+  // every cycle. The event and the read data stay in place for the cycle of s1, and the
+  // forwarding and the outputs are qualified by the s3 valid bits.
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      s2_event_q <= ev_i;
-      s2_entry_q <= s1_entry;
-      s2_reload_q <= s1_reload;
-      s2_member_in_q <= s1_member_in;
-      s2_fault_q <= s1_fault;
-      s2_parent_port_q <= s1_parent_port;
-      s2_parent_live_q <= s1_parent_live;
-      s2_up_q <= ev_up_i;
-      s2_dj_q <= ev_dj_i;
-    end
-    if (s2_valid_q) begin
-      s3_entry_q <= next_entry;
-      s3_result_q <= next_result;
-      s3_dec_q <= next_dec;
-      s3_up_type_q <= next_up_type;
-      s3_dj_kind_q <= next_dj_kind;
-      s3_dj_outcome_q <= next_dj_outcome;
-      s3_dj_local_q <= next_dj_local;
-      s3_dj_ports_q <= next_dj_ports;
-      s3_cmd_ok_q <= next_cmd_ok;
-      s3_epoch_q <= s2_entry_q.epoch;
-      s3_sense_q <= s2_entry_q.sense;
-      // a completion is sent up only when the event held its up slot towards a live parent
-      s3_fold_send_q <= s2_entry_q.root || (s2_up_q && s2_parent_live_q);
-      s3_fold_operand_q <= s2_operand[FP_W-1:0];
-    end
+    s2_event_q <= ev_i;
+    s2_entry_q <= s1_entry;
+    s2_reload_q <= s1_reload;
+    s2_member_in_q <= s1_member_in;
+    s2_fault_q <= s1_fault;
+    s2_parent_port_q <= s1_parent_port;
+    s2_parent_live_q <= s1_parent_live;
+    s2_up_q <= ev_up_i;
+    s2_dj_q <= ev_dj_i;
+    s3_entry_q <= next_entry;
+    s3_result_q <= next_result;
+    s3_dec_q <= next_dec;
+    s3_up_type_q <= next_up_type;
+    s3_dj_kind_q <= next_dj_kind;
+    s3_dj_outcome_q <= next_dj_outcome;
+    s3_dj_local_q <= next_dj_local;
+    s3_dj_ports_q <= next_dj_ports;
+    s3_cmd_ok_q <= next_cmd_ok;
+    s3_epoch_q <= s2_entry_q.epoch;
+    s3_sense_q <= s2_entry_q.sense;
+    // a completion is sent up only when the event held its up slot towards a live parent
+    s3_fold_send_q <= s2_entry_q.root || (s2_up_q && s2_parent_live_q);
+    s3_fold_operand_q <= s2_operand[FP_W-1:0];
   end
 
   // s3 outputs
@@ -432,8 +433,12 @@ module ddb_group_engine
   assign proto_err_o = s3_proto_q;
   assign timeout_abort_o = s3_timeout_q;
 
+  ev_arrival_t s2_arrival;
+  assign s2_arrival = ev_arrival_t'(s2_event_q.ctrl[EV_ARRIVAL_W-1:0]);
+
   logic unused_engine;
-  assign unused_engine = ^{sram_rdata[SRAM_W-1:ENTRY_W], s1_parent_valid, s1_children};
+  assign unused_engine = ^{sram_rdata[SRAM_W-1:ENTRY_W], s1_parent_valid, s1_children, s1_arrival,
+                           s2_arrival};
 
   // pipeline checks
   logic s3_output;
@@ -452,6 +457,9 @@ module ddb_group_engine
               fold_valid_o && fold_o.count |-> arr_dec_valid_o && arr_dec_o.counted)
   `DDB_ASSERT(a_early_only_msg, (ev_valid_i && ev_i.early) |-> (ev_i.kind == EV_MSG))
   `DDB_ASSERT(a_early_port_onehot, $onehot0(s2_early_port_q))
+  // the scheduler reads an arrival's FADD bit after every earlier WRITE has its response
+  `DDB_ASSERT(a_arrival_fadd_agrees, (s2_valid_q && (s2_event_q.kind == EV_ARRIVE)) |->
+              (s2_arrival.fadd == (FP32_EN && (s2_entry_q.op == OP_FADD))))
   `DDB_ASSERT(a_killed_writes_nothing, s3_kill_q |-> !s3_write_q && !s1_forward)
   `DDB_ASSERT(a_killed_emits_nothing, s3_kill_q |-> !s3_output)
   `DDB_ASSERT(a_killed_returns_slots,
