@@ -602,6 +602,14 @@ module ddb_hub
 
   // the parent and backup ports share one replay store and one receive store
   if (BACKUP_EN) begin : g_parent_pair
+    msg_t pair_rx_msg;
+    // both ports carry the up message
+    logic unused_backup_msg;
+
+    assign rx_msg[PORT_PARENT] = pair_rx_msg;
+    assign rx_msg[PORT_BACKUP] = pair_rx_msg;
+    assign unused_backup_msg   = ^tx_msg[PORT_BACKUP];
+
     ddb_link_pair u_links (
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
@@ -610,12 +618,12 @@ module ddb_hub
         .timing_i      (link_timing),
         .retrain_i     (link_retrain[PORT_BACKUP:PORT_PARENT]),
         .tx_valid_i    (tx_valid[PORT_BACKUP:PORT_PARENT]),
-        .tx_msg_i      (tx_msg[PORT_BACKUP:PORT_PARENT]),
+        .tx_msg_i      (tx_msg[PORT_PARENT]),
         .tx_ready_o    (tx_ready[PORT_BACKUP:PORT_PARENT]),
         .tx_free_o     (tx_free[PORT_BACKUP:PORT_PARENT]),
         .rx_valid_o    (rx_valid[PORT_BACKUP:PORT_PARENT]),
         .rx_early_o    (rx_early[PORT_BACKUP:PORT_PARENT]),
-        .rx_msg_o      (rx_msg[PORT_BACKUP:PORT_PARENT]),
+        .rx_msg_o      (pair_rx_msg),
         .rx_pop_i      (rx_pop[PORT_BACKUP:PORT_PARENT]),
         .rx_commit_o   (rx_commit[PORT_BACKUP:PORT_PARENT]),
         .status_o      (link_status[PORT_BACKUP:PORT_PARENT]),

@@ -56,15 +56,12 @@ module ddb_link
 
   logic [BODY_BEATS-1:0] replay_wr_lane;
   logic [REPLAY_INDEX_W-1:0] replay_wr_index;
-  msg_t replay_wr_msg;
   logic [REPLAY_DEPTH-1:0] replay_rd_row;
   msg_t replay_rd_msg;
 
   logic [BODY_BEATS-1:0] receive_wr_lane;
   logic [RX_INDEX_W-1:0] receive_wr_index;
-  msg_t receive_wr_msg;
   logic [RX_DEPTH-1:0] receive_rd_row;
-  msg_t receive_rd_msg;
 
   ddb_link_rx u_rx (
       .clk_i           (clk_i),
@@ -79,12 +76,9 @@ module ddb_link
       .phy_link_up_i   (phy_link_up_i),
       .store_wr_lane_o (receive_wr_lane),
       .store_wr_index_o(receive_wr_index),
-      .store_wr_msg_o  (receive_wr_msg),
       .store_rd_row_o  (receive_rd_row),
-      .store_rd_msg_i  (receive_rd_msg),
       .rx_valid_o      (rx_valid_o),
       .rx_early_o      (rx_early_o),
-      .rx_msg_o        (rx_msg_o),
       .rx_pop_i        (rx_pop_i),
       .rx_commit_o     (rx_commit_o),
       .state_o         (state),
@@ -121,12 +115,10 @@ module ddb_link
       .peer_session_i  (peer_session),
       .peer_up_i       (peer_up),
       .tx_valid_i      (tx_valid_i),
-      .tx_msg_i        (tx_msg_i),
       .tx_ready_o      (tx_ready_o),
       .tx_free_o       (tx_free_o),
       .store_wr_lane_o (replay_wr_lane),
       .store_wr_index_o(replay_wr_index),
-      .store_wr_msg_o  (replay_wr_msg),
       .store_rd_row_o  (replay_rd_row),
       .store_rd_msg_i  (replay_rd_msg),
       .peer_valid_i    (peer_valid),
@@ -152,7 +144,7 @@ module ddb_link
       .rst_ni    (rst_ni),
       .wr_lane_i (replay_wr_lane),
       .wr_index_i(replay_wr_index),
-      .wr_msg_i  (replay_wr_msg),
+      .wr_msg_i  (tx_msg_i),
       .rd_row_i  (replay_rd_row),
       .rd_msg_o  (replay_rd_msg)
   );
@@ -165,9 +157,9 @@ module ddb_link
       .rst_ni    (rst_ni),
       .wr_lane_i (receive_wr_lane),
       .wr_index_i(receive_wr_index),
-      .wr_msg_i  (receive_wr_msg),
+      .wr_msg_i  (flit_beat_msg(phy_rx_data_i)),
       .rd_row_i  (receive_rd_row),
-      .rd_msg_o  (receive_rd_msg)
+      .rd_msg_o  (rx_msg_o)
   );
 
   always_comb begin
@@ -184,6 +176,9 @@ module ddb_link
   `DDB_ASSERT(link_free_only_active, (state != LINK_ACTIVE) |-> (tx_free_o == '0) && tx_ready_o)
   `DDB_ASSERT(link_rx_quiet_unless_active, (state != LINK_ACTIVE) |-> !rx_valid_o)
   `DDB_ASSERT(link_early_is_valid, rx_early_o |-> rx_valid_o)
+  `DDB_ASSERT(link_commit_sequenced,
+              rx_commit_o |-> (rx_msg_o.ftype inside {FLIT_ARRIVE, FLIT_RELEASE, FLIT_ABORT}))
+  `DDB_ASSERT(link_rx_msg_known, rx_valid_o |-> !$isunknown(rx_msg_o))
   `DDB_ASSERT(link_phy_rx_known, phy_rx_valid_i |-> !$isunknown(phy_rx_data_i))
 
 endmodule

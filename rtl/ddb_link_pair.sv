@@ -13,12 +13,14 @@ module ddb_link_pair
     input  link_timing_t                        timing_i,
     input  logic         [PAIR-1:0]             retrain_i,
     input  logic         [PAIR-1:0]             tx_valid_i,
-    input  msg_t         [PAIR-1:0]             tx_msg_i,
+    // one message for the routed port
+    input  msg_t                                tx_msg_i,
     output logic         [PAIR-1:0]             tx_ready_o,
     output logic         [PAIR-1:0][SLOT_W-1:0] tx_free_o,
     output logic         [PAIR-1:0]             rx_valid_o,
     output logic         [PAIR-1:0]             rx_early_o,
-    output msg_t         [PAIR-1:0]             rx_msg_o,
+    // the head of the shared receive store, for whichever port is valid
+    output msg_t                                rx_msg_o,
     input  logic         [PAIR-1:0]             rx_pop_i,
     output logic         [PAIR-1:0]             rx_commit_o,
     output link_status_t [PAIR-1:0]             status_o,
@@ -96,15 +98,12 @@ module ddb_link_pair
 
   logic [PAIR-1:0][BODY_BEATS-1:0] replay_wr_lane;
   logic [PAIR-1:0][REPLAY_INDEX_W-1:0] replay_wr_index;
-  msg_t [PAIR-1:0] replay_wr_msg;
   logic [PAIR-1:0][REPLAY_DEPTH-1:0] replay_rd_row;
   msg_t replay_rd_msg;
 
   logic [PAIR-1:0][BODY_BEATS-1:0] receive_wr_lane;
   logic [PAIR-1:0][RX_INDEX_W-1:0] receive_wr_index;
-  msg_t [PAIR-1:0] receive_wr_msg;
   logic [PAIR-1:0][RX_DEPTH-1:0] receive_rd_row;
-  msg_t receive_rd_msg;
 
   for (genvar port = 0; port < PAIR; port++) begin : g_port
     ddb_link_rx u_rx (
@@ -120,12 +119,9 @@ module ddb_link_pair
         .phy_link_up_i   (phy_link_up_i[port]),
         .store_wr_lane_o (receive_wr_lane[port]),
         .store_wr_index_o(receive_wr_index[port]),
-        .store_wr_msg_o  (receive_wr_msg[port]),
         .store_rd_row_o  (receive_rd_row[port]),
-        .store_rd_msg_i  (receive_rd_msg),
         .rx_valid_o      (rx_valid[port]),
         .rx_early_o      (rx_early[port]),
-        .rx_msg_o        (rx_msg_o[port]),
         .rx_pop_i        (rx_pop_i[port]),
         .rx_commit_o     (rx_commit[port]),
         .state_o         (state[port]),
@@ -162,12 +158,10 @@ module ddb_link_pair
         .peer_session_i  (peer_session[port]),
         .peer_up_i       (peer_up[port]),
         .tx_valid_i      (tx_valid_i[port]),
-        .tx_msg_i        (tx_msg_i[port]),
         .tx_ready_o      (tx_ready_o[port]),
         .tx_free_o       (tx_free_o[port]),
         .store_wr_lane_o (replay_wr_lane[port]),
         .store_wr_index_o(replay_wr_index[port]),
-        .store_wr_msg_o  (replay_wr_msg[port]),
         .store_rd_row_o  (replay_rd_row[port]),
         .store_rd_msg_i  (replay_rd_msg),
         .peer_valid_i    (peer_valid[port]),
@@ -205,7 +199,7 @@ module ddb_link_pair
       .rst_ni    (rst_ni),
       .wr_lane_i (replay_wr_lane[route_q]),
       .wr_index_i(replay_wr_index[route_q]),
-      .wr_msg_i  (replay_wr_msg[route_q]),
+      .wr_msg_i  (tx_msg_i),
       .rd_row_i  (replay_rd_row[route_q]),
       .rd_msg_o  (replay_rd_msg)
   );
@@ -218,9 +212,9 @@ module ddb_link_pair
       .rst_ni    (rst_ni),
       .wr_lane_i (receive_wr_lane[route_q]),
       .wr_index_i(receive_wr_index[route_q]),
-      .wr_msg_i  (receive_wr_msg[route_q]),
+      .wr_msg_i  (flit_beat_msg(phy_rx_data_i[route_q])),
       .rd_row_i  (receive_rd_row[route_q]),
-      .rd_msg_o  (receive_rd_msg)
+      .rd_msg_o  (rx_msg_o)
   );
 
   // only the routed port touches the stores, and the other one delivers nothing
@@ -235,6 +229,10 @@ module ddb_link_pair
   end
 
   `DDB_ASSERT(pair_change_retrains, change |=> (state == {LINK_DOWN, LINK_DOWN}))
+  `DDB_ASSERT(pair_tx_handshake_known, (|tx_valid_i) |-> !$isunknown(tx_msg_i))
+  `DDB_ASSERT(pair_commit_sequenced,
+              (|rx_commit_o) |-> (rx_msg_o.ftype inside {FLIT_ARRIVE, FLIT_RELEASE, FLIT_ABORT}))
+  `DDB_ASSERT(pair_rx_msg_known, (|rx_valid_o) |-> !$isunknown(rx_msg_o))
   `DDB_ASSERT(pair_phy_rx_known, phy_rx_valid_i[route_i] |-> !$isunknown(phy_rx_data_i[route_i]))
 
 endmodule

@@ -22,12 +22,9 @@ module ddb_link_rx
     input  logic                           phy_link_up_i,
     output logic        [  BODY_BEATS-1:0] store_wr_lane_o,
     output logic        [     INDEX_W-1:0] store_wr_index_o,
-    output msg_t                           store_wr_msg_o,
     output logic        [    RX_DEPTH-1:0] store_rd_row_o,
-    input  msg_t                           store_rd_msg_i,
     output logic                           rx_valid_o,
     output logic                           rx_early_o,
-    output msg_t                           rx_msg_o,
     input  logic                           rx_pop_i,
     output logic                           rx_commit_o,
     output link_state_e                    state_o,
@@ -113,11 +110,11 @@ module ddb_link_rx
 
   // body beats go straight into the slot at the write pointer and are kept only if the flit is good
   logic [PHY_W-1:0] crc;
-  // the operator is not kept
+  // the store takes the fields from the beat itself
   /* verilator lint_off UNUSEDSIGNAL */
   flit_beat0_t header_beat;
-  /* verilator lint_on UNUSEDSIGNAL */
   flit_beat2_t tail_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign header_beat = flit_beat0_t'(phy_rx_data_i);
   assign tail_beat   = flit_beat2_t'(phy_rx_data_i);
@@ -131,16 +128,6 @@ module ddb_link_rx
         store_wr_lane_o[position] = room_q;
       end
     end
-  end
-
-  // every lane sees the beat at its own place in the operand
-  always_comb begin
-    store_wr_msg_o = '0;
-    store_wr_msg_o.operand = {tail_beat.operand_hi, phy_rx_data_i, header_beat.operand_lo};
-    store_wr_msg_o.ftype = header_beat.ftype;
-    store_wr_msg_o.group = header_beat.group;
-    store_wr_msg_o.sense = header_beat.sense;
-    store_wr_msg_o.epoch = header_beat.epoch;
   end
 
   assign store_wr_index_o = write_q[INDEX_W-1:0];
@@ -446,7 +433,6 @@ module ddb_link_rx
   assign rx_valid_o = active && route_i && !claiming && ((count != '0) || early_q);
   assign rx_early_o = rx_valid_o && (count == '0);
   assign rx_commit_o = early_commit;
-  assign rx_msg_o = store_rd_msg_i;
 
   assign state_o = state_q;
   assign active_o = active;
@@ -475,9 +461,7 @@ module ddb_link_rx
   `DDB_ASSERT(rx_no_pop_while_claimed, claiming |-> !rx_pop_i)
   `DDB_ASSERT(rx_claim_decided_in_lag, claim |-> ##RX_EARLY_LAG decide)
   `DDB_ASSERT(rx_commit_in_decision_cycle, rx_commit_o |-> $past(claim, RX_EARLY_LAG))
-  `DDB_ASSERT(rx_commit_has_head,
-              rx_commit_o |-> (count != '0) && (rx_msg_o.ftype inside {FLIT_ARRIVE, FLIT_RELEASE,
-                                                                       FLIT_ABORT}))
+  `DDB_ASSERT(rx_commit_has_head, rx_commit_o |-> (count != '0))
   `DDB_ASSERT(rx_commit_head_whole,
               rx_commit_o |-> !(|store_wr_lane_o) || (store_wr_index_o != read_q[INDEX_W-1:0]))
 
@@ -489,6 +473,5 @@ module ddb_link_rx
   `DDB_ASSERT(rx_peer_up_only_active, peer_up_q |-> active)
   `DDB_ASSERT_KNOWN(rx_state_known, state_q)
   `DDB_ASSERT_KNOWN(rx_valid_known, rx_valid_o)
-  `DDB_ASSERT(rx_msg_known, rx_valid_o |-> !$isunknown(rx_msg_o))
 
 endmodule

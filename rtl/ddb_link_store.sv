@@ -14,10 +14,7 @@ module ddb_link_store
     /* verilator lint_on SYNCASYNCNET */
     input  logic [  LANES-1:0] wr_lane_i,
     input  logic [INDEX_W-1:0] wr_index_i,
-    // the operator is not kept, because no receiver checks it
-    /* verilator lint_off UNUSEDSIGNAL */
     input  msg_t               wr_msg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [  DEPTH-1:0] rd_row_i,
     output msg_t               rd_msg_o
 );
@@ -30,9 +27,10 @@ module ddb_link_store
   localparam int unsigned KIND_W = 2;
   localparam int unsigned GATES = BEAT_WRITE ? LANES : 1;
 
-  // type bits 2 and 0 tell ARRIVE, RELEASE and ABORT apart
+  // type bits 2 and 0 tell ARRIVE, RELEASE and ABORT apart, and of the operator only FADD is kept
   typedef struct packed {
     logic [KIND_W-1:0]       kind;
+    logic                    fadd;
     logic [FLIT_GROUP_W-1:0] group;
     logic                    sense;
     logic [EPOCH_W-1:0]      epoch;
@@ -61,6 +59,7 @@ module ddb_link_store
   always_comb begin
     {data.high, data.mid, data.head.low} = wr_msg_i.operand;
     data.head.header.kind = {wr_msg_i.ftype[2], wr_msg_i.ftype[0]};
+    data.head.header.fadd = wr_msg_i.op == OP_FADD;
     data.head.header.group = wr_msg_i.group;
     data.head.header.sense = wr_msg_i.sense;
     data.head.header.epoch = wr_msg_i.epoch;
@@ -137,6 +136,7 @@ module ddb_link_store
     rd_msg_o = '0;
     rd_msg_o.operand = {read.high, read.mid, read.head.low};
     rd_msg_o.ftype = unpack_kind(read.head.header.kind);
+    rd_msg_o.op = read.head.header.fadd ? OP_FADD : OP_NONE;
     rd_msg_o.group = read.head.header.group;
     rd_msg_o.sense = read.head.header.sense;
     rd_msg_o.epoch = read.head.header.epoch;

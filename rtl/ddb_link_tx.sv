@@ -23,17 +23,12 @@ module ddb_link_tx
     input  logic                         peer_session_i,
     input  logic                         peer_up_i,
     input  logic                         tx_valid_i,
-    input  msg_t                         tx_msg_i,
     output logic                         tx_ready_o,
     output logic      [      SLOT_W-1:0] tx_free_o,
     output logic      [  BODY_BEATS-1:0] store_wr_lane_o,
     output logic      [     INDEX_W-1:0] store_wr_index_o,
-    output msg_t                         store_wr_msg_o,
     output logic      [REPLAY_DEPTH-1:0] store_rd_row_o,
-    // the store keeps no operator
-    /* verilator lint_off UNUSEDSIGNAL */
     input  msg_t                         store_rd_msg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                         peer_valid_i,
     input  logic      [       SEQ_W-1:0] peer_ack_i,
     input  logic      [    CREDIT_W-1:0] peer_credit_i,
@@ -116,7 +111,6 @@ module ddb_link_tx
 
   assign store_wr_lane_o = accept ? '1 : '0;
   assign store_wr_index_o = tail_q[INDEX_W-1:0];
-  assign store_wr_msg_o = tx_msg_i;
 
   // acknowledgment and credit from the peer
   logic [SEQ_W-1:0] ack_distance;
@@ -197,6 +191,7 @@ module ddb_link_tx
         header.group = store_rd_msg_i.group;
         header.sense = store_rd_msg_i.sense;
         header.epoch = store_rd_msg_i.epoch;
+        header.op = store_rd_msg_i.op;
         header.seq = send_q;
         header.operand_lo = store_rd_msg_i.operand[FLIT_OPERAND_LO_W-1:0];
       end
@@ -436,8 +431,6 @@ module ddb_link_tx
   `DDB_ASSERT(tx_new_flit_has_credit, (start_seq && (send_q == high_q)) |-> !blocked)
   `DDB_ASSERT(tx_accept_has_room, accept |-> !full)
   `DDB_ASSERT(tx_read_row, read_row_q == (REPLAY_DEPTH'(1) << read_index))
-  `DDB_ASSERT(tx_accept_sequenced,
-              accept |-> (tx_msg_i.ftype inside {FLIT_ARRIVE, FLIT_RELEASE, FLIT_ABORT}))
   // a body lane of a flit on the wire is read from a row rewritten in the cycle before only when
   // an acknowledgment has freed that flit's entry, and the peer then drops the flit as a duplicate
   `DDB_ASSERT(tx_read_after_store_write,

@@ -332,6 +332,25 @@ package ddb_pkg;
     logic [DATA_W-1:0]       operand;
   } msg_t;
 
+  // a received body beat as the receive store sees it, every lane at its own place in the message
+  function automatic msg_t flit_beat_msg(logic [PHY_W-1:0] beat);
+    // sequence number, ack and credit are not part of the message
+    /* verilator lint_off UNUSEDSIGNAL */
+    flit_beat0_t header;
+    flit_beat2_t tail;
+    /* verilator lint_on UNUSEDSIGNAL */
+    msg_t msg;
+    header = flit_beat0_t'(beat);
+    tail = flit_beat2_t'(beat);
+    msg.ftype = header.ftype;
+    msg.group = header.group;
+    msg.sense = header.sense;
+    msg.epoch = header.epoch;
+    msg.op = header.op;
+    msg.operand = {tail.operand_hi, beat, header.operand_lo};
+    return msg;
+  endfunction
+
   typedef enum logic [1:0] {
     LINK_DOWN   = 2'd0,
     LINK_TRAIN  = 2'd1,

@@ -22,8 +22,8 @@ module ddb_formal_link
     msg.group = FLIT_GROUP_W'(tag);
     msg.sense = tag[1];
     msg.epoch = tag[3:1];
-    // a link carries no operator
-    msg.op = OP_NONE;
+    // of the operator a link carries only FADD
+    msg.op = tag[2] ? OP_FADD : OP_NONE;
     msg.operand = {~{(PHY_W / TAG_W) {tag}}, {(PHY_W / TAG_W) {tag}}};
     return msg;
   endfunction
@@ -232,7 +232,8 @@ module ddb_formal_link
         assert ((rx_msg[RECEIVER].ftype == claimed_q.ftype) &&
                 (rx_msg[RECEIVER].group == claimed_q.group) &&
                 (rx_msg[RECEIVER].sense == claimed_q.sense) &&
-                (rx_msg[RECEIVER].epoch == claimed_q.epoch));
+                (rx_msg[RECEIVER].epoch == claimed_q.epoch) &&
+                (rx_msg[RECEIVER].op == claimed_q.op));
       end
       p_link_claim_quiet : assert (!claiming || !rx_valid[RECEIVER]);
       p_link_commit_decision : assert (!commit || decision);

@@ -34,11 +34,11 @@ module ddb_link_sva
   logic        head_valid;
   msg_t        head_msg;
 
-  // the link does not carry the operator
+  // of the operator the link carries only FADD
   function automatic msg_t carried(msg_t msg);
     msg_t value;
     value = msg;
-    value.op = OP_NONE;
+    value.op = (msg.op == OP_FADD) ? OP_FADD : OP_NONE;
     return value;
   endfunction
 

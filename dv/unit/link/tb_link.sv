@@ -65,9 +65,9 @@ module tb_link;
       if (sent.size() == 0) begin
         $fatal(1, "%s: message %0d delivered but not expected (duplicate or reordered)", name, id);
       end
-      // the operator is not carried, so it arrives as OP_NONE
+      // of the operator only FADD is carried
       expected = sent[0];
-      expected.op = OP_NONE;
+      expected.op = (expected.op == OP_FADD) ? OP_FADD : OP_NONE;
       if (expected != msg) begin
         $fatal(1, "%s: message %0d delivered with other contents", name, id);
       end
@@ -161,12 +161,12 @@ module tb_link;
   link_cfg_t [PAIR-1:0] pair_cfg;
   logic [PAIR-1:0] pair_retrain;
   logic [PAIR-1:0] pair_tx_valid;
-  msg_t [PAIR-1:0] pair_tx_msg;
+  msg_t pair_tx_msg;
   logic [PAIR-1:0] pair_tx_ready;
   logic [PAIR-1:0][SLOT_W-1:0] pair_tx_free;
   logic [PAIR-1:0] pair_rx_valid;
   logic [PAIR-1:0] pair_rx_early;
-  msg_t [PAIR-1:0] pair_rx_msg;
+  msg_t pair_rx_msg;
   logic [PAIR-1:0] pair_rx_pop;
   logic [PAIR-1:0] pair_rx_commit;
   link_status_t [PAIR-1:0] pair_status;
@@ -182,12 +182,11 @@ module tb_link;
     assign pair_cfg[port] = cfg[END_PRIMARY+port];
     assign pair_retrain[port] = retrain[END_PRIMARY+port];
     assign pair_tx_valid[port] = tx_valid[END_PRIMARY+port];
-    assign pair_tx_msg[port] = tx_msg[END_PRIMARY+port];
     assign tx_ready[END_PRIMARY+port] = pair_tx_ready[port];
     assign tx_free[END_PRIMARY+port] = pair_tx_free[port];
     assign rx_valid[END_PRIMARY+port] = pair_rx_valid[port];
     assign rx_early[END_PRIMARY+port] = pair_rx_early[port];
-    assign rx_msg[END_PRIMARY+port] = pair_rx_msg[port];
+    assign rx_msg[END_PRIMARY+port] = pair_rx_msg;
     assign pair_rx_pop[port] = rx_pop[END_PRIMARY+port];
     assign rx_commit[END_PRIMARY+port] = pair_rx_commit[port];
     assign status[END_PRIMARY+port] = pair_status[port];
@@ -199,6 +198,9 @@ module tb_link;
     assign pair_phy_rx_valid[port] = phy_rx_valid[END_PRIMARY+port];
     assign pair_link_up[port] = link_up[END_PRIMARY+port];
   end
+
+  // as in the hub, the pair takes the message of the routed port
+  assign pair_tx_msg = tx_msg[END_PRIMARY+int'(u_pair.route_q)];
 
   ddb_link_pair u_pair (
       .clk_i         (clk),
@@ -1228,6 +1230,7 @@ module tb_link;
     header.group = msg.group;
     header.sense = msg.sense;
     header.epoch = msg.epoch;
+    header.op = (msg.op == OP_FADD) ? OP_FADD : OP_NONE;
     header.operand_lo = msg.operand[FLIT_OPERAND_LO_W-1:0];
     return header;
   endfunction
