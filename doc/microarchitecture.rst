@@ -576,6 +576,38 @@ checks the type and sequence number on beat 0 and the CRC on beat 3, and a
 good in-order flit is committed on beat 3, so that it is the buffer head in
 the next cycle.
 
+The link itself connects the message ports of its stores. The replay store
+is written from ``tx_msg_i``, the receive store from ``phy_rx_data_i``
+through flit_beat_msg in the package, and ``rx_msg_o`` is the receive
+store's read port. The transmitter and receiver see only the store indices,
+the read rows and, for the transmitter, the replay store's output. A message
+passed through a unit would cost a buffer per bit in the hierarchical
+netlist.
+
+CRC unit
+--------
+
+ddb_crc32 applies one step of zlib's CRC-32 per valid word, which keeps the
+streaming rate of one flit every four cycles. A step is a fixed linear map of
+the state XOR the data word. It is built as a network of 214 two-input XOR
+gates in five levels, in which a pair of terms used by several output bits
+is computed once, and 32 more gates form the state XOR data. The tables of
+the network are written by dv/scripts/gen_crc32_network.py, which factors the
+map by Paar's greedy method and checks it on every single-bit word, which
+covers every word because the map is linear. In simulation an assertion
+compares every step of the network with the bitwise loop, and the crc test
+checks the unit against zlib. The formal runs (DDB_SIZE_FORMAL) read the
+bitwise loop instead of the network, because the solvers take the loop far
+faster, so the link_crc proof covers the loop and the network rests on the
+generator's check and the assertion.
+
+In the ASAP7 build the gates are XOR2x2 cells instantiated in ddb_crc32,
+because the flow's delay-oriented mapping otherwise breaks the network into
+and-or cells and loses the shared terms. The state register keeps an enable
+multiplexer rather than a clock gate, because with a gated clock the
+simulator samples the transmit beat after the edge that launches the next
+one.
+
 Early heads
 -----------
 
@@ -644,14 +676,18 @@ Link stores
 ===========
 
 The replay and receive buffers are built from ddb_link_store. An entry holds
-78 bits in three lanes, one per body beat: a 14-bit header of type, group,
-sense and epoch with operand [7:0], operand [39:8], and operand [63:40].
-Only ARRIVE, RELEASE and ABORT are stored, so the type takes two bits.
-Sequence number, ack and credit are never stored. The transmitter takes the
-sequence number from the slot index and fills ack and credit from the link
-state as beat 2 is built. The
-operator is not stored either, because no receiver checks it, and the op
-field of a sequenced flit is sent as 0.
+79 bits in three lanes, one per body beat: a 15-bit header of type, FADD bit,
+group, sense and epoch with operand [7:0], operand [39:8], and operand
+[63:40]. Only ARRIVE, RELEASE and ABORT are stored, so the type takes two
+bits. Sequence number, ack and credit are never stored. The transmitter takes
+the sequence number from the slot index and fills ack and credit from the
+link state as beat 2 is built.
+
+Of the operator only one bit is kept, set when it is OP_FADD, because the
+receiving scheduler and engine need nothing else. The transmitter sends it in
+the op field of beat 0 as OP_FADD or OP_NONE, and the receive store presents
+it on ``rx_msg_o`` the same way. The bit is in the header lane, so an early
+head carries it too.
 
 Every row is written through ddb_clock_gate, so a stored bit costs one flop
 and its share of the read multiplexer, with no write-enable multiplexer. The
@@ -670,10 +706,10 @@ and-or tree.
      - Flops
      - Clock gates
    * - Replay (8 entries)
-     - 624
+     - 632
      - 8
    * - Receive (8 entries)
-     - 624
+     - 632
      - 24
 
 One consequence is visible on the wire. When an acknowledgment frees the
@@ -712,11 +748,18 @@ port that gains the route is masked for one cycle (gained_q), because that
 port held no sequenced flit and its loss would otherwise start a fault sweep
 of the groups on the new route and a failover decision.
 
+The pair takes one ``tx_msg_i``, the up message that the hub offers to both
+ports, and writes it to the replay store. It gives one ``rx_msg_o``, the
+head of the shared receive store, which the hub wires to both port slots.
+Only the routed port raises ``rx_valid_o``, so the message is read for that
+port alone.
+
 The pair keeps four CRC units. The transmit CRC of the port off the route
-could be replaced by a table of the few TRAIN and NULL check words it sends,
-which would save roughly one CRC unit. It is not done, because the table
-would have to follow every change of the TRAIN layout, and the receive CRC of
-that port must still check whatever its far end sends.
+could be replaced by a table of the few TRAIN and NULL check words it sends.
+It is not done, because the table would have to follow every change of the
+TRAIN layout. The receive CRC of that port must still check whatever its far
+end sends, and both ports can receive a beat in the same cycle, so one unit
+cannot serve both.
 
 Failover
 ========

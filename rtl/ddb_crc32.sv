@@ -73,6 +73,7 @@ module ddb_crc32
   logic [PHY_W-1:0] crc_d;
   logic [PHY_W-1:0] crc_q;
   logic [PHY_W-1:0] crc_base;
+  logic [PHY_W-1:0] network;
   logic [TERMS-1:0] term  /* verilator split_var */;
 
   assign crc_base = crc_q | {PHY_W{start_i}};
@@ -104,8 +105,16 @@ module ddb_crc32
   end
 
   for (genvar bit_index = 0; bit_index < PHY_W; bit_index++) begin : g_tap
-    assign crc_d[bit_index] = term[TAP[bit_index]];
+    assign network[bit_index] = term[TAP[bit_index]];
   end
+
+  // the proofs read the bitwise loop, which the solvers take far faster than the network,
+  // and simulation checks the network against the loop on every step
+`ifdef DDB_SIZE_FORMAL
+  assign crc_d = crc_word(crc_base, data_i);
+`else
+  assign crc_d = network;
+`endif
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -118,7 +127,7 @@ module ddb_crc32
   assign crc_o = ~crc_q;
 
   `DDB_ASSERT(crc_start_has_valid, start_i |-> valid_i)
-  `DDB_ASSERT(crc_network_step, valid_i |-> (crc_d == crc_word(crc_base, data_i)))
+  `DDB_ASSERT(crc_network_step, valid_i |-> (network == crc_word(crc_base, data_i)))
   `DDB_ASSERT_KNOWN(crc_state_known, crc_q)
 
 endmodule
