@@ -207,11 +207,12 @@ Harness
 ``ddb_formal_link`` joins two ``ddb_link`` instances with a channel in each
 direction. The sending end numbers its messages with an 8-bit tag that
 restarts at 0 whenever the end is not ACTIVE, and every field of the message
-that a link carries (type, group, sense, epoch and both operand words) is a
-function of the tag. The operator is not carried and is always OP_NONE. The
-receiving end expects tag 0 in each of its own ACTIVE periods and the next
-tag on every delivery, and it compares the whole message. On a commit it
-compares the type, group, sense and epoch with those shown at the claim
+that a link carries (type, group, sense, epoch, the FADD bit of the operator
+and both operand words) is a function of the tag. The operator is OP_FADD or
+OP_NONE, the only values a link delivers. The receiving end expects tag 0 in
+each of its own ACTIVE periods and the next tag on every delivery, and it
+compares the whole message. On a commit it compares the type, group, sense,
+epoch and operator with those shown at the claim
 (p_link_claim_header), and it checks the quiet window (p_link_claim_quiet)
 and the commit cycle (p_link_commit_decision) against its own count of the
 cycles since the claim. The reverse direction carries only NULL and NAK
