@@ -604,9 +604,10 @@ generator's check and the assertion.
 In the ASAP7 build the gates are XOR2x2 cells instantiated in ddb_crc32,
 because the flow's delay-oriented mapping otherwise breaks the network into
 and-or cells and loses the shared terms. The state register keeps an enable
-multiplexer rather than a clock gate, because with a gated clock the
-simulator samples the transmit beat after the edge that launches the next
-one.
+multiplexer. A clock gate would save about 70 cells per unit, but with it the
+transmit CRC missed the first word of the first TRAIN flit in simulation,
+because the gate's enable latch did not open in the low phase before that
+word, and the cause in the latch model was not settled.
 
 Early heads
 -----------
