@@ -686,26 +686,10 @@ CRC unit
 --------
 
 ddb_crc32 applies one step of zlib's CRC-32 per valid word, which keeps the
-streaming rate of one flit every four cycles. A step is a fixed linear map of
-the state XOR the data word. It is built as a network of 214 two-input XOR
-gates in five levels, in which a pair of terms used by several output bits
-is computed once, and 32 more gates form the state XOR data. The tables of
-the network are written by dv/scripts/gen_crc32_network.py, which factors the
-map by Paar's greedy method and checks it on every single-bit word, which
-covers every word because the map is linear. In simulation an assertion
-compares every step of the network with the bitwise loop, and the crc test
-checks the unit against zlib. The formal runs (DDB_SIZE_FORMAL) read the
-bitwise loop instead of the network, because the solvers take the loop far
-faster, so the link_crc proof covers the loop and the network rests on the
-generator's check and the assertion.
-
-In the ASAP7 build the gates are XOR2x2 cells instantiated in ddb_crc32,
-because the flow's delay-oriented mapping otherwise breaks the network into
-and-or cells and loses the shared terms. The state register keeps an enable
-multiplexer. A clock gate would save about 70 cells per unit, but with it the
-transmit CRC missed the first word of the first TRAIN flit in simulation,
-because the gate's enable latch did not open in the low phase before that
-word, and the cause in the latch model was not settled.
+streaming rate of one flit every four cycles. The step is written as the
+bitwise loop over the 32 bits of the state XOR the word, which synthesis
+flattens into an XOR network of the fixed linear map. The same RTL is
+simulated, proved (link_crc) and synthesized.
 
 Early heads
 -----------
