@@ -18,9 +18,9 @@ module ddb_crc32
   localparam logic [PHY_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
 
   // reflected crc of one word, least significant byte first
-  function automatic logic [PHY_W-1:0] crc_word(logic [PHY_W-1:0] state, logic [PHY_W-1:0] word);
+  function automatic logic [PHY_W-1:0] crc_word(logic [PHY_W-1:0] current, logic [PHY_W-1:0] word);
     logic [PHY_W-1:0] value;
-    value = state ^ word;
+    value = current ^ word;
     for (int unsigned bit_index = 0; bit_index < PHY_W; bit_index++) begin
       value = (value >> 1) ^ (value[0] ? CRC_POLY : '0);
     end
