@@ -97,11 +97,10 @@ Components
    * - FP32 sums
      - The model does not add FP32 values. A test sets the expected value of
        each hub for each FADD episode from a generated file.
-       dv/scripts/gen_fadd_episodes.py writes fadd_episodes.txt, and
-       dv/scripts/gen_fadd_cases.py writes fadd_hub1_cases.txt (named
-       one-hub cases) and fadd_tree_cases.txt (group configurations of the
-       five-hub and 21-hub benches with the value of every hub), all with
-       softfloatpy in the fixed order. dv/scripts/check_generated.sh
+       dv/scripts/gen_fp32.py writes fadd_episodes.txt, fadd_hub1_cases.txt
+       (named one-hub cases) and fadd_tree_cases.txt (group configurations
+       of the five-hub and 21-hub benches with the value of every hub), all
+       with softfloatpy in the fixed order. dv/scripts/check_generated.sh
        regenerates them and compares.
    * - ddb_axi_master
      - AXI4 master of one hub. Members submit arrivals and reads, and the
@@ -271,7 +270,7 @@ One hub
      - passing
    * - fadd_order
      - FP32 sums of one hub in the fixed order, against the episodes that
-       dv/scripts/gen_fadd_episodes.py writes with softfloatpy into
+       dv/scripts/gen_fp32.py writes with softfloatpy into
        dv/tests/cases/fadd_episodes.txt (episodes without children), with
        the directed sums +inf + -inf and +0 + -0 and a busy arrival with
        another operand from a pending member in every episode
@@ -607,7 +606,7 @@ per-hub latency figures).
        are each the last of their block of eight (the test checks that they
        were accepted after the rest of the leaf). FADD operands and every
        hub's expected sum come from dv/tests/cases/fadd_tree_episodes.txt,
-       which dv/scripts/gen_fadd_tree.py writes with softfloatpy in the fixed
+       which dv/scripts/gen_fp32.py writes with softfloatpy in the fixed
        order. Mean and worst of each case are printed, then the worst of
        every case in one summary, which make latency shows. latency_short
        runs 4 random episodes for NONE and ADD, 6 for FADD and 2 of every
@@ -835,7 +834,7 @@ every second cycle unless a test asks for more, with the real
 ddb_result_table behind it. Random result-side traffic takes the table ports
 away from the fold, so fold reads and writes are refused. The expected sums
 are the episodes of dv/tests/cases/fold_vectors.txt, which
-dv/scripts/gen_fold_vectors.py writes with softfloatpy in the fixed order.
+dv/scripts/gen_fp32.py writes with softfloatpy in the fixed order.
 Every output is checked against its vector, every row write against the tag
 of an open episode that counted the row's member, and at the end no row is
 left valid and every completion has retired its output reservation once.

@@ -19,17 +19,7 @@ from fractions import Fraction
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import fp32_fold as fold  # noqa: E402
 
-SCRIPT = {
-    "fp32_add_vectors.txt": "dv/scripts/gen_fp32_vectors.py",
-    "fp32_max_vectors.txt": "dv/scripts/gen_fp32_vectors.py",
-    "fold_vectors.txt": "dv/scripts/gen_fold_vectors.py",
-    "fadd_episodes.txt": "dv/scripts/gen_fadd_episodes.py",
-    "fadd_tree_episodes.txt": "dv/scripts/gen_fadd_tree.py",
-    "fadd_hub1_cases.txt": "dv/scripts/gen_fadd_cases.py",
-    "fadd_tree_cases.txt": "dv/scripts/gen_fadd_cases.py",
-    "fadd_audit_hub1.txt": "dv/scripts/gen_fadd_audit.py",
-    "fadd_audit_tree.txt": "dv/scripts/gen_fadd_audit.py",
-}
+SCRIPT = "dv/scripts/gen_fp32.py"
 NUM_MEMBERS = fold.NUM_MEMBERS
 NUM_CHILDREN = fold.NUM_CHILDREN
 NUM_GROUPS = 256
@@ -46,7 +36,7 @@ MAX_FINITE = 0x7F7FFFFF
 
 
 def write(out, name, header, lines):
-    (out / name).write_text("".join(text + "\n" for text in [header.format(SCRIPT[name])] + lines))
+    (out / name).write_text("".join(text + "\n" for text in [header.format(SCRIPT)] + lines))
 
 
 def hexwords(values):
