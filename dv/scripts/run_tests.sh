@@ -5,6 +5,9 @@
 # are run and reported but do not fail the suite.
 # COVERAGE=1 builds with line and user coverage in a separate folder and has every run write its coverage
 # data there, listed in runs.txt for dv/coverage/report.py.
+# The benches are built side by side and each run starts as soon as its bench is built. One make shares
+# JOBS slots between the Verilator passes, the C++ compiles of every bench and the runs, so that no more
+# than JOBS processes run at once.
 set -u
 selection=${1:-ci}
 build=${BUILD:-build}/sim
@@ -39,10 +42,18 @@ wanted() {
   esac
 }
 
-declare -A built
-runs=()
+# larger benches start first, because the 21-hub build is the longest step
+build_rank() {
+  case "$1" in
+    hub21) echo 0 ;;
+    hub5) echo 1 ;;
+    hub*) echo 2 ;;
+    *) echo 3 ;;
+  esac
+}
 
-# build every bench the selection needs, one at a time with parallel compiles
+declare -A bench_rule
+runs=()
 while read -r topology test seed set; do
   [[ -z ${topology:-} || $topology == \#* ]] && continue
   wanted "$set" "$topology" "$test" || continue
@@ -50,7 +61,7 @@ while read -r topology test seed set; do
   variant=default
   [[ $topology == *@* ]] && variant=${topology#*@}
   name=${bench//\//_}_$variant
-  if [[ -z ${built[$name]:-} ]]; then
+  if [[ -z ${bench_rule[$name]:-} ]]; then
     if [[ $bench == unit/* ]]; then
       unit=${bench#unit/}
       sources="-f dv/unit/$unit/tb.f $coverage_sources"
@@ -59,55 +70,72 @@ while read -r topology test seed set; do
       sources="-f rtl/ddb_hub.f -f dv/formal/sva.f -f dv/tb/$bench.f $coverage_sources"
       top=tb_$bench
     fi
-    echo "build $name"
-    if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -j "$jobs" +incdir+rtl +incdir+dv/tb \
-      -CFLAGS "-I$PWD/include" -MAKEFLAGS "OPT_SLOW=-O0" $coverage_flags $(defines_for "$variant") $sources \
-      --top-module "$top" -Mdir "$build/$name" -o "V$top" >"$build/$name.build.log" 2>&1; then
-      built[$name]=$build/$name/V$top
-    else
-      built[$name]=failed
-      echo "  build failed, see $build/$name.build.log"
-    fi
+    bench_rule[$name]="$(build_rank "$bench") $name $top $(defines_for "$variant") $sources"
   fi
-  runs+=("$topology $test $seed $set $name ${built[$name]}")
+  runs+=("$topology $test $seed $set $name")
 done <dv/tests.txt
 
-# one run; prints its verdict line
-run_one() {
-  local topology=$1 test=$2 seed=$3 set=$4 name=$5 binary=$6
-  local log=$build/$name.$test.$seed.log
-  local coverage_args=()
-  [[ -n $coverage_flags ]] && coverage_args=(+verilator+coverage+file+"$build/data/$name.$test.$seed.dat")
-  local result=fail status note=""
-  if [[ $binary != failed ]]; then
-    timeout 600 "$binary" +TEST="$test" +SEED="$seed" +verilator+seed+"$seed" \
-      +verilator+rand+reset+2 "${coverage_args[@]}" >"$log" 2>&1
-    status=$?
-    [[ $status -eq 0 ]] && grep -q "^PASS" "$log" && ! grep -q "^%Error" "$log" && result=pass
-    [[ $status -eq 124 ]] && note=" (wall-clock time-out)"
-  fi
-  echo "$result $topology $test $seed $set $name $log$note"
-}
-export -f run_one
-export build coverage_flags
+if [[ ${#runs[@]} -eq 0 ]]; then
+  echo "no run selected by $selection"
+  exit 1
+fi
 
-# the runs go side by side, and their verdicts are read back in the order of dv/tests.txt
-results=$build/results.txt
-printf '%s\n' "${runs[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one >"$results.unsorted"
-: >"$results"
-for run in "${runs[@]}"; do
-  read -r topology test seed set name _ <<<"$run"
-  grep -m 1 -E "^[a-z]+ $topology $test $seed $set " "$results.unsorted" >>"$results" ||
-    echo "fail $topology $test $seed $set $name (no verdict)" >>"$results"
-done
+# one make rule per bench build and per run
+rules=$build/runs.mk
+{
+  echo "SHELL := /bin/bash"
+  printf 'all:'
+  for name in $(for rule in "${bench_rule[@]}"; do echo "$rule"; done | sort -k1,1n -k2,2 | cut -d' ' -f2); do
+    printf ' %s' "$build/$name.built"
+  done
+  for run in "${runs[@]}"; do
+    read -r topology test seed set name <<<"$run"
+    printf ' %s' "$build/$name.$test.$seed.status"
+  done
+  echo
+  for rule in "${bench_rule[@]}"; do
+    read -r _ name top flags <<<"$rule"
+    log=$build/$name.build.log
+    echo "$build/$name.built:"
+    printf '\t@echo "build %s"; if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style' "$name"
+    printf ' --x-assign unique --x-initial unique +incdir+rtl +incdir+dv/tb -CFLAGS "-I%s/include" %s %s' "$PWD" "$coverage_flags" "$flags"
+    printf ' --top-module %s -Mdir %s -o V%s >%s 2>&1' "$top" "$build/$name" "$top" "$log"
+    printf ' && $(MAKE) -s -C %s -f V%s.mk OPT_SLOW=-O0 >>%s 2>&1; then echo ok >$@;' "$build/$name" "$top" "$log"
+    printf ' else echo failed >$@; echo "  build failed, see %s"; fi\n' "$log"
+  done
+  for run in "${runs[@]}"; do
+    read -r topology test seed set name <<<"$run"
+    top=$(echo "${bench_rule[$name]}" | cut -d' ' -f3)
+    stem=$build/$name.$test.$seed
+    coverage_arg=""
+    [[ -n $coverage_flags ]] && coverage_arg="+verilator+coverage+file+$build/data/$name.$test.$seed.dat"
+    echo "$stem.status: $build/$name.built"
+    printf '\t@if [[ $$(<$<) == ok ]]; then timeout 600 %s +TEST=%s +SEED=%s +verilator+seed+%s' \
+      "$build/$name/V$top" "$test" "$seed" "$seed"
+    printf ' +verilator+rand+reset+2 %s >%s.log 2>&1; echo $$? >$@; else echo unbuilt >$@; fi\n' \
+      "$coverage_arg" "$stem"
+  done
+} >"$rules"
 
+rm -f "$build"/*.built "$build"/*.status
+make --no-print-directory -k -j "$jobs" -f "$rules" all
+
+# verdicts in the order of dv/tests.txt
 passed=0
 failed=0
 known_failed=0
 failures=()
-while read -r result topology test seed set name log note; do
-  [[ -n ${note:-} ]] && echo "  $topology $test $seed: $note"
+results=$build/results.txt
+: >"$results"
+for run in "${runs[@]}"; do
+  read -r topology test seed set name <<<"$run"
+  stem=$build/$name.$test.$seed
+  status=$(cat "$stem.status" 2>/dev/null || echo missing)
+  result=fail
+  [[ $status == 0 ]] && grep -q "^PASS" "$stem.log" && ! grep -q "^%Error" "$stem.log" && result=pass
+  [[ $status == 124 ]] && echo "  $topology $test $seed: wall-clock time-out"
+  [[ $status == unbuilt ]] && echo "  $topology $test $seed: bench not built"
+  echo "$result $topology $test $seed $set $name $stem.log" >>"$results"
   if [[ $result == pass ]]; then
     passed=$((passed + 1))
     echo "pass $topology $test $seed"
@@ -117,10 +145,10 @@ while read -r result topology test seed set name log note; do
   else
     failed=$((failed + 1))
     failures+=("$topology $test $seed")
-    echo "FAIL $topology $test $seed (log $log)"
+    echo "FAIL $topology $test $seed (log $stem.log)"
   fi
   [[ -n $coverage_flags ]] && echo "$name.$test.$seed $set $result" >>"$build/data/runs.txt"
-done <"$results"
+done
 
 for failure in "${failures[@]}"; do echo "failed: $failure"; done
 [[ $known_failed -gt 0 ]] && echo "$known_failed known-issue runs failed (listed in the README)"
