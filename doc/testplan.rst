@@ -164,14 +164,71 @@ the bench prints from a final block.
 Running
 =======
 
-The 21-hub bench takes about ten minutes to build, so its tests run in the
-``full`` set only.
-
 ``dv/tests.txt`` lists one run per line as ``<bench> <test> <seed> <set>``.
 The bench may carry a build, as in ``hub1@pnr``. Runs in set ``ci`` run in
 ``make test``, set ``full`` in ``make test-full``, and set ``known`` runs a
 listed known issue without failing CI. A bench is built from the repository
 root with ``-f rtl/ddb_hub.f -f dv/tb/<bench>.f`` and ``+incdir+dv/tb``.
+
+``dv/scripts/run_tests.sh`` builds the benches of the selected runs side by
+side and starts each run as soon as its bench is built. One make shares
+``JOBS`` slots (the number of cores by default) among the Verilator passes,
+the C++ compiles of all benches and the runs, so a 2-core machine never runs
+more than two of them at once. The 21-hub bench is started first, because
+its build is the longest step.
+
+CI set
+------
+
+The ``ci`` set holds one run per behaviour in the default build, and one
+unit testbench run in each other build that changes the unit's RTL
+(``unit/alu@nofp32``, ``unit/engine@minimal``, ``unit/csr@nobackup`` and the
+pnr size of the engine, arrival port, table, configuration registers and
+member registers). These unit builds take a small part of the time of one
+hub build. Further seeds, long random runs and the top-level repeats in the
+other builds run in ``full``. The runs below were in ``ci`` before and are
+now in ``full`` only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Run
+     - Reason
+   * - unit/engine early_commit 1
+     - Runs inside unit/engine all 1, which stays in ``ci``
+   * - unit/engine early_kill 1
+     - Runs inside unit/engine all 1, which stays in ``ci``
+   * - unit/engine random 11
+     - A second seed of the long random test, whose seed 1 runs inside
+       unit/engine all 1
+   * - unit/engine@minimal early_kill 2
+     - Runs inside unit/engine@minimal all 3, which stays in ``ci``
+   * - hub1@nofp32 arrive_back_to_back 1
+     - The build without FP32 is simulated in ``ci`` by unit/alu@nofp32 and
+       unit/engine@minimal, which hold its RTL changes, and the whole hub in
+       it is checked by ``make lint elab``. The test runs in the default build.
+   * - hub1@nobackup arrive_back_to_back 1
+     - The build without the backup parent is simulated in ``ci`` by
+       unit/csr@nobackup and unit/engine@minimal, and the whole hub in it
+       is checked by ``make lint elab``. The test runs in the default build.
+   * - hub1@minimal arrive_back_to_back 1
+     - The build without both is simulated in ``ci`` by unit/engine@minimal,
+       and the whole hub in it is checked by ``make lint elab``. The test runs
+       in the default build.
+   * - hub1@pnr arrive_back_to_back 1
+     - The pnr size changes only the sizes of the package. The units that
+       they size run at the pnr size in ``ci`` (unit/engine@pnr,
+       unit/arrival@pnr, unit/table@pnr, unit/csr@pnr, unit/regs@pnr),
+       and the test runs in the default build.
+   * - hub1@pnr arrive_all_ops 1
+     - As hub1@pnr arrive_back_to_back
+   * - hub1@pnr reconfig_incomplete 1
+     - As hub1@pnr arrive_back_to_back
+   * - hub1@pnr axi_errors 1
+     - The member and group past the pnr size are refused in unit/arrival@pnr
+       (arrivals and status reads) and unit/csr@pnr (group commands), which
+       run in ``ci``. The test runs in the default build.
 
 Tests
 =====
