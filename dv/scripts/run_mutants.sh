@@ -5,24 +5,23 @@
 # Rows whose test column is "eqy <module>" are proved equivalent to the original module with eqy instead,
 # and rows whose test column is "waived: <reason>" are reported and not run. A survivor listed on a
 # "# known survivor" line of the table is reported as a known issue and does not fail the run.
+# Arguments select rows by id (bash dv/scripts/run_mutants.sh M01 M40), and no argument runs every row.
+# JOBS mutants run side by side, each built with one job, and the eqy rows start first because they take longest.
 set -u
 root=$PWD
 work=${BUILD:-build}/mutants
+jobs=${JOBS:-$(nproc)}
 mkdir -p "$work"
-killed=0
-survived=0
-broken=0
-waived=0
-equivalent=0
-known=0
 known_ids=" $(grep -P '^# known survivor\t' dv/mutants/mutants.tsv | cut -f2 | tr '\n' ' ') "
 
-while IFS=$'\t' read -r id file line kind old new test; do
-  [[ $id == id || $id == \#* || -z $id ]] && continue
+# one row; writes its verdict to <work>/<id>.verdict
+mutant_one() {
+  local id=$1 file line kind old new test copy
+  IFS=$'\t' read -r _ file line kind old new test < <(grep -P "^$id\t" dv/mutants/mutants.tsv)
+  local verdict=$work/$id.verdict
   if [[ $test == waived:* ]]; then
-    waived=$((waived + 1))
-    echo "$id waived ($file:$line) ${test#waived: }"
-    continue
+    echo "waived $id waived ($file:$line) ${test#waived: }" >"$verdict"
+    return
   fi
   copy=$work/$id
   rm -rf "$copy"
@@ -39,12 +38,11 @@ lines[number - 1] = text[: len(text) - len(text.lstrip())] + new
 open(path, "w").write("\n".join(lines))
 PY
   then
-    broken=$((broken + 1))
-    echo "$id line gone ($file:$line)"
-    continue
+    echo "broken $id line gone ($file:$line)" >"$verdict"
+    return
   fi
   if [[ $test == eqy\ * ]]; then
-    module=${test#eqy }
+    local module=${test#eqy } copy_path sources
     copy_path=$(realpath "$copy")
     sources=$(grep -v '^\s*$' rtl/ddb_hub.f | tr '\n' ' ')
     {
@@ -58,38 +56,63 @@ PY
       echo "use sat"
       echo "depth 5"
     } >"$copy/equivalence.eqy"
-    if (cd "$copy" && eqy -f -j "${JOBS:-$(nproc)}" equivalence.eqy >eqy.log 2>&1) && grep -q "DONE (PASS" "$copy/eqy.log"; then
-      equivalent=$((equivalent + 1))
-      echo "$id proved equivalent by eqy ($file:$line)"
+    if (cd "$copy" && eqy -f -j 1 equivalence.eqy >eqy.log 2>&1) && grep -q "DONE (PASS" "$copy/eqy.log"; then
+      echo "equivalent $id proved equivalent by eqy ($file:$line)" >"$verdict"
     else
-      survived=$((survived + 1))
-      echo "$id NOT proved equivalent ($file:$line), see $copy/eqy.log"
+      echo "survived $id NOT proved equivalent ($file:$line), see $copy/eqy.log" >"$verdict"
     fi
-    continue
+    return
   fi
+  local topology name seed
   read -r topology name seed <<<"$test"
   printf '%s %s %s ci\n' "$topology" "$name" "$seed" >"$copy/dv/tests.txt"
-  if (cd "$copy" && BUILD=build bash dv/scripts/run_tests.sh ci >run.log 2>&1); then
+  if (cd "$copy" && JOBS=1 BUILD=build bash dv/scripts/run_tests.sh ci >run.log 2>&1); then
     if [[ $known_ids == *" $id "* ]]; then
-      known=$((known + 1))
-      echo "$id survived ($file:$line) by $test, a known issue listed in the table and the README"
+      echo "known $id survived ($file:$line) by $test, a known issue listed in the table and the README" >"$verdict"
     else
-      survived=$((survived + 1))
-      echo "$id SURVIVED ($file:$line) by $test"
+      echo "survived $id SURVIVED ($file:$line) by $test" >"$verdict"
     fi
   elif grep -q "build failed" "$copy/run.log"; then
-    broken=$((broken + 1))
-    echo "$id does not build ($file:$line)"
+    echo "broken $id does not build ($file:$line)" >"$verdict"
   elif grep -q "wall-clock time-out" "$copy/run.log"; then
-    broken=$((broken + 1))
-    echo "$id wall-clock time-out ($file:$line)"
+    echo "broken $id wall-clock time-out ($file:$line)" >"$verdict"
   else
-    killed=$((killed + 1))
-    echo "$id killed by $test"
+    echo "killed $id killed by $test" >"$verdict"
   fi
   rm -rf "$copy/build/sim"
-done <dv/mutants/mutants.tsv
+}
+export -f mutant_one
+export root work known_ids
 
-echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $known known survivors, $broken not built or timed out, $waived waived"
-[[ $waived -le 2 ]] || echo "more than two mutants waived"
-[[ $survived -eq 0 && $broken -eq 0 && $waived -le 2 ]]
+ids=("$@")
+if [[ ${#ids[@]} -eq 0 ]]; then
+  mapfile -t ids < <(grep -v -e '^#' -e '^id' -e '^\s*$' dv/mutants/mutants.tsv | cut -f1)
+fi
+for id in "${ids[@]}"; do
+  grep -qP "^$id\t" dv/mutants/mutants.tsv || { echo "no mutant $id in the table"; exit 1; }
+  rm -f "$work/$id.verdict"
+done
+for id in "${ids[@]}"; do
+  grep -qP "^$id\t[^\t]*(\t[^\t]*){4}\teqy " dv/mutants/mutants.tsv && echo "$id"
+done >"$work/order.txt"
+for id in "${ids[@]}"; do
+  grep -qx "$id" "$work/order.txt" || echo "$id"
+done >>"$work/order.txt"
+xargs -P "$jobs" -I '{}' bash -c 'mutant_one "$1"' mutant_one '{}' <"$work/order.txt"
+
+declare -A count=([killed]=0 [equivalent]=0 [survived]=0 [known]=0 [broken]=0 [waived]=0)
+for id in "${ids[@]}"; do
+  if [[ -f $work/$id.verdict ]]; then
+    read -r kind message <"$work/$id.verdict"
+  else
+    kind=broken
+    message="$id gave no verdict"
+  fi
+  count[$kind]=$((count[$kind] + 1))
+  echo "$message"
+done
+
+echo "mutants: ${count[killed]} killed, ${count[equivalent]} proved equivalent, ${count[survived]} survived," \
+  "${count[known]} known survivors, ${count[broken]} not built or timed out, ${count[waived]} waived"
+[[ ${count[waived]} -le 2 ]] || echo "more than two mutants waived"
+[[ ${count[survived]} -eq 0 && ${count[broken]} -eq 0 && ${count[waived]} -le 2 ]]
