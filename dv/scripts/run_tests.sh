@@ -80,10 +80,20 @@ if [[ ${#runs[@]} -eq 0 ]]; then
   exit 1
 fi
 
+# The test tasks of a bench top compile to functions of several megabytes, which gcc takes many minutes to
+# optimize, and they do little work per cycle. They are compiled at -O0, without the precompiled header of
+# the optimized files.
+cat >"$build/bench_top.mk" <<'MAKE'
+$(VM_PREFIX)_$(patsubst V%,%,$(VM_PREFIX))__%.o: private OPT_FAST := -O0
+$(VM_PREFIX)_$(patsubst V%,%,$(VM_PREFIX))__%.o: private VK_PCH_I_FAST :=
+MAKE
+bench_top=$(cd "$build" && pwd)/bench_top.mk
+
 # one make rule per bench build and per run
 rules=$build/runs.mk
 {
   echo "SHELL := /bin/bash"
+  echo ".PHONY: all"
   printf 'all:'
   for name in $(for rule in "${bench_rule[@]}"; do echo "$rule"; done | sort -k1,1n -k2,2 | cut -d' ' -f2); do
     printf ' %s' "$build/$name.built"
@@ -100,7 +110,7 @@ rules=$build/runs.mk
     printf '\t@echo "build %s"; if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style' "$name"
     printf ' --x-assign unique --x-initial unique +incdir+rtl +incdir+dv/tb -CFLAGS "-I%s/include" %s %s' "$PWD" "$coverage_flags" "$flags"
     printf ' --top-module %s -Mdir %s -o V%s >%s 2>&1' "$top" "$build/$name" "$top" "$log"
-    printf ' && $(MAKE) -s -C %s -f V%s.mk OPT_SLOW=-O0 >>%s 2>&1; then echo ok >$@;' "$build/$name" "$top" "$log"
+    printf ' && $(MAKE) -s -C %s -f V%s.mk -f %s OPT_SLOW=-O0 >>%s 2>&1; then echo ok >$@;' "$build/$name" "$top" "$bench_top" "$log"
     printf ' else echo failed >$@; echo "  build failed, see %s"; fi\n' "$log"
   done
   for run in "${runs[@]}"; do
