@@ -14,6 +14,17 @@ jobs=${JOBS:-$(nproc)}
 mkdir -p "$work"
 known_ids=" $(grep -P '^# known survivor\t' dv/mutants/mutants.tsv | cut -f2 | tr '\n' ' ') "
 
+apply_mutant='
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+text = lines[number - 1]
+if text.strip() != old:
+    sys.exit(f"line {number} of {path} no longer reads: {old}")
+lines[number - 1] = text[: len(text) - len(text.lstrip())] + new
+open(path, "w").write("\n".join(lines))
+'
+
 # one row; writes its verdict to <work>/<id>.verdict
 mutant_one() {
   local id=$1 file line kind old new test copy
@@ -27,17 +38,7 @@ mutant_one() {
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r rtl dv include "$copy"/
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-text = lines[number - 1]
-if text.strip() != old:
-    sys.exit(f"line {number} of {path} no longer reads: {old}")
-lines[number - 1] = text[: len(text) - len(text.lstrip())] + new
-open(path, "w").write("\n".join(lines))
-PY
-  then
+  if ! python3 -c "$apply_mutant" "$copy/$file" "$line" "$old" "$new"; then
     echo "broken $id line gone ($file:$line)" >"$verdict"
     return
   fi
@@ -82,7 +83,7 @@ PY
   rm -rf "$copy/build/sim"
 }
 export -f mutant_one
-export root work known_ids
+export root work known_ids apply_mutant
 
 ids=("$@")
 if [[ ${#ids[@]} -eq 0 ]]; then
