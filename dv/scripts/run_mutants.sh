@@ -6,7 +6,8 @@
 # and rows whose test column is "waived: <reason>" are reported and not run. A survivor listed on a
 # "# known survivor" line of the table is reported as a known issue and does not fail the run.
 # Arguments select rows by id (bash dv/scripts/run_mutants.sh M01 M40), and no argument runs every row.
-# JOBS mutants run side by side, each built with one job, and the eqy rows start first because they take longest.
+# The eqy rows run first, one at a time on JOBS cores, because one of them has thousands of partitions. The other
+# rows then run JOBS at a time, each built with one job.
 set -u
 root=$PWD
 work=${BUILD:-build}/mutants
@@ -57,7 +58,7 @@ mutant_one() {
       echo "use sat"
       echo "depth 5"
     } >"$copy/equivalence.eqy"
-    if (cd "$copy" && eqy -f -j 1 equivalence.eqy >eqy.log 2>&1) && grep -q "DONE (PASS" "$copy/eqy.log"; then
+    if (cd "$copy" && eqy -f -j "$jobs" equivalence.eqy >eqy.log 2>&1) && grep -q "DONE (PASS" "$copy/eqy.log"; then
       echo "equivalent $id proved equivalent by eqy ($file:$line)" >"$verdict"
     else
       echo "survived $id NOT proved equivalent ($file:$line), see $copy/eqy.log" >"$verdict"
@@ -83,23 +84,27 @@ mutant_one() {
   rm -rf "$copy/build/sim"
 }
 export -f mutant_one
-export root work known_ids apply_mutant
+export root work jobs known_ids apply_mutant
 
 ids=("$@")
 if [[ ${#ids[@]} -eq 0 ]]; then
   mapfile -t ids < <(grep -v -e '^#' -e '^id' -e '^\s*$' dv/mutants/mutants.tsv | cut -f1)
 fi
+eqy_ids=()
+other_ids=()
 for id in "${ids[@]}"; do
   grep -qP "^$id\t" dv/mutants/mutants.tsv || { echo "no mutant $id in the table"; exit 1; }
   rm -f "$work/$id.verdict"
+  if grep -qP "^$id\t[^\t]*(\t[^\t]*){4}\teqy " dv/mutants/mutants.tsv; then
+    eqy_ids+=("$id")
+  else
+    other_ids+=("$id")
+  fi
 done
-for id in "${ids[@]}"; do
-  grep -qP "^$id\t[^\t]*(\t[^\t]*){4}\teqy " dv/mutants/mutants.tsv && echo "$id"
-done >"$work/order.txt"
-for id in "${ids[@]}"; do
-  grep -qx "$id" "$work/order.txt" || echo "$id"
-done >>"$work/order.txt"
-xargs -P "$jobs" -I '{}' bash -c 'mutant_one "$1"' mutant_one '{}' <"$work/order.txt"
+for id in "${eqy_ids[@]}"; do
+  mutant_one "$id"
+done
+[[ ${#other_ids[@]} -gt 0 ]] && printf '%s\n' "${other_ids[@]}" | xargs -P "$jobs" -I '{}' bash -c 'mutant_one "$1"' mutant_one '{}'
 
 declare -A count=([killed]=0 [equivalent]=0 [survived]=0 [known]=0 [broken]=0 [waived]=0)
 for id in "${ids[@]}"; do
