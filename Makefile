@@ -78,8 +78,8 @@ mutants:
 	@bash dv/scripts/run_mutants.sh
 
 # proofs of doc/formal.rst, longest first so that the parallel runs end together
-# link_order_any alone takes about as long as the rest together, so more than four jobs gain nothing
-FORMAL_JOBS ?= $(shell cores=$$(nproc); echo $$((cores < 4 ? cores : 4)))
+# link_order_any alone takes about as long as the rest together, so more than three jobs gain nothing
+FORMAL_JOBS ?= $(shell cores=$$(nproc); echo $$((cores < 3 ? cores : 3)))
 FORMAL_RUNS ?= link_order_any engine_release engine_once link_crc link_cover link_order \
   engine_stale engine_kill engine_cover
 

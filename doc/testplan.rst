@@ -1143,8 +1143,7 @@ took 728 s of processor time against 432 s without it (69 % more), and its
 tree_all_ops, link_corrupt and failover runs took 20 % to 33 % more. Because
 the builds take most of the time, CI can run the tests once, in the coverage
 builds (``make test COVERAGE=1``), and then only merge and report
-(``make coverage-report``). CI does not do so yet, because
-latency_corrupt_short fails in the coverage build. The whole ``make coverage`` took 119 minutes
+(``make coverage-report``), as CI does. The whole ``make coverage`` took 119 minutes
 (91 minutes of user time) at ``JOBS=3`` on an 8-core machine shared with
 other builds (load average 20 to 30). The coverage build of the 21-hub bench
 alone took 58 minutes, and the builds took most of the rest.

@@ -62,7 +62,19 @@ make test COVERAGE=1
 make coverage-report formal mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on every shipped build: the default, without FP32 (`DDB_NO_FP32`), without the backup parent (`DDB_NO_BACKUP`), with both left out, and the layout size of 64 groups and 16 members (`DDB_SIZE_PNR`). `make elab` reads every build with Yosys and fails on a latch other than the clock gate's, a combinational loop, an undriven or a multiply driven net. `make test` builds and runs the unit testbenches and the top-level runs marked `ci` in dv/tests.txt, with assertions on and Verilator's random initial state, including short versions of the throughput, latency and corruption runs. `make test-full` runs every listed run. `make coverage` runs the `ci` runs in builds with Verilator line and user coverage, merges their data and reports the line and branch coverage of every RTL file and the hits of every cover property, against a target of 90 % of lines and branches. It prints MISSED when the total is under the target, and fails only when a run fails or no report can be made. CI splits it in two: `make test COVERAGE=1` runs the tests in the coverage builds, and `make coverage-report` merges and reports their data. `make model` runs the protocol models (needs rumur). `make formal` runs the SymbiYosys proofs and cover runs of doc/formal.rst, two at a time (`FORMAL_JOBS`), and fails on any run that fails or cannot start. `make mutants` applies each deliberate test bug of dv/mutants/mutants.tsv to a copy of the tree and runs the test named for it. `make synth` synthesizes the full default build with the OpenROAD flow for ASAP7, prints the cells of every unit against its budget, names the two macros it leaves out (fakeram7_256x256 and fakeregfile_128x64) and reports the slow-corner slack. It fails when the total is over 60,000 cells, the slack is negative, or a report or an expected macro is missing. `make pnr` takes the pnr build through the OpenROAD flow at the slow and fast corners and fails on negative slack, an illegal placement or a router violation. `PNR_STAGE=cts` stops it after clock-tree synthesis, and `DDB_TOP` lays out one unit alone (for example `DDB_TOP=ddb_csr`).
+`make lint` runs Verilator `-Wall` and slang on every shipped build: the default, without FP32 (`DDB_NO_FP32`), without the backup parent (`DDB_NO_BACKUP`), with both left out, and the layout size of 64 groups and 16 members (`DDB_SIZE_PNR`). `make elab` reads every build with Yosys and fails on a latch other than the clock gate's, a combinational loop, an undriven or a multiply driven net. `make test` builds and runs the unit testbenches and the top-level runs marked `ci` in dv/tests.txt, with assertions on and Verilator's random initial state, including short versions of the throughput, latency and corruption runs. The `ci` set holds one run per behaviour, and doc/testplan.rst gives the reason for each run kept in `full` only. The benches are built side by side, and each run starts as soon as its bench is built, with at most `JOBS` processes at once (the number of cores by default). `make test-full` runs every listed run. `make coverage` runs the `ci` runs in builds with Verilator line and user coverage, merges their data and reports the line and branch coverage of every RTL file and the hits of every cover property, against a target of 90 % of lines and branches. It prints MISSED when the total is under the target, and fails only when a run fails or no report can be made. CI splits it in two: `make test COVERAGE=1` runs the tests in the coverage builds, and `make coverage-report` merges and reports their data. `make model` runs the protocol models (needs rumur). `make formal` runs the SymbiYosys proofs and cover runs of doc/formal.rst, up to three at a time (`FORMAL_JOBS`, at most the number of cores), and fails on any run that fails or cannot start. `make mutants` applies each deliberate test bug of dv/mutants/mutants.tsv to a copy of the tree and runs the test named for it, `JOBS` mutants at a time, and `bash dv/scripts/run_mutants.sh M01 M40` runs the named rows alone. CI runs the proofs and the mutants side by side. `make synth` synthesizes the full default build with the OpenROAD flow for ASAP7, prints the cells of every unit against its budget, names the two macros it leaves out (fakeram7_256x256 and fakeregfile_128x64) and reports the slow-corner slack. It fails when the total is over 60,000 cells, the slack is negative, or a report or an expected macro is missing. `make pnr` takes the pnr build through the OpenROAD flow at the slow and fast corners and fails on negative slack, an illegal placement or a router violation. `PNR_STAGE=cts` stops it after clock-tree synthesis, and `DDB_TOP` lays out one unit alone (for example `DDB_TOP=ddb_csr`).
+
+CI runs `make lint elab` with the two side by side, `make test COVERAGE=1` and `make coverage-report`, and then `make formal` and `make mutants` side by side, the proofs on up to three cores and the mutants on the rest. The parts were timed on this release on an 8-core machine that other builds kept at a load average of 8 to 31, at `JOBS=3` for the tests and mutants (the limit on that machine, where CI uses every core) and `FORMAL_JOBS=3`. The mutants and the proofs each ran while a `make test COVERAGE=1` did. Processor time is the user and system time of every process of the part.
+
+| Part of .ci/run | Wall time | Processor time |
+| --- | --- | --- |
+| `make lint elab`, one after the other | 190 s | 36 s |
+| `make test COVERAGE=1`, 109 runs passed and the 4 known runs failed | 3,470 s, the 21-hub bench built after 50 minutes | 4,319 s |
+| `make coverage-report`, 99.7 % of lines and 99.3 % of branches over 110 runs | 2 s | 2 s |
+| `make formal` | 602 s, of which link_order_any alone 601 s | 570 s |
+| `make mutants` | 1,627 s, of which the eqy proof of M24 9 minutes | 1,671 s |
+
+The proofs together use at most 0.45 GB, so memory does not limit `FORMAL_JOBS`. link_order_any takes as long as the other eight runs together, so more than three jobs do not shorten `make formal`.
 
 ## Measured results
 
@@ -123,5 +135,5 @@ Each line is a missed target, a feature not yet built or a failing test, with it
 - The reference model refuses a quiesce of a non-root group whose subtree is complete, where the specification accepts it and waits for the release or abort. No test reaches that case yet. The specification does not say what REG_GRD_ACC reads for an open FADD episode, so the tests compare it only once the episode has ended.
 - Mutant M41 (ddb_fold_top, the completion entry's fetch flag set instead of cleared when an entry opens) survives every test tried, the fold testbench's late_child included, which makes the table refuse the first read of a waiting local sum and still passes with the fault. It is listed as a known survivor in the table, so `make mutants` reports it without failing, and it has neither a killing test nor an equivalence proof (eqy fails on the flag's own partition).
 - Two cover properties of the RTL are never hit in the `ci` runs: c_integer_without_room (event scheduler) and c_port_lost (reconfiguration).
-- CI time: CI now also runs the coverage builds, `make coverage-report` and `make formal`. On a clean clone on an 8-core machine shared with other work, `.ci/run` reached the end of `make test COVERAGE=1` after 58 minutes, with 119 runs passed and the 4 known runs failed, and `make mutants` took 19 minutes in a separate run of the same table. That is well over the half hour CI aims at, and a 2-core machine will take much longer. The 21-hub bench built with coverage is the largest single part.
+- CI time: the 25 minutes that `.ci/run` should take on an 8-core machine have not been shown. The parts were timed at three jobs on a loaded machine (table above), where `make test COVERAGE=1` took 58 minutes and `make mutants` 27. The processor time of all parts, 110 minutes, comes to about 14 minutes on 8 cores that are kept busy, which is an estimate and not a measurement. The build of the 21-hub bench is the longest path, with 224 s of single-threaded Verilator work before its 341 C++ files can start, and a 2-core machine will take well over an hour.
 - Layout: the pnr build is laid out unit by unit, and only ddb_csr, ddb_timeout and ddb_failover have been routed (table above). ddb_arrival_port ran out of memory in detailed routing, ddb_release_fanout stopped at its buffer limit in clock-tree synthesis, ddb_reconfig has more I/O pins than its die at the shared 45 % utilization, and the links, the parent pair, the engine, the scheduler and the fold sequencer have not been laid out alone. The gate-level test of the synthesized netlist from X in Icarus has not been run. The full build has not been laid out.
