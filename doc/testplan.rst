@@ -1146,7 +1146,12 @@ builds (``make test COVERAGE=1``), and then only merge and report
 (``make coverage-report``), as CI does. The whole ``make coverage`` took 119 minutes
 (91 minutes of user time) at ``JOBS=3`` on an 8-core machine shared with
 other builds (load average 20 to 30). The coverage build of the 21-hub bench
-alone took 58 minutes, and the builds took most of the rest.
+alone took 58 minutes, and the builds took most of the rest. With the
+benches built side by side, the test tasks of each bench top compiled at
+-O0 and the ``ci`` set above, ``make test COVERAGE=1`` took 58 minutes (72
+minutes of processor time) at ``JOBS=3`` on the same kind of loaded machine,
+and the merged coverage was unchanged at 99.7 % of lines and 99.3 % of
+branches.
 
 Known issues
 ============
