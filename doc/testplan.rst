@@ -1150,8 +1150,8 @@ alone took 58 minutes, and the builds took most of the rest. With the
 benches built side by side, the test tasks of each bench top compiled at
 -O0 and the ``ci`` set above, ``make test COVERAGE=1`` took 58 minutes (72
 minutes of processor time) at ``JOBS=3`` on the same kind of loaded machine,
-and the merged coverage was unchanged at 99.7 % of lines and 99.3 % of
-branches.
+and the merged coverage was the same as with the earlier ``ci`` set, 99.7 %
+of lines (2,372 of 2,380) and 99.3 % of branches (968 of 975).
 
 Known issues
 ============
