@@ -135,5 +135,5 @@ Each line is a missed target, a feature not yet built or a failing test, with it
 - The reference model refuses a quiesce of a non-root group whose subtree is complete, where the specification accepts it and waits for the release or abort. No test reaches that case yet. The specification does not say what REG_GRD_ACC reads for an open FADD episode, so the tests compare it only once the episode has ended.
 - Mutant M41 (ddb_fold_top, the completion entry's fetch flag set instead of cleared when an entry opens) survives every test tried, the fold testbench's late_child included, which makes the table refuse the first read of a waiting local sum and still passes with the fault. It is listed as a known survivor in the table, so `make mutants` reports it without failing, and it has neither a killing test nor an equivalence proof (eqy fails on the flag's own partition).
 - Two cover properties of the RTL are never hit in the `ci` runs: c_integer_without_room (event scheduler) and c_port_lost (reconfiguration).
-- CI time: the 25 minutes that `.ci/run` should take on an 8-core machine have not been shown. The parts were timed at three jobs on a loaded machine (table above), where `make test COVERAGE=1` took 58 minutes and `make mutants` 27. The processor time of all parts, 110 minutes, comes to about 14 minutes on 8 cores that are kept busy, which is an estimate and not a measurement. The build of the 21-hub bench is the longest path, with 224 s of single-threaded Verilator work before its 341 C++ files can start, and a 2-core machine will take well over an hour.
+- CI time: the 25 minutes that `.ci/run` should take on an 8-core machine have not been shown. The parts were timed at three jobs on a loaded machine (table above), where `make test COVERAGE=1` took 58 minutes and `make mutants` 27. The processor time of all parts, 110 minutes, comes to about 14 minutes on 8 cores that are kept busy, which is an estimate and not a measurement. The build of the 21-hub bench is the longest path, with 224 s of single-threaded Verilator work before its 341 C++ files can start. A 2-core machine needs at least 55 minutes for the same processor time.
 - Layout: the pnr build is laid out unit by unit, and only ddb_csr, ddb_timeout and ddb_failover have been routed (table above). ddb_arrival_port ran out of memory in detailed routing, ddb_release_fanout stopped at its buffer limit in clock-tree synthesis, ddb_reconfig has more I/O pins than its die at the shared 45 % utilization, and the links, the parent pair, the engine, the scheduler and the fold sequencer have not been laid out alone. The gate-level test of the synthesized netlist from X in Icarus has not been run. The full build has not been laid out.
