@@ -97,11 +97,10 @@ Components
    * - FP32 sums
      - The model does not add FP32 values. A test sets the expected value of
        each hub for each FADD episode from a generated file.
-       dv/scripts/gen_fadd_episodes.py writes fadd_episodes.txt, and
-       dv/scripts/gen_fadd_cases.py writes fadd_hub1_cases.txt (named
-       one-hub cases) and fadd_tree_cases.txt (group configurations of the
-       five-hub and 21-hub benches with the value of every hub), all with
-       softfloatpy in the fixed order. dv/scripts/check_generated.sh
+       dv/scripts/gen_fp32.py writes fadd_episodes.txt, fadd_hub1_cases.txt
+       (named one-hub cases) and fadd_tree_cases.txt (group configurations
+       of the five-hub and 21-hub benches with the value of every hub), all
+       with softfloatpy in the fixed order. dv/scripts/check_generated.sh
        regenerates them and compares.
    * - ddb_axi_master
      - AXI4 master of one hub. Members submit arrivals and reads, and the
@@ -165,14 +164,71 @@ the bench prints from a final block.
 Running
 =======
 
-The 21-hub bench takes about ten minutes to build, so its tests run in the
-``full`` set only.
-
 ``dv/tests.txt`` lists one run per line as ``<bench> <test> <seed> <set>``.
 The bench may carry a build, as in ``hub1@pnr``. Runs in set ``ci`` run in
 ``make test``, set ``full`` in ``make test-full``, and set ``known`` runs a
 listed known issue without failing CI. A bench is built from the repository
 root with ``-f rtl/ddb_hub.f -f dv/tb/<bench>.f`` and ``+incdir+dv/tb``.
+
+``dv/scripts/run_tests.sh`` builds the benches of the selected runs side by
+side and starts each run as soon as its bench is built. One make shares
+``JOBS`` slots (the number of cores by default) among the Verilator passes,
+the C++ compiles of all benches and the runs, so a 2-core machine never runs
+more than two of them at once. The 21-hub bench is started first, because
+its build is the longest step.
+
+CI set
+------
+
+The ``ci`` set holds one run per behaviour in the default build, and one
+unit testbench run in each other build that changes the unit's RTL
+(``unit/alu@nofp32``, ``unit/engine@minimal``, ``unit/csr@nobackup`` and the
+pnr size of the engine, arrival port, table, configuration registers and
+member registers). These unit builds take a small part of the time of one
+hub build. Further seeds, long random runs and the top-level repeats in the
+other builds run in ``full``. The runs below were in ``ci`` before and are
+now in ``full`` only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Run
+     - Reason
+   * - unit/engine early_commit 1
+     - Runs inside unit/engine all 1, which stays in ``ci``
+   * - unit/engine early_kill 1
+     - Runs inside unit/engine all 1, which stays in ``ci``
+   * - unit/engine random 11
+     - A second seed of the long random test, whose seed 1 runs inside
+       unit/engine all 1
+   * - unit/engine@minimal early_kill 2
+     - Runs inside unit/engine@minimal all 3, which stays in ``ci``
+   * - hub1@nofp32 arrive_back_to_back 1
+     - The build without FP32 is simulated in ``ci`` by unit/alu@nofp32 and
+       unit/engine@minimal, which hold its RTL changes, and the whole hub in
+       it is checked by ``make lint elab``. The test runs in the default build.
+   * - hub1@nobackup arrive_back_to_back 1
+     - The build without the backup parent is simulated in ``ci`` by
+       unit/csr@nobackup and unit/engine@minimal, and the whole hub in it
+       is checked by ``make lint elab``. The test runs in the default build.
+   * - hub1@minimal arrive_back_to_back 1
+     - The build without both is simulated in ``ci`` by unit/engine@minimal,
+       and the whole hub in it is checked by ``make lint elab``. The test runs
+       in the default build.
+   * - hub1@pnr arrive_back_to_back 1
+     - The pnr size changes only the sizes of the package. The units that
+       they size run at the pnr size in ``ci`` (unit/engine@pnr,
+       unit/arrival@pnr, unit/table@pnr, unit/csr@pnr, unit/regs@pnr),
+       and the test runs in the default build.
+   * - hub1@pnr arrive_all_ops 1
+     - As hub1@pnr arrive_back_to_back
+   * - hub1@pnr reconfig_incomplete 1
+     - As hub1@pnr arrive_back_to_back
+   * - hub1@pnr axi_errors 1
+     - The member and group past the pnr size are refused in unit/arrival@pnr
+       (arrivals and status reads) and unit/csr@pnr (group commands), which
+       run in ``ci``. The test runs in the default build.
 
 Tests
 =====
@@ -271,7 +327,7 @@ One hub
      - passing
    * - fadd_order
      - FP32 sums of one hub in the fixed order, against the episodes that
-       dv/scripts/gen_fadd_episodes.py writes with softfloatpy into
+       dv/scripts/gen_fp32.py writes with softfloatpy into
        dv/tests/cases/fadd_episodes.txt (episodes without children), with
        the directed sums +inf + -inf and +0 + -0 and a busy arrival with
        another operand from a pending member in every episode
@@ -607,7 +663,7 @@ per-hub latency figures).
        are each the last of their block of eight (the test checks that they
        were accepted after the rest of the leaf). FADD operands and every
        hub's expected sum come from dv/tests/cases/fadd_tree_episodes.txt,
-       which dv/scripts/gen_fadd_tree.py writes with softfloatpy in the fixed
+       which dv/scripts/gen_fp32.py writes with softfloatpy in the fixed
        order. Mean and worst of each case are printed, then the worst of
        every case in one summary, which make latency shows. latency_short
        runs 4 random episodes for NONE and ADD, 6 for FADD and 2 of every
@@ -835,7 +891,7 @@ every second cycle unless a test asks for more, with the real
 ddb_result_table behind it. Random result-side traffic takes the table ports
 away from the fold, so fold reads and writes are refused. The expected sums
 are the episodes of dv/tests/cases/fold_vectors.txt, which
-dv/scripts/gen_fold_vectors.py writes with softfloatpy in the fixed order.
+dv/scripts/gen_fp32.py writes with softfloatpy in the fixed order.
 Every output is checked against its vector, every row write against the tag
 of an open episode that counted the row's member, and at the end no row is
 left valid and every completion has retired its output reservation once.
@@ -1087,11 +1143,15 @@ took 728 s of processor time against 432 s without it (69 % more), and its
 tree_all_ops, link_corrupt and failover runs took 20 % to 33 % more. Because
 the builds take most of the time, CI can run the tests once, in the coverage
 builds (``make test COVERAGE=1``), and then only merge and report
-(``make coverage-report``). CI does not do so yet, because
-latency_corrupt_short fails in the coverage build. The whole ``make coverage`` took 119 minutes
+(``make coverage-report``), as CI does. The whole ``make coverage`` took 119 minutes
 (91 minutes of user time) at ``JOBS=3`` on an 8-core machine shared with
 other builds (load average 20 to 30). The coverage build of the 21-hub bench
-alone took 58 minutes, and the builds took most of the rest.
+alone took 58 minutes, and the builds took most of the rest. With the
+benches built side by side, the test tasks of each bench top compiled at
+-O0 and the ``ci`` set above, ``make test COVERAGE=1`` took 58 minutes (72
+minutes of processor time) at ``JOBS=3`` on the same kind of loaded machine,
+and the merged coverage was the same as with the earlier ``ci`` set, 99.7 %
+of lines (2,372 of 2,380) and 99.3 % of branches (968 of 975).
 
 Known issues
 ============
