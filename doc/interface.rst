@@ -1318,7 +1318,34 @@ until the next CMD_READ.
      - deadline, in ticks
    * - REG_GRD_ACC_LO, HI
      - [31:0]
-     - acc, the combined value of the open episode
+     - acc, the combined value of the open episode (for FADD, see below)
+
+For FADD the entry's acc field holds no running sum, because the fold
+sequencer keeps the local sum and the partials of child ports 2 and 3 in
+the fold rows. The field parks the FP32 partials of child ports 0 and 1
+instead, and software reads them as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Register
+     - Value for an FADD group
+   * - REG_GRD_ACC_LO
+     - The operand [31:0] of the ARRIVE counted from child port 0 in the
+       open episode, or 0x80000000 (-0) when none has been counted since
+       the last reload
+   * - REG_GRD_ACC_HI
+     - The operand [31:0] of the ARRIVE counted from child port 1 in the
+       open episode, or 0 when none has been counted since the last reload
+
+A reload sets acc to op_identity(OP_FADD), which is 0x80000000 in
+REG_GRD_ACC_LO and 0 in REG_GRD_ACC_HI. Local arrivals and the ARRIVEs of
+child ports 2 and 3 leave both registers unchanged. A non-root hub whose
+subtree is complete therefore still shows the two partials, not the value
+it sent up, until the release reloads the episode. Neither register ever
+holds the sum of the hub, and nothing that software can read shows the sum
+of an open FADD episode.
 
 Deadlines and timeouts
 ----------------------

@@ -17,6 +17,7 @@ class ddb_model;
     bit                     armed;
     bit                     complete;
     bit                     episode_known;
+    bit                     quiesce_waiting;
     longint                 armed_cycle;
     int                     releases;
     int                     aborts;
@@ -118,6 +119,7 @@ class ddb_model;
       grp[h][g].armed = 0;
       grp[h][g].complete = 0;
       grp[h][g].episode_known = 1;
+      grp[h][g].quiesce_waiting = 0;
       grp[h][g].armed_cycle = 0;
       grp[h][g].releases = 0;
       grp[h][g].aborts = 0;
@@ -176,6 +178,14 @@ class ddb_model;
     endcase
   endfunction
 
+  // a whole number below 2**24 as FP32, so that tests can build exact FADD sums
+  static function logic [31:0] fp32_whole(int unsigned whole);
+    int top = 0;
+    if (whole == 0) return 32'h0;
+    for (int b = 0; b < 24; b++) if (whole[b]) top = b;
+    return {1'b0, 8'(top + 127), 23'((whole << (23 - top)) & 32'h007F_FFFF)};
+  endfunction
+
   static function int popcount(logic [NUM_MEMBERS-1:0] members, logic [NUM_CHILDREN-1:0] children);
     int n = 0;
     for (int i = 0; i < NUM_MEMBERS; i++) n += members[i];
@@ -228,14 +238,20 @@ class ddb_model;
         grp[h][g].state = GS_DISABLED;
         return 1;
       end
-      // an open episode is aborted and an aborted group is taken as it is; a complete subtree
-      // waits for its release or abort, which this model does not follow
+      // an open episode is aborted and an aborted group is taken as it is. A non-root group whose
+      // subtree is complete keeps its episode, and the release or abort that ends it takes the quiesce
+      // on from there. The hub repeats the quiesce at least 32 cycles later, which the model does at once.
       CMD_QUIESCE: begin
         if (state == GS_ABORTED) begin
           grp[h][g].state = GS_QUIESCED;
           return 1;
         end
-        if (state != GS_ACTIVE || grp[h][g].complete) return 0;
+        if (state == GS_ACTIVE && grp[h][g].quiesce_waiting) return 1;
+        if (state != GS_ACTIVE) return 0;
+        if (grp[h][g].complete && !grp[h][g].root) begin
+          grp[h][g].quiesce_waiting = 1;
+          return 1;
+        end
         abort_group(h, g, CAUSE_RECONFIG, -1, now);
         // the environment waits for the end of the drain before it goes on
         grp[h][g].state = GS_QUIESCED;
@@ -298,32 +314,42 @@ class ddb_model;
     mem[h][m].settles++;
   endfunction
 
-  function void count_source(int h, int g, logic [DATA_W-1:0] operand, longint now);
+  function void count_source(int h, int g, logic [DATA_W-1:0] operand, longint now, int port = -1);
+    logic [DATA_W-1:0] value;
     if (!grp[h][g].armed && grp[h][g].timeout_sel != 0 && !grp[h][g].complete) begin
       grp[h][g].armed = 1;
       grp[h][g].armed_cycle = now;
     end
-    grp[h][g].acc = combine(grp[h][g].op, grp[h][g].acc, operand);
+    if (grp[h][g].op != OP_FADD) grp[h][g].acc = combine(grp[h][g].op, grp[h][g].acc, operand);
+    else if (port == 0) grp[h][g].acc[31:0] = operand[31:0];
+    else if (port == 1) grp[h][g].acc[63:32] = operand[31:0];
     grp[h][g].counter--;
     if (grp[h][g].counter > 0) return;
 
     grp[h][g].armed = 0;
     grp[h][g].complete = 1;
-    if (grp[h][g].op == OP_FADD) grp[h][g].acc = {32'h0, fadd_expected[h][g]};
-    if (grp[h][g].root || parent_hub[h] < 0) release_group(h, g, grp[h][g].acc, now);
+    value = (grp[h][g].op == OP_FADD) ? {32'h0, fadd_expected[h][g]} : grp[h][g].acc;
+    if (grp[h][g].root || parent_hub[h] < 0) release_group(h, g, value, now);
     else if (!cut[parent_hub[h]][parent_port[h]])
-      child_arrive(parent_hub[h], parent_port[h], g, grp[h][g].epoch, grp[h][g].sense, grp[h][g].acc, now);
+      child_arrive(parent_hub[h], parent_port[h], g, grp[h][g].epoch, grp[h][g].sense, value,
+                   grp[h][g].op == OP_FADD, now);
   endfunction
 
-  // ARRIVE flit from child port p at hub h
+  // ARRIVE flit from child port p at hub h; fadd is the FADD bit of the sender's operator
   function void child_arrive(int h, int p, int g, logic [EPOCH_W-1:0] epoch, bit sense,
-                             logic [DATA_W-1:0] operand, longint now);
+                             logic [DATA_W-1:0] operand, bit fadd, longint now);
     if (epoch != grp[h][g].epoch) begin
       stale_count[h]++;
       return;
     end
     if (!grp[h][g].child_mask[p]) begin
       if (child_hub[h][p] >= 0) remote_abort(child_hub[h][p], g, epoch, PORT_PARENT, now);
+      return;
+    end
+    // an operator mismatch aborts as an ARRIVE to a group that is not ACTIVE does, sender included
+    if (fadd != (grp[h][g].op == OP_FADD)) begin
+      protocol_error(h);
+      abort_group(h, g, CAUSE_REMOTE, -1, now);
       return;
     end
     if (grp[h][g].state != GS_ACTIVE) begin
@@ -335,7 +361,7 @@ class ddb_model;
       return;
     end
     grp[h][g].child_arrived[p] = 1;
-    count_source(h, g, operand, now);
+    count_source(h, g, operand, now, p);
   endfunction
 
   function void protocol_error(int h);
@@ -365,6 +391,7 @@ class ddb_model;
     reload(h, g);
     for (int p = 0; p < NUM_CHILDREN; p++)
       if (grp[h][g].child_mask[p] && child_hub[h][p] >= 0 && !cut[h][p]) child_release(child_hub[h][p], g, result, now);
+    if (grp[h][g].quiesce_waiting) abort_group(h, g, CAUSE_RECONFIG, -1, now);
   endfunction
 
   // RELEASE flit from the parent
@@ -380,6 +407,8 @@ class ddb_model;
   // abort at h, sent on to every neighbour except the port it came from
   function void abort_group(int h, int g, cause_e cause, int from_port, longint now);
     logic [EPOCH_W-1:0] epoch = grp[h][g].epoch;
+    bit quiesce = grp[h][g].quiesce_waiting && grp[h][g].state == GS_ACTIVE;
+    grp[h][g].quiesce_waiting = 0;
     if (grp[h][g].state inside {GS_ACTIVE, GS_ABORTED}) grp[h][g].state = GS_ABORTED;
     grp[h][g].cause = cause;
     grp[h][g].epoch = epoch + 1'b1;
@@ -407,6 +436,9 @@ class ddb_model;
         remote_abort(child_hub[h][p], g, epoch, PORT_PARENT, now);
     if (!grp[h][g].root && parent_hub[h] >= 0 && from_port != PORT_PARENT && !cut[parent_hub[h]][parent_port[h]])
       remote_abort(parent_hub[h], g, epoch, parent_port[h], now);
+
+    // a quiesce that waited for the end of the episode takes the group out of service now
+    if (quiesce) grp[h][g].state = GS_QUIESCED;
   endfunction
 
   function void remote_abort(int h, int g, logic [EPOCH_W-1:0] epoch, int port, longint now);

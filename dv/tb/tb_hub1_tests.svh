@@ -1263,6 +1263,9 @@ task automatic run_test(string name);
     "fadd_busy_queued": test_fadd_busy_queued();
     "fadd_level_bursts": test_fadd_level_bursts();
     "quiesce_aborted": test_quiesce_aborted();
+    "release_status_early": test_release_status_early();
+    "integer_under_fadd_load": test_integer_under_fadd_load();
+    "fadd_op_change_race": test_fadd_op_change_race();
     default: $fatal(1, "FAIL %s: no such test in tb_hub1", name);
   endcase
 endtask

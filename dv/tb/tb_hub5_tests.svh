@@ -346,6 +346,12 @@ task automatic run_test(string name);
     "early_release": test_early_release();
     "early_group_flip": test_early_group_flip();
     "early_back_to_back": test_early_back_to_back();
+    "quiesce_complete_subtree": test_quiesce_complete_subtree();
+    "quiesce_port_lost": test_quiesce_port_lost();
+    "op_mismatch_rearm": test_op_mismatch_rearm();
+    "grd_acc_open_fadd": test_grd_acc_open_fadd();
+    "fadd_abort_race_child": test_fadd_abort_race_child();
+    "fadd_abort_race_down_port": test_fadd_abort_race_down_port();
     default: $fatal(1, "FAIL %s: no such test in tb_hub5", name);
   endcase
 endtask
