@@ -93,7 +93,12 @@ Components
        integer operator and FMAX, the outcome of every arrival, result and
        status per member, wakes, aborts with their causes, epochs and sense.
        It is zero-delay: an ARRIVE, RELEASE or ABORT crosses the tree in the
-       call that causes it.
+       call that causes it. A quiesce of a non-root group whose subtree is
+       complete is accepted and held until the release or abort that ends
+       the episode, and is then applied at once, where the hub repeats it at
+       least 32 cycles later. A child's ARRIVE whose operator differs from
+       the group's in the FADD bit is a protocol error and aborts the group
+       as an ARRIVE to a group that is not ACTIVE does, sender included.
    * - FP32 sums
      - The model does not add FP32 values. A test sets the expected value of
        each hub for each FADD episode from a generated file.
@@ -102,7 +107,9 @@ Components
        one-hub cases) and fadd_tree_cases.txt (group configurations of the
        five-hub and 21-hub benches with the value of every hub), all with
        softfloatpy in the fixed order. dv/scripts/check_generated.sh
-       regenerates them and compares.
+       regenerates them and compares. Tests that need no fixed case use
+       whole-number operands below 1,000, whose sums are exact in any order,
+       and compute the expected values themselves (ddb_model::fp32_whole).
    * - ddb_axi_master
      - AXI4 master of one hub. Members submit arrivals and reads, and the
        five channels run independently with random valid delays and
@@ -151,7 +158,9 @@ Checking rules
 * CMD_READ fills the read-back registers, which are compared field by field.
   The deadline is never compared. After an abort the count, child_arrived
   and acc are not compared until the next reload, because the specification
-  leaves them open.
+  leaves them open. For FADD the model's acc holds the partials of child
+  ports 0 and 1 as the specification's read-back rule gives them, and is
+  compared while the episode is open.
 * A timeout or link-fault abort cannot be timed by the model. The test
   tolerates wake lines rising on the affected group, waits past the bound,
   then applies the abort to the model and checks every member.
@@ -349,6 +358,35 @@ One hub
        read, an arrival and a status read of a formerly pending member from
        the first cycle after reset, then traffic to the end.
      - passing
+   * - release_status_early
+     - A waiting and a plain member of one group, ADD and FADD in turn,
+       either one completing the episode (16 trials). 48 status reads of
+       the two members, alternating, stream across the release, with the
+       last arrival submitted behind the seventh. A read accepted after the
+       last W beat shows pending with OUT_NONE, or the release: pending and
+       counted 0, OUT_RELEASED, the member's own waiting bit and the wake
+       bit only in the waiting member's first settled read. Once one read
+       shows settled, no later read of either member shows pending, and
+       every read accepted after the wake line rose is settled (DR-33).
+     - RESULT_DR33
+   * - integer_under_fadd_load
+     - An ADD group of two members runs 120 episodes while seven FADD
+       groups of eight members run episodes back to back with whole-number
+       operands. Every result is checked, and the completing integer
+       arrival must raise its wake line within 25 cycles of its W beat: the
+       8-cycle leaf budget, 13 cycles behind an FADD arrival held in the
+       queue and 4 cycles of fold writes ahead of the release write. At
+       least 100 FADD episodes must complete meanwhile.
+     - RESULT_LOAD
+   * - fadd_op_change_race
+     - One group is written and enabled as FADD, then quiesced, disabled,
+       written and enabled as ADD, 24 times, while six FADD groups keep the
+       fold busy. An arrival of one member is submitted 30 to 63 cycles after
+       the first command register write, so that it meets the WRITE and the
+       ENABLE. It must be refused with OUT_REF_DISABLED or counted in the new
+       episode, and the episode must complete with the result of the new
+       operator (DR-31).
+     - RESULT_DR31
 
 Five hubs
 ---------
@@ -549,6 +587,63 @@ Five hubs
        once with the right result, for ADD and for FADD.
      - passing on the current design, whose receivers still wait for the
        CRC beat (seeds 1 and 2)
+   * - quiesce_complete_subtree
+     - CMD_QUIESCE at the mid hub while its subtree is complete and the
+       root waits for one member. The quiesce is answered OKAY, the group
+       stays ACTIVE with its members pending and REG_STATUS bit 3 set. The
+       release from the root then reaches every member, the next episode is
+       aborted with cause RECONFIG at the mid hub and REMOTE at the root and
+       the leaf, and the mid hub ends QUIESCED. In a second round a quiesce
+       at the root ends the episode with an abort, and the mid hub ends
+       QUIESCED with cause REMOTE. The tree is realigned and runs after each.
+     - RESULT_QCS
+   * - quiesce_port_lost
+     - Every flit from hub 4 to hub 1 is corrupted from the root's last
+       arrival on, so hub 1's RELEASE and ABORT to hub 4 are never
+       acknowledged. CMD_QUIESCE at hub 1 as soon as its members are woken
+       aborts the next episode. The drain must still run, with port 0
+       ACTIVE, 40, 130 and 220 cycles later (one trial each). The link is
+       then dropped, the drain must end, every member has its release and
+       REG_FAULT shows the loss at both ends. This is the case of cover
+       property c_port_lost.
+     - RESULT_QPL
+   * - op_mismatch_rearm
+     - Hub 4 is quiesced, rewritten as FADD and re-enabled ahead of hub 1,
+       which is ADD. Its ARRIVE reaches hub 1 first while hub 1 is ABORTED
+       and then, after a realignment, while hub 1 is ACTIVE with one member
+       counted. Each time the group must be aborted at every hub, hub 4
+       included, with cause REMOTE, and hub 1 counts one protocol error in
+       REG_PROTO_COUNT. Every hub is then made FADD and three episodes
+       complete (DR-32).
+     - RESULT_DR32
+   * - grd_acc_open_fadd
+     - An FADD group over all five hubs. After the members of hubs 2, 3 and
+       4 (in random order), of hub 1 and of the root arrive, REG_GRD_ACC at
+       the root and at the mid hub must hold the partials of child ports 0
+       and 1, or the halves of op_identity(OP_FADD) for a port not yet
+       counted. The complete mid hub must not show its sum. Three episodes.
+     - RESULT_ACC
+   * - fadd_abort_race_child
+     - An FADD group over hubs 0, 1, 2 and 4. The link between hubs 1 and 4
+       is dropped, so hub 1 aborts and sends ABORT to the root, and the
+       root's last member arrives from 8 cycles before to 16 cycles after
+       hub 1 sends it (26 trials). The root's members show which came first,
+       the model applies that order, and every member must match it: on a
+       release the root and hub 2 are released, hubs 1 and 4 aborted with
+       cause LINK and the root's next episode aborted, and on an abort no
+       member is released. Both orders must occur (DR-30).
+     - RESULT_DR30A
+   * - fadd_abort_race_down_port
+     - An FADD group over hubs 0 to 3 whose children have arrived. The
+       root's link to hub 3 is dropped 2 cycles before the root's last
+       member arrives (two trials), so that the last member's own event
+       finds the port down, and then 4 or 5 cycles after it, with a member
+       outside the group arriving 1 to 12 cycles after the last member
+       (24 trials), so that its event finds the down port and aborts the
+       group with cause LINK. The model applies the order the root shows,
+       and the members of hubs 0, 1 and 2 must be released or aborted
+       together. Both orders must occur (DR-30).
+     - RESULT_DR30B
 
 One hub with far ends
 ---------------------
@@ -826,6 +921,22 @@ Design-review findings
      - make formal
      - none
      - passing
+   * - DR-30
+     - fadd_abort_race_child, fadd_abort_race_down_port
+     - tb_hub5
+     - RESULT_DR30
+   * - DR-31
+     - fadd_op_change_race
+     - tb_hub1
+     - RESULT_DR31
+   * - DR-32
+     - op_mismatch_rearm
+     - tb_hub5
+     - RESULT_DR32
+   * - DR-33
+     - release_status_early
+     - tb_hub1
+     - RESULT_DR33
 
 Fold unit testbench
 ===================

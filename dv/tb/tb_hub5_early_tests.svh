@@ -66,8 +66,7 @@ task automatic expect_hub_counters(int h);
   env.check_wakes(h);
 endtask
 
-// group g at hub h and its pending members, read back while the episode is still open; an open FADD
-// episode's acc is left out, because the model does not follow the fold
+// group g at hub h and its pending members, read back while the episode is still open
 task automatic expect_open_group(int h, int g);
   bit ok;
   gcfg_t cfg = '0;
@@ -78,10 +77,8 @@ task automatic expect_open_group(int h, int g);
   env.reg_expect(h, REG_GRD_MASK_HI, mask[63:32]);
   env.reg_expect(h, REG_GRD_CFG, env.model.grd_cfg(h, g));
   env.reg_expect(h, REG_GRD_STATE, env.model.grd_state(h, g), env.model.grd_state_mask(h, g));
-  if (env.model.grp[h][g].op != OP_FADD) begin
-    env.reg_expect(h, REG_GRD_ACC_LO, acc[31:0]);
-    env.reg_expect(h, REG_GRD_ACC_HI, acc[63:32]);
-  end
+  env.reg_expect(h, REG_GRD_ACC_LO, acc[31:0]);
+  env.reg_expect(h, REG_GRD_ACC_HI, acc[63:32]);
   for (int m = 0; m < member_count; m++)
     if (tree_members[g][h][m] && env.model.mem[h][m].pending) begin
       member_status_t status;

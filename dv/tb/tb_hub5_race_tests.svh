@@ -396,9 +396,10 @@ task automatic test_fadd_abort_race_child();
 endtask
 
 // The same race at the root with a local arrival as the abort. Any event on the group after the root has
-// seen its link to hub 3 go down aborts the group with cause LINK, so the link is dropped 0 to 25 cycles
-// after the root's last member arrives, and a member outside the group arrives 1 to 3 cycles after the
-// drop. Hub 3's members arrive without waiting, so that their outcome can be read before the model is set.
+// seen its link to hub 3 go down aborts the group with cause LINK. The first two trials drop the link
+// before the root's last member arrives. The others drop it 4 or 5 cycles after, which the last member's
+// own event does not yet see, and a member outside the group arrives 1 to 12 cycles after the last one.
+// Hub 3's members arrive without waiting, so that their outcome can be read before the model is set.
 task automatic test_fadd_abort_race_down_port();
   int g = NUM_GROUPS - 1;
   int link = LINK_ROOT_HUB3;
@@ -419,7 +420,8 @@ task automatic test_fadd_abort_race_down_port();
     int root_member = last_member(g, 0);
     int leaf_member = last_member(g, 3);
     int probe = -1;
-    int gap = 1 + trial % 3;
+    int drop = (trial < 2) ? 2 : 4 + trial % 2;
+    int gap = (trial < 2) ? 3 : 1 + (trial - 2) / 2;
     member_status_t last_seen, probe_seen, outsider_seen, leaf_seen;
     ddb_axi_req last_req, outsider_req;
     for (int m = 0; m < member_count; m++) if (tree_members[g][0][m] && m != root_member) probe = m;
@@ -443,10 +445,16 @@ task automatic test_fadd_abort_race_down_port();
     last_req = env.make_write(root_member, ADDR_ARRIVE + 16'(8 * g), whole_operand(0, root_member), 4'hb);
     outsider_req = env.make_write(outsider, ADDR_ARRIVE + 16'(8 * g), 64'h1, 4'hb);
     env.axi[0].submit(last_req);
-    env.wait_cycles(trial);
-    u_tree.link_en[link] = 1'b0;
-    env.wait_cycles(gap);
-    env.axi[0].submit(outsider_req);
+    fork
+      begin
+        env.wait_cycles(drop);
+        u_tree.link_en[link] = 1'b0;
+      end
+      begin
+        env.wait_cycles(gap);
+        env.axi[0].submit(outsider_req);
+      end
+    join
     env.wait_cycles(100);
     wait_sweep_done(0);
     wait_sweep_done(3);
@@ -491,8 +499,8 @@ task automatic test_fadd_abort_race_down_port();
       outcome_e reason;
       void'(env.model.decide(0, outsider, env.cycle, reason));
     end
-    $display("trial %0d: drop %0d cycles after the last member, outsider %0d later: root %s, last member %s, outsider %s, hub 3 %s",
-             trial, trial, gap, probe_seen.outcome.name(), last_seen.outcome.name(), outsider_seen.outcome.name(),
+    $display("trial %0d: drop %0d and outsider %0d cycles after the last member: root %s, last member %s, outsider %s, hub 3 %s",
+             trial, drop, gap, probe_seen.outcome.name(), last_seen.outcome.name(), outsider_seen.outcome.name(),
              leaf_seen.outcome.name());
     tolerate_aborts(g, 1'b0);
     env.await_outcome(0, probe, 1'b0);
