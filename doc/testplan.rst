@@ -368,7 +368,8 @@ One hub
        bit only in the waiting member's first settled read. Once one read
        shows settled, no later read of either member shows pending, and
        every read accepted after the wake line rose is settled (DR-33).
-     - RESULT_DR33
+     - passing (each stream shows 4 to 6 reads
+       pending before the release)
    * - integer_under_fadd_load
      - An ADD group of two members runs 120 episodes while seven FADD
        groups of eight members run episodes back to back with whole-number
@@ -377,7 +378,8 @@ One hub
        8-cycle leaf budget, 13 cycles behind an FADD arrival held in the
        queue and 4 cycles of fold writes ahead of the release write. At
        least 100 FADD episodes must complete meanwhile.
-     - RESULT_LOAD
+     - passing (worst 10 cycles, 406 FADD
+       episodes alongside)
    * - fadd_op_change_race
      - One group is written and enabled as FADD, then quiesced, disabled,
        written and enabled as ADD, 24 times, while six FADD groups keep the
@@ -386,7 +388,8 @@ One hub
        ENABLE. It must be refused with OUT_REF_DISABLED or counted in the new
        episode, and the episode must complete with the result of the new
        operator (DR-31).
-     - RESULT_DR31
+     - passing (counted in 20 trials, refused
+       in 4)
 
 Five hubs
 ---------
@@ -596,7 +599,7 @@ Five hubs
        the leaf, and the mid hub ends QUIESCED. In a second round a quiesce
        at the root ends the episode with an abort, and the mid hub ends
        QUIESCED with cause REMOTE. The tree is realigned and runs after each.
-     - RESULT_QCS
+     - passing
    * - quiesce_port_lost
      - Every flit from hub 4 to hub 1 is corrupted from the root's last
        arrival on, so hub 1's RELEASE and ABORT to hub 4 are never
@@ -606,7 +609,8 @@ Five hubs
        then dropped, the drain must end, every member has its release and
        REG_FAULT shows the loss at both ends. This is the case of cover
        property c_port_lost.
-     - RESULT_QPL
+     - passing. Not yet measured in a
+       coverage build.
    * - op_mismatch_rearm
      - Hub 4 is quiesced, rewritten as FADD and re-enabled ahead of hub 1,
        which is ADD. Its ARRIVE reaches hub 1 first while hub 1 is ABORTED
@@ -615,14 +619,15 @@ Five hubs
        included, with cause REMOTE, and hub 1 counts one protocol error in
        REG_PROTO_COUNT. Every hub is then made FADD and three episodes
        complete (DR-32).
-     - RESULT_DR32
+     - failing until the design checks the
+       operator (listed as known)
    * - grd_acc_open_fadd
      - An FADD group over all five hubs. After the members of hubs 2, 3 and
        4 (in random order), of hub 1 and of the root arrive, REG_GRD_ACC at
        the root and at the mid hub must hold the partials of child ports 0
        and 1, or the halves of op_identity(OP_FADD) for a port not yet
        counted. The complete mid hub must not show its sum. Three episodes.
-     - RESULT_ACC
+     - passing
    * - fadd_abort_race_child
      - An FADD group over hubs 0, 1, 2 and 4. The link between hubs 1 and 4
        is dropped, so hub 1 aborts and sends ABORT to the root, and the
@@ -632,7 +637,9 @@ Five hubs
        release the root and hub 2 are released, hubs 1 and 4 aborted with
        cause LINK and the root's next episode aborted, and on an abort no
        member is released. Both orders must occur (DR-30).
-     - RESULT_DR30A
+     - passing (release first in 8 trials,
+       abort first in 18, 5 of them with
+       the last member counted)
    * - fadd_abort_race_down_port
      - An FADD group over hubs 0 to 3 whose children have arrived. The
        root's link to hub 3 is dropped 2 cycles before the root's last
@@ -643,7 +650,9 @@ Five hubs
        group with cause LINK. The model applies the order the root shows,
        and the members of hubs 0, 1 and 2 must be released or aborted
        together. Both orders must occur (DR-30).
-     - RESULT_DR30B
+     - passing (release first in 24 trials,
+       abort first in 2), but no trial
+       aborts with the last member counted
 
 One hub with far ends
 ---------------------
@@ -924,19 +933,22 @@ Design-review findings
    * - DR-30
      - fadd_abort_race_child, fadd_abort_race_down_port
      - tb_hub5
-     - RESULT_DR30
+     - passing
    * - DR-31
      - fadd_op_change_race
      - tb_hub1
-     - RESULT_DR31
+     - passing (counted in 20 trials, refused
+       in 4)
    * - DR-32
      - op_mismatch_rearm
      - tb_hub5
-     - RESULT_DR32
+     - failing until the design checks the
+       operator (listed as known)
    * - DR-33
      - release_status_early
      - tb_hub1
-     - RESULT_DR33
+     - passing (each stream shows 4 to 6 reads
+       pending before the release)
 
 Fold unit testbench
 ===================
@@ -1212,6 +1224,16 @@ Known issues
   table refusals), and a hub with local members and four children takes 7
   cycles after a last child against 6. The 21-hub tree still meets its
   120-cycle bound with FADD (latency_fadd).
+* op_mismatch_rearm fails on the current design, which does not yet check
+  the operator of a child's ARRIVE. With the parent ABORTED the tree aborts
+  as rule 5 gives it but REG_PROTO_COUNT stays 0, and with the parent ACTIVE
+  the parent counts the FADD partial as an ADD operand, so the leaf and the
+  root wait for a release that never comes.
+* In fadd_abort_race_down_port the root either sees the port down on its
+  last member's own event or has released before the outsider's event, so
+  no trial puts that abort between the count and the release. From the
+  ports it cannot be told whether the fold had finished or whether the
+  refused arrival of a non-member skips the port check.
 * A result read is checked against any value that the model held during the
   lag window before its AR beat up to its R beat, because a read is sampled
   when the table grants it. The exact cycle of a read against a release or

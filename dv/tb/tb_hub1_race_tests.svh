@@ -4,39 +4,50 @@ int fadd_load_threads;
 bit fadd_load_stop;
 int fadd_load_episodes;
 
+int load_remaining[NUM_GROUPS];
+
+// each member and each group thread is started from a task call of its own, so that every thread keeps
+// its own arguments
+task automatic load_member(int g, int m, logic [31:0] operand, logic [TENANT_W-1:0] tenant);
+  fork
+    begin
+      logic [1:0] resp;
+      bit waiting = 1'($urandom);
+      repeat ($urandom_range(2, 0)) @(posedge clk);
+      env.arrive(0, m, g, {$urandom, operand}, waiting, resp, tenant);
+      if (resp == AXI_OKAY) env.await_outcome(0, m, waiting, 50000);
+      load_remaining[g]--;
+    end
+  join_none
+endtask
+
 // one episode of one load group, every member arriving within a few cycles
 task automatic fadd_load_episode(int g, int base, logic [TENANT_W-1:0] tenant);
   int unsigned whole[8];
   int unsigned sum = 0;
-  int remaining = 8;
   foreach (whole[i]) begin
     whole[i] = $urandom_range(1000, 1);
     sum += whole[i];
   end
   env.model.fadd_expected[0][g] = ddb_model::fp32_whole(sum);
-  for (int i = 0; i < 8; i++)
-    fork
-      automatic int m = base + i;
-      automatic logic [31:0] operand = ddb_model::fp32_whole(whole[i]);
-      begin
-        logic [1:0] resp;
-        bit waiting = 1'($urandom);
-        repeat ($urandom_range(2, 0)) @(posedge clk);
-        env.arrive(0, m, g, {$urandom, operand}, waiting, resp, tenant);
-        if (resp == AXI_OKAY) env.await_outcome(0, m, waiting, 50000);
-        remaining--;
-      end
-    join_none
-  while (remaining > 0) @(posedge clk);
+  load_remaining[g] = 8;
+  for (int i = 0; i < 8; i++) load_member(g, base + i, ddb_model::fp32_whole(whole[i]), tenant);
+  while (load_remaining[g] > 0) @(posedge clk);
   for (int i = 0; i < 8; i++)
     expect_result(base + i, {32'h0, ddb_model::fp32_whole(sum)}, $sformatf("FADD load group %0d", g));
 endtask
 
-task automatic fadd_load_group(int g, int base, logic [TENANT_W-1:0] tenant);
-  while (!fadd_load_stop) begin
-    fadd_load_episode(g, base, tenant);
-    fadd_load_episodes++;
-  end
+task automatic load_group(int g, int base, logic [TENANT_W-1:0] tenant);
+  fork
+    begin
+      fadd_load_threads++;
+      while (!fadd_load_stop) begin
+        fadd_load_episode(g, base, tenant);
+        fadd_load_episodes++;
+      end
+      fadd_load_threads--;
+    end
+  join_none
 endtask
 
 task automatic start_fadd_load(int first_group, int groups, int first_member, logic [TENANT_W-1:0] tenant);
@@ -45,16 +56,7 @@ task automatic start_fadd_load(int first_group, int groups, int first_member, lo
   fadd_load_threads = 0;
   for (int k = 0; k < groups; k++)
     env.configure(0, first_group + k, root_cfg(64'hff << (first_member + 8 * k), OP_FADD, tenant));
-  for (int k = 0; k < groups; k++)
-    fork
-      automatic int g = first_group + k;
-      automatic int base = first_member + 8 * k;
-      begin
-        fadd_load_threads++;
-        fadd_load_group(g, base, tenant);
-        fadd_load_threads--;
-      end
-    join_none
+  for (int k = 0; k < groups; k++) load_group(first_group + k, first_member + 8 * k, tenant);
   #0;
 endtask
 
