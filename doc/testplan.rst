@@ -383,11 +383,12 @@ One hub
    * - fadd_op_change_race
      - One group is written and enabled as FADD, then quiesced, disabled,
        written and enabled as ADD, 24 times, while six FADD groups keep the
-       fold busy. An arrival of one member is submitted 30 to 63 cycles after
+       fold busy. An arrival of one member is submitted 14 to 36 cycles after
        the first command register write, so that it meets the WRITE and the
-       ENABLE. It must be refused with OUT_REF_DISABLED or counted in the new
-       episode, and the episode must complete with the result of the new
-       operator (DR-31).
+       ENABLE. It must be refused with OUT_REF_DISABLED (or OUT_REF_TENANT
+       ahead of the first WRITE, while the group still has its reset tenant)
+       or counted in the new episode, and the episode must complete with the
+       result of the new operator (DR-31).
      - passing (counted in 20 trials, refused
        in 4)
 

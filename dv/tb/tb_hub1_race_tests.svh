@@ -211,7 +211,7 @@ task automatic test_fadd_op_change_race();
   env.wait_cycles(300);
   for (int trial = 0; trial < 24; trial++) begin
     op_e op = (trial % 2) ? OP_ADD : OP_FADD;
-    int delay = (trial / 2) % 12;
+    int delay = 14 + 2 * ((trial / 2) % 12);
     int unsigned whole[4];
     int unsigned sum = 0;
     logic [DATA_W-1:0] operand[4];
@@ -220,6 +220,7 @@ task automatic test_fadd_op_change_race();
     member_status_t seen;
     logic [1:0] resp;
     gcfg_t cfg = root_cfg(64'hf, op, 4'h5);
+    logic [TENANT_W-1:0] old_tenant;
     bit ok;
     foreach (whole[i]) begin
       whole[i] = $urandom_range(1000, 1);
@@ -233,6 +234,8 @@ task automatic test_fadd_op_change_race();
       env.group_cmd(0, g, CMD_QUIESCE);
       env.group_cmd(0, g, CMD_DISABLE);
     end
+    // before the WRITE lands, the group still has its old tenant, which is 0 after reset
+    old_tenant = env.model.grp[0][g].tenant;
     env.defer[0][g] = 1;
     racer = env.make_write(0, ADDR_ARRIVE + 16'(8 * g), operand[0], 4'h5);
     fork
@@ -243,7 +246,7 @@ task automatic test_fadd_op_change_race();
         env.check(ok, "ENABLE refused by the model");
       end
       begin
-        env.wait_cycles(30 + 3 * delay);
+        env.wait_cycles(delay);
         env.axi[0].submit(racer);
       end
     join
@@ -262,12 +265,12 @@ task automatic test_fadd_op_change_race();
       env.check(racer.bresp == AXI_OKAY, $sformatf("trial %0d: counted arrival answered %0d", trial, racer.bresp));
     end else begin
       refused++;
-      env.check(seen.outcome == OUT_REF_DISABLED, $sformatf(
+      env.check(seen.outcome == OUT_REF_DISABLED || (seen.outcome == OUT_REF_TENANT && old_tenant != 4'h5), $sformatf(
                 "trial %0d: racing arrival refused with %s", trial, seen.outcome.name()));
       env.model.refuse(0, 0, seen.outcome, env.cycle);
       env.check(racer.bresp == AXI_SLVERR, $sformatf("trial %0d: refused arrival answered %0d", trial, racer.bresp));
     end
-    $display("trial %0d %s: arrival %0d cycles into the commands, %s", trial, op.name(), 30 + 3 * delay,
+    $display("trial %0d %s: arrival %0d cycles into the commands, %s", trial, op.name(), delay,
              seen.pending ? "counted" : seen.outcome.name());
 
     // the rest of the episode, and member 0 again if it was refused
