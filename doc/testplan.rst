@@ -389,8 +389,8 @@ One hub
        ahead of the first WRITE, while the group still has its reset tenant)
        or counted in the new episode, and the episode must complete with the
        result of the new operator (DR-31).
-     - passing (counted in 20 trials, refused
-       in 4)
+     - passing (counted in 19 trials, refused
+       in 5)
 
 Five hubs
 ---------
@@ -938,8 +938,8 @@ Design-review findings
    * - DR-31
      - fadd_op_change_race
      - tb_hub1
-     - passing (counted in 20 trials, refused
-       in 4)
+     - passing (counted in 19 trials, refused
+       in 5)
    * - DR-32
      - op_mismatch_rearm
      - tb_hub5
