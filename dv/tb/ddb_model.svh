@@ -346,13 +346,13 @@ class ddb_model;
       if (child_hub[h][p] >= 0) remote_abort(child_hub[h][p], g, epoch, PORT_PARENT, now);
       return;
     end
-    // an operator mismatch aborts as an ARRIVE to a group that is not ACTIVE does, sender included
-    if (fadd != (grp[h][g].op == OP_FADD)) begin
-      protocol_error(h);
+    if (grp[h][g].state != GS_ACTIVE) begin
       abort_group(h, g, CAUSE_REMOTE, -1, now);
       return;
     end
-    if (grp[h][g].state != GS_ACTIVE) begin
+    // an operator mismatch aborts as an ARRIVE to a group that is not ACTIVE does, sender included
+    if (fadd != (grp[h][g].op == OP_FADD)) begin
+      protocol_error(h);
       abort_group(h, g, CAUSE_REMOTE, -1, now);
       return;
     end

@@ -214,8 +214,9 @@ task automatic test_op_mismatch_rearm();
   pick_wholes(g);
   arrive_hub(g, 4);
   env.wait_cycles(400);
-  env.check(env.model.proto_count[1] == 1 && env.model.grp[4][g].state == GS_ABORTED,
-            "the model did not abort the mismatched ARRIVE at an ABORTED parent");
+  // the state is checked before the operator, so this abort counts no protocol error
+  env.check(env.model.proto_count[1] == 0 && env.model.grp[4][g].state == GS_ABORTED,
+            "the model did not abort the ARRIVE at an ABORTED parent by its state");
   settle_group(g);
   check_groups(g);
   for (int h = 0; h < hub_count; h++) env.reg_expect(h, REG_PROTO_COUNT, env.model.proto_count[h]);
@@ -228,7 +229,7 @@ task automatic test_op_mismatch_rearm();
   pick_wholes(g);
   arrive_hub(g, 4);
   env.wait_cycles(400);
-  env.check(env.model.proto_count[1] == 2 && env.model.grp[1][g].state == GS_ABORTED,
+  env.check(env.model.proto_count[1] == 1 && env.model.grp[1][g].state == GS_ABORTED,
             "the model did not abort the mismatched ARRIVE at an ACTIVE parent");
   settle_group(g);
   check_groups(g);
