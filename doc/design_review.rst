@@ -5,8 +5,12 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it. Each row is a failing case that they showed, the fix that was made, and
 the test or run that covers it. DR-18 to DR-23 come from a second review of
-the fixed plan, and DR-24 onwards from the review of the storage revision. Tests are top-level tests unless a make target is named. The
-status column says whether the covering test is in the suite yet.
+the fixed plan, DR-24 to DR-29 from the review of the storage revision, and
+DR-30 onwards from the review of the second area pass (flat cell count,
+compact engine event, scheduler holds without operator state, member and
+fold budgets, timing margin). Tests are top-level tests unless a make target
+or a unit testbench is named. The status column says whether the covering
+test is in the suite yet.
 
 .. list-table::
    :header-rows: 1
@@ -292,3 +296,49 @@ status column says whether the covering test is in the suite yet.
        steps.
      - make formal
      - passes (the link order runs in multiclock mode, in CI)
+   * - DR-30
+     - A child ABORT, or a local arrival that aborts at once because a port
+       of the group is down, is granted two cycles after the event that
+       completes an FADD group at the root, before the completion is
+       visible in the fold sequencer. The abort and the fold's release then
+       leave in either order, and the root can report the episode released
+       while the other hubs report it aborted.
+     - serious
+     - The two-cycle hold behind the last event on the same group also
+       covers child ABORTs on any group and local arrivals and child
+       ARRIVEs that carry the FADD bit.
+     - engine testbench fadd_hold, fadd_abort_race_child,
+       fadd_abort_race_down_port
+     - passes. The top-level down-port case sweeps the timing but was not
+       seen to land in the window, so that case rests on fadd_hold.
+   * - DR-31
+     - A local arrival's FADD bit is stale when a WRITE that makes its group
+       FADD is granted just before it, so a completion reaches the fold
+       sequencer without a reserved completion entry and its group hangs.
+     - serious
+     - The bit is read from a one-bit-per-group array at the grant and
+       travels in the event, and the engine asserts that it agrees with the
+       entry. An arrival waits while a WRITE to its group is in flight,
+       because a WRITE can be refused or can clear the bit again.
+     - engine testbench fadd_bit, fadd_op_change_race
+     - passes
+   * - DR-32
+     - A leaf re-armed with FADD completes and sends ARRIVE to a parent that
+       is still ADD. Dropping the ARRIVE leaves the leaf waiting with its
+       subtree complete and no deadline running.
+     - serious
+     - State and epoch are checked before the operator, and a current-epoch
+       ARRIVE whose FADD bit differs from the group's aborts the group as
+       rule 5 does, with ABORT to every neighbour including the sender, and
+       counts a protocol error.
+     - engine testbench op_mismatch, op_mismatch_rearm
+     - passes
+   * - DR-33
+     - The per-member flops left out the wait flag and the outcome, which a
+       release sets for every member in one cycle, so a status read could
+       show pending cleared with an earlier refusal.
+     - minor
+     - Waiting and outcome stay in the per-member flops that a release
+       writes in parallel.
+     - arrival testbench release_status, release_status_early
+     - passes
