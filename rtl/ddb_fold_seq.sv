@@ -2,9 +2,7 @@
 
 module ddb_fold_seq
   import ddb_pkg::*;
-#(
-    localparam int unsigned DONE_W = (FOLD_DONE > 1) ? $clog2(FOLD_DONE) : 1
-) (
+(
     input logic clk_i,
     // the assertion macros sample the reset synchronously in disable iff
     /* verilator lint_off SYNCASYNCNET */
@@ -56,32 +54,21 @@ module ddb_fold_seq
   localparam int unsigned LEVELS = FOLD_LEVELS;
   localparam int unsigned LEVEL_W = FOLD_LEVEL_W;
   localparam logic [LEVEL_W-1:0] LEVEL_DONE = LEVEL_W'(LEVELS);
-  // low bits of the level beside each valid bit, the row itself holds the whole level
-  localparam int unsigned HINT_W = 2;
-  localparam int unsigned WRITES = 4;
-  localparam int unsigned WRITE_COUNT_W = 3;
-  // candidates for the decision: the node in the adder, the node leaving it, the queue, the new job
-  localparam int unsigned CAND_CHAIN = 0;
-  localparam int unsigned CAND_SPILL = 1;
-  localparam int unsigned CAND_POOL = 2;
-  localparam int unsigned CAND_JOB = FOLD_ITEMS + 2;
-  localparam int unsigned CANDS = FOLD_ITEMS + 3;
-  localparam int unsigned CAND_W = $clog2(CANDS);
+  localparam int unsigned WRITES = 2;
+  localparam int unsigned QUEUE_W = $clog2(FOLD_ITEMS);
 
-  typedef enum logic [1:0] {
-    STEP_NONE    = 2'd0,
-    STEP_CHECK   = 2'd1,
-    STEP_FETCH   = 2'd2,
-    STEP_DELIVER = 2'd3
+  typedef enum logic [2:0] {
+    STEP_NONE    = 3'd0,
+    STEP_CHECK   = 3'd1,
+    STEP_CLAIM   = 3'd2,
+    STEP_DELIVER = 3'd3,
+    STEP_FETCH   = 3'd4
   } step_e;
 
   typedef struct packed {
-    step_e               kind;
-    fold_item_t          item;
     logic                pending;
-    logic [LEVEL_W-1:0]  level;
     logic [MEMBER_W-1:0] row;
-    logic [DONE_W-1:0]   index;
+    fold_item_t          item;
   } step_t;
 
   typedef struct packed {
@@ -91,16 +78,16 @@ module ddb_fold_seq
     logic [FP_W-1:0]     value;
   } write_t;
 
+  // an item in the adder carries everything but its value
   typedef struct packed {
     logic               member;
     logic               top;
-    fold_item_t         item;
-    logic [DONE_W-1:0]  index;
     logic               right;
     logic [GROUP_W-1:0] group;
   } flight_t;
 
-  // first level at or above the node's own whose sibling subtree holds a member
+  // An item's level is the level at which its node meets its sibling: the first level at or
+  // above the node's own whose sibling subtree holds a member, or LEVEL_DONE.
   function automatic logic [LEVEL_W-1:0] target(logic [LEVELS-1:0] present,
                                                 logic [LEVEL_W-1:0] level);
     target = LEVEL_DONE;
@@ -125,90 +112,88 @@ module ddb_fold_seq
     end
   endfunction
 
-  // sibling path of a counted member, from the group's member mask
-  logic       [    LEVELS:0][NUM_MEMBERS-1:0]               tree_any;
-  logic       [    LEVELS:0][NUM_MEMBERS-1:0][MEMBER_W-1:0] tree_low;
-  fold_item_t                                               job_item;
-  logic       [MEMBER_W-1:0]                                job_home;
+  function automatic logic cancelled(logic [GROUP_W-1:0] group);
+    cancelled = cancel_valid_i && (group == cancel_group_i);
+  endfunction
+
+  // sibling path of a counted member: each level halves the block that holds the member
+  fold_item_t                      job_item;
+  logic       [MEMBER_W-1:0]       job_home;
+  logic       [  LEVELS-1:0]       path_present;
 
   always_comb begin
-    tree_any = '0;
-    tree_low = '0;
-    for (int i = 0; i < NUM_MEMBERS; i++) begin
-      tree_any[0][i] = job_i.member_mask[i];
-      tree_low[0][i] = MEMBER_W'(i);
-    end
-    for (int j = 1; j <= LEVELS; j++) begin
-      for (int i = 0; i < (NUM_MEMBERS >> j); i++) begin
-        tree_any[j][i] = tree_any[j-1][2*i] || tree_any[j-1][2*i+1];
-        tree_low[j][i] = tree_any[j-1][2*i] ? tree_low[j-1][2*i] : tree_low[j-1][2*i+1];
+    logic [NUM_MEMBERS-1:0] block;
+    block = job_i.member_mask;
+    job_item = '0;
+    for (int j = LEVELS - 1; j >= 0; j--) begin
+      logic [NUM_MEMBERS-1:0] low_half;
+      logic [NUM_MEMBERS-1:0] high_half;
+      logic [NUM_MEMBERS-1:0] other;
+      low_half = block & ((NUM_MEMBERS'(1) << (1 << j)) - 1'b1);
+      high_half = block >> (1 << j);
+      other = job_i.member[j] ? low_half : high_half;
+      block = job_i.member[j] ? high_half : low_half;
+      path_present[j] = |other;
+      for (int i = (1 << j) - 1; i >= 0; i--) begin
+        if (other[i]) begin
+          for (int b = 0; b < j; b++) begin
+            job_item.reps[j*(j-1)/2+b] = i[b];
+          end
+        end
       end
     end
-
-    job_item = '0;
     job_item.tag = {job_i.group, job_i.epoch, job_i.sense};
     job_item.member = job_i.member;
-    job_item.level = '0;
+    job_item.present = path_present;
+    job_item.level = target(path_present, '0);
     job_item.home = job_i.member;
     job_item.value = job_i.operand;
-    for (int j = 0; j < LEVELS; j++) begin
-      logic [MEMBER_W-1:0] block;
-      logic [MEMBER_W-1:0] low;
-      block = (job_i.member >> j) ^ MEMBER_W'(1);
-      low = tree_low[j][block];
-      job_item.present[j] = tree_any[j][block];
-      for (int b = 0; b < j; b++) begin
-        job_item.reps[j*(j-1)/2+b] = low[b];
-      end
+
+    job_home = '0;
+    for (int i = NUM_MEMBERS - 1; i >= 0; i--) begin
+      if (job_i.member_mask[i]) job_home = MEMBER_W'(i);
     end
-    job_home = tree_low[LEVELS][0];
   end
 
   // state
-  logic       [  NUM_MEMBERS-1:0]               row_valid;
-  logic       [  NUM_MEMBERS-1:0][  HINT_W-1:0] row_hint;
-  logic       [   FOLD_ITEMS-1:0]               pool_valid_q;
-  fold_item_t [   FOLD_ITEMS-1:0]               pool_q;
-  step_t                                        step_q;
-  step_t                                        step_d;
-  flight_t                                      flight1_q;
-  flight_t                                      flight1_d;
-  flight_t                                      flight2_q;
-  logic       [       WRITES-1:0]               write_valid_q;
-  logic       [       WRITES-1:0]               write_pending_q;
-  logic       [       WRITES-1:0]               write_early_q;
-  write_t     [       WRITES-1:0]               write_q;
-  logic       [WRITE_COUNT_W-1:0]               write_count;
-  logic       [       WRITES-1:0]               write_sel;
-  logic                                         write_fire;
+  logic       [NUM_MEMBERS-1:0]               row_valid;
+  logic       [ FOLD_ITEMS-1:0]               queue_valid_q;
+  fold_item_t [ FOLD_ITEMS-1:0]               queue_q;
+  step_t                                      step_q;
+  step_t                                      step_d;
+  step_e                                      step_kind_q;
+  step_e                                      step_kind_d;
+  fold_item_t                                 flight1_item_q;
+  fold_item_t                                 flight2_item_q;
+  flight_t                                    flight1_q;
+  flight_t                                    flight1_d;
+  flight_t                                    flight2_q;
+  logic       [     WRITES-1:0]               write_valid_q;
+  write_t     [     WRITES-1:0]               write_q;
 
-  // completions and the top tree
-  fold_tag_t                                    lookup_tag;
-  logic                                         lookup_hit;
-  logic       [       DONE_W-1:0]               lookup_index;
-  logic       [       DONE_W-1:0]               alloc_index;
-  logic                                         local_valid;
-  logic       [       DONE_W-1:0]               local_index;
-  logic       [         FP_W-1:0]               local_value;
-  logic       [    FOLD_DONE-1:0]               done_wait;
-  logic       [    FOLD_DONE-1:0][MEMBER_W-1:0] done_home;
-  logic                                         fetch_valid;
-  logic       [       DONE_W-1:0]               fetch_index;
-  logic                                         top_valid;
-  logic       [         FP_W-1:0]               top_a;
-  logic       [         FP_W-1:0]               top_b;
-  logic                                         top_take;
-  logic       [       DONE_W-1:0]               top_index;
-  logic                                         top_right;
-  logic                                         top_sum_valid;
+  // completion entry
+  logic                                       lookup_hit;
+  fold_tag_t                                  lookup_tag;
+  logic                                       local_valid;
+  logic       [       FP_W-1:0]               local_value;
+  logic                                       fetch_valid;
+  fold_tag_t                                  fetch_tag;
+  logic       [   MEMBER_W-1:0]               fetch_home;
+  logic                                       fetch_taken;
+  logic                                       top_valid;
+  logic       [       FP_W-1:0]               top_a;
+  logic       [       FP_W-1:0]               top_b;
+  logic                                       top_take;
+  logic                                       top_right;
+  logic       [    GROUP_W-1:0]               group_q;
 
   // adder
-  logic                                         add_valid;
-  logic       [         FP_W-1:0]               add_a;
-  logic       [         FP_W-1:0]               add_b;
-  logic                                         sum_valid;
-  logic       [         FP_W-1:0]               sum;
-  logic                                         sum_tag;
+  logic                                       add_valid;
+  logic       [       FP_W-1:0]               add_a;
+  logic       [       FP_W-1:0]               add_b;
+  logic                                       sum_valid;
+  logic       [       FP_W-1:0]               sum;
+  logic                                       sum_tag;
 
   ddb_fp32_add #(
       .TAG_W(1)
@@ -224,20 +209,16 @@ module ddb_fold_seq
       .tag_o      (sum_tag)
   );
 
-  function automatic logic cancelled(logic [GROUP_W-1:0] group);
-    cancelled = cancel_valid_i && (group == cancel_group_i);
-  endfunction
-
-  // check stage: the row read in the previous cycle, or a write still queued
+  // check stage: the row read in the previous cycle, or a write still queued for it
   fold_row_t                row_data;
   logic                     step_live;
   logic      [    FP_W-1:0] own_value;
   logic                     node_ok;
+  logic                     own_right;
   logic                     check_add;
   logic                     check_claim;
   logic                     fetch_done;
-  logic      [MEMBER_W-1:0] merged_home;
-  logic                     own_right;
+  logic                     consume;
 
   always_comb begin
     row_data = rd_data_i;
@@ -245,43 +226,26 @@ module ddb_fold_seq
       if (write_valid_q[i] && (write_q[i].row == step_q.row)) begin
         row_data.tag   = write_q[i].tag;
         row_data.level = write_q[i].level;
-        row_data.value = write_pending_q[i] ? sum : write_q[i].value;
+        row_data.value = write_q[i].value;
       end
     end
   end
 
-  assign step_live = (step_q.kind != STEP_NONE) && !cancelled(step_q.item.tag.group);
+  assign step_live = (step_kind_q != STEP_NONE) && !cancelled(step_q.item.tag.group);
   assign own_value = step_q.pending ? sum : step_q.item.value;
   // the row must hold exactly the sibling node of this episode (DR-24)
-  assign node_ok = (row_data.tag == step_q.item.tag) && (row_data.level == step_q.level);
-  assign check_add = step_live && (step_q.kind == STEP_CHECK) && node_ok;
-  assign check_claim = step_live && (step_q.kind == STEP_CHECK) && !node_ok;
-  assign fetch_done = step_live && (step_q.kind == STEP_FETCH) && (row_data.level == LEVEL_DONE);
-  // the node is the right half of its parent when the member's bit at that level is set
-  assign own_right = ((step_q.item.member >> step_q.level) & MEMBER_W'(1)) != '0;
-  assign merged_home = own_right ? step_q.row : step_q.item.home;
+  assign node_ok = (row_data.tag == step_q.item.tag) && (row_data.level == step_q.item.level);
+  assign own_right = ((step_q.item.member >> step_q.item.level) & MEMBER_W'(1)) != '0;
+  assign check_add = step_live && (step_kind_q == STEP_CHECK) && node_ok;
+  assign check_claim = step_live && ((step_kind_q == STEP_CLAIM) ||
+                                     ((step_kind_q == STEP_CHECK) && !node_ok));
+  assign fetch_done = step_live && (step_kind_q == STEP_FETCH) && node_ok;
+  assign consume = check_add || fetch_done;
 
-  // the merged node claims its row at once when its own sibling is not finished yet
-  logic [ LEVEL_W-1:0] merged_level;
-  logic [MEMBER_W-1:0] merged_row;
-  logic                chain_claim;
-  logic                stage_claim;
-  logic [MEMBER_W-1:0] stage_row;
-  logic [ LEVEL_W-1:0] stage_level;
-
-  assign merged_level = target(step_q.item.present, step_q.level + 1'b1);
-  assign merged_row = sibling(step_q.item.member, step_q.item.reps, merged_level);
-  assign chain_claim = check_add && (merged_level != LEVEL_DONE) &&
-      !(row_valid[merged_row] && (row_hint[merged_row] == merged_level[HINT_W-1:0]));
-  assign stage_claim = check_claim || chain_claim;
-  assign stage_row = check_claim ? step_q.item.home : merged_home;
-  assign stage_level = check_claim ? step_q.level : merged_level;
-
-  assign local_valid = fetch_done || (step_live && (step_q.kind == STEP_DELIVER));
-  assign local_index = step_q.index;
+  assign local_valid = fetch_done || (step_live && (step_kind_q == STEP_DELIVER));
   assign local_value = fetch_done ? row_data.value : own_value;
 
-  // A top add that finds the adder taken stops new row checks for a cycle, so it waits at most
+  // A top add that finds the adder taken stops new row reads for a cycle, so it waits at most
   // one cycle behind member adds.
   logic inhibit;
 
@@ -299,199 +263,146 @@ module ddb_fold_seq
     end
   end
 
-  // decision stage candidates
-  logic       [ CANDS-1:0]              cand_valid;
-  fold_item_t [ CANDS-1:0]              cand_item;
-  logic       [ CANDS-1:0][LEVEL_W-1:0] cand_level;
-  logic                                 cand_any;
-  logic       [CAND_W-1:0]              cand_pick;
-  logic                                 flight2_spill;
-
-  always_comb begin
-    cand_valid[CAND_CHAIN] = flight1_q.member && !cancelled(flight1_q.group);
-    cand_item[CAND_CHAIN] = flight1_q.item;
-    cand_valid[CAND_SPILL] = flight2_spill;
-    cand_item[CAND_SPILL] = flight2_q.item;
-    cand_item[CAND_SPILL].value = sum;
-    for (int i = 0; i < FOLD_ITEMS; i++) begin
-      cand_valid[CAND_POOL+i] = pool_valid_q[i] && !cancelled(pool_q[i].tag.group);
-      cand_item[CAND_POOL+i]  = pool_q[i];
-    end
-    cand_valid[CAND_JOB] = job_valid_i && job_i.count;
-    cand_item[CAND_JOB]  = job_item;
-    for (int c = 0; c < CANDS; c++) begin
-      cand_level[c] = target(cand_item[c].present, cand_item[c].level);
-    end
-  end
-
-  // lowest level first, then the adder's node, the queue and the new job in that order
-  always_comb begin
-    cand_any  = 1'b0;
-    cand_pick = '0;
-    for (int c = CANDS - 1; c >= 0; c--) begin
-      if (cand_valid[c] && (!cand_any || (cand_level[c] <= cand_level[cand_pick]))) begin
-        cand_any  = 1'b1;
-        cand_pick = CAND_W'(c);
-      end
-    end
-  end
-
-  // local sums that a finished node left in its row before the completion came
-  logic [FOLD_DONE-1:0] fetch_ready;
-  logic [   DONE_W-1:0] fetch_pick;
-  logic                 fetch_any;
-
-  logic                 alloc_fetch;
-
-  // the local sum of a completion can be read in the cycle the completion comes
-  assign alloc_fetch = job_valid_i && job_i.complete && (|job_i.member_mask) && row_valid[job_home] &&
-      (row_hint[job_home] == LEVEL_DONE[HINT_W-1:0]);
-
-  always_comb begin
-    fetch_any  = alloc_fetch;
-    fetch_pick = alloc_index;
-    for (int e = FOLD_DONE - 1; e >= 0; e--) begin
-      fetch_ready[e] = done_wait[e] && !cancelled(done_group_o[e]) && row_valid[done_home[e]] &&
-          (row_hint[done_home[e]] == LEVEL_DONE[HINT_W-1:0]);
-      if (fetch_ready[e] && !alloc_fetch) begin
-        fetch_any  = 1'b1;
-        fetch_pick = DONE_W'(e);
-      end
-    end
-  end
-
-  // decision
-  fold_item_t                pick;
-  logic                      pick_known;
-  logic       [ LEVEL_W-1:0] pick_level;
+  // decision: the local sum read first, then the node in the adder, the queue and the new job
+  logic                     job_item_valid;
+  logic                     queue_pick_valid;
+  logic       [QUEUE_W-1:0] queue_pick;
+  logic                     chain_valid;
+  logic                     pick_valid;
+  logic                     pick_fetch;
+  logic                     pick_chain;
+  logic                     pick_queue;
+  fold_item_t               pick;
   logic       [MEMBER_W-1:0] pick_row;
-  logic                      pick_done;
-  logic                      row_seen;
-  logic                      pick_match;
-  logic                      pick_deliver;
-  logic                      write_room;
-  logic                      decide_check;
-  logic                      decide_claim;
-  logic                      decide_deliver;
-  logic                      decide_go;
-  logic                      read_grant;
+  logic                     pick_done;
+  logic                     row_live;
+  logic                     need_read;
+  logic                     may_claim;
+  logic                     write_room;
+  logic                     decide_go;
+  logic                     fetch_read;
 
-  assign pick = cand_item[cand_pick];
-  assign pick_known = cand_pick != CAND_W'(CAND_CHAIN);
-  assign pick_level = cand_level[cand_pick];
-  assign pick_row = sibling(pick.member, pick.reps, pick_level);
-  assign pick_done = pick_level == LEVEL_DONE;
+  assign job_item_valid = job_valid_i && job_i.count;
+  assign chain_valid = flight1_q.member && !cancelled(flight1_q.group);
 
-  // A claim in the check stage is seen here in the same cycle. A row whose level hint matches
-  // is read, and the check stage compares the whole level.
   always_comb begin
-    row_seen = row_valid[pick_row] && (row_hint[pick_row] == pick_level[HINT_W-1:0]);
-    if (stage_claim && (stage_row == pick_row)) begin
-      row_seen = stage_level[HINT_W-1:0] == pick_level[HINT_W-1:0];
+    queue_pick_valid = 1'b0;
+    queue_pick = '0;
+    for (int i = FOLD_ITEMS - 1; i >= 0; i--) begin
+      if (queue_valid_q[i] && !cancelled(queue_q[i].tag.group) && (!queue_pick_valid ||
+          (queue_q[i].level <= queue_q[queue_pick].level))) begin
+        queue_pick_valid = 1'b1;
+        queue_pick = QUEUE_W'(i);
+      end
     end
   end
 
-  // the partial of a node claimed in the check stage this cycle is not out of the adder in time
-  logic pick_blocked;
+  always_comb begin
+    pick_fetch = fetch_valid && !cancelled(fetch_tag.group);
+    pick_chain = !pick_fetch && chain_valid;
+    pick_queue = !pick_fetch && !pick_chain && queue_pick_valid;
+    pick_valid = pick_fetch || chain_valid || queue_pick_valid || job_item_valid;
+    pick = job_item;
+    if (pick_fetch) begin
+      pick = '0;
+      pick.tag = fetch_tag;
+      pick.level = LEVEL_DONE;
+      pick.home = fetch_home;
+    end else if (pick_chain) begin
+      pick = flight1_item_q;
+    end else if (pick_queue) begin
+      pick = queue_q[queue_pick];
+    end
+  end
 
-  assign pick_blocked = chain_claim && (merged_home == pick_row);
+  assign pick_done = pick.level == LEVEL_DONE;
+  assign pick_row = pick_done ? pick.home : sibling(pick.member, pick.reps, pick.level);
 
-  assign pick_match = !pick_done && row_seen;
+  // a claim in the check stage is seen here in the same cycle
+  logic claim_set;
+  logic [MEMBER_W-1:0] claim_row;
+
+  assign claim_set = check_claim;
+  assign claim_row = step_q.item.home;
+  assign row_live  = row_valid[pick_row] || (claim_set && (claim_row == pick_row));
+
   assign lookup_tag = pick.tag;
-  assign pick_deliver = pick_done && lookup_hit;
+  assign need_read = (pick_fetch || !pick_done) && row_live;
+  assign may_claim = !pick_fetch && !(pick_done && lookup_hit);
 
-  // room for this decision's write and for a claim in the check stage next cycle
-  assign write_count = WRITE_COUNT_W'($countones(write_valid_q));
-  assign write_room = 32'(write_count) - 32'(write_fire) + 32'(stage_claim) + 1 <= WRITES;
+  // room for a claim of this item next cycle, after a claim in the check stage this cycle
+  logic write_fire;
+  logic [1:0] write_count;
 
-  assign decide_check = cand_any && !fetch_any && !pick_blocked && pick_match && write_room &&
-      !inhibit;
-  assign decide_deliver = cand_any && !fetch_any && !pick_blocked && pick_deliver;
-  assign decide_claim = cand_any && !fetch_any && !pick_blocked && !pick_match && !pick_deliver &&
-      write_room;
+  assign write_count = 2'(write_valid_q[0]) + 2'(write_valid_q[1]);
+  assign write_room = 32'(write_count) - 32'(write_fire) + 32'(check_claim) + 1 <= WRITES;
 
-  assign fold_rd_valid_o = fetch_any || decide_check;
-  assign fold_rd_member_o = alloc_fetch ? job_home : fetch_any ? done_home[fetch_pick] : pick_row;
-  assign read_grant = fold_rd_valid_o && fold_rd_ready_i;
-  assign fetch_valid = fetch_any && fold_rd_ready_i;
-  assign fetch_index = fetch_pick;
-  assign decide_go = decide_deliver || decide_claim || (decide_check && fold_rd_ready_i);
+  assign decide_go = pick_valid && (!need_read || (fold_rd_ready_i && !inhibit)) &&
+      (!may_claim || write_room);
+
+  assign fold_rd_valid_o = pick_valid && need_read && !inhibit && (!may_claim || write_room);
+  assign fold_rd_member_o = pick_row;
+  assign fetch_taken = pick_fetch && decide_go;
+  assign fetch_read = pick_fetch && need_read;
 
   always_comb begin
     step_d = '0;
+    step_kind_d = STEP_NONE;
     step_d.item = pick;
-    step_d.pending = !pick_known;
-    step_d.level = pick_level;
     step_d.row = pick_row;
-    step_d.index = lookup_index;
-    if (fetch_valid) begin
-      step_d.kind = STEP_FETCH;
-      step_d.item.tag.group = alloc_fetch ? job_i.group : done_group_o[fetch_pick];
-      step_d.row = alloc_fetch ? job_home : done_home[fetch_pick];
-      step_d.index = fetch_pick;
-      step_d.pending = 1'b0;
-    end else if (decide_check && read_grant) begin
-      step_d.kind = STEP_CHECK;
-    end else if (decide_deliver) begin
-      step_d.kind = STEP_DELIVER;
+    step_d.pending = pick_chain;
+    if (decide_go) begin
+      if (pick_fetch) begin
+        step_kind_d = need_read ? STEP_FETCH : STEP_NONE;
+      end else if (pick_done) begin
+        step_kind_d = lookup_hit ? STEP_DELIVER : STEP_CLAIM;
+      end else begin
+        step_kind_d = need_read ? STEP_CHECK : STEP_CLAIM;
+      end
     end
   end
 
   // adder flight
+  fold_item_t merged;
+
   always_comb begin
+    merged = step_q.item;
+    merged.value = '0;
+    merged.level = target(step_q.item.present, step_q.item.level + 1'b1);
+    merged.home = own_right ? step_q.row : step_q.item.home;
+
     flight1_d = '0;
     flight1_d.group = step_q.item.tag.group;
-    if (check_add && !chain_claim) begin
+    if (check_add) begin
       flight1_d.member = 1'b1;
-      flight1_d.item = step_q.item;
-      // the value travels in the adder
-      flight1_d.item.value = '0;
-      flight1_d.item.level = step_q.level + 1'b1;
-      flight1_d.item.home = merged_home;
     end else if (top_take) begin
       flight1_d.top   = 1'b1;
-      flight1_d.index = top_index;
       flight1_d.right = top_right;
-      flight1_d.group = done_group_o[top_index];
+      flight1_d.group = group_q;
     end
   end
 
-  assign flight2_spill = flight2_q.member && !cancelled(flight2_q.group);
-  assign top_sum_valid = flight2_q.top && !cancelled(flight2_q.group);
-
-  // queue
-  logic                        job_spill;
-  logic       [           1:0] push_count;
+  // queue: a new job the decision did not take, and a node leaving the adder that it did not chain
+  logic       [           1:0] push;
   fold_item_t [           1:0] push_item;
-  logic       [FOLD_ITEMS-1:0] pool_pop;
-
-  assign job_spill = cand_valid[CAND_JOB] && !(decide_go && (cand_pick == CAND_W'(CAND_JOB)));
+  logic       [FOLD_ITEMS-1:0] queue_pop;
+  logic       [           1:0][FOLD_ITEMS-1:0] push_slot;
 
   always_comb begin
-    push_count = '0;
-    push_item  = '0;
-    // a node from the adder that the decision did not take goes to the queue
-    if (flight2_spill && !(decide_go && (cand_pick == CAND_W'(CAND_SPILL)))) begin
-      push_item[0] = flight2_q.item;
-      push_item[0].value = sum;
-      push_count = 2'd1;
-    end
-    if (job_spill) begin
-      push_item[push_count[0]] = job_item;
-      push_count = push_count + 2'd1;
-    end
+    push[0] = flight2_q.member && !cancelled(flight2_q.group);
+    push_item[0] = flight2_item_q;
+    push_item[0].value = sum;
+    push[1] = job_item_valid && !(decide_go && !pick_fetch && !pick_chain && !pick_queue);
+    push_item[1] = job_item;
     for (int i = 0; i < FOLD_ITEMS; i++) begin
-      pool_pop[i] = (decide_go && (cand_pick == CAND_W'(CAND_POOL + i))) ||
-          (pool_valid_q[i] && cancelled(pool_q[i].tag.group));
+      queue_pop[i] = (decide_go && pick_queue && (queue_pick == QUEUE_W'(i))) ||
+          (queue_valid_q[i] && cancelled(queue_q[i].tag.group));
     end
   end
-
-  // free slots for the two pushes
-  logic [1:0][FOLD_ITEMS-1:0] push_slot;
 
   always_comb begin
     logic [FOLD_ITEMS-1:0] taken;
-    taken = pool_valid_q;
+    taken = queue_valid_q;
     push_slot = '0;
     for (int p = 0; p < 2; p++) begin
       for (int i = FOLD_ITEMS - 1; i >= 0; i--) begin
@@ -500,7 +411,7 @@ module ddb_fold_seq
           push_slot[p][i] = 1'b1;
         end
       end
-      if (32'(push_count) > p) begin
+      if (push[p]) begin
         taken = taken | push_slot[p];
       end else begin
         push_slot[p] = '0;
@@ -510,167 +421,95 @@ module ddb_fold_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pool_valid_q <= '0;
+      queue_valid_q <= '0;
     end else begin
-      pool_valid_q <= (pool_valid_q & ~pool_pop) | push_slot[0] | push_slot[1];
+      queue_valid_q <= (queue_valid_q & ~queue_pop) | push_slot[0] | push_slot[1];
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < FOLD_ITEMS; i++) begin
       if (push_slot[0][i]) begin
-        pool_q[i] <= push_item[0];
+        queue_q[i] <= push_item[0];
       end else if (push_slot[1][i]) begin
-        pool_q[i] <= push_item[1];
+        queue_q[i] <= push_item[1];
       end
     end
   end
 
-  // row writes, with the check stage's claim ahead of the decision's
-  write_t [1:0] write_in;
-  logic   [1:0] write_in_pending;
-  logic   [1:0] write_push;
-  write_t       write_head;
+  // Row writes. A newer claim of a row drops an older write of it that still waits, so a row
+  // has at most one queued write and forwarding needs no age order.
+  write_t            write_in;
+  logic [WRITES-1:0] write_slot;
+  logic [WRITES-1:0] write_drop;
+  logic              write_sel;
 
-  always_comb begin
-    write_in = '0;
-    write_push = '0;
-    write_push[0] = stage_claim;
-    write_in[0].row = stage_row;
-    write_in[0].tag = step_q.item.tag;
-    write_in[0].level = stage_level;
-    write_in[0].value = own_value;
-    write_push[1] = decide_claim;
-    write_in_pending = {!pick_known, chain_claim};
-    write_in[1].row = pick.home;
-    write_in[1].tag = pick.tag;
-    write_in[1].level = pick_level;
-    write_in[1].value = pick.value;
-  end
+  assign write_in.row   = claim_row;
+  assign write_in.tag   = step_q.item.tag;
+  assign write_in.level = step_q.item.level;
+  assign write_in.value = own_value;
 
-  // A row has at most one queued write, because a newer claim of the row makes the older write
-  // useless. Forwarding to the check stage then needs no age order.
-  logic [       1:0][WRITES-1:0] write_slot;
-  logic [WRITES-1:0]             write_drop;
-  logic [WRITES-1:0]             write_ready;
-
-  always_comb begin
-    logic [WRITES-1:0] taken;
-    taken = write_valid_q & ~(write_sel &{WRITES{write_fire}});
-    write_slot = '0;
-    for (int p = 0; p < 2; p++) begin
-      for (int i = WRITES - 1; i >= 0; i--) begin
-        if (!taken[i]) begin
-          write_slot[p] = '0;
-          write_slot[p][i] = 1'b1;
-        end
-      end
-      if (write_push[p]) begin
-        taken = taken | write_slot[p];
-      end else begin
-        write_slot[p] = '0;
-      end
-    end
-    for (int i = 0; i < WRITES; i++) begin
-      write_drop[i] = cancelled(write_q[i].tag.group) ||
-          (write_push[0] && (write_q[i].row == write_in[0].row)) ||
-          (write_push[1] && (write_q[i].row == write_in[1].row));
-    end
-  end
-
-  // lowest filled slot first
-  always_comb begin
-    write_ready = write_valid_q & ~write_pending_q;
-    write_sel   = '0;
-    for (int i = WRITES - 1; i >= 0; i--) begin
-      if (write_ready[i]) begin
-        write_sel = '0;
-        write_sel[i] = 1'b1;
-      end
-    end
-    write_head = '0;
-    for (int i = 0; i < WRITES; i++) begin
-      if (write_sel[i]) write_head = write_head | write_q[i];
-    end
-  end
-
-  assign fold_wr_valid_o = |write_ready;
-  assign fold_wr_member_o = write_head.row;
+  assign write_sel = !write_valid_q[0];
+  assign fold_wr_valid_o = |write_valid_q;
+  assign fold_wr_member_o = write_q[write_sel].row;
   assign write_fire = fold_wr_valid_o && fold_wr_ready_i;
 
   always_comb begin
     fold_row_t row;
     row = '0;
-    row.tag = write_head.tag;
-    row.level = write_head.level;
-    row.value = write_head.value;
+    row.tag = write_q[write_sel].tag;
+    row.level = write_q[write_sel].level;
+    row.value = write_q[write_sel].value;
     fold_wr_data_o = row;
+  end
+
+  always_comb begin
+    logic kept;
+    for (int i = 0; i < WRITES; i++) begin
+      write_drop[i] = cancelled(write_q[i].tag.group) ||
+          (claim_set && (write_q[i].row == claim_row)) ||
+          (write_fire && (write_sel == 1'(i)));
+    end
+    kept = write_valid_q[0] && !write_drop[0];
+    write_slot = '0;
+    if (claim_set) begin
+      write_slot[0] = !kept;
+      write_slot[1] = kept;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_valid_q   <= '0;
-      write_pending_q <= '0;
-      write_early_q   <= '0;
+      write_valid_q <= '0;
     end else begin
-      // a claim from the check stage gets its sum two cycles later, one from the decision one
       for (int i = 0; i < WRITES; i++) begin
-        write_early_q[i] <= write_slot[0][i] && write_in_pending[0];
-        if (write_pending_q[i] && !write_early_q[i] && sum_valid) begin
-          write_pending_q[i] <= 1'b0;
-        end
-        // A write of an aborted group is dropped at once, because its row may be taken by
-        // another episode as soon as the abort reaches the members.
-        if (write_drop[i] || (write_fire && write_sel[i])) begin
-          write_valid_q[i]   <= 1'b0;
-          write_pending_q[i] <= 1'b0;
-        end
-        if (write_slot[0][i]) begin
-          write_valid_q[i]   <= 1'b1;
-          write_pending_q[i] <= write_in_pending[0];
-        end
-        if (write_slot[1][i]) begin
-          write_valid_q[i]   <= 1'b1;
-          write_pending_q[i] <= write_in_pending[1];
-        end
+        write_valid_q[i] <= (write_valid_q[i] && !write_drop[i]) || write_slot[i];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < WRITES; i++) begin
-      if (write_pending_q[i] && !write_early_q[i] && sum_valid) begin
-        write_q[i].value <= sum;
-      end
-      if (write_slot[0][i]) begin
-        write_q[i] <= write_in[0];
-      end
-      if (write_slot[1][i]) begin
-        write_q[i] <= write_in[1];
+      if (write_slot[i]) begin
+        write_q[i] <= write_in;
       end
     end
   end
 
-  // valid bit and level hint per row
-  logic [NUM_MEMBERS-1:0]             row_set;
-  logic [NUM_MEMBERS-1:0]             row_clear;
-  logic [NUM_MEMBERS-1:0][HINT_W-1:0] row_set_hint;
+  // valid bit per row: set by a claim, cleared by use, by the member's next counted arrival and
+  // by a release or abort
+  logic [NUM_MEMBERS-1:0] row_set;
+  logic [NUM_MEMBERS-1:0] row_clear;
+  logic [MEMBER_W-1:0]    step_row;
+
+  assign step_row = claim_set ? claim_row : step_q.row;
 
   always_comb begin
     for (int r = 0; r < NUM_MEMBERS; r++) begin
-      row_set[r] = 1'b0;
-      row_set_hint[r] = pick_level[HINT_W-1:0];
-      if (decide_claim && (pick.home == MEMBER_W'(r))) begin
-        row_set[r] = 1'b1;
-      end
-      if (stage_claim && (stage_row == MEMBER_W'(r))) begin
-        row_set[r] = 1'b1;
-        row_set_hint[r] = stage_level[HINT_W-1:0];
-      end
-      // a new arrival of the member means any partial still in its row is from an old episode
+      row_set[r] = claim_set && (step_row == MEMBER_W'(r));
       row_clear[r] = (clear_valid_i && clear_members_i[r]) ||
-          (cand_valid[CAND_JOB] && (job_i.member == MEMBER_W'(r))) ||
-          ((check_add || fetch_done) && (step_q.row == MEMBER_W'(r)));
+          (job_item_valid && (job_i.member == MEMBER_W'(r))) ||
+          (consume && (step_row == MEMBER_W'(r)));
     end
   end
 
@@ -686,8 +525,7 @@ module ddb_fold_seq
         .clk_o    (row_clk)
     );
 
-    logic              valid_q;
-    logic [HINT_W-1:0] hint_q;
+    logic valid_q;
 
     always_ff @(posedge row_clk or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -697,29 +535,30 @@ module ddb_fold_seq
       end
     end
 
-    always_ff @(posedge row_clk) begin
-      hint_q <= row_set_hint[r];
-    end
-
     assign row_valid[r] = valid_q;
-    assign row_hint[r]  = hint_q;
   end
 
   // pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q <= '0;
+      step_kind_q <= STEP_NONE;
       flight1_q <= '0;
       flight2_q <= '0;
     end else begin
-      step_q <= step_d;
+      step_kind_q <= step_kind_d;
       flight1_q <= flight1_d;
       flight2_q <= flight1_q;
-      flight2_q.member <= flight1_q.member && !cancelled(
-          flight1_q.group
-      ) && !(decide_go && (cand_pick == CAND_W'(CAND_CHAIN)));
+      flight2_q.member <= chain_valid && !(decide_go && pick_chain);
       flight2_q.top <= flight1_q.top && !cancelled(flight1_q.group);
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    step_q.pending <= step_d.pending;
+    step_q.row <= step_d.row;
+    step_q.item <= step_d.item;
+    flight1_item_q <= merged;
+    flight2_item_q <= flight1_item_q;
   end
 
   ddb_fold_top u_top (
@@ -728,32 +567,26 @@ module ddb_fold_seq
       .alloc_valid_i (job_valid_i && job_i.complete),
       .alloc_job_i   (job_i),
       .alloc_home_i  (job_home),
-      .alloc_index_o (alloc_index),
       .lookup_tag_i  (lookup_tag),
       .lookup_hit_o  (lookup_hit),
-      .lookup_index_o(lookup_index),
       .local_valid_i (local_valid),
-      .local_index_i (local_index),
       .local_value_i (local_value),
-      .wait_o        (done_wait),
-      .home_o        (done_home),
-      .fetch_valid_i (fetch_valid),
-      .fetch_index_i (fetch_index),
+      .fetch_valid_o (fetch_valid),
+      .fetch_tag_o   (fetch_tag),
+      .fetch_home_o  (fetch_home),
+      .fetch_taken_i (fetch_taken),
       .add_valid_o   (top_valid),
       .add_a_o       (top_a),
       .add_b_o       (top_b),
       .add_take_i    (top_take),
-      .add_index_o   (top_index),
       .add_right_o   (top_right),
-      .sum_valid_i   (top_sum_valid),
-      .sum_index_i   (flight2_q.index),
+      .sum_valid_i   (flight2_q.top && !cancelled(flight2_q.group)),
       .sum_right_i   (flight2_q.right),
       .sum_i         (sum),
       .cancel_valid_i(cancel_valid_i),
       .cancel_group_i(cancel_group_i),
-      .free_o        (done_free_o),
-      .busy_o        (done_busy_o),
-      .group_o       (done_group_o),
+      .busy_o        (done_busy_o[0]),
+      .group_o       (group_q),
       .out_ready_i   (out_ready_i),
       .up_valid_o    (up_valid_o),
       .up_msg_o      (up_msg_o),
@@ -763,14 +596,21 @@ module ddb_fold_seq
       .retire_dj_o   (retire_dj_o)
   );
 
+  assign done_group_o[0] = group_q;
+  assign done_free_o = FOLD_DONE_FREE_W'(!done_busy_o[0]);
+
   // items held, for the scheduler's reservation
   logic [FOLD_ITEM_FREE_W-1:0] held;
+  logic                        step_item;
+
+  assign step_item = (step_kind_q == STEP_CHECK) || (step_kind_q == STEP_CLAIM) ||
+      (step_kind_q == STEP_DELIVER);
 
   always_comb begin
-    held = FOLD_ITEM_FREE_W'(step_q.kind == STEP_CHECK) + FOLD_ITEM_FREE_W'(flight1_q.member) +
+    held = FOLD_ITEM_FREE_W'(step_item) + FOLD_ITEM_FREE_W'(flight1_q.member) +
         FOLD_ITEM_FREE_W'(flight2_q.member);
     for (int i = 0; i < FOLD_ITEMS; i++) begin
-      held = held + FOLD_ITEM_FREE_W'(pool_valid_q[i]);
+      held = held + FOLD_ITEM_FREE_W'(queue_valid_q[i]);
     end
   end
 
@@ -779,17 +619,15 @@ module ddb_fold_seq
   // work of a group anywhere in the sequencer
   function automatic logic holds(logic [GROUP_W-1:0] group);
     holds = (job_valid_i && (job_i.group == group)) ||
-        ((step_q.kind != STEP_NONE) && (step_q.item.tag.group == group)) ||
+        ((step_kind_q != STEP_NONE) && (step_q.item.tag.group == group)) ||
         ((flight1_q.member || flight1_q.top) && (flight1_q.group == group)) ||
-        ((flight2_q.member || flight2_q.top) && (flight2_q.group == group));
+        ((flight2_q.member || flight2_q.top) && (flight2_q.group == group)) ||
+        (done_busy_o[0] && (group_q == group));
     for (int i = 0; i < FOLD_ITEMS; i++) begin
-      holds = holds || (pool_valid_q[i] && (pool_q[i].tag.group == group));
+      holds = holds || (queue_valid_q[i] && (queue_q[i].tag.group == group));
     end
     for (int i = 0; i < WRITES; i++) begin
       holds = holds || (write_valid_q[i] && (write_q[i].tag.group == group));
-    end
-    for (int e = 0; e < FOLD_DONE; e++) begin
-      holds = holds || (done_busy_o[e] && (done_group_o[e] == group));
     end
   endfunction
 
@@ -798,25 +636,19 @@ module ddb_fold_seq
 
   // checks
   logic unused_seq;
-  assign unused_seq = ^{sum_tag, row_data.unused};
+  assign unused_seq = ^{sum_tag, row_data.unused, flight2_item_q.value};
 
   `DDB_ASSERT(a_job_member, job_valid_i && job_i.count |-> job_i.member_mask[job_i.member])
   `DDB_ASSERT(a_job_cancel, !(job_valid_i && cancel_valid_i))
   `DDB_ASSERT(a_job_room, job_valid_i && job_i.count |-> held < FOLD_ITEM_FREE_W'(FOLD_ITEMS))
-  `DDB_ASSERT(a_pool_room, 32'(push_count) <= FOLD_ITEMS - $countones(pool_valid_q))
-  `DDB_ASSERT(a_write_room, 32'($countones(write_push)
-              ) <= WRITES - 32'(write_count) + 32'(write_fire))
-  `DDB_ASSERT(a_write_one_per_row,
-              write_push[0] && write_push[1] |-> write_in[0].row != write_in[1].row)
-  `DDB_ASSERT(a_pending_fill, (|(write_pending_q & ~write_early_q)) |-> sum_valid)
-  `DDB_ASSERT(a_one_pending_fill, $countones(write_pending_q & ~write_early_q) <= 1)
-  `DDB_ASSERT(a_step_pending_sum, (step_q.kind != STEP_NONE) && step_q.pending |-> sum_valid)
+  `DDB_ASSERT(a_queue_room, 32'($countones(push)) <= FOLD_ITEMS - $countones(queue_valid_q))
+  `DDB_ASSERT(a_write_room, claim_set |-> !(write_valid_q[0] && !write_drop[0]) ||
+                                          !(write_valid_q[1] && !write_drop[1]))
+  `DDB_ASSERT(a_step_pending_sum, (step_kind_q != STEP_NONE) && step_q.pending |-> sum_valid)
   `DDB_ASSERT(a_spill_sum, flight2_q.member || flight2_q.top |-> sum_valid)
-  `DDB_ASSERT(a_one_set_per_row, !(decide_claim && stage_claim && (pick.home == stage_row)))
   `DDB_ASSERT(a_fetch_tag, fetch_done |-> row_data.tag.group == step_q.item.tag.group)
-  `DDB_ASSERT(
-      a_claim_free_row,
-      decide_claim |-> !row_valid[pick.home] || row_clear[pick.home] || (row_hint[pick.home] != pick_level[HINT_W-1:0]))
+  `DDB_ASSERT(a_claim_free_row, claim_set |-> !row_valid[claim_row] || row_clear[claim_row])
+  `DDB_COVER(c_fetch_refused, fetch_read && !fold_rd_ready_i)
   `DDB_ASSERT_KNOWN(a_known_ports, {fold_rd_valid_o, fold_wr_valid_o, up_valid_o, dj_valid_o})
 
 endmodule

@@ -211,7 +211,7 @@ module tb_fold;
   int fetch_refused = 0;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.alloc_fetch && !fold_rd_ready) fetch_refused++;
+    if (rst_n && u_dut.fetch_read && !fold_rd_ready) fetch_refused++;
     if (rst_n && fold_rd_valid && !fold_rd_ready) rd_refused++;
     if (rst_n && fold_wr_valid && !fold_wr_ready) wr_refused++;
   end
