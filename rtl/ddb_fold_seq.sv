@@ -43,12 +43,13 @@ module ddb_fold_seq
 
     // finished episodes
     input  logic      out_ready_i,
-    output logic      up_valid_o,
-    output msg_t      up_msg_o,
-    output logic      dj_valid_o,
-    output down_job_t dj_o,
-    output logic      retire_up_o,
-    output logic      retire_dj_o
+    output logic                    up_valid_o,
+    output logic                    dj_valid_o,
+    output fold_tag_t               out_tag_o,
+    output logic [NUM_CHILDREN-1:0] out_children_o,
+    output logic [        FP_W-1:0] out_result_o,
+    output logic                    retire_up_o,
+    output logic                    retire_dj_o
 );
 
   localparam int unsigned LEVELS = FOLD_LEVELS;
@@ -254,9 +255,10 @@ module ddb_fold_seq
 
   always_comb begin
     add_valid = check_add || top_take;
+    // the sum rounds once and is commutative, so the halves need no order at the adder input
     if (check_add) begin
-      add_a = own_right ? row_data.value : own_value;
-      add_b = own_right ? own_value : row_data.value;
+      add_a = own_value;
+      add_b = row_data.value;
     end else begin
       add_a = top_a;
       add_b = top_b;
@@ -427,14 +429,23 @@ module ddb_fold_seq
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int i = 0; i < FOLD_ITEMS; i++) begin
-      if (push_slot[0][i]) begin
-        queue_q[i] <= push_item[0];
-      end else if (push_slot[1][i]) begin
-        queue_q[i] <= push_item[1];
-      end
+  for (genvar i = 0; i < FOLD_ITEMS; i++) begin : g_queue
+    logic queue_clk;
+
+    ddb_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (push_slot[0][i] || push_slot[1][i]),
+        .test_en_i(1'b0),
+        .clk_o    (queue_clk)
+    );
+
+    fold_item_t item_q;
+
+    always_ff @(posedge queue_clk) begin
+      item_q <= push_slot[0][i] ? push_item[0] : push_item[1];
     end
+
+    assign queue_q[i] = item_q;
   end
 
   // Row writes. A newer claim of a row drops an older write of it that still waits, so a row
@@ -488,12 +499,23 @@ module ddb_fold_seq
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int i = 0; i < WRITES; i++) begin
-      if (write_slot[i]) begin
-        write_q[i] <= write_in;
-      end
+  for (genvar i = 0; i < WRITES; i++) begin : g_write
+    logic write_clk;
+
+    ddb_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (write_slot[i]),
+        .test_en_i(1'b0),
+        .clk_o    (write_clk)
+    );
+
+    write_t entry_q;
+
+    always_ff @(posedge write_clk) begin
+      entry_q <= write_in;
     end
+
+    assign write_q[i] = entry_q;
   end
 
   // valid bit per row: set by a claim, cleared by use, by the member's next counted arrival and
@@ -589,9 +611,10 @@ module ddb_fold_seq
       .group_o       (group_q),
       .out_ready_i   (out_ready_i),
       .up_valid_o    (up_valid_o),
-      .up_msg_o      (up_msg_o),
       .dj_valid_o    (dj_valid_o),
-      .dj_o          (dj_o),
+      .out_tag_o     (out_tag_o),
+      .out_children_o(out_children_o),
+      .out_result_o  (out_result_o),
       .retire_up_o   (retire_up_o),
       .retire_dj_o   (retire_dj_o)
   );

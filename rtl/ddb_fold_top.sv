@@ -48,12 +48,13 @@ module ddb_fold_top
 
     // finished episodes
     input  logic      out_ready_i,
-    output logic      up_valid_o,
-    output msg_t      up_msg_o,
-    output logic      dj_valid_o,
-    output down_job_t dj_o,
-    output logic      retire_up_o,
-    output logic      retire_dj_o
+    output logic                    up_valid_o,
+    output logic                    dj_valid_o,
+    output fold_tag_t               out_tag_o,
+    output logic [NUM_CHILDREN-1:0] out_children_o,
+    output logic [        FP_W-1:0] out_result_o,
+    output logic                    retire_up_o,
+    output logic                    retire_dj_o
 );
 
   localparam int unsigned EXP_W = 8;
@@ -178,8 +179,15 @@ module ddb_fold_top
   assign left_done  = !plan.local_wait && !plan.left_busy;
   assign right_done = !plan.right_add && !plan.right_busy;
 
+  // C1 + C2 can start in the cycle the entry opens, from the job itself
+  logic [FP_W-1:0] right_now;
+  logic [FP_W-1:0] c2_now;
+
+  assign right_now = valid_q ? right : alloc_job_i.acc[DATA_W-1-:FP_W];
+  assign c2_now = valid_q ? c2_q : alloc_job_i.park[FP_W-1:0];
+
   always_comb begin
-    add_valid_o = valid_q && !cancel_hit;
+    add_valid_o = valid_q ? !cancel_hit : (alloc_valid_i && plan.right_add);
     add_kind = ADD_LEFT;
     if (local_valid_i && plan.left_add) begin
       add_kind = ADD_LEFT;
@@ -199,8 +207,8 @@ module ddb_fold_top
         add_b_o = left_q;
       end
       ADD_RIGHT: begin
-        add_a_o = right;
-        add_b_o = c2_q;
+        add_a_o = right_now;
+        add_b_o = c2_now;
       end
       ADD_JOIN: begin
         add_a_o = left;
@@ -247,26 +255,9 @@ module ddb_fold_top
   assign retire_up_o = free_now && !entry_q.root && entry_q.send;
   assign retire_dj_o = free_now && entry_q.root;
 
-  always_comb begin
-    up_msg_o = '0;
-    up_msg_o.ftype = FLIT_ARRIVE;
-    up_msg_o.group = FLIT_GROUP_W'(entry_q.tag.group);
-    up_msg_o.sense = entry_q.tag.sense;
-    up_msg_o.epoch = entry_q.tag.epoch;
-    up_msg_o.op = OP_FADD;
-    up_msg_o.operand = {{(DATA_W - FP_W) {1'b0}}, result};
-
-    dj_o = '0;
-    dj_o.kind = DJ_RELEASE;
-    dj_o.group = entry_q.tag.group;
-    dj_o.epoch = entry_q.tag.epoch;
-    dj_o.sense = entry_q.tag.sense;
-    dj_o.outcome = OUT_RELEASED;
-    dj_o.local_members = 1'b1;
-    dj_o.child_ports = entry_q.children;
-    dj_o.op = OP_FADD;
-    dj_o.result = {{(DATA_W - FP_W) {1'b0}}, result};
-  end
+  assign out_tag_o = entry_q.tag;
+  assign out_children_o = entry_q.children;
+  assign out_result_o = result;
 
   // entry state
   logic take;
@@ -311,25 +302,59 @@ module ddb_fold_top
     end
   end
 
-  // entry data
-  always_ff @(posedge clk_i) begin
+  // entry data, on gated clocks because the registers load rarely
+  logic open_clk;
+  logic left_clk;
+  logic right_clk;
+  logic left_load;
+  logic right_load;
+
+  assign left_load = !valid_q || (local_valid_i && !plan_q.left_add) ||
+      (sum_valid_i && !sum_right_i);
+  assign right_load = !valid_q || (sum_valid_i && sum_right_i);
+
+  ddb_clock_gate u_open_gate (
+      .clk_i    (clk_i),
+      .en_i     (!valid_q),
+      .test_en_i(1'b0),
+      .clk_o    (open_clk)
+  );
+
+  ddb_clock_gate u_left_gate (
+      .clk_i    (clk_i),
+      .en_i     (left_load),
+      .test_en_i(1'b0),
+      .clk_o    (left_clk)
+  );
+
+  ddb_clock_gate u_right_gate (
+      .clk_i    (clk_i),
+      .en_i     (right_load),
+      .test_en_i(1'b0),
+      .clk_o    (right_clk)
+  );
+
+  always_ff @(posedge open_clk) begin
+    entry_q <= alloc_entry;
+    c2_q <= alloc_job_i.park[FP_W-1:0];
+    c3_q <= alloc_job_i.park[DATA_W-1-:FP_W];
+  end
+
+  always_ff @(posedge left_clk) begin
     if (!valid_q) begin
-      entry_q <= alloc_entry;
       left_q <= alloc_job_i.acc[FP_W-1:0];
-      right_q <= child[1] ? alloc_job_i.acc[DATA_W-1-:FP_W] : alloc_job_i.park[FP_W-1:0];
-      c2_q <= alloc_job_i.park[FP_W-1:0];
-      c3_q <= alloc_job_i.park[DATA_W-1-:FP_W];
+    end else if (local_valid_i) begin
+      left_q <= local_value_i;
     end else begin
-      if (local_valid_i && !plan_q.left_add) begin
-        left_q <= local_value_i;
-      end
-      if (sum_valid_i) begin
-        if (sum_right_i) begin
-          right_q <= sum_i;
-        end else begin
-          left_q <= sum_i;
-        end
-      end
+      left_q <= sum_i;
+    end
+  end
+
+  always_ff @(posedge right_clk) begin
+    if (!valid_q) begin
+      right_q <= child[1] ? alloc_job_i.acc[DATA_W-1-:FP_W] : alloc_job_i.park[FP_W-1:0];
+    end else begin
+      right_q <= sum_i;
     end
   end
 

@@ -446,6 +446,10 @@ module ddb_hub
   assign fold_out_ready = !engine_up_valid && !engine_dj_valid;
 
   if (FP32_EN) begin : g_fold
+    fold_tag_t fold_out_tag;
+    logic [NUM_CHILDREN-1:0] fold_out_children;
+    logic [FP_W-1:0] fold_out_result;
+
     ddb_fold_seq u_fold (
         .clk_i           (clk_i),
         .rst_ni          (rst_n),
@@ -473,12 +477,34 @@ module ddb_hub
         .drain_busy_o    (drain_fold_busy),
         .out_ready_i     (fold_out_ready),
         .up_valid_o      (fold_up_valid),
-        .up_msg_o        (fold_up_msg),
         .dj_valid_o      (fold_dj_valid),
-        .dj_o            (fold_dj),
+        .out_tag_o       (fold_out_tag),
+        .out_children_o  (fold_out_children),
+        .out_result_o    (fold_out_result),
         .retire_up_o     (fold_retire_up),
         .retire_dj_o     (fold_retire_dj)
     );
+
+    always_comb begin
+      fold_up_msg = '0;
+      fold_up_msg.ftype = FLIT_ARRIVE;
+      fold_up_msg.group = FLIT_GROUP_W'(fold_out_tag.group);
+      fold_up_msg.sense = fold_out_tag.sense;
+      fold_up_msg.epoch = fold_out_tag.epoch;
+      fold_up_msg.op = OP_FADD;
+      fold_up_msg.operand = {{(DATA_W - FP_W) {1'b0}}, fold_out_result};
+
+      fold_dj = '0;
+      fold_dj.kind = DJ_RELEASE;
+      fold_dj.group = fold_out_tag.group;
+      fold_dj.epoch = fold_out_tag.epoch;
+      fold_dj.sense = fold_out_tag.sense;
+      fold_dj.outcome = OUT_RELEASED;
+      fold_dj.local_members = 1'b1;
+      fold_dj.child_ports = fold_out_children;
+      fold_dj.op = OP_FADD;
+      fold_dj.result = {{(DATA_W - FP_W) {1'b0}}, fold_out_result};
+    end
   end else begin : g_no_fold
     logic unused_fold;
     assign unused_fold = ^{fold_job_valid, fold_job, fold_out_ready, fold_rd_ready, fold_wr_ready, rel_members,

@@ -138,9 +138,10 @@ module tb_fold;
   logic                                        drain_busy;
   logic                                        out_ready;
   logic                                        up_valid;
-  msg_t                                        up_msg;
   logic                                        dj_valid;
-  down_job_t                                   dj;
+  fold_tag_t                                   out_tag;
+  logic      [    NUM_CHILDREN-1:0]            out_children;
+  logic      [            FP_W-1:0]            out_result;
   logic                                        retire_up;
   logic                                        retire_dj;
   logic                                        res_rd_valid;
@@ -175,9 +176,10 @@ module tb_fold;
       .drain_busy_o    (drain_busy),
       .out_ready_i     (out_ready),
       .up_valid_o      (up_valid),
-      .up_msg_o        (up_msg),
       .dj_valid_o      (dj_valid),
-      .dj_o            (dj),
+      .out_tag_o       (out_tag),
+      .out_children_o  (out_children),
+      .out_result_o    (out_result),
       .retire_up_o     (retire_up),
       .retire_dj_o     (retire_dj)
   );
@@ -262,8 +264,8 @@ module tb_fold;
       logic [GROUP_W-1:0] group;
       logic [FP_W-1:0] value;
       episode_c e;
-      group = up_valid ? GROUP_W'(up_msg.group) : dj.group;
-      value = up_valid ? up_msg.operand[FP_W-1:0] : dj.result[FP_W-1:0];
+      group = out_tag.group;
+      value = out_result;
       e = find(group);
       if (e == null) begin
         fail($sformatf("output for group %0d, which has no open episode", group));
@@ -278,17 +280,15 @@ module tb_fold;
           fail($sformatf("case %0d group %0d: sum %08h, expected %08h", e.case_index, group,
                          value, vector.expected));
         end
+        if (out_tag.epoch != e.epoch || out_tag.sense != e.sense) begin
+          fail($sformatf("case %0d: output with a wrong epoch or sense", e.case_index));
+        end
         if (up_valid) begin
-          if (vector.root || up_msg.ftype != FLIT_ARRIVE || up_msg.op != OP_FADD ||
-              up_msg.epoch != e.epoch || up_msg.sense != e.sense ||
-              up_msg.operand[DATA_W-1:FP_W] != '0 || !retire_up) begin
+          if (vector.root || dj_valid || !retire_up) begin
             fail($sformatf("case %0d: bad up message", e.case_index));
           end
         end else begin
-          if (!vector.root || dj.kind != DJ_RELEASE || dj.outcome != OUT_RELEASED ||
-              dj.op != OP_FADD || dj.epoch != e.epoch || dj.sense != e.sense ||
-              dj.child_ports != vector.children || !dj.local_members ||
-              dj.result[DATA_W-1:FP_W] != '0 || !retire_dj) begin
+          if (!vector.root || out_children != vector.children || !retire_dj) begin
             fail($sformatf("case %0d: bad down job", e.case_index));
           end
         end
