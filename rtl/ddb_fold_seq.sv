@@ -55,7 +55,6 @@ module ddb_fold_seq
   localparam int unsigned LEVELS = FOLD_LEVELS;
   localparam int unsigned LEVEL_W = FOLD_LEVEL_W;
   localparam logic [LEVEL_W-1:0] LEVEL_DONE = LEVEL_W'(LEVELS);
-  localparam int unsigned WRITES = 2;
   localparam int unsigned QUEUE_W = $clog2(FOLD_ITEMS);
 
   typedef enum logic [2:0] {
@@ -169,8 +168,8 @@ module ddb_fold_seq
   flight_t                                    flight1_q;
   flight_t                                    flight1_d;
   flight_t                                    flight2_q;
-  logic       [     WRITES-1:0]               write_valid_q;
-  write_t     [     WRITES-1:0]               write_q;
+  logic                                       write_valid_q;
+  write_t                                     write_q;
 
   // completion entry
   logic                                       lookup_hit;
@@ -210,7 +209,7 @@ module ddb_fold_seq
       .tag_o      (sum_tag)
   );
 
-  // check stage: the row read in the previous cycle, or a write still queued for it
+  // check stage: the row read in the previous cycle, or the write still waiting for it
   fold_row_t                row_data;
   logic                     step_live;
   logic      [    FP_W-1:0] own_value;
@@ -223,12 +222,10 @@ module ddb_fold_seq
 
   always_comb begin
     row_data = rd_data_i;
-    for (int i = 0; i < WRITES; i++) begin
-      if (write_valid_q[i] && (write_q[i].row == step_q.row)) begin
-        row_data.tag   = write_q[i].tag;
-        row_data.level = write_q[i].level;
-        row_data.value = write_q[i].value;
-      end
+    if (write_valid_q && (write_q.row == step_q.row)) begin
+      row_data.tag   = write_q.tag;
+      row_data.level = write_q.level;
+      row_data.value = write_q.value;
     end
   end
 
@@ -332,12 +329,10 @@ module ddb_fold_seq
   assign need_read = (pick_fetch || !pick_done) && row_live;
   assign may_claim = !pick_fetch && !(pick_done && lookup_hit);
 
-  // room for a claim of this item next cycle, after a claim in the check stage this cycle
-  logic write_fire;
-  logic [1:0] write_count;
+  // a claim of this item next cycle finds the write buffer empty
+  logic write_hold;
 
-  assign write_count = 2'(write_valid_q[0]) + 2'(write_valid_q[1]);
-  assign write_room = 32'(write_count) - 32'(write_fire) + 32'(check_claim) + 1 <= WRITES;
+  assign write_room = !write_hold;
 
   assign decide_go = pick_valid && (!need_read || (fold_rd_ready_i && !inhibit)) &&
       (!may_claim || write_room);
@@ -448,74 +443,55 @@ module ddb_fold_seq
     assign queue_q[i] = item_q;
   end
 
-  // Row writes. A newer claim of a row drops an older write of it that still waits, so a row
-  // has at most one queued write and forwarding needs no age order.
-  write_t            write_in;
-  logic [WRITES-1:0] write_slot;
-  logic [WRITES-1:0] write_drop;
-  logic              write_sel;
+  // Row writes. A claim goes to the table at once, or waits in the buffer when the port is
+  // taken. A claim of the row in the buffer drops the waiting write, which it replaces.
+  write_t write_in;
+  logic   write_drop;
+  logic   write_buffered;
 
   assign write_in.row   = claim_row;
   assign write_in.tag   = step_q.item.tag;
   assign write_in.level = step_q.item.level;
   assign write_in.value = own_value;
 
-  assign write_sel = !write_valid_q[0];
-  assign fold_wr_valid_o = |write_valid_q;
-  assign fold_wr_member_o = write_q[write_sel].row;
-  assign write_fire = fold_wr_valid_o && fold_wr_ready_i;
+  assign write_drop = cancelled(write_q.tag.group) || (claim_set && (write_q.row == claim_row));
+  assign write_buffered = write_valid_q && !write_drop;
 
   always_comb begin
     fold_row_t row;
+    write_t    head;
+    head = write_buffered ? write_q : write_in;
     row = '0;
-    row.tag = write_q[write_sel].tag;
-    row.level = write_q[write_sel].level;
-    row.value = write_q[write_sel].value;
+    row.tag = head.tag;
+    row.level = head.level;
+    row.value = head.value;
+    fold_wr_valid_o = write_buffered || claim_set;
+    fold_wr_member_o = head.row;
     fold_wr_data_o = row;
   end
 
-  always_comb begin
-    logic kept;
-    for (int i = 0; i < WRITES; i++) begin
-      write_drop[i] = cancelled(write_q[i].tag.group) ||
-          (claim_set && (write_q[i].row == claim_row)) ||
-          (write_fire && (write_sel == 1'(i)));
-    end
-    kept = write_valid_q[0] && !write_drop[0];
-    write_slot = '0;
-    if (claim_set) begin
-      write_slot[0] = !kept;
-      write_slot[1] = kept;
-    end
-  end
+  assign write_hold = write_buffered ? (!fold_wr_ready_i || claim_set) :
+      (claim_set && !fold_wr_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_valid_q <= '0;
+      write_valid_q <= 1'b0;
     end else begin
-      for (int i = 0; i < WRITES; i++) begin
-        write_valid_q[i] <= (write_valid_q[i] && !write_drop[i]) || write_slot[i];
-      end
+      write_valid_q <= write_hold;
     end
   end
 
-  for (genvar i = 0; i < WRITES; i++) begin : g_write
-    logic write_clk;
+  logic write_clk;
 
-    ddb_clock_gate u_gate (
-        .clk_i    (clk_i),
-        .en_i     (write_slot[i]),
-        .test_en_i(1'b0),
-        .clk_o    (write_clk)
-    );
+  ddb_clock_gate u_write_gate (
+      .clk_i    (clk_i),
+      .en_i     (claim_set && write_hold),
+      .test_en_i(1'b0),
+      .clk_o    (write_clk)
+  );
 
-    write_t entry_q;
-
-    always_ff @(posedge write_clk) begin
-      entry_q <= write_in;
-    end
-
-    assign write_q[i] = entry_q;
+  always_ff @(posedge write_clk) begin
+    write_q <= write_in;
   end
 
   // valid bit per row: set by a claim, cleared by use, by the member's next counted arrival and
@@ -649,9 +625,7 @@ module ddb_fold_seq
     for (int i = 0; i < FOLD_ITEMS; i++) begin
       holds = holds || (queue_valid_q[i] && (queue_q[i].tag.group == group));
     end
-    for (int i = 0; i < WRITES; i++) begin
-      holds = holds || (write_valid_q[i] && (write_q[i].tag.group == group));
-    end
+    holds = holds || (write_valid_q && (write_q.tag.group == group));
   endfunction
 
   assign abort_busy_o = holds(abort_group_i);
@@ -665,8 +639,7 @@ module ddb_fold_seq
   `DDB_ASSERT(a_job_cancel, !(job_valid_i && cancel_valid_i))
   `DDB_ASSERT(a_job_room, job_valid_i && job_i.count |-> held < FOLD_ITEM_FREE_W'(FOLD_ITEMS))
   `DDB_ASSERT(a_queue_room, 32'($countones(push)) <= FOLD_ITEMS - $countones(queue_valid_q))
-  `DDB_ASSERT(a_write_room, claim_set |-> !(write_valid_q[0] && !write_drop[0]) ||
-                                          !(write_valid_q[1] && !write_drop[1]))
+  `DDB_ASSERT(a_write_room, claim_set && write_buffered |-> fold_wr_ready_i)
   `DDB_ASSERT(a_step_pending_sum, (step_kind_q != STEP_NONE) && step_q.pending |-> sum_valid)
   `DDB_ASSERT(a_spill_sum, flight2_q.member || flight2_q.top |-> sum_valid)
   `DDB_ASSERT(a_fetch_tag, fetch_done |-> row_data.tag.group == step_q.item.tag.group)
