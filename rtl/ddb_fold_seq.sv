@@ -262,24 +262,24 @@ module ddb_fold_seq
     end
   end
 
-  // decision: the local sum read first, then the node in the adder, the queue and the new job
-  logic                     job_item_valid;
-  logic                     queue_pick_valid;
-  logic       [QUEUE_W-1:0] queue_pick;
-  logic                     chain_valid;
-  logic                     pick_valid;
-  logic                     pick_fetch;
-  logic                     pick_chain;
-  logic                     pick_queue;
-  fold_item_t               pick;
-  logic       [MEMBER_W-1:0] pick_row;
-  logic                     pick_done;
-  logic                     row_live;
-  logic                     need_read;
-  logic                     may_claim;
-  logic                     write_room;
-  logic                     decide_go;
-  logic                     fetch_read;
+  // decision: the local sum read first, then the node in the adder, then the queue
+  logic                      job_item_valid;
+  logic                      queue_pick_valid;
+  logic      [ QUEUE_W-1:0]  queue_pick;
+  logic                      chain_valid;
+  logic                      pick_valid;
+  logic                      pick_fetch;
+  logic                      pick_chain;
+  logic                      pick_queue;
+  fold_item_t                pick;
+  logic      [MEMBER_W-1:0]  pick_row;
+  logic                      pick_done;
+  logic                      row_live;
+  logic                      need_read;
+  logic                      may_claim;
+  logic                      write_room;
+  logic                      decide_go;
+  logic                      fetch_read;
 
   assign job_item_valid = job_valid_i && job_i.count;
   assign chain_valid = flight1_q.member && !cancelled(flight1_q.group);
@@ -296,26 +296,16 @@ module ddb_fold_seq
     end
   end
 
-  always_comb begin
-    pick_fetch = fetch_valid && !cancelled(fetch_tag.group);
-    pick_chain = !pick_fetch && chain_valid;
-    pick_queue = !pick_fetch && !pick_chain && queue_pick_valid;
-    pick_valid = pick_fetch || chain_valid || queue_pick_valid || job_item_valid;
-    pick = job_item;
-    if (pick_fetch) begin
-      pick = '0;
-      pick.tag = fetch_tag;
-      pick.level = LEVEL_DONE;
-      pick.home = fetch_home;
-    end else if (pick_chain) begin
-      pick = flight1_item_q;
-    end else if (pick_queue) begin
-      pick = queue_q[queue_pick];
-    end
-  end
+  assign pick_fetch = fetch_valid && !cancelled(fetch_tag.group);
+  assign pick_chain = !pick_fetch && chain_valid;
+  assign pick_queue = !pick_fetch && !pick_chain && queue_pick_valid;
+  assign pick_valid = pick_fetch || chain_valid || queue_pick_valid;
+  assign pick = chain_valid ? flight1_item_q : queue_q[queue_pick];
 
-  assign pick_done = pick.level == LEVEL_DONE;
-  assign pick_row = pick_done ? pick.home : sibling(pick.member, pick.reps, pick.level);
+  // the local sum sits at level LEVEL_DONE of the group's home row
+  assign pick_done = pick_fetch || (pick.level == LEVEL_DONE);
+  assign pick_row = pick_fetch ? fetch_home : (pick.level == LEVEL_DONE) ? pick.home :
+      sibling(pick.member, pick.reps, pick.level);
 
   // a claim in the check stage is seen here in the same cycle
   logic claim_set;
@@ -348,6 +338,10 @@ module ddb_fold_seq
     step_d.item = pick;
     step_d.row = pick_row;
     step_d.pending = pick_chain;
+    if (pick_fetch) begin
+      step_d.item.tag = fetch_tag;
+      step_d.item.level = LEVEL_DONE;
+    end
     if (decide_go) begin
       if (pick_fetch) begin
         step_kind_d = need_read ? STEP_FETCH : STEP_NONE;
@@ -379,7 +373,7 @@ module ddb_fold_seq
     end
   end
 
-  // queue: a new job the decision did not take, and a node leaving the adder that it did not chain
+  // queue: a new job, and a node leaving the adder that the decision did not chain
   logic       [           1:0] push;
   fold_item_t [           1:0] push_item;
   logic       [FOLD_ITEMS-1:0] queue_pop;
@@ -389,7 +383,7 @@ module ddb_fold_seq
     push[0] = flight2_q.member && !cancelled(flight2_q.group);
     push_item[0] = flight2_item_q;
     push_item[0].value = sum;
-    push[1] = job_item_valid && !(decide_go && !pick_fetch && !pick_chain && !pick_queue);
+    push[1] = job_item_valid;
     push_item[1] = job_item;
     for (int i = 0; i < FOLD_ITEMS; i++) begin
       queue_pop[i] = (decide_go && pick_queue && (queue_pick == QUEUE_W'(i))) ||
