@@ -78,12 +78,11 @@ module ddb_fold_seq
     logic [FP_W-1:0]     value;
   } write_t;
 
-  // an item in the adder carries everything but its value
+  // an add in flight: a member node, whose item travels beside it, or a top-tree add
   typedef struct packed {
-    logic               member;
-    logic               top;
-    logic               right;
-    logic [GROUP_W-1:0] group;
+    logic member;
+    logic top;
+    logic right;
   } flight_t;
 
   // An item's level is the level at which its node meets its sibling: the first level at or
@@ -186,6 +185,7 @@ module ddb_fold_seq
   logic                                       top_take;
   logic                                       top_right;
   logic       [    GROUP_W-1:0]               group_q;
+  logic                                       entry_cancel;
 
   // adder
   logic                                       add_valid;
@@ -282,7 +282,7 @@ module ddb_fold_seq
   logic                      fetch_read;
 
   assign job_item_valid = job_valid_i && job_i.count;
-  assign chain_valid = flight1_q.member && !cancelled(flight1_q.group);
+  assign chain_valid = flight1_q.member && !cancelled(flight1_item_q.tag.group);
 
   always_comb begin
     queue_pick_valid = 1'b0;
@@ -363,13 +363,11 @@ module ddb_fold_seq
     merged.home = own_right ? step_q.row : step_q.item.home;
 
     flight1_d = '0;
-    flight1_d.group = step_q.item.tag.group;
     if (check_add) begin
       flight1_d.member = 1'b1;
     end else if (top_take) begin
       flight1_d.top   = 1'b1;
       flight1_d.right = top_right;
-      flight1_d.group = group_q;
     end
   end
 
@@ -380,7 +378,7 @@ module ddb_fold_seq
   logic       [           1:0][FOLD_ITEMS-1:0] push_slot;
 
   always_comb begin
-    push[0] = flight2_q.member && !cancelled(flight2_q.group);
+    push[0] = flight2_q.member && !cancelled(flight2_item_q.tag.group);
     push_item[0] = flight2_item_q;
     push_item[0].value = sum;
     push[1] = job_item_valid;
@@ -541,7 +539,7 @@ module ddb_fold_seq
       flight1_q <= flight1_d;
       flight2_q <= flight1_q;
       flight2_q.member <= chain_valid && !(decide_go && pick_chain);
-      flight2_q.top <= flight1_q.top && !cancelled(flight1_q.group);
+      flight2_q.top <= flight1_q.top && !entry_cancel;
     end
   end
 
@@ -572,11 +570,12 @@ module ddb_fold_seq
       .add_b_o       (top_b),
       .add_take_i    (top_take),
       .add_right_o   (top_right),
-      .sum_valid_i   (flight2_q.top && !cancelled(flight2_q.group)),
+      .sum_valid_i   (flight2_q.top && !entry_cancel),
       .sum_right_i   (flight2_q.right),
       .sum_i         (sum),
       .cancel_valid_i(cancel_valid_i),
       .cancel_group_i(cancel_group_i),
+      .cancel_hit_o  (entry_cancel),
       .busy_o        (done_busy_o[0]),
       .group_o       (group_q),
       .out_ready_i   (out_ready_i),
@@ -613,8 +612,8 @@ module ddb_fold_seq
   function automatic logic holds(logic [GROUP_W-1:0] group);
     holds = (job_valid_i && (job_i.group == group)) ||
         ((step_kind_q != STEP_NONE) && (step_q.item.tag.group == group)) ||
-        ((flight1_q.member || flight1_q.top) && (flight1_q.group == group)) ||
-        ((flight2_q.member || flight2_q.top) && (flight2_q.group == group)) ||
+        (flight1_q.member && (flight1_item_q.tag.group == group)) ||
+        (flight2_q.member && (flight2_item_q.tag.group == group)) ||
         (done_busy_o[0] && (group_q == group));
     for (int i = 0; i < FOLD_ITEMS; i++) begin
       holds = holds || (queue_valid_q[i] && (queue_q[i].tag.group == group));

@@ -43,6 +43,7 @@ module ddb_fold_top
     input logic [GROUP_W-1:0] cancel_group_i,
 
     // scheduler view
+    output logic               cancel_hit_o,
     output logic               busy_o,
     output logic [GROUP_W-1:0] group_o,
 
@@ -162,6 +163,7 @@ module ddb_fold_top
 
   logic cancel_hit;
   assign cancel_hit = cancel_valid_i && valid_q && (entry_q.tag.group == cancel_group_i);
+  assign cancel_hit_o = cancel_hit;
 
   // next add in tree order; the local sum meets C0 in the cycle it comes, when the adder is free
   typedef enum logic [1:0] {
