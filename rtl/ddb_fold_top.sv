@@ -203,23 +203,18 @@ module ddb_fold_top
       add_valid_o = 1'b0;
     end
     add_right_o = add_kind == ADD_RIGHT;
+
+    // the adds are commutative, so one operand comes from the left or the right value
+    if ((add_kind == ADD_RIGHT) || ((add_kind == ADD_LAST) && !plan.left_any)) begin
+      add_a_o = right_now;
+    end else begin
+      add_a_o = left;
+    end
     unique case (add_kind)
-      ADD_LEFT: begin
-        add_a_o = local_value_i;
-        add_b_o = left_q;
-      end
-      ADD_RIGHT: begin
-        add_a_o = right_now;
-        add_b_o = c2_now;
-      end
-      ADD_JOIN: begin
-        add_a_o = left;
-        add_b_o = right;
-      end
-      default: begin
-        add_a_o = plan.left_any ? left : right;
-        add_b_o = c3_q;
-      end
+      ADD_LEFT:  add_b_o = local_value_i;
+      ADD_RIGHT: add_b_o = c2_now;
+      ADD_JOIN:  add_b_o = right;
+      default:   add_b_o = c3_q;
     endcase
   end
 
