@@ -296,7 +296,7 @@ module ddb_fold_seq
     end
   end
 
-  assign pick_fetch = fetch_valid && !cancelled(fetch_tag.group);
+  assign pick_fetch = fetch_valid && !entry_cancel;
   assign pick_chain = !pick_fetch && chain_valid;
   assign pick_queue = !pick_fetch && !pick_chain && queue_pick_valid;
   assign pick_valid = pick_fetch || chain_valid || queue_pick_valid;
@@ -486,8 +486,7 @@ module ddb_fold_seq
     write_q <= write_in;
   end
 
-  // valid bit per row: set by a claim, cleared by use, by the member's next counted arrival and
-  // by a release or abort
+  // valid bit per row: set by a claim, cleared by use and by the release or abort of the member
   logic [NUM_MEMBERS-1:0] row_set;
   logic [NUM_MEMBERS-1:0] row_clear;
   logic [MEMBER_W-1:0]    step_row;
@@ -498,7 +497,6 @@ module ddb_fold_seq
     for (int r = 0; r < NUM_MEMBERS; r++) begin
       row_set[r] = claim_set && (step_row == MEMBER_W'(r));
       row_clear[r] = (clear_valid_i && clear_members_i[r]) ||
-          (job_item_valid && (job_i.member == MEMBER_W'(r))) ||
           (consume && (step_row == MEMBER_W'(r)));
     end
   end
@@ -636,6 +634,9 @@ module ddb_fold_seq
   `DDB_ASSERT(a_step_pending_sum, (step_kind_q != STEP_NONE) && step_q.pending |-> sum_valid)
   `DDB_ASSERT(a_spill_sum, flight2_q.member || flight2_q.top |-> sum_valid)
   `DDB_ASSERT(a_fetch_tag, fetch_done |-> row_data.tag.group == step_q.item.tag.group)
+  // a release or an abort clears the row of a member at the latest when it is counted again
+  `DDB_ASSERT(a_arrival_row_free, job_item_valid |-> !row_valid[job_i.member] ||
+                                                     (clear_valid_i && clear_members_i[job_i.member]))
   `DDB_ASSERT(a_claim_free_row, claim_set |-> !row_valid[claim_row] || row_clear[claim_row])
   `DDB_COVER(c_fetch_refused, fetch_read && !fold_rd_ready_i)
   `DDB_ASSERT_KNOWN(a_known_ports, {fold_rd_valid_o, fold_wr_valid_o, up_valid_o, dj_valid_o})
