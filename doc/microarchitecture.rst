@@ -404,7 +404,9 @@ Fold sequencer
 ddb_fold_seq keeps no per-group state. The partial sums of open FADD
 episodes live in the fold rows of the result and fold table, one 64-bit row
 per member slot, and every FADD group can have an episode open at once. One
-two-stage FP32 adder (ddb_fp32_add) serves all groups.
+two-stage FP32 adder (ddb_fp32_add) serves all groups, and one completion
+entry (ddb_fold_top) evaluates the top tree of the episode that has
+completed.
 
 .. list-table::
    :header-rows: 1
@@ -415,105 +417,105 @@ two-stage FP32 adder (ddb_fp32_add) serves all groups.
      - Contents
    * - Fold row (table)
      - 64 bits
-     - FP32 partial in bits 31:0, tree level of its node in bits 34:32
-       (6 for a finished local sum), episode tag (group, epoch, sense) above
-       it
+     - FP32 partial in bits 31:0, the level at which its node meets its
+       sibling in bits 34:32 (6 for a finished local sum), episode tag
+       (group, epoch, sense) above it
    * - Row valid
      - 1 bit per slot
      - The row holds a partial that waits for its sibling
-   * - Level hint
-     - 2 bits per slot
-     - The two low bits of the level in the row
    * - Work items
-     - FOLD_ITEMS (4)
-     - Finished nodes waiting for the decision stage
-   * - Completion entries
-     - FOLD_DONE (2)
+     - FOLD_ITEMS (2)
+     - Finished nodes, in the queue or in the pipeline
+   * - Queue
+     - 2 items
+     - New jobs and nodes from the adder that the decision did not take
+   * - Row write buffer
+     - 1 write
+     - A partial whose write the table refused
+   * - Completion entry
+     - FOLD_DONE (1)
      - Tag, root, send, child mask, home row, the adds still to issue and
-       five FP32 operand registers
-   * - Row writes
-     - 4 slots
-     - Partials on their way to the table, at most one per row
+       four FP32 registers
 
-The valid and hint flops sit on one ddb_clock_gate per slot. A node is
-represented by the lowest member of the group inside it (its home), so the
-rows of different groups never collide.
+The valid bits sit on one ddb_clock_gate per slot, and the queue entries,
+the write buffer and the registers of the completion entry are loaded
+through clock gates as well. A node is represented by the lowest member of
+the group inside it (its home), so the rows of different groups never
+collide.
 
 When the engine counts an FADD member operand it hands the sequencer a
 fold_job_t with the group's member mask. The sequencer computes the member's
-sibling path once, from a tree of the mask: for every level, whether the
-sibling subtree holds a member and which member is its lowest. The work item
-carries that path (21 bits at 64 members), and the mask is not kept. The
-arrival also clears the member's own row valid bit, because a row can only
-hold a node that contains its member.
+sibling path once, by halving the mask around the member level by level:
+for every level, whether the sibling subtree holds a member and the low bits
+of its lowest member. The work item carries that path (21 bits at 64
+members), and the mask is not kept.
 
-A work item is a finished node. Its next level is the lowest level at or
-above its own whose sibling subtree holds a member, so levels with an empty
-sibling subtree pass the value up unchanged (-0 is an exact identity). One
-item per cycle goes through the decision stage. The candidates are the node
-in the adder, the node whose sum leaves the adder in this cycle, the work
-queue and the new job, and the one with the lowest next level is served
-first. A low node has the longest chain of dependent adds ahead of it, and
-the nodes near the root that wait meanwhile fill the adder cycles between
-its adds. The decision has three outcomes:
+A work item is a finished node. Its level is the lowest level at or above
+its own whose sibling subtree holds a member, so levels with an empty
+sibling subtree pass the value up unchanged (-0 is an exact identity). Every
+job enters the queue. A decision stage takes one item per cycle, reads the
+sibling's row when its valid bit is set, and hands the item to a check stage
+in the next cycle. The candidates are, in order, the read of a local sum for
+the completion entry, the node whose add was issued in the previous cycle,
+and the queued item of the lowest level. The check stage has four outcomes:
 
-* The sibling's row is valid and its level hint matches. The row is read,
-  and in the next cycle the check stage compares the tag and the whole
-  level (DR-24). On a match it issues the add, with the lower node on the
-  left, and clears the sibling's valid bit. On a mismatch the sibling is not
-  finished, or the row belongs to an old episode, and the item writes its
-  own row instead.
-* The sibling's row is not valid or holds another level. The item writes
-  its partial to its home row, sets the row's valid bit and hint, and ends.
-* No level is left. The value is the local sum, which goes to the group's
-  completion entry, or to the home row at level 6 when the completion has
-  not come yet.
+* The row holds the sibling node of this episode, that is, its tag matches
+  and its level equals the item's level (DR-24). The add is issued and the
+  sibling's valid bit is cleared. The sum is commutative, so the operands
+  need no order.
+* The row was not read, or holds another node. The item writes its partial
+  to its home row at its level, sets the row's valid bit and ends.
+* The item has no level left and the group's completion entry is open. The
+  value is the local sum and goes to the entry.
+* The item has no level left and no entry is open. The item writes the
+  local sum to its home row at level 6.
 
-A result from the adder that can chain is checked while the add is in
-flight: the check stage looks up the next sibling's row in the cycle it
-issues the add, and the decision stage reads that row in the next cycle, so
-the sum and the sibling's partial meet at the adder input two cycles after
-the previous add. A node whose sibling is not finished claims its row from
-the check stage and its sum is written when it leaves the adder, which keeps
-these claims off the decision stage. A node that neither chains nor is
-taken when its sum leaves the adder goes to the work queue.
+The merged node of an add goes through the decision stage while its add is
+in flight, so it reaches the check stage in the cycle its sum leaves the
+adder, and a chain of adds issues one add every two cycles. A node that the
+decision stage cannot take then goes to the queue with its sum.
 
-Decisions are serial and take effect on the valid and hint flops at once.
-A claim in the check stage is forwarded to the decision stage in the same
-cycle, and a partial still waiting for the write port is forwarded to the
-check stage, so two siblings that finish within the adder latency always
-meet: exactly one of them writes and the other adds. A newer claim of a row
-drops an older write of the same row that is still waiting, so forwarding
-needs no age order. The lowest write slot whose value is known goes to the
-table first. A read or write that the table refuses is retried.
+Decisions are serial and take effect on the valid bits at once. A claim in
+the check stage is seen by the decision stage in the same cycle, and a
+partial waiting in the write buffer is forwarded to the check stage, so two
+siblings that finish within the adder latency always meet: exactly one of
+them writes and the other adds. A claim is written to the table in the cycle
+it is made. When the table refuses the write, the partial waits in the
+buffer, and the decision stage takes no item that may write until the buffer
+is empty. A claim of the row in the buffer replaces the waiting write. A
+read that the table refuses is retried.
 
 At completion the engine hands the sequencer the parked child partials
 (children 0 and 1 in acc, 2 and 3 in park). The completion entry evaluates
-((L + C0) + (C1 + C2)) + C3 with absent leaves skipped. It keeps five FP32
-registers: the left value (L, then L + C0, the join and the result), the
-right value (C1 + C2, or the one of them present), and C0, C2 and C3 as
-given. Flags record the adds still to issue and whether the left or right
-value is in the adder. A sum from the adder and the local sum can be used in
-the cycle they arrive. A local sum found in the home row is read in the
-cycle the completion comes, and the check stage takes it only at level 6.
-Top-tree adds use the adder in cycles that member adds leave free. A top add
-that finds the adder taken stops new row checks for a cycle, so it waits at
+((L + C0) + (C1 + C2)) + C3 with absent leaves skipped. It keeps four FP32
+registers: the left value (C0, then L + C0, the join and the result), the
+right value (C1 + C2, or the one of them present), C2 and C3. C1 + C2 can
+start in the cycle the entry opens, from the job itself. A sum from the
+adder can be used in the cycle it arrives. The local sum is read from the
+group's home row, with the first priority in the decision stage, from the
+cycle the completion comes until the read is granted, and the check stage
+takes it only at level 6. When the row is not valid, or holds a lower
+level, the local sum comes later from the decision stage. L + C0 is issued
+in the cycle the local sum arrives, which is free of member adds. The other
+top-tree adds use the adder in cycles that member adds leave free. A top add
+that finds the adder taken stops new row reads for a cycle, so it waits at
 most one cycle. The finished sum is offered on the engine's free output
-cycles, as an ARRIVE to the parent route or as a down job, on the
-reservations of the completing event. A lone NaN that reaches the output
-without an add is replaced by FP_QNAN.
+cycles, with its tag, child mask and value, and the hub forms the ARRIVE to
+the parent route or the down job from them, on the reservations of the
+completing event. A lone NaN that reaches the output without an add is
+replaced by FP_QNAN.
 
-An abort's mark cancels the group's work items, queued row writes and
-completion entry in the same cycle. A cancelled completion returns its
-output reservation. The sequencer answers two queries, from the release
-fan-out and from the reconfiguration drain, with whether it holds any work
-of a group.
+An abort's mark cancels the group's work items, waiting row write, adds in
+flight and completion entry in the same cycle. A cancelled completion
+returns its output reservation. The sequencer answers two queries, from the
+release fan-out and from the reconfiguration drain, with whether it holds
+any work of a group.
 
-The row valid bits are cleared by consumption, by a member's next counted
-arrival, and by clear_members_i, which carries the members that a release or
-an abort applies to in the cycle the arrival port applies it (rel_members_o).
-A partial of an aborted episode therefore never outlives it, even after the
-group's 3-bit epoch comes round again.
+The row valid bits are cleared by use and by clear_members_i, which carries
+the members that a release or an abort applies to in the cycle the arrival
+port applies it (rel_members_o). Every valid row belongs to a counted
+member, so a partial never outlives its episode, even after the group's
+3-bit epoch comes round again.
 
 .. list-table::
    :header-rows: 1
@@ -539,16 +541,13 @@ group's 3-bit epoch comes round again.
 
 The figures come from the burst test of the fold unit testbench, seeds 1 to
 6, with table refusals. The figure in parentheses is the worst of the cases
-without table refusals. The burst completes 31 nodes. With the eight
-arrivals two cycles apart, the first add can issue only after the sibling
-read, the adder has nothing to do in the cycle after it, and the root add
-waits for the sum of the add two cycles before it, so the last add issues
-33 cycles after the first of the eight, and the sum is offered 21 cycles
-after the last member. Every refused fold read adds a cycle. The work-item
-reservation holds the engine while the queue is full, for up to 13 cycles
-during the eight arrivals, which moves the last arrival later. The figure
-after the last member is therefore lower than the bound, and the burst
-takes up to 43 cycles from the first of the eight arrivals.
+without table refusals. The burst completes 31 nodes on the one adder. With
+two work items the engine is held by the work-item reservation for up to 30
+cycles during the eight arrivals, so the last arrival reaches the sequencer
+late, when most of the 31 adds are done, and the figure after the last
+member stays below the bound. The burst takes up to 61 cycles from the fold
+job of the first of the eight arrivals. Every refused fold read adds a
+cycle.
 
 With five top-tree leaves and a child last, three adds are in sequence after
 the last input, and the local sum, which waits in its home row, is read

@@ -4,6 +4,7 @@ module tb_fold;
   localparam longint unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned MAX_ERRORS_SHOWN = 10;
   localparam int unsigned IDLE_WAIT = 60;
+  localparam int unsigned TURN_WAIT_MAX = 200;
   // latency targets after the engine's decision on the last input
   localparam int unsigned MEMBER_LAST_BOUND = 18;
   localparam int unsigned CHILD_LAST_BOUND = 6;
@@ -95,6 +96,7 @@ module tb_fold;
     int latency;
     int mark;
     longint unsigned mark_cycle;
+    int turn_wait;
   endclass
 
   episode_c open_episodes[$];
@@ -209,11 +211,16 @@ module tb_fold;
   int rd_refused = 0;
   int wr_refused = 0;
 
-  // first reads of a local sum that the table refused, which the completion must retry
+  // First reads of a local sum that the table refused and the completion retried. A read of a
+  // home row that still holds a lower level needs no retry, so only a retry that finds the sum
+  // counts.
   int fetch_refused = 0;
+  bit fetch_retry = 1'b0;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.fetch_read && !fold_rd_ready) fetch_refused++;
+    if (rst_n && u_dut.fetch_read && !fold_rd_ready) fetch_retry = 1'b1;
+    if (rst_n && u_dut.fetch_done && fetch_retry) fetch_refused++;
+    if (rst_n && u_dut.local_valid) fetch_retry = 1'b0;
     if (rst_n && fold_rd_valid && !fold_rd_ready) rd_refused++;
     if (rst_n && fold_wr_valid && !fold_wr_ready) wr_refused++;
   end
@@ -357,6 +364,7 @@ module tb_fold;
     e.cancel_at = -1;
     e.hold_at = -1;
     e.mark = -1;
+    e.turn_wait = -1;
     open_episodes.push_back(e);
     all_episodes.push_back(e);
     members_taken |= vector.mask;
@@ -382,6 +390,13 @@ module tb_fold;
     if (e.hold_at >= 0 && e.next >= e.hold_at) return 1'b0;
     if (e.inputs[e.next] >= 0 && item_free == '0) return 1'b0;
     if (e.next == e.inputs.size() - 1 && done_free == '0) return 1'b0;
+    // the last input waits, for a while, for a cycle in which the table refuses the fold read
+    if (e.turn_wait >= 0 && e.next == e.inputs.size() - 1 && !u_table.rd_turn) begin
+      if (e.turn_wait < TURN_WAIT_MAX) begin
+        e.turn_wait++;
+        return 1'b0;
+      end
+    end
     return 1'b1;
   endfunction
 
@@ -667,6 +682,7 @@ module tb_fold;
       random_order(b_index, b_order);
       b = open_episode(b_index, free_group(), b_order);
       a.hold_at = -1;
+      a.turn_wait = 0;
       // the held child waits behind half of the other group's members
       b.hold_at = b_order.size() / 2 + (round % 8);
       repeat (2 * b_order.size()) step();
@@ -675,7 +691,8 @@ module tb_fold;
       rounds++;
     end
     if (rounds < 10) fail($sformatf("late child: only %0d rounds found vectors", rounds));
-    $display("late child: %0d rounds, %0d first reads of a local sum refused", rounds, fetch_refused);
+    $display("late child: %0d rounds, %0d local sums read after a refused first read", rounds,
+             fetch_refused);
     if (fetch_refused == 0) fail("late child: no first read of a local sum was refused");
     job_gap = 2;
     table_pressure = 0;
