@@ -1487,9 +1487,9 @@ FADD latency
 
 Every FADD group can have an episode open at once, and no arrival is
 refused for lack of fold resources. An FADD arrival may wait in the arrival
-queue while the fold sequencer's work items or completion entries are taken
-(up to 13 cycles in the burst cases below), and the arrivals behind it in
-the queue wait with it.
+queue while the fold sequencer's work items or its completion entry are
+taken (up to 30 cycles in the burst cases below), and the arrivals behind it
+in the queue wait with it.
 
 The fold runs as members are counted. The table below gives the number of
 cycles from the engine's fold job for the last input of an episode (S3 of
@@ -1522,15 +1522,13 @@ fold table, which are at most one cycle in five and never two in a row.
 The measured figures are the worst over the burst cases of the fold unit
 testbench (dv/unit/fold, test burst, seeds 1 to 6). The figure in parentheses
 is the worst of the cases without table refusals. The member burst completes
-31 tree nodes on the one adder. With the arrivals two cycles apart and no
-table refusals, the finished sum comes at best 21 cycles after the last
-member, and each refused fold read adds a cycle. The arrivals of the burst
-may wait for fold work items (up to 13 cycles in these cases), so the last
-one reaches the engine later and the measured figure is below 21. The whole
-burst takes up to 43 cycles from the engine's job for the first of the eight
-arrivals. With a child last and all five top-tree leaves present, three adds
-follow the last input and the local sum is read from its fold row first, so
-7 cycles is the least that one two-cycle adder allows.
+31 tree nodes on the one adder, and each refused fold read adds a cycle. The
+arrivals of the burst wait for fold work items (up to 30 cycles in these
+cases), so the last one reaches the engine when most of the adds are done,
+and the whole burst takes up to 61 cycles from the engine's job for the
+first of the eight arrivals. With a child last and all five top-tree leaves
+present, three adds follow the last input and the local sum is read from its
+fold row first, so 7 cycles is the least that one two-cycle adder allows.
 
 Flit format
 ===========

@@ -300,7 +300,11 @@ module ddb_fold_seq
   assign pick_chain = !pick_fetch && chain_valid;
   assign pick_queue = !pick_fetch && !pick_chain && queue_pick_valid;
   assign pick_valid = pick_fetch || chain_valid || queue_pick_valid;
-  assign pick = chain_valid ? flight1_item_q : queue_q[queue_pick];
+  // a node from the adder takes its value from the sum in the check stage
+  always_comb begin
+    pick = chain_valid ? flight1_item_q : queue_q[queue_pick];
+    pick.value = queue_q[queue_pick].value;
+  end
 
   // the local sum sits at level LEVEL_DONE of the group's home row
   assign pick_done = pick_fetch || (pick.level == LEVEL_DONE);
@@ -358,7 +362,6 @@ module ddb_fold_seq
 
   always_comb begin
     merged = step_q.item;
-    merged.value = '0;
     merged.level = target(step_q.item.present, step_q.item.level + 1'b1);
     merged.home = own_right ? step_q.row : step_q.item.home;
 
@@ -624,7 +627,7 @@ module ddb_fold_seq
 
   // checks
   logic unused_seq;
-  assign unused_seq = ^{sum_tag, row_data.unused, flight2_item_q.value};
+  assign unused_seq = ^{sum_tag, row_data.unused, flight1_item_q.value, flight2_item_q.value};
 
   `DDB_ASSERT(a_job_member, job_valid_i && job_i.count |-> job_i.member_mask[job_i.member])
   `DDB_ASSERT(a_job_cancel, !(job_valid_i && cancel_valid_i))
