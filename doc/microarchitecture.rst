@@ -42,9 +42,9 @@ Units
      - Integer, logical and FP32 max operators, and the two-stage FP32
        adder
    * - Fold sequencer
-     - ddb_fold_seq
+     - ddb_fold_seq, ddb_fold_top
      - FADD member tree folded in the fold rows of the result and fold table,
-       and the top tree, on the shared adder
+       and the top tree of the completed episode, on the shared adder
    * - Event scheduler
      - ddb_event_sched
      - Merges the event sources, holds output reservations and keeps the
