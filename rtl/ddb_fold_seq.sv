@@ -42,14 +42,14 @@ module ddb_fold_seq
     output logic               drain_busy_o,
 
     // finished episodes
-    input  logic      out_ready_i,
-    output logic                    up_valid_o,
-    output logic                    dj_valid_o,
-    output fold_tag_t               out_tag_o,
-    output logic [NUM_CHILDREN-1:0] out_children_o,
-    output logic [        FP_W-1:0] out_result_o,
-    output logic                    retire_up_o,
-    output logic                    retire_dj_o
+    input  logic                         out_ready_i,
+    output logic                         up_valid_o,
+    output logic                         dj_valid_o,
+    output fold_tag_t                    out_tag_o,
+    output logic      [NUM_CHILDREN-1:0] out_children_o,
+    output logic      [        FP_W-1:0] out_result_o,
+    output logic                         retire_up_o,
+    output logic                         retire_dj_o
 );
 
   localparam int unsigned LEVELS = FOLD_LEVELS;
@@ -116,9 +116,9 @@ module ddb_fold_seq
   endfunction
 
   // sibling path of a counted member: each level halves the block that holds the member
-  fold_item_t                      job_item;
-  logic       [MEMBER_W-1:0]       job_home;
-  logic       [  LEVELS-1:0]       path_present;
+  fold_item_t                job_item;
+  logic       [MEMBER_W-1:0] job_home;
+  logic       [  LEVELS-1:0] path_present;
 
   always_comb begin
     logic [NUM_MEMBERS-1:0] block;
@@ -155,45 +155,45 @@ module ddb_fold_seq
   end
 
   // state
-  logic       [NUM_MEMBERS-1:0]               row_valid;
-  logic       [ FOLD_ITEMS-1:0]               queue_valid_q;
-  fold_item_t [ FOLD_ITEMS-1:0]               queue_q;
-  step_t                                      step_q;
-  step_t                                      step_d;
-  step_e                                      step_kind_q;
-  step_e                                      step_kind_d;
-  fold_item_t                                 flight1_item_q;
-  fold_item_t                                 flight2_item_q;
-  flight_t                                    flight1_q;
-  flight_t                                    flight1_d;
-  flight_t                                    flight2_q;
-  logic                                       write_valid_q;
-  write_t                                     write_q;
+  logic       [NUM_MEMBERS-1:0] row_valid;
+  logic       [ FOLD_ITEMS-1:0] queue_valid_q;
+  fold_item_t [ FOLD_ITEMS-1:0] queue_q;
+  step_t                        step_q;
+  step_t                        step_d;
+  step_e                        step_kind_q;
+  step_e                        step_kind_d;
+  fold_item_t                   flight1_item_q;
+  fold_item_t                   flight2_item_q;
+  flight_t                      flight1_q;
+  flight_t                      flight1_d;
+  flight_t                      flight2_q;
+  logic                         write_valid_q;
+  write_t                       write_q;
 
   // completion entry
-  logic                                       lookup_hit;
-  fold_tag_t                                  lookup_tag;
-  logic                                       local_valid;
-  logic       [       FP_W-1:0]               local_value;
-  logic                                       fetch_valid;
-  fold_tag_t                                  fetch_tag;
-  logic       [   MEMBER_W-1:0]               fetch_home;
-  logic                                       fetch_taken;
-  logic                                       top_valid;
-  logic       [       FP_W-1:0]               top_a;
-  logic       [       FP_W-1:0]               top_b;
-  logic                                       top_take;
-  logic                                       top_right;
-  logic       [    GROUP_W-1:0]               group_q;
-  logic                                       entry_cancel;
+  logic                         lookup_hit;
+  fold_tag_t                    lookup_tag;
+  logic                         local_valid;
+  logic       [       FP_W-1:0] local_value;
+  logic                         fetch_valid;
+  fold_tag_t                    fetch_tag;
+  logic       [   MEMBER_W-1:0] fetch_home;
+  logic                         fetch_taken;
+  logic                         top_valid;
+  logic       [       FP_W-1:0] top_a;
+  logic       [       FP_W-1:0] top_b;
+  logic                         top_take;
+  logic                         top_right;
+  logic       [    GROUP_W-1:0] group_q;
+  logic                         entry_cancel;
 
   // adder
-  logic                                       add_valid;
-  logic       [       FP_W-1:0]               add_a;
-  logic       [       FP_W-1:0]               add_b;
-  logic                                       sum_valid;
-  logic       [       FP_W-1:0]               sum;
-  logic                                       sum_tag;
+  logic                         add_valid;
+  logic       [       FP_W-1:0] add_a;
+  logic       [       FP_W-1:0] add_b;
+  logic                         sum_valid;
+  logic       [       FP_W-1:0] sum;
+  logic                         sum_tag;
 
   ddb_fp32_add #(
       .TAG_W(1)
@@ -210,15 +210,15 @@ module ddb_fold_seq
   );
 
   // check stage: the row read in the previous cycle, or the write still waiting for it
-  fold_row_t                row_data;
-  logic                     step_live;
-  logic      [    FP_W-1:0] own_value;
-  logic                     node_ok;
-  logic                     own_right;
-  logic                     check_add;
-  logic                     check_claim;
-  logic                     fetch_done;
-  logic                     consume;
+  fold_row_t            row_data;
+  logic                 step_live;
+  logic      [FP_W-1:0] own_value;
+  logic                 node_ok;
+  logic                 own_right;
+  logic                 check_add;
+  logic                 check_claim;
+  logic                 fetch_done;
+  logic                 consume;
 
   always_comb begin
     row_data = rd_data_i;
@@ -265,14 +265,14 @@ module ddb_fold_seq
   // decision: the local sum read first, then the node in the adder, then the queue
   logic                      job_item_valid;
   logic                      queue_pick_valid;
-  logic      [ QUEUE_W-1:0]  queue_pick;
+  logic       [ QUEUE_W-1:0] queue_pick;
   logic                      chain_valid;
   logic                      pick_valid;
   logic                      pick_fetch;
   logic                      pick_chain;
   logic                      pick_queue;
   fold_item_t                pick;
-  logic      [MEMBER_W-1:0]  pick_row;
+  logic       [MEMBER_W-1:0] pick_row;
   logic                      pick_done;
   logic                      row_live;
   logic                      need_read;
@@ -288,8 +288,9 @@ module ddb_fold_seq
     queue_pick_valid = 1'b0;
     queue_pick = '0;
     for (int i = FOLD_ITEMS - 1; i >= 0; i--) begin
-      if (queue_valid_q[i] && !cancelled(queue_q[i].tag.group) && (!queue_pick_valid ||
-          (queue_q[i].level <= queue_q[queue_pick].level))) begin
+      if (queue_valid_q[i] && !cancelled(
+              queue_q[i].tag.group
+          ) && (!queue_pick_valid || (queue_q[i].level <= queue_q[queue_pick].level))) begin
         queue_pick_valid = 1'b1;
         queue_pick = QUEUE_W'(i);
       end
@@ -308,20 +309,21 @@ module ddb_fold_seq
 
   // the local sum sits at level LEVEL_DONE of the group's home row
   assign pick_done = pick_fetch || (pick.level == LEVEL_DONE);
-  assign pick_row = pick_fetch ? fetch_home : (pick.level == LEVEL_DONE) ? pick.home :
-      sibling(pick.member, pick.reps, pick.level);
+  assign pick_row = pick_fetch ? fetch_home : (pick.level == LEVEL_DONE) ? pick.home : sibling(
+      pick.member, pick.reps, pick.level
+  );
 
   // a claim in the check stage is seen here in the same cycle
   logic claim_set;
   logic [MEMBER_W-1:0] claim_row;
 
-  assign claim_set = check_claim;
-  assign claim_row = step_q.item.home;
-  assign row_live  = row_valid[pick_row] || (claim_set && (claim_row == pick_row));
+  assign claim_set  = check_claim;
+  assign claim_row  = step_q.item.home;
+  assign row_live   = row_valid[pick_row] || (claim_set && (claim_row == pick_row));
 
   assign lookup_tag = pick.tag;
-  assign need_read = (pick_fetch || !pick_done) && row_live;
-  assign may_claim = !pick_fetch && !(pick_done && lookup_hit);
+  assign need_read  = (pick_fetch || !pick_done) && row_live;
+  assign may_claim  = !pick_fetch && !(pick_done && lookup_hit);
 
   // a claim of this item next cycle finds the write buffer empty
   logic write_hold;
@@ -343,7 +345,7 @@ module ddb_fold_seq
     step_d.row = pick_row;
     step_d.pending = pick_chain;
     if (pick_fetch) begin
-      step_d.item.tag = fetch_tag;
+      step_d.item.tag   = fetch_tag;
       step_d.item.level = LEVEL_DONE;
     end
     if (decide_go) begin
@@ -375,9 +377,9 @@ module ddb_fold_seq
   end
 
   // queue: a new job, and a node leaving the adder that the decision did not chain
-  logic       [           1:0] push;
-  fold_item_t [           1:0] push_item;
-  logic       [FOLD_ITEMS-1:0] queue_pop;
+  logic       [           1:0]                 push;
+  fold_item_t [           1:0]                 push_item;
+  logic       [FOLD_ITEMS-1:0]                 queue_pop;
   logic       [           1:0][FOLD_ITEMS-1:0] push_slot;
 
   always_comb begin
@@ -444,8 +446,8 @@ module ddb_fold_seq
   logic   write_drop;
   logic   write_buffered;
 
-  assign write_in.row   = claim_row;
-  assign write_in.tag   = step_q.item.tag;
+  assign write_in.row = claim_row;
+  assign write_in.tag = step_q.item.tag;
   assign write_in.level = step_q.item.level;
   assign write_in.value = own_value;
 
@@ -533,8 +535,8 @@ module ddb_fold_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_kind_q <= STEP_NONE;
-      flight1_q <= '0;
-      flight2_q <= '0;
+      flight1_q   <= '0;
+      flight2_q   <= '0;
     end else begin
       step_kind_q <= step_kind_d;
       flight1_q <= flight1_d;
@@ -638,8 +640,9 @@ module ddb_fold_seq
   `DDB_ASSERT(a_spill_sum, flight2_q.member || flight2_q.top |-> sum_valid)
   `DDB_ASSERT(a_fetch_tag, fetch_done |-> row_data.tag.group == step_q.item.tag.group)
   // a release or an abort clears the row of a member at the latest when it is counted again
-  `DDB_ASSERT(a_arrival_row_free, job_item_valid |-> !row_valid[job_i.member] ||
-                                                     (clear_valid_i && clear_members_i[job_i.member]))
+  `DDB_ASSERT(
+      a_arrival_row_free,
+      job_item_valid |-> !row_valid[job_i.member] || (clear_valid_i && clear_members_i[job_i.member]))
   `DDB_ASSERT(a_claim_free_row, claim_set |-> !row_valid[claim_row] || row_clear[claim_row])
   `DDB_COVER(c_fetch_refused, fetch_read && !fold_rd_ready_i)
   `DDB_ASSERT_KNOWN(a_known_ports, {fold_rd_valid_o, fold_wr_valid_o, up_valid_o, dj_valid_o})

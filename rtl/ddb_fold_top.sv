@@ -23,10 +23,10 @@ module ddb_fold_top
     input logic [FP_W-1:0] local_value_i,
 
     // read of a local sum that a finished node left in its home row
-    output logic                fetch_valid_o,
-    output fold_tag_t           fetch_tag_o,
-    output logic [MEMBER_W-1:0] fetch_home_o,
-    input  logic                fetch_taken_i,
+    output logic                     fetch_valid_o,
+    output fold_tag_t                fetch_tag_o,
+    output logic      [MEMBER_W-1:0] fetch_home_o,
+    input  logic                     fetch_taken_i,
 
     // adds of the top tree
     output logic            add_valid_o,
@@ -48,14 +48,14 @@ module ddb_fold_top
     output logic [GROUP_W-1:0] group_o,
 
     // finished episodes
-    input  logic      out_ready_i,
-    output logic                    up_valid_o,
-    output logic                    dj_valid_o,
-    output fold_tag_t               out_tag_o,
-    output logic [NUM_CHILDREN-1:0] out_children_o,
-    output logic [        FP_W-1:0] out_result_o,
-    output logic                    retire_up_o,
-    output logic                    retire_dj_o
+    input  logic                         out_ready_i,
+    output logic                         up_valid_o,
+    output logic                         dj_valid_o,
+    output fold_tag_t                    out_tag_o,
+    output logic      [NUM_CHILDREN-1:0] out_children_o,
+    output logic      [        FP_W-1:0] out_result_o,
+    output logic                         retire_up_o,
+    output logic                         retire_dj_o
 );
 
   localparam int unsigned EXP_W = 8;
@@ -150,7 +150,7 @@ module ddb_fold_top
   logic [FP_W-1:0] left;
   logic [FP_W-1:0] right;
 
-  assign left  = (sum_valid_i && !sum_right_i) ? sum_i : left_q;
+  assign left = (sum_valid_i && !sum_right_i) ? sum_i : left_q;
   assign right = (sum_valid_i && sum_right_i) ? sum_i : right_q;
 
   assign lookup_hit_o = valid_q ? (entry_q.tag == lookup_tag_i) :
@@ -162,7 +162,7 @@ module ddb_fold_top
   assign group_o = entry_q.tag.group;
 
   logic cancel_hit;
-  assign cancel_hit = cancel_valid_i && valid_q && (entry_q.tag.group == cancel_group_i);
+  assign cancel_hit   = cancel_valid_i && valid_q && (entry_q.tag.group == cancel_group_i);
   assign cancel_hit_o = cancel_hit;
 
   // next add in tree order; the local sum meets C0 in the cycle it comes, when the adder is free
