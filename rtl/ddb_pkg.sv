@@ -78,7 +78,7 @@ package ddb_pkg;
   localparam int unsigned TABLE_WAIT_MAX = 4;
 
   // fold sequencer: work items in flight and finished episodes on their top tree
-  localparam int unsigned FOLD_ITEMS = 2;
+  localparam int unsigned FOLD_ITEMS = 3;
   localparam int unsigned FOLD_ITEM_FREE_W = $clog2(FOLD_ITEMS + 1);
   localparam int unsigned FOLD_DONE = 1;
   localparam int unsigned FOLD_DONE_FREE_W = $clog2(FOLD_DONE + 1);
