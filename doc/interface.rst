@@ -1488,7 +1488,7 @@ FADD latency
 Every FADD group can have an episode open at once, and no arrival is
 refused for lack of fold resources. An FADD arrival may wait in the arrival
 queue while the fold sequencer's work items or its completion entry are
-taken (up to 30 cycles in the burst cases below), and the arrivals behind it
+taken (up to 23 cycles in the burst cases below), and the arrivals behind it
 in the queue wait with it.
 
 The fold runs as members are counted. The table below gives the number of
@@ -1509,7 +1509,7 @@ fold table, which are at most one cycle in five and never two in a row.
        block of eight, one every second cycle
      - 18
      - 21
-     - 20 (16)
+     - 23 (23)
    * - Last input a child, at most four of the five top-tree leaves present
      - 6
      - 6
@@ -1523,10 +1523,10 @@ The measured figures are the worst over the burst cases of the fold unit
 testbench (dv/unit/fold, test burst, seeds 1 to 6). The figure in parentheses
 is the worst of the cases without table refusals. The member burst completes
 31 tree nodes on the one adder, and each refused fold read adds a cycle. The
-arrivals of the burst wait for fold work items (up to 30 cycles in these
-cases), so the last one reaches the engine when most of the adds are done,
-and the whole burst takes up to 61 cycles from the engine's job for the
-first of the eight arrivals. With a child last and all five top-tree leaves
+arrivals of the burst wait for fold work items (up to 23 cycles in these
+cases), and the whole burst takes up to 54 cycles from the engine's job for
+the first of the eight arrivals. The measured 23 cycles exceed the bound of
+this case by 2. With a child last and all five top-tree leaves
 present, three adds follow the last input and the local sum is read from its
 fold row first, so 7 cycles is the least that one two-cycle adder allows.
 
@@ -2141,6 +2141,6 @@ wait. A hop takes 11 cycles from the first beat sent to the last beat
 received.
 
 FADD takes longer, because the fold finishes after the last input. The fold
-takes up to 20 cycles after the last member in the worst burst at a hub of
+takes up to 23 cycles after the last member in the worst burst at a hub of
 64 members without children, and 7 cycles when the last input is a child
 partial (fold unit testbench, test burst, ``make unit``).

@@ -424,10 +424,10 @@ completed.
      - 1 bit per slot
      - The row holds a partial that waits for its sibling
    * - Work items
-     - FOLD_ITEMS (2)
+     - FOLD_ITEMS (3)
      - Finished nodes, in the queue or in the pipeline
    * - Queue
-     - 2 items
+     - 3 items
      - New jobs and nodes from the adder that the decision did not take
    * - Row write buffer
      - 1 write
@@ -529,7 +529,7 @@ member, so a partial never outlives its episode, even after the group's
        block of eight
      - 18
      - 21
-     - 20 (16)
+     - 23 (23)
    * - Last input a child, at most four top-tree leaves
      - 6
      - 6
@@ -541,13 +541,13 @@ member, so a partial never outlives its episode, even after the group's
 
 The figures come from the burst test of the fold unit testbench, seeds 1 to
 6, with table refusals. The figure in parentheses is the worst of the cases
-without table refusals. The burst completes 31 nodes on the one adder. With
-two work items the engine is held by the work-item reservation for up to 30
-cycles during the eight arrivals, so the last arrival reaches the sequencer
-late, when most of the 31 adds are done, and the figure after the last
-member stays below the bound. The burst takes up to 61 cycles from the fold
-job of the first of the eight arrivals. Every refused fold read adds a
-cycle.
+without table refusals. The burst completes 31 nodes on the one adder. The
+engine is held by the work-item reservation for up to 23 cycles during the
+eight arrivals, and the burst takes up to 54 cycles from the fold job of the
+first of the eight arrivals. The node in the adder goes first in the
+decision stage, so a queued node of the last arrival can wait behind the
+chains of earlier ones, and the figure after the last member is 2 cycles
+over the bound. Every refused fold read adds a cycle.
 
 With five top-tree leaves and a child last, three adds are in sequence after
 the last input, and the local sum, which waits in its home row, is read
@@ -878,7 +878,7 @@ one of them is still taken on its header. That gives 83 cycles for the
 operators other than FADD.
 
 The budget allows FADD 18 cycles at the leaf and 6 at each of the mid hub
-and the root on the way up. As built, the leaf's worst burst takes up to 20
+and the root on the way up. As built, the leaf's worst burst takes up to 23
 cycles and a hub with local members and four children 7 (see `Fold
 sequencer`_), so the margin of FADD under the bound of 120 is smaller than
 budgeted. A 10-cycle turnaround would cut it further (DR-21).
