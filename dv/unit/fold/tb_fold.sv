@@ -4,6 +4,7 @@ module tb_fold;
   localparam longint unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned MAX_ERRORS_SHOWN = 10;
   localparam int unsigned IDLE_WAIT = 60;
+  localparam int unsigned TURN_WAIT_MAX = 200;
   // latency targets after the engine's decision on the last input
   localparam int unsigned MEMBER_LAST_BOUND = 18;
   localparam int unsigned CHILD_LAST_BOUND = 6;
@@ -95,6 +96,7 @@ module tb_fold;
     int latency;
     int mark;
     longint unsigned mark_cycle;
+    int turn_wait;
   endclass
 
   episode_c open_episodes[$];
@@ -138,9 +140,10 @@ module tb_fold;
   logic                                        drain_busy;
   logic                                        out_ready;
   logic                                        up_valid;
-  msg_t                                        up_msg;
   logic                                        dj_valid;
-  down_job_t                                   dj;
+  fold_tag_t                                   out_tag;
+  logic      [    NUM_CHILDREN-1:0]            out_children;
+  logic      [            FP_W-1:0]            out_result;
   logic                                        retire_up;
   logic                                        retire_dj;
   logic                                        res_rd_valid;
@@ -175,9 +178,10 @@ module tb_fold;
       .drain_busy_o    (drain_busy),
       .out_ready_i     (out_ready),
       .up_valid_o      (up_valid),
-      .up_msg_o        (up_msg),
       .dj_valid_o      (dj_valid),
-      .dj_o            (dj),
+      .out_tag_o       (out_tag),
+      .out_children_o  (out_children),
+      .out_result_o    (out_result),
       .retire_up_o     (retire_up),
       .retire_dj_o     (retire_dj)
   );
@@ -207,11 +211,16 @@ module tb_fold;
   int rd_refused = 0;
   int wr_refused = 0;
 
-  // first reads of a local sum that the table refused, which the completion must retry
+  // First reads of a local sum that the table refused and the completion retried. A read of a
+  // home row that still holds a lower level needs no retry, so only a retry that finds the sum
+  // counts.
   int fetch_refused = 0;
+  bit fetch_retry = 1'b0;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.alloc_fetch && !fold_rd_ready) fetch_refused++;
+    if (rst_n && u_dut.fetch_read && !fold_rd_ready) fetch_retry = 1'b1;
+    if (rst_n && u_dut.fetch_done && fetch_retry) fetch_refused++;
+    if (rst_n && u_dut.local_valid) fetch_retry = 1'b0;
     if (rst_n && fold_rd_valid && !fold_rd_ready) rd_refused++;
     if (rst_n && fold_wr_valid && !fold_wr_ready) wr_refused++;
   end
@@ -262,8 +271,8 @@ module tb_fold;
       logic [GROUP_W-1:0] group;
       logic [FP_W-1:0] value;
       episode_c e;
-      group = up_valid ? GROUP_W'(up_msg.group) : dj.group;
-      value = up_valid ? up_msg.operand[FP_W-1:0] : dj.result[FP_W-1:0];
+      group = out_tag.group;
+      value = out_result;
       e = find(group);
       if (e == null) begin
         fail($sformatf("output for group %0d, which has no open episode", group));
@@ -278,17 +287,15 @@ module tb_fold;
           fail($sformatf("case %0d group %0d: sum %08h, expected %08h", e.case_index, group,
                          value, vector.expected));
         end
+        if (out_tag.epoch != e.epoch || out_tag.sense != e.sense) begin
+          fail($sformatf("case %0d: output with a wrong epoch or sense", e.case_index));
+        end
         if (up_valid) begin
-          if (vector.root || up_msg.ftype != FLIT_ARRIVE || up_msg.op != OP_FADD ||
-              up_msg.epoch != e.epoch || up_msg.sense != e.sense ||
-              up_msg.operand[DATA_W-1:FP_W] != '0 || !retire_up) begin
+          if (vector.root || dj_valid || !retire_up) begin
             fail($sformatf("case %0d: bad up message", e.case_index));
           end
         end else begin
-          if (!vector.root || dj.kind != DJ_RELEASE || dj.outcome != OUT_RELEASED ||
-              dj.op != OP_FADD || dj.epoch != e.epoch || dj.sense != e.sense ||
-              dj.child_ports != vector.children || !dj.local_members ||
-              dj.result[DATA_W-1:FP_W] != '0 || !retire_dj) begin
+          if (!vector.root || out_children != vector.children || !retire_dj) begin
             fail($sformatf("case %0d: bad down job", e.case_index));
           end
         end
@@ -357,6 +364,7 @@ module tb_fold;
     e.cancel_at = -1;
     e.hold_at = -1;
     e.mark = -1;
+    e.turn_wait = -1;
     open_episodes.push_back(e);
     all_episodes.push_back(e);
     members_taken |= vector.mask;
@@ -382,6 +390,13 @@ module tb_fold;
     if (e.hold_at >= 0 && e.next >= e.hold_at) return 1'b0;
     if (e.inputs[e.next] >= 0 && item_free == '0) return 1'b0;
     if (e.next == e.inputs.size() - 1 && done_free == '0) return 1'b0;
+    // the last input waits, for a while, for a cycle in which the table refuses the fold read
+    if (e.turn_wait >= 0 && e.next == e.inputs.size() - 1 && !u_table.rd_turn) begin
+      if (e.turn_wait < TURN_WAIT_MAX) begin
+        e.turn_wait++;
+        return 1'b0;
+      end
+    end
     return 1'b1;
   endfunction
 
@@ -667,6 +682,7 @@ module tb_fold;
       random_order(b_index, b_order);
       b = open_episode(b_index, free_group(), b_order);
       a.hold_at = -1;
+      a.turn_wait = 0;
       // the held child waits behind half of the other group's members
       b.hold_at = b_order.size() / 2 + (round % 8);
       repeat (2 * b_order.size()) step();
@@ -675,7 +691,8 @@ module tb_fold;
       rounds++;
     end
     if (rounds < 10) fail($sformatf("late child: only %0d rounds found vectors", rounds));
-    $display("late child: %0d rounds, %0d first reads of a local sum refused", rounds, fetch_refused);
+    $display("late child: %0d rounds, %0d local sums read after a refused first read", rounds,
+             fetch_refused);
     if (fetch_refused == 0) fail("late child: no first read of a local sum was refused");
     job_gap = 2;
     table_pressure = 0;
