@@ -48,11 +48,14 @@ task automatic test_fold_contexts();
 
   // every FADD group opens an episode, and completions with a slow sum fill every entry
   fold_delay = 300;
+  // an FADD arrival that may complete waits for a free entry, so the episodes open first
   for (int g = 0; g < FaddGroups; g++) arrive(FaddFirst + g, 2 * g, 64'h3F80_0000);
+  while (seen_dec.size() < FaddGroups) @(negedge clk_i);
   send_msg(0, FLIT_ARRIVE, ChildGroup, 0, 0, 64'h4000_0000);
   for (int g = 0; g < FOLD_DONE - 1; g++) arrive(FaddFirst + g, 2 * g + 1, 64'h3F80_0000);
   while (seen_dec.size() < FaddGroups + FOLD_DONE - 1) @(negedge clk_i);
-  repeat (10) @(negedge clk_i);
+  for (int wait_cycles = 0; wait_cycles < 100 && fold_done_free != '0; wait_cycles++)
+    @(negedge clk_i);
   expect_true(fold_done_free == '0, "completion entries not all taken");
 
   // integer arrivals go on while every entry is taken, and no FADD arrival is refused

@@ -12,12 +12,12 @@ function automatic int completions_of(int group);
   return n;
 endfunction
 
-// both completion entries taken by other FADD groups for a long while
+// every completion entry taken by other FADD groups for a long while
 task automatic fill_fold(int first, int second);
   fold_delay = 150;
   arrive(first, 0, 64'h3F80_0000);
-  arrive(second, 1, 64'h3F80_0000);
-  while (!(ctx[0].valid && ctx[1].valid)) @(negedge clk_i);
+  if (FOLD_DONE > 1) arrive(second, 1, 64'h3F80_0000);
+  while (fold_done_free != '0) @(negedge clk_i);
 endtask
 
 // an arrival queued the moment a WRITE to its group is granted, so it reaches the head of the
@@ -38,6 +38,7 @@ task automatic test_fadd_bit();
   int group = 40;
   int first = 41;
   int second = 42;
+  int fills = (FOLD_DONE > 1) ? 2 : 1;
   test_name = "fadd_bit";
   reset_dut();
   wait_init();
@@ -54,8 +55,8 @@ task automatic test_fadd_bit();
     fill_fold(first, second);
     race_write(group, make_cfg(64'h4, 4'b0000, 1, OP_FADD, 4'd3, 2'd0), CMD_ENABLE, 2,
                64'h4000_0000);
-    expect_true(seen_dec.size() == 3 && seen_dec[2].counted, "FADD arrival not counted");
-    expect_true(completions_of(group) == 1 && fold_outputs == 3,
+    expect_true(seen_dec.size() == fills + 1 && seen_dec[fills].counted, "FADD arrival not counted");
+    expect_true(completions_of(group) == 1 && fold_outputs == fills + 1,
                 "FADD arrival did not complete through the fold");
 
     // back to ADD through a quiesce, with the entries full again; the arrival needs none
@@ -65,7 +66,7 @@ task automatic test_fadd_bit();
     clear_seen();
     fill_fold(first, second);
     race_write(group, make_cfg(64'h4, 4'b0000, 1, OP_ADD, 4'd3, 2'd0), CMD_REENABLE, 2, 64'd5);
-    expect_true(seen_dec.size() == 3 && seen_dec[2].counted, "ADD arrival not counted");
+    expect_true(seen_dec.size() == fills + 1 && seen_dec[fills].counted, "ADD arrival not counted");
     expect_true(completions_of(group) == 0, "ADD arrival went to the fold");
     expect_true(seen_dj.size() == 1 && seen_dj[0].result == 64'd5, "ADD arrival not released");
     fold_delay = 6;
