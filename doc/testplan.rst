@@ -1245,9 +1245,12 @@ random initial state differs from that of the ``make test`` build.
      - 99.4 % (2,271 of 2,284)
      - 98.7 % (910 of 922)
 
-Every cover property of the corner cases was hit. Of the other cover
-properties, c_integer_without_room (ddb_event_sched) and c_port_lost
-(ddb_reconfig) were not hit. The lines and branches left uncovered are:
+Every cover property of the corner cases was hit. c_integer_without_room
+(ddb_event_sched) is hit by integer_under_fadd_load and the fold tests.
+c_port_lost (ddb_reconfig) is hit by quiesce_port_lost. It used to test the
+drain's record of lost ports, which a port leaves in the cycle the record is
+set, so it could never be hit. It now tests a port of the map that goes down
+while the drain waits for its acknowledgments. The lines and branches left uncovered are:
 
 * ddb_engine_update: a message for a group past the build size, and an
   ARRIVE from a child whose port is faulted

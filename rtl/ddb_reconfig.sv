@@ -75,56 +75,56 @@ module ddb_reconfig
   } slot_t;
 
   // command path
-  path_e                                 path_q;
-  path_e                                 path_d;
-  logic                                  issued_quiesce_q;
-  logic   [     GROUP_W-1:0]             issued_group_q;
-  logic                                  present_drain;
-  logic                                  present_retry;
-  logic                                  present_known;
-  logic                                  present_csr;
-  logic                                  csr_quiesce;
-  logic                                  hold_csr;
-  logic                                  accepted;
-  logic                                  waiting;
-  logic                                  start;
-  logic                                  finish;
-  ev_cmd_t                               csr_cmd;
-  event_t                                drain_event;
-  event_t                                retry_event;
+  path_e                                  path_q;
+  path_e                                  path_d;
+  logic                                   issued_quiesce_q;
+  logic    [     GROUP_W-1:0]             issued_group_q;
+  logic                                   present_drain;
+  logic                                   present_retry;
+  logic                                   present_known;
+  logic                                   present_csr;
+  logic                                   csr_quiesce;
+  logic                                   hold_csr;
+  logic                                   accepted;
+  logic                                   waiting;
+  logic                                   start;
+  logic                                   finish;
+  ev_cmd_t                                csr_cmd;
+  event_t                                 drain_event;
+  event_t                                 retry_event;
 
   // quiesce slots
-  slot_t  [       SLOTS-1:0]             slot_q;
-  slot_t  [       SLOTS-1:0]             slot_d;
-  logic   [       SLOTS-1:0]             slot_free;
-  logic   [       SLOTS-1:0]             slot_ready;
-  logic   [       SLOTS-1:0]             slot_known;
-  logic   [SLOT_INDEX_W-1:0]             free_index;
-  logic   [SLOT_INDEX_W-1:0]             ready_index;
-  logic   [SLOT_INDEX_W-1:0]             retry_index_q;
-  logic   [SLOT_INDEX_W-1:0]             issued_slot_q;
-  logic   [SLOT_INDEX_W-1:0]             drain_slot_q;
-  logic   [     RETRY_W-1:0]             retry_timer_q;
-  logic                                  retry_due;
+  slot_t   [       SLOTS-1:0]             slot_q;
+  slot_t   [       SLOTS-1:0]             slot_d;
+  logic    [       SLOTS-1:0]             slot_free;
+  logic    [       SLOTS-1:0]             slot_ready;
+  logic    [       SLOTS-1:0]             slot_known;
+  logic    [SLOT_INDEX_W-1:0]             free_index;
+  logic    [SLOT_INDEX_W-1:0]             ready_index;
+  logic    [SLOT_INDEX_W-1:0]             retry_index_q;
+  logic    [SLOT_INDEX_W-1:0]             issued_slot_q;
+  logic    [SLOT_INDEX_W-1:0]             drain_slot_q;
+  logic    [     RETRY_W-1:0]             retry_timer_q;
+  logic                                   retry_due;
 
   // drain
-  drain_e                                drain_q;
-  drain_e                                drain_d;
-  logic   [     GROUP_W-1:0]             group_q;
-  logic   [      PORT_W-1:0]             parent_port;
-  logic   [   NUM_PORTS-1:0]             map_q;
-  logic   [   NUM_PORTS-1:0]             map_d;
-  logic   [   NUM_PORTS-1:0]             lost_q;
-  logic   [   NUM_PORTS-1:0]             ports_left_q;
-  logic   [   NUM_PORTS-1:0]             ports_left_d;
-  logic   [   DJ_FREE_W-1:0]             jobs_used;
-  logic   [   DJ_FREE_W-1:0]             jobs_after_q;
-  logic   [   DJ_FREE_W-1:0]             jobs_after_d;
-  logic                                  jobs_done;
-  logic   [   NUM_PORTS-1:0][SLOT_W-1:0] flits_used;
-  logic   [   NUM_PORTS-1:0][SLOT_W-1:0] flits_after_q;
-  logic   [   NUM_PORTS-1:0][SLOT_W-1:0] flits_after_d;
-  logic   [   NUM_PORTS-1:0]             port_done;
+  drain_e                                 drain_q;
+  drain_e                                 drain_d;
+  logic    [     GROUP_W-1:0]             group_q;
+  logic    [      PORT_W-1:0]             parent_port;
+  logic    [   NUM_PORTS-1:0]             map_q;
+  logic    [   NUM_PORTS-1:0]             map_d;
+  logic    [   NUM_PORTS-1:0]             lost_q;
+  logic    [   NUM_PORTS-1:0]             ports_left_q;
+  logic    [   NUM_PORTS-1:0]             ports_left_d;
+  logic    [   DJ_FREE_W-1:0]             jobs_used;
+  logic    [   DJ_FREE_W-1:0]             jobs_after_q;
+  logic    [   DJ_FREE_W-1:0]             jobs_after_d;
+  logic                                   jobs_done;
+  logic    [   NUM_PORTS-1:0][SLOT_W-1:0] flits_used;
+  logic    [   NUM_PORTS-1:0][SLOT_W-1:0] flits_after_q;
+  logic    [   NUM_PORTS-1:0][SLOT_W-1:0] flits_after_d;
+  logic    [   NUM_PORTS-1:0]             port_done;
 
   // slot lookup
   always_comb begin
@@ -417,7 +417,8 @@ module ddb_reconfig
   `DDB_ASSERT_KNOWN(a_known_outputs, {cmd_valid_o, csr_cmd_pop_o, csr_resp_valid_o, busy_o})
   `DDB_COVER(c_waits_for_release, answer && waiting)
   `DDB_COVER(c_two_quiesced, $countones(~slot_free) > 1)
-  `DDB_COVER(c_port_lost, (drain_q == DRAIN_LINKS) && |(ports_left_q & lost_q))
+  `DDB_COVER(c_port_lost,
+             (drain_q == DRAIN_LINKS) && |(ports_left_q & (~link_active_i | link_down_i)))
   `DDB_COVER(c_wait_acks, (drain_q == DRAIN_LINKS) && |(ports_left_q & ~port_done))
 
 endmodule
