@@ -2172,16 +2172,111 @@ The hub is measured against these targets.
 * With the PHY models corrupting one flit in 1,000, every episode completes
   exactly once and the mean barrier latency rises by no more than 15 %.
 
-The latency budget per hub is 8 cycles from the acceptance of the last W beat
-to the first transmitted beat at a leaf, 5 cycles from the last received beat
-to the first transmitted beat at a mid hub or the root, and 4 cycles from the
-last received beat to the wake line at a leaf, for an episode whose event
-finds the engine and the port idle. A NULL flit already being sent on the
-port adds up to 3 cycles, and an event that waits for the engine adds its
-wait. A hop takes 11 cycles from the first beat sent to the last beat
-received.
+The 120 cycles of the first target are shared out as per-hub allowances,
+which are design figures and not part of the requirement. Each allowance is
+counted between two events at the hub's own pins, at the clock edge that
+samples them, and is given for an undisturbed event and as a worst case.
+An undisturbed event finds the engine, the port and the result and fold
+table free, and its figure includes the cycle it can lose to the phase of
+the engine, which takes an event every second cycle.
 
-FADD takes longer, because the fold finishes after the last input. The fold
-takes up to 23 cycles after the last member in the worst burst at a hub of
-64 members without children, and 7 cycles when the last input is a child
-partial (fold unit testbench, test burst, ``make unit``).
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 12 12
+
+   * - Allowance
+     - Undisturbed
+     - Worst, NONE and ADD
+     - Undisturbed, FADD
+     - Worst, FADD
+   * - A, leaf, acceptance of the last W beat to the first transmitted
+       beat of the ARRIVE
+     - 8
+     - 12, or 14 at a leaf of more than 32 members
+     - 11 with one member, 34 in the worst burst of 64 members
+     - 17 with one member, 51 in the worst burst
+   * - B, mid hub, last received beat of the last child ARRIVE to the
+       first transmitted beat of the ARRIVE
+     - 5
+     - 14
+     - 12
+     - 31
+   * - B, root, last received beat of the last child ARRIVE to the first
+       transmitted beat of a RELEASE
+     - 5
+     - 14
+     - 12
+     - 31
+   * - B, mid hub, last received beat of the RELEASE to the first
+       transmitted beat of a RELEASE to a child
+     - 5
+     - 10
+     - 5
+     - 10
+   * - C, leaf, last received beat of the RELEASE to the wake line
+     - 4
+     - 10
+     - 4
+     - 10
+
+The worst cases are the sums of the causes below, each at its largest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 20 28
+
+   * - Cause
+     - Allowances
+     - Adds
+   * - A NULL flit already started on the port holds the first beat
+     - A, B
+     - up to 3
+   * - Another member's arrival is still ahead in the arrival queue when the
+       last W beat is accepted (at most one can be, and for FADD it can
+       itself wait for the slot after its predecessor's)
+     - A
+     - 1, FADD 5
+   * - Each event of the same group ahead of it for the engine, such as the
+       other child ARRIVEs when every leaf completes in the same cycle (at
+       most three on the path of the target)
+     - B, ARRIVE
+     - 2 each, FADD 4 each
+   * - A timeout check of the group granted in the slot before, which holds
+       a RELEASE, an ABORT and every FADD event of that group for one slot
+     - A for FADD, B, C
+     - 2
+   * - A forced timeout check, which takes a slot only after 64 cycles
+       without a free one, so only at a leaf of more than 32 members
+       arriving together
+     - A
+     - 2
+   * - The fold after the last member (FADD)
+     - A
+     - 3 for one member, 21 in the worst burst of 64 members
+   * - The fold after a last child (FADD), three dependent adds and the
+       read of the local sum
+     - B, ARRIVE
+     - 7 with five top-tree leaves, 6 with at most four
+   * - A fold read or write refused by the result and fold table, at most
+       one of each in any five cycles
+     - A, B for FADD
+     - 1 each, up to 1 with one member, 12 in the burst and 2 after a last
+       child
+   * - The write of the release waits behind fold writes of other groups
+       (TABLE_WAIT_MAX)
+     - C
+     - up to 4
+
+In the worst burst the W beats of 64 arrivals are issued back to back, and
+each of the last eight completes a block of eight member slots. The last
+arrival then always has one ahead of it, and its undisturbed figure of 34
+counts the 5 cycles of that wait. The figure
+of 21 after the last member is the least in which the one adder can finish
+the adds left after the last member, and no upper bound has been derived.
+The fold unit testbench has measured 23 (test burst, ``make unit``), because
+the node in the adder is taken ahead of a queued node of the last arrival,
+so the worst cases of the burst are open by at least 2 cycles. The figure of
+7 after a last child comes from the three adds after it, which depend on one
+another, and the read of the local sum before the first.
+
+A hop takes 11 cycles from the first beat sent to the last beat received.

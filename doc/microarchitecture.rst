@@ -950,11 +950,12 @@ Latency
 
 The path of the latency target is a leaf, a mid hub, the root, a mid hub and
 a leaf. The figures below are counted stage by stage from the RTL pipeline
-and are not measurements. Each assumes that the event is ready in a grant
-phase of an idle engine. An event that becomes ready in the other phase waits
-one cycle more. At a mid hub and at the root the header of a flit is offered
-in the cycle after its header beat arrives, which is two cycles before the
-last beat, so the event reaches S3 two cycles after the last beat.
+for an undisturbed event. Each assumes that the event is ready in a grant
+phase of an idle engine. An event that becomes ready in the other phase
+waits one cycle more, and the figure includes that cycle. At a mid hub and
+at the root the header of a flit is offered in the cycle after its header
+beat arrives, which is two cycles before the last beat, so the event reaches
+S3 two cycles after the last beat.
 
 .. list-table::
    :header-rows: 1
@@ -997,17 +998,91 @@ flits from S3, in the cycle the job arrives, and only its member write waits
 at the head of the queue. A release behind another job, and every abort, is
 sent from the head of the queue one cycle later or more.
 
-When every leaf completes in the same cycle, the four ARRIVEs at a mid hub
-and the four at the root queue for the engine, and the last of each waits
-three slots (6 cycles). Each child port has its own receive store, so every
-one of them is still taken on its header. That gives 83 cycles for the
-operators other than FADD.
+The specification (Performance) gives the worst case of each allowance with
+the causes that add to it. Along the path of the target they add up as
+follows. The leaf in the last column has 64 members and completes in the
+fold's worst burst.
 
-The budget allows FADD 18 cycles at the leaf and 6 at each of the mid hub
-and the root on the way up. As built, the leaf's worst burst takes up to 23
-cycles and a hub with local members and four children 7 (see `Fold
-sequencer`_), so the margin of FADD under the bound of 120 is smaller than
-budgeted. A 10-cycle turnaround would cut it further (DR-21).
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Segment
+     - NONE, ADD
+     - Worst
+     - FADD
+     - Worst
+     - FADD burst
+     - Worst
+   * - Leaf, A
+     - 8
+     - 12
+     - 11
+     - 17
+     - 34
+     - 51
+   * - Four hops
+     - 44
+     - 44
+     - 44
+     - 44
+     - 44
+     - 44
+   * - Mid hub, ARRIVE
+     - 5
+     - 14
+     - 12
+     - 31
+     - 12
+     - 31
+   * - Root
+     - 5
+     - 14
+     - 12
+     - 31
+     - 12
+     - 31
+   * - Mid hub, RELEASE
+     - 5
+     - 10
+     - 5
+     - 10
+     - 5
+     - 10
+   * - Leaf, C
+     - 4
+     - 10
+     - 4
+     - 10
+     - 4
+     - 10
+   * - Path, against 120
+     - 71
+     - 104
+     - 88
+     - 143
+     - 111
+     - 177
+
+For NONE and ADD the worst case is within the bound, with 16 cycles to spare
+(14 at a leaf of more than 32 members, whose arrivals can meet a forced
+timeout check). When every leaf completes in the same cycle, the last of the
+four child ARRIVEs at the mid hub and at the root waits three slots, which
+gives 83 cycles with nothing else in the way.
+
+For FADD the sum of the worst cases exceeds 120, and no test has run such a
+path. The events of one FADD group are granted at most every second slot, so
+when every leaf completes in the same cycle the last child ARRIVE waits 12
+cycles at the mid hub and 12 at the root, and the path takes 112 cycles
+undisturbed. Nine more cycles exceed the bound, for example NULL flits
+holding the ARRIVE at the leaf, the ARRIVE at the mid hub and the RELEASE at
+the root. A leaf of 64 members in the fold's worst burst, whose ARRIVE meets
+those of the three other children of its mid hub, exceeds it with nothing
+else in the way: 111 + 24 = 135 cycles. The 21-hub latency test runs the
+burst and the leaves that complete together as separate cases. The burst
+columns count 21 cycles for the fold after the last member, which is the
+least for its adds. The fold unit testbench has measured 23 (see `Fold
+sequencer`_), so they are at least 2 cycles short of a true worst case.
 
 Measured per hub
 ~~~~~~~~~~~~~~~~
@@ -1025,78 +1100,145 @@ Episodes run one at a time, in random order over the groups, with random
 gaps between them and between their steps. A leaf group has one to four
 members (one for FADD), whose arrivals are spread over 24 cycles. A mid hub
 or root group has one or two local members and all four or a random set of
-children. Its local members are counted before the first child ARRIVE, and
-the child ARRIVEs are 8 to 30 cycles apart, so the last input is always a
-child. The far ends check every ARRIVE and RELEASE against the model, and
+children. Its local members are counted before the first child ARRIVE. In
+about a third of the episodes the far ends send every child ARRIVE in the
+same cycle, and otherwise 8 to 30 cycles apart, so the last input is always
+a child. The far ends check every ARRIVE and RELEASE against the model, and
 FADD operands are small whole numbers, whose sums are exact in any order.
+
+The testbench sorts each episode by the causes it can see and checks it
+against the undisturbed figure of the specification plus what those causes
+add. A NULL is counted when its last beat went out in the cycle before the
+measured flit's first beat. An arrival is ahead when another member's last W
+beat was accepted up to 2 cycles earlier (4 for FADD). The queued events are
+the other child ARRIVEs sent in the same cycle. A check is a timeout check
+of the group granted between the header beat and the measured event, seen
+on the event scheduler's grant, and refusals and release waits are counted
+at the result and fold table. A cause that it cannot see would show as a
+figure over its case's bound.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 10 14 14 14 14
+   :widths: 34 14 14 14 12 12
 
-   * - Allowance
-     - Plan
+   * - Case
      - NONE
      - ADD
      - FADD
+     - Bound
      - Test
-   * - A, leaf, last W beat to first beat of the ARRIVE
-     - 8, FADD 26
-     - 11 (7.6)
-     - 11 (7.7)
-     - 9 (8.5)
+   * - A, leaf, undisturbed
+     - 8 (7.4)
+     - 8 (7.5)
+     - 11 (10.5)
+     - 8, FADD 11
      - allowance_a
-   * - A, leaf of 64 members in the fold's worst burst
-     - 26
+   * - A, leaf, an arrival ahead
+     - 9 (8.3)
+     - 9 (8.0)
+     -
+     - 9
+     - allowance_a
+   * - A, leaf, a NULL (and an arrival ahead for NONE)
+     - 11
+     - 11
+     -
+     - 12, 11
+     - allowance_a
+   * - A, leaf of 64 members in the fold's worst burst, undisturbed, with a
+       check, with a NULL
      -
      -
-     - 26 (25.2)
+     - 33 (31.9), 33, 36
+     - 34, 36, 37
      - allowance_a
-   * - B, mid hub, last beat of the last child ARRIVE to first beat of the
-       ARRIVE
-     - 5, FADD 11
-     - 8 (4.6)
-     - 7 (4.6)
-     - 13 (9.6)
-     - allowance_b
-   * - B, root, last beat of the last child ARRIVE to first beat of a
-       RELEASE
-     - 5, FADD 11
-     - 8 (5.3)
+   * - B, mid hub ARRIVE, undisturbed
      - 5 (4.5)
-     - 12 (11.5)
+     - 5 (4.5)
+     - 12 (9.6)
+     - 5, FADD 12
      - allowance_b
-   * - B, mid hub, last beat of the RELEASE to first beat of a RELEASE to a
-       child
-     - 5
+   * - B, mid hub ARRIVE, a NULL
+     - 8 (6.6)
+     - 7 (6.0)
+     - 13
+     - 8, FADD 15
+     - allowance_b
+   * - B, mid hub ARRIVE, three other children in the same cycle
+     - 11 (10.6)
+     - 11 (10.6)
+     - 24 (23.5)
+     - 11, FADD 24
+     - allowance_b
+   * - B, root, undisturbed
+     - 5 (4.5)
+     - 5 (4.6)
+     - 12 (11.6)
+     - 5, FADD 12
+     - allowance_b
+   * - B, root, a NULL
+     - 7 (6.0)
+     - 6 (6.0)
+     -
+     - 8
+     - allowance_b
+   * - B, root, three other children in the same cycle
+     - 11 (10.4), with a NULL
+     - 11 (10.5), with a NULL
+     - 24 (23.5)
+     - 14, FADD 24
+     - allowance_b
+   * - B, root, a check of the group
+     -
+     -
+     - 14 (12.4)
+     - 14
+     - allowance_b
+   * - B, mid hub RELEASE, undisturbed
      - 5 (4.5)
      - 5 (4.4)
      - 5 (4.5)
+     - 5
      - allowance_b
-   * - C, leaf, last beat of the RELEASE to the wake line
+   * - B, mid hub RELEASE, a check of the group
+     - 7
+     - 5
+     - 7
+     - 7
+     - allowance_b
+   * - C, leaf, undisturbed
+     - 4 (3.4)
+     - 4 (3.4)
+     - 4 (3.5)
      - 4
-     - 4 (3.4)
-     - 4 (3.4)
-     - 5 (3.5)
+     - allowance_c
+   * - C, leaf, a check of the group
+     - 4
+     - 6
+     -
+     - 6
      - allowance_c
 
-The figures are the worst and, in parentheses, the mean over seed 1 of each
-test, which is 100 leaf episodes and 200 episodes of each mid hub and root
-case per operator, and 10 burst episodes. In a burst episode the AXI4 master
-issues the 64 arrivals without delays, and each block of eight member slots
-is completed by one of the last eight, which the hub accepts every second
-cycle. They were measured on this release, with the entry read on the
-header beat. A test is run by ``bash dv/scripts/run_tests.sh allowance_a`` (or
-allowance_b, allowance_c), and ``make test`` runs all three. Each prints its
-cases with the count of every figure seen and fails when a worst case is
-over its allowance.
+The figures are the worst and, in parentheses where a case has more than a
+few episodes, the mean over seed 1 of each test. Each test prints every case
+it met with its episode count, mean, worst, bound and the count of every
+figure seen, and fails when a case is over its bound or a case without a
+cause was not met. They were measured on this release with
+``bash dv/scripts/run_tests.sh allowance_a`` (or allowance_b, allowance_c),
+and ``make test`` runs all three. No table refusal and no wait of a release
+write occurred in these runs, because the testbench reads no result while a
+fold runs. No case of the testbench has a forced timeout check or a leaf of
+more than 32 members, and none has every leaf's ARRIVE at a mid hub together
+with a NULL on a FADD path, so those parts of the worst cases are not
+measured here.
 
-The worst cases above the usual figure have two causes. A NULL that has
-started on the port holds the first beat for up to 3 cycles, which gives the
-10 and 11 of A and the 7 and 8 of B. An arrival whose W beat is accepted one
-or two cycles after another member's waits for the engine slot, which gives
-9 at a leaf. About half of the NONE episodes at the root take 6 cycles
-against 4 or 5 for ADD, and that difference has not been traced.
+About half of the root's episodes take a cycle or two more than the
+undisturbed figure. In each of them the NULL that acknowledges the last
+child ARRIVE had started on that child's port before the RELEASE was ready,
+and no other port of the group sent the RELEASE earlier.
+A timeout check of the group in the slot before the event holds a RELEASE
+and every FADD event for one slot, which gave the 7 at a mid hub on the way
+down and the 6 to the wake line.
 
 Throughput
 ----------

@@ -168,6 +168,11 @@ module tb_hub1_latency;
   // event log, every time the clock edge that samples it
   longint now;
   longint last_w_accept;
+  longint previous_w_accept;
+  longint null_end     [FAR_PORTS];
+  int     fold_refused;
+  longint check_grant  [NUM_GROUPS];
+  int     release_held;
   longint up_rx_end    [NUM_GROUPS];
   longint down_rx_end  [NUM_GROUPS];
   longint up_tx_start  [NUM_GROUPS];
@@ -186,11 +191,15 @@ module tb_hub1_latency;
   always @(posedge clk) begin
     int g;
     now++;
-    if (u_hub0.axi.wvalid && u_hub0.axi.wready && u_hub0.axi.wlast) last_w_accept = now;
+    if (u_hub0.axi.wvalid && u_hub0.axi.wready && u_hub0.axi.wlast) begin
+      previous_w_accept = last_w_accept;
+      last_w_accept = now;
+    end
 
     for (int p = 0; p < FAR_PORTS; p++) begin
       if (tx_valid[p] && tx_ready[p] && take_beat(hub_tx_window[p], tx_data[p], now)) begin
         g = flit_group(hub_tx_window[p]);
+        if (flit_type(hub_tx_window[p]) == FLIT_NULL) null_end[p] = now;
         if (g < NUM_GROUPS) begin
           if (p == PORT_PARENT && flit_type(hub_tx_window[p]) == FLIT_ARRIVE && up_tx_start[g] < 0)
             up_tx_start[g] = hub_tx_window[p].cycle[0];
@@ -215,6 +224,12 @@ module tb_hub1_latency;
         end
       end
     end
+
+    // table refusals of the fold and waits of the member release, seen inside the hub
+    if (u_hub0.u_hub.fold_rd_valid && !u_hub0.u_hub.fold_rd_ready) fold_refused++;
+    if (u_hub0.u_hub.fold_wr_valid && !u_hub0.u_hub.fold_wr_ready) fold_refused++;
+    if (u_hub0.u_hub.rel_valid && !u_hub0.u_hub.rel_ready) release_held++;
+    if (u_hub0.u_hub.u_sched.grant_check) check_grant[u_hub0.u_hub.u_sched.check_group_i] = now;
 
     for (int m = 0; m < NUM_MEMBERS; m++) if (u_hub0.axi.wake[m] && !wake_q[m]) wake_rise[m] = now - 1;
     wake_q = u_hub0.axi.wake;
@@ -264,10 +279,15 @@ module tb_hub1_latency;
       far_send_msg[p] = '0;
       far_recv_pop[p] = 1'b0;
       far_next_seq[p] = 0;
+      null_end[p] = -1;
     end
     wake_q = '0;
     now = 0;
     last_w_accept = -1;
+    previous_w_accept = -1;
+    fold_refused = 0;
+    release_held = 0;
+    foreach (check_grant[g]) check_grant[g] = -1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "allowance_a";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     process::self().srandom(seed);

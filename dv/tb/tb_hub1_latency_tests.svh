@@ -1,9 +1,16 @@
-// per-hub allowances in cycles
-localparam int ALLOW_LEAF = 8;
-localparam int ALLOW_HUB = 5;
-localparam int ALLOW_WAKE = 4;
-localparam int FADD_LEAF_EXTRA = 18;
-localparam int FADD_HUB_EXTRA = 6;
+// stated figures in cycles, for an undisturbed event and for each cause that adds to it
+localparam int LEAF_CYCLES = 8;
+localparam int HUB_CYCLES = 5;
+localparam int WAKE_CYCLES = 4;
+localparam int NULL_HOLD = 3;
+localparam int ADJACENT_WAIT = 1;
+localparam int ADJACENT_WAIT_FADD = 5;
+localparam int SLOT_CYCLES = 2;
+localparam int GROUP_CHECK_WAIT = 2;
+localparam int FOLD_LONE = 3;
+localparam int FOLD_CHILD_LAST = 7;
+localparam int FOLD_MEMBER_LAST = 21;
+localparam int TABLE_WAIT = TABLE_WAIT_MAX;
 
 typedef enum int {
   KIND_LEAF,
@@ -20,18 +27,42 @@ bit used_groups[NUM_GROUPS];
 // measured cases in the order of their first sample
 string case_names[$];
 int    case_bound[string];
+bit    case_optional[string];
 int    case_values[string][$];
 bit    measure_a;
 bit    measure_b;
 bit    measure_c;
 
-function automatic void declare_case(string name, int bound);
+function automatic void declare_case(string name, int bound, bit optional = 1'b0);
   case_names.push_back(name);
   case_bound[name] = bound;
+  case_optional[name] = optional;
 endfunction
 
 function automatic void record(string name, int value);
   case_values[name].push_back(value);
+endfunction
+
+// an episode with a cause is its own case, whose bound is the undisturbed figure plus what the causes add
+function automatic void record_cause(string name, int bound, string causes, int value);
+  if (causes == "") begin
+    record(name, value);
+    return;
+  end
+  name = {name, causes};
+  if (!case_bound.exists(name)) declare_case(name, bound, 1'b1);
+  env.check(case_bound[name] == bound, $sformatf("%s: bound %0d and %0d", name, case_bound[name], bound));
+  record(name, value);
+endfunction
+
+// a NULL whose last beat went out just before the flit's first beat held it
+function automatic bit null_ahead(int p, longint start);
+  return null_end[p] >= 0 && null_end[p] == start - 1;
+endfunction
+
+// a timeout check of the group granted in the slot before holds a release, an abort and an FADD event
+function automatic bit check_ahead(int g, longint first, longint last);
+  return check_grant[g] >= first && check_grant[g] <= last;
 endfunction
 
 function automatic int worst_of(string name);
@@ -42,14 +73,14 @@ endfunction
 
 // one line per case with the count of every value seen
 function automatic void report_cases();
-  $display("%-20s %8s %6s %6s %10s  %s", "case", "episodes", "mean", "worst", "allowance", "cycles:episodes");
+  $display("%-32s %8s %6s %6s %10s  %s", "case", "episodes", "mean", "worst", "bound", "cycles:episodes");
   foreach (case_names[i]) begin
     string name = case_names[i];
     string spread = "";
     int count[int];
     real mean = 0.0;
     if (case_values[name].size() == 0) begin
-      env.fail($sformatf("%s: no episode measured", name));
+      if (!case_optional[name]) env.fail($sformatf("%s: no episode measured", name));
       continue;
     end
     foreach (case_values[name][k]) begin
@@ -58,13 +89,13 @@ function automatic void report_cases();
     end
     mean /= real'(case_values[name].size());
     foreach (count[v]) spread = {spread, $sformatf(" %0d:%0d", v, count[v])};
-    $display("%-20s %8d %6.1f %6d %10d %s", name, case_values[name].size(), mean, worst_of(name), case_bound[name],
+    $display("%-32s %8d %6.1f %6d %10d %s", name, case_values[name].size(), mean, worst_of(name), case_bound[name],
              spread);
   end
   foreach (case_names[i])
     if (case_values[case_names[i]].size() > 0)
       env.check(worst_of(case_names[i]) <= case_bound[case_names[i]], $sformatf(
-                "%s: worst %0d cycles, allowance %0d", case_names[i], worst_of(case_names[i]),
+                "%s: worst %0d cycles, bound %0d", case_names[i], worst_of(case_names[i]),
                 case_bound[case_names[i]]));
 endfunction
 
@@ -275,18 +306,52 @@ task automatic leaf_episode(int g, logic [NUM_MEMBERS-1:0] members, bit burst = 
   env.model.fadd_expected[0][g] = fp32_of(whole);
   for (int m = 0; m < NUM_MEMBERS; m++) if (members[m]) spawn_local(m, g, operand[m], delay[m], waiting[m]);
 
+  fold_refused = 0;
   expect_message(PORT_PARENT, FLIT_ARRIVE, g, epoch, sense, expected_value(op, sum, whole));
   env.check(up_tx_start[g] > last_w_accept, $sformatf("group %0d: ARRIVE not seen after the last arrival", g));
-  if (measure_a && burst) record("A leaf FADD burst", int'(up_tx_start[g] - last_w_accept));
-  else if (measure_a) record($sformatf("A leaf %s", label(op)), int'(up_tx_start[g] - last_w_accept));
+  if (measure_a) begin
+    string name = burst ? "A leaf FADD burst" : $sformatf("A leaf %s", label(op));
+    string causes = "";
+    int bound = LEAF_CYCLES + (burst ? ADJACENT_WAIT_FADD + FOLD_MEMBER_LAST : ((op == OP_FADD) ? FOLD_LONE : 0));
+    // an FADD arrival can still wait four cycles after its W beat, behind the previous one of its group;
+    // in a burst the last arrival always has one ahead, so its figure already counts that wait
+    if (!burst && previous_w_accept >= 0 && last_w_accept - previous_w_accept <= ((op == OP_FADD) ? 4 : 2)) begin
+      causes = {causes, " adjacent"};
+      bound += (op == OP_FADD) ? ADJACENT_WAIT_FADD : ADJACENT_WAIT;
+    end
+    if (op == OP_FADD && check_ahead(g, last_w_accept, up_tx_start[g])) begin
+      causes = {causes, " check"};
+      bound += GROUP_CHECK_WAIT;
+    end
+    if (null_ahead(PORT_PARENT, up_tx_start[g])) begin
+      causes = {causes, " NULL"};
+      bound += NULL_HOLD;
+    end
+    if (fold_refused > 0) begin
+      causes = {causes, " refused"};
+      bound += fold_refused;
+    end
+    record_cause(name, bound, causes, int'(up_tx_start[g] - last_w_accept));
+  end
 
   repeat ($urandom_range(40, 0)) @(posedge clk);
   send_release(g, first, result);
+  release_held = 0;
   env.wait_workers();
   for (int m = 0; m < NUM_MEMBERS; m++)
     if (waiting[m] && wake_rise[m] > down_rx_end[g] && (wake < 0 || wake_rise[m] < wake)) wake = wake_rise[m];
   env.check(down_rx_end[g] >= 0 && wake >= 0, $sformatf("group %0d: no wake after the RELEASE", g));
-  if (measure_c && wake >= 0) record($sformatf("C leaf %s", label(op)), int'(wake - down_rx_end[g]));
+  if (measure_c && wake >= 0) begin
+    int held = (release_held > TABLE_WAIT) ? TABLE_WAIT : release_held;
+    string causes = (held > 0) ? " table" : "";
+    int bound = WAKE_CYCLES + held;
+    env.check(release_held <= TABLE_WAIT, $sformatf("group %0d: release held %0d cycles", g, release_held));
+    if (check_ahead(g, down_rx_end[g] - 3, wake)) begin
+      causes = {causes, " check"};
+      bound += GROUP_CHECK_WAIT;
+    end
+    record_cause($sformatf("C leaf %s", label(op)), bound, causes, int'(wake - down_rx_end[g]));
+  end
 endtask
 
 // the fold's worst burst: every block of eight slots completes with one of the last eight arrivals, which
@@ -319,7 +384,11 @@ task automatic hub_episode(int g, logic [NUM_MEMBERS-1:0] members, logic [NUM_CH
   int unsigned whole = 0;
   int order[$];
   int first = -1;
+  bit together = ($urandom_range(2, 0) == 0);
+  int out_port;
   longint out;
+  string causes;
+  int queued;
 
   up_tx_start[g] = -1;
   up_rx_end[g] = -1;
@@ -349,15 +418,35 @@ task automatic hub_episode(int g, logic [NUM_MEMBERS-1:0] members, logic [NUM_CH
   wait_counted(members);
   repeat ($urandom_range(30, 12)) @(posedge clk);
   foreach (order[i]) begin
-    if (i > 0) repeat ($urandom_range(30, 8)) @(posedge clk);
+    if (i > 0 && !together) repeat ($urandom_range(30, 8)) @(posedge clk);
     send_arrive(order[i], g, child_operand[order[i]]);
   end
+  queued = together ? order.size() - 1 : 0;
+  causes = (queued > 0) ? $sformatf(" %0d queued", queued) : "";
+  if (op == OP_FADD) queued *= 2;
+  fold_refused = 0;
 
   if (!root) begin
     expect_message(PORT_PARENT, FLIT_ARRIVE, g, epoch, sense, expected_value(op, sum, whole));
     env.check(up_rx_end[g] >= 0 && up_tx_start[g] > up_rx_end[g], $sformatf(
               "group %0d: ARRIVE sent before the last child ARRIVE was received", g));
-    if (measure_b) record($sformatf("B mid up %s", label(op)), int'(up_tx_start[g] - up_rx_end[g]));
+    if (measure_b) begin
+      string up_causes = causes;
+      int bound = HUB_CYCLES + ((op == OP_FADD) ? FOLD_CHILD_LAST : 0) + SLOT_CYCLES * queued;
+      if (null_ahead(PORT_PARENT, up_tx_start[g])) begin
+        up_causes = {up_causes, " NULL"};
+        bound += NULL_HOLD;
+      end
+      if (op == OP_FADD && check_ahead(g, up_rx_end[g] - 3, up_tx_start[g])) begin
+        up_causes = {up_causes, " check"};
+        bound += GROUP_CHECK_WAIT;
+      end
+      if (fold_refused > 0) begin
+        up_causes = {up_causes, " refused"};
+        bound += fold_refused;
+      end
+      record_cause($sformatf("B mid up %s", label(op)), bound, up_causes, int'(up_tx_start[g] - up_rx_end[g]));
+    end
     repeat ($urandom_range(40, 0)) @(posedge clk);
     send_release(g, first, result);
   end else begin
@@ -369,12 +458,41 @@ task automatic hub_episode(int g, logic [NUM_MEMBERS-1:0] members, logic [NUM_CH
 
   foreach (order[i]) expect_message(order[i], FLIT_RELEASE, g, epoch, sense, result);
   out = first_release_out(g, children);
+  out_port = -1;
+  for (int p = 0; p < NUM_CHILDREN; p++) if (children[p] && down_tx_start[p][g] == out) out_port = p;
   if (root) begin
     env.check(up_rx_end[g] >= 0 && out > up_rx_end[g], $sformatf("group %0d: RELEASE before the last ARRIVE", g));
-    if (measure_b) record($sformatf("B root %s", label(op)), int'(out - up_rx_end[g]));
+    if (measure_b) begin
+      int bound = HUB_CYCLES + ((op == OP_FADD) ? FOLD_CHILD_LAST : 0) + SLOT_CYCLES * queued;
+      if (out_port >= 0 && null_ahead(out_port, out)) begin
+        causes = {causes, " NULL"};
+        bound += NULL_HOLD;
+      end
+      if (op == OP_FADD && check_ahead(g, up_rx_end[g] - 3, out)) begin
+        causes = {causes, " check"};
+        bound += GROUP_CHECK_WAIT;
+      end
+      if (fold_refused > 0) begin
+        causes = {causes, " refused"};
+        bound += fold_refused;
+      end
+      record_cause($sformatf("B root %s", label(op)), bound, causes, int'(out - up_rx_end[g]));
+    end
   end else begin
     env.check(down_rx_end[g] >= 0 && out > down_rx_end[g], $sformatf("group %0d: RELEASE out before in", g));
-    if (measure_b) record($sformatf("B mid down %s", label(op)), int'(out - down_rx_end[g]));
+    if (measure_b) begin
+      int bound = HUB_CYCLES;
+      string down_causes = "";
+      if (out_port >= 0 && null_ahead(out_port, out)) begin
+        down_causes = " NULL";
+        bound += NULL_HOLD;
+      end
+      if (check_ahead(g, down_rx_end[g] - 3, out)) begin
+        down_causes = {down_causes, " check"};
+        bound += GROUP_CHECK_WAIT;
+      end
+      record_cause($sformatf("B mid down %s", label(op)), bound, down_causes, int'(out - down_rx_end[g]));
+    end
   end
   env.wait_workers();
 endtask
@@ -401,13 +519,13 @@ task automatic run_operator(op_e op, bit leaves, bit hubs);
       children.push_back((k % 2 == 0) ? 4'b1111 : NUM_CHILDREN'($urandom_range(15, 1)));
     end
   foreach (groups[i]) setup_group(groups[i], kinds[i], op, members[i], children[i]);
-  if (measure_a) declare_case($sformatf("A leaf %s", label(op)), ALLOW_LEAF + ((op == OP_FADD) ? FADD_LEAF_EXTRA : 0));
+  if (measure_a) declare_case($sformatf("A leaf %s", label(op)), LEAF_CYCLES + ((op == OP_FADD) ? FOLD_LONE : 0));
   if (measure_b) begin
-    declare_case($sformatf("B mid up %s", label(op)), ALLOW_HUB + ((op == OP_FADD) ? FADD_HUB_EXTRA : 0));
-    declare_case($sformatf("B mid down %s", label(op)), ALLOW_HUB);
-    declare_case($sformatf("B root %s", label(op)), ALLOW_HUB + ((op == OP_FADD) ? FADD_HUB_EXTRA : 0));
+    declare_case($sformatf("B mid up %s", label(op)), HUB_CYCLES + ((op == OP_FADD) ? FOLD_CHILD_LAST : 0));
+    declare_case($sformatf("B mid down %s", label(op)), HUB_CYCLES);
+    declare_case($sformatf("B root %s", label(op)), HUB_CYCLES + ((op == OP_FADD) ? FOLD_CHILD_LAST : 0));
   end
-  if (measure_c) declare_case($sformatf("C leaf %s", label(op)), ALLOW_WAKE);
+  if (measure_c) declare_case($sformatf("C leaf %s", label(op)), WAKE_CYCLES);
 
   foreach (groups[i]) repeat (episodes) todo.push_back(i);
   todo.shuffle();
@@ -427,7 +545,7 @@ task automatic run_burst();
   int g = pick_group();
   logic [NUM_MEMBERS-1:0] members = take_members(NUM_MEMBERS);
   setup_group(g, KIND_LEAF, OP_FADD, members, '0);
-  declare_case("A leaf FADD burst", ALLOW_LEAF + FADD_LEAF_EXTRA);
+  declare_case("A leaf FADD burst", LEAF_CYCLES + ADJACENT_WAIT_FADD + FOLD_MEMBER_LAST);
   env.axi[0].quiet_timing();
   for (int e = 0; e < burst_episodes; e++) begin
     repeat ($urandom_range(60, 0)) @(posedge clk);

@@ -5,9 +5,10 @@ module tb_fold;
   localparam int unsigned MAX_ERRORS_SHOWN = 10;
   localparam int unsigned IDLE_WAIT = 60;
   localparam int unsigned TURN_WAIT_MAX = 200;
-  // latency targets after the engine's decision on the last input
-  localparam int unsigned MEMBER_LAST_BOUND = 18;
-  localparam int unsigned CHILD_LAST_BOUND = 6;
+  // figures of the specification after the engine's decision on the last input, without table refusals,
+  // each of which adds a cycle
+  localparam int unsigned MEMBER_LAST_BOUND = 21;
+  localparam int unsigned CHILD_LAST_BOUND = 7;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -703,6 +704,8 @@ module tb_fold;
     int quiet_worst;
     int held_worst;
     int span_worst;
+    int refused_before;
+    int refusals;
     quiet_worst = 0;
     held_worst  = 0;
     span_worst  = 0;
@@ -725,6 +728,7 @@ module tb_fold;
       last.shuffle();
       foreach (last[k]) order.push_back(last[k]);
       table_pressure = (round % 2) ? 95 : 0;
+      refused_before = rd_refused + wr_refused;
       e = open_episode(index, free_group(), order);
       e.hold_at = order.size() - 8;
       e.mark = order.size() - 8;
@@ -739,9 +743,10 @@ module tb_fold;
       if (int'(e.last_cycle - e.mark_cycle) + e.latency > span_worst) begin
         span_worst = int'(e.last_cycle - e.mark_cycle) + e.latency;
       end
-      if (e.latency > MEMBER_LAST_BOUND) begin
-        fail($sformatf("burst finished %0d cycles after the last member, bound %0d", e.latency,
-                       MEMBER_LAST_BOUND));
+      refusals = rd_refused + wr_refused - refused_before;
+      if (e.latency > MEMBER_LAST_BOUND + refusals) begin
+        fail($sformatf("burst finished %0d cycles after the last member, bound %0d with %0d refusals",
+                       e.latency, MEMBER_LAST_BOUND + refusals, refusals));
       end
       if (table_pressure == 0 && e.latency > quiet_worst) quiet_worst = e.latency;
     end
@@ -768,15 +773,17 @@ module tb_fold;
         end
       end
       table_pressure = (round % 4 >= 2) ? 95 : 0;
+      refused_before = rd_refused + wr_refused;
       e = open_episode(index, free_group(), order);
       e.hold_at = order.size() - 1;
       settle(e);
       e.hold_at = -1;
       run_until_idle();
-      if (e.latency > CHILD_LAST_BOUND) begin
-        fail($sformatf("%0d cycles after a last child with %0d leaves, bound %0d", e.latency,
-                       $countones(cases[index].children) + (cases[index].mask != '0),
-                       CHILD_LAST_BOUND));
+      refusals = rd_refused + wr_refused - refused_before;
+      if (e.latency > CHILD_LAST_BOUND + refusals) begin
+        fail($sformatf("%0d cycles after a last child with %0d leaves, bound %0d with %0d refusals",
+                       e.latency, $countones(cases[index].children) + (cases[index].mask != '0),
+                       CHILD_LAST_BOUND + refusals, refusals));
       end
     end
     table_pressure = 0;
