@@ -1000,8 +1000,8 @@ sent from the head of the queue one cycle later or more.
 
 The specification (Performance) gives the worst case of each allowance with
 the causes that add to it. Along the path of the target they add up as
-follows. The leaf in the last column has 64 members and completes in the
-fold's worst burst.
+follows. The leaf in the last two columns has 64 members and completes in
+the fold's worst burst.
 
 .. list-table::
    :header-rows: 1
@@ -1076,9 +1076,10 @@ when every leaf completes in the same cycle the last child ARRIVE waits 12
 cycles at the mid hub and 12 at the root, and the path takes 112 cycles
 undisturbed. Nine more cycles exceed the bound, for example NULL flits
 holding the ARRIVE at the leaf, the ARRIVE at the mid hub and the RELEASE at
-the root. A leaf of 64 members in the fold's worst burst, whose ARRIVE meets
-those of the three other children of its mid hub, exceeds it with nothing
-else in the way: 111 + 24 = 135 cycles. The 21-hub latency test runs the
+the root. A leaf of 64 members in the fold's worst burst exceeds it with
+nothing else in the way when its ARRIVE meets those of the three other
+children of its mid hub, and that hub's ARRIVE meets the other three at the
+root: 111 + 24 = 135 cycles. The 21-hub latency test runs the
 burst and the leaves that complete together as separate cases. The burst
 columns count 21 cycles for the fold after the last member, which is the
 least for its adds. The fold unit testbench has measured 23 (see `Fold
