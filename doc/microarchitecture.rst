@@ -1080,7 +1080,9 @@ the root. A leaf of 64 members in the fold's worst burst exceeds it with
 nothing else in the way when its ARRIVE meets those of the three other
 children of its mid hub, and that hub's ARRIVE meets the other three at the
 root: 111 + 24 = 135 cycles. The 21-hub latency test runs the
-burst and the leaves that complete together as separate cases. The burst
+burst and the leaves that complete together as separate cases, and on this
+release measured 83 cycles for NONE and ADD and 110 for FADD with every leaf
+together, and 110 for the burst (``make latency``, seed 1). The burst
 columns count 21 cycles for the fold after the last member, which is the
 least for its adds. The fold unit testbench has measured 23 (see `Fold
 sequencer`_), so they are at least 2 cycles short of a true worst case.
