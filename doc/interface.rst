@@ -2147,11 +2147,10 @@ register or port.
        route is as written and neither REG_FAULT bit 10 nor bit 11 is set.
    * - Loss of port 5 while a decision on the loss of port 4 waits
      - Route lost. The route stays at port 4 and REG_FAULT bit 11 is set.
-   * - Local FADD arrival that would open a fourth episode, and a context
-       that finishes its sum
-     - Either outcome can occur. The count of open episodes when the
-       arrival is granted decides, and the hub does not retry a refused
-       arrival.
+   * - Local FADD arrival while the fold's completion entry or its work
+       items are taken
+     - The arrival waits at the head of the arrival queue until they are
+       free, and is never refused for it.
    * - Configuration write and read of one register in the same cycle
      - The read returns the value before the write.
    * - Clearing write to REG_FAULT or a counter and a new event in the same
