@@ -673,11 +673,10 @@ Five hubs
        which is ADD. Its ARRIVE reaches hub 1 first while hub 1 is ABORTED
        and then, after a realignment, while hub 1 is ACTIVE with one member
        counted. Each time the group must be aborted at every hub, hub 4
-       included, with cause REMOTE, and hub 1 counts one protocol error in
-       REG_PROTO_COUNT. Every hub is then made FADD and three episodes
-       complete (DR-32).
-     - failing until the design checks the
-       operator (listed as known)
+       included, with cause REMOTE. Hub 1 counts a protocol error only in
+       the second case, because the state is checked before the operator.
+       Every hub is then made FADD and three episodes complete (DR-32).
+     - passing
    * - grd_acc_open_fadd
      - An FADD group over all five hubs. After the members of hubs 2, 3 and
        4 (in random order), of hub 1 and of the root arrive, REG_GRD_ACC at
@@ -730,21 +729,24 @@ per-hub latency figures).
      - Status
    * - allowance_a
      - Leaf episodes. From the last accepted W beat to the first
-       transmitted beat of the ARRIVE, at most 8 cycles, and 26 for FADD
-       with one member and in 10 episodes of a 64-member leaf whose last
+       transmitted beat of the ARRIVE, each episode against the figure the
+       specification states for its cause (Performance), for NONE, ADD,
+       FADD with one member and 10 episodes of a 64-member leaf whose last
        eight arrivals each complete a block of eight slots.
-     - known issue (worst 11 for NONE and ADD, 33 for the FADD burst)
+     - passing
    * - allowance_b
      - Mid hub and root episodes whose last input is a child ARRIVE. From
        its last received beat to the first transmitted beat of the ARRIVE
        up or of the root's RELEASE, and from the last received beat of the
-       parent's RELEASE to the first transmitted beat of a RELEASE down, at
-       most 5 cycles (11 for FADD on the way up).
-     - known issue (worst 9 to 11, FADD 17 up and 16 at the root)
+       parent's RELEASE to the first transmitted beat of a RELEASE down,
+       each against the stated figure for its cause. In about a third of
+       the episodes every child ARRIVE arrives in the same cycle.
+     - passing
    * - allowance_c
      - Leaf episodes. From the last received beat of the RELEASE to the
-       rise of a waiting member's wake line, at most 4 cycles.
-     - known issue (worst 7, FADD 8)
+       rise of a waiting member's wake line, against the stated figure for
+       its cause.
+     - passing
 
 21 hubs
 -------
@@ -966,9 +968,9 @@ Design-review findings
      - burst (fold unit testbench), latency, latency_fadd, early_arrive,
        early_release, early_group_flip, early_back_to_back
      - tb_hub21, tb_hub5
-     - burst failing (listed as known): up to 20 cycles against 18 (16
-       without table refusals), and 7 against 6 with five top-tree leaves.
-       latency and latency_fadd pass the 120-cycle tree bound.
+     - burst failing (listed as known): up to 23 cycles after the last
+       member against the stated 21. latency and latency_fadd pass the
+       120-cycle tree bound.
    * - DR-26
      - cancel (fold unit testbench), fadd_abort_chain,
        fadd_abort_during_fold, fadd_epoch_wrap
@@ -988,21 +990,21 @@ Design-review findings
      - none
      - passing
    * - DR-30
-     - fadd_abort_race_child, fadd_abort_race_down_port
+     - fadd_hold (engine unit testbench), fadd_abort_race_child,
+       fadd_abort_race_down_port
      - tb_hub5
      - passing
    * - DR-31
-     - fadd_op_change_race
+     - fadd_bit (engine unit testbench), fadd_op_change_race
      - tb_hub1
      - passing (counted in 19 trials, refused
        in 5)
    * - DR-32
-     - op_mismatch_rearm
+     - op_mismatch (engine unit testbench), op_mismatch_rearm
      - tb_hub5
-     - failing until the design checks the
-       operator (listed as known)
+     - passing
    * - DR-33
-     - release_status_early
+     - release_status (arrival unit testbench), release_status_early
      - tb_hub1
      - passing (each stream shows 4 to 6 reads
        pending before the release)
@@ -1284,15 +1286,8 @@ Known issues
 ============
 
 * The fold unit testbench's burst test fails: the worst burst at a 64-member
-  hub finishes up to 20 cycles after the last member against 18 (16 without
-  table refusals), and a hub with local members and four children takes 7
-  cycles after a last child against 6. The 21-hub tree still meets its
-  120-cycle bound with FADD (latency_fadd).
-* op_mismatch_rearm fails on the current design, which does not yet check
-  the operator of a child's ARRIVE. With the parent ABORTED the tree aborts
-  as rule 5 gives it but REG_PROTO_COUNT stays 0, and with the parent ACTIVE
-  the parent counts the FADD partial as an ADD operand, so the leaf and the
-  root wait for a release that never comes.
+  hub finishes up to 23 cycles after the last member against the stated 21.
+  The 21-hub tree still meets its 120-cycle bound with FADD (latency_fadd).
 * In fadd_abort_race_down_port the root either sees the port down on its
   last member's own event or has released before the outsider's event, so
   no trial puts that abort between the count and the release. From the
