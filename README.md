@@ -81,62 +81,59 @@ The proofs together use at most 0.45 GB, so memory does not limit `FORMAL_JOBS`.
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
-| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 75 (NONE) and 76 (ADD) cycles over random episodes, 74 for a burst of sixteen members of one leaf, 83 when every leaf completes in the same cycle | at most 120 | `make latency` |
-| The same for FADD | worst 93 cycles over random episodes, 104 for the adder's worst burst at a 64-member leaf, 96 when every leaf completes in the same cycle | at most 120 | `make latency` |
-| Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 0.9 % over the same 2,418 episodes each way (mean 72.8 against 72.1 cycles), 200 of 203,775 flits corrupted (109 of 106,688 down, 91 of 97,087 up) | at most 15 % | `make corruption` |
-| Standard cells of the default build, flat synthesis, macros excluded | 76,855 | at most 60,000 | `make synth` |
-| Worst path at the slow corner after flat synthesis, with setup, without wires | 2,551.3 ps (slack 448.7 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
-| Worst setup and hold slack of the pnr build after clock-tree synthesis, slow corner | +91.9 ps, +35.0 ps | at least 0 ps | `make pnr`, earlier release |
-| Worst setup and hold slack of the pnr build after clock-tree synthesis, fast corner | +1,476.9 ps, +9.7 ps | at least 0 ps | `make pnr`, earlier release |
-| RTL line and branch coverage over the `ci` runs, every exclusion with its reason in dv/coverage/exclusions.txt | 99.7 % of lines (2,372 of 2,380), 99.3 % of branches (968 of 975) | at least 90 % | `make coverage` |
-| Gate-level test of the pnr build's flat netlist from X in Icarus | passed | passes | `make gatesim` |
+| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 75 (NONE) and 77 (ADD) cycles over random episodes, 74 for a burst of sixteen members of one leaf, 83 when every leaf completes in the same cycle | at most 120 | `make latency` |
+| The same for FADD | worst 99 cycles over random episodes, 110 for the adder's worst burst at a 64-member leaf, 110 when every leaf completes in the same cycle | at most 120 | `make latency` |
+| Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.1 % over 251 episodes each way (mean 73.1 against 72.3 cycles) in the short run of `make test`. The full run was not repeated on this release's RTL (0.9 % over 2,418 episodes on the previous one). | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
+| Standard cells of the default build, flat synthesis, macros excluded | 61,730 | at most 60,000 | `make synth` |
+| Worst path at the slow corner after flat synthesis, with setup, without wires | 2,253.5 ps (slack 746.5 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
+| RTL line and branch coverage over the `ci` runs, every exclusion with its reason in dv/coverage/exclusions.txt | not yet measured on this release's RTL | at least 90 % | `make coverage` |
+| Gate-level test of the pnr build's flat netlist from X in Icarus | passed, on this release's RTL (56,684 standard cells and fakeram7_64x256 after flat synthesis) | passes | `make gatesim` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | Result read behind continuous FP32 fold traffic, AR accepted to R valid | worst 4 cycles | at most 7 cycles (specification) | `make test` (result_read_fold_traffic) |
 
-The worst path runs from the engine's command response register (u_engine.cmd_resp_o) to the enable of a member's clock gate in the arrival port, 1.3 ps over. The timing of the synthesized netlist leaves out the paths from the reset synchronizer, because that net is unbuffered until placement. The cells of each unit below come from the hierarchical run of the same `make synth`, which comes to 87,901 cells against the flat run's 76,855. The group table macro (fakeram7_256x256) and the result and fold table macro (fakeregfile_128x64) are left out of both counts. The failover unit is below the size at which the hierarchical run keeps a module, so its cells are counted in the top level.
+The per-hub latency figures of one hub (the allowances that make up the tree bound) and their worst cases by cause are given in doc/interface.rst (Performance) and checked by allowance_a, allowance_b and allowance_c of `make test`. The timing of the synthesized netlist leaves out the paths from the reset synchronizer, because that net is unbuffered until placement. The cells of each unit below come from the hierarchical run of the same `make synth`, which comes to 70,366 cells against the flat run's 61,730, because it keeps a buffer wherever a unit's output port also drives another port and cannot optimize across units. The group table macro (fakeram7_256x256) and the result and fold table macro (fakeregfile_128x64) are left out of both counts. The failover unit is below the size at which the hierarchical run keeps a module, so its cells are counted in the top level.
 
 | Unit | Cells | Budget |
 | --- | --- | --- |
-| Each child link (4) | 5,537 to 5,568 | 5,300 |
-| Parent and backup pair | 9,314 | 8,500 |
-| Arrival port with the member state and the table's arbitration | 16,357 | 9,000 |
-| Fold sequencer with the FP32 adder | 14,570 | 6,000 |
-| The FP32 adder alone | 2,266 | 2,300 |
-| Engine with ALU, update and port map | 8,629 | 7,000 |
-| Event scheduler | 8,939 | 3,000 |
-| Configuration registers | 3,738 | 3,800 |
+| Child links 0 to 3 | 5,304, 5,392, 5,392, 5,392 | 5,300 |
+| Parent and backup pair | 8,643 | 8,500 |
+| Arrival port with the member state and the table's arbitration | 14,765 | 9,000 |
+| Fold sequencer with the FP32 adder | 7,660 | 6,000 |
+| The FP32 adder alone | 2,372 | 2,300 |
+| Engine with ALU, update and port map | 6,425 | 7,000 |
+| Event scheduler | 3,887 | 3,000 |
+| Configuration registers | 3,574 | 3,800 |
 | Release fan-out | 1,644 | 1,700 |
-| Timeout, failover and reconfiguration | 2,068 | 2,100 |
-| Top level | 463 | 500 |
+| Timeout, failover and reconfiguration | 1,918 | 2,100 |
+| Top level | 370 | 500 |
 
-`make pnr` lays out the whole pnr build from its flat netlist, which has 65,031 standard cells after synthesis, with the group table macro (fakeram7_64x256) placed at the lower left corner of the core inside a 2 um halo. It has not yet been run to the end in this form. The hand placement of the table was checked through the floorplan stage on ddb_group_engine alone. The whole hub was taken to clock-tree synthesis in an earlier release, on the design before the training-session and quiesce changes (the two CTS lines above, 292 integrated clock gates, the clock tree built through every gated row clock). The unit runs below were made with `DDB_TOP` at the start of this release's work, with the earlier constraints, which gave every port a fifth of the cycle. The RTL of the routed units has not changed since, except that the command event of ddb_csr gained the one-bit early field, and ddb_release_fanout has changed. The other units have not been laid out alone.
+`make pnr` lays out the whole pnr build from its flat netlist, with the group table macro (fakeram7_64x256) placed at the lower left corner of the core inside a 2 um halo. It was run once in this release, on the RTL before the area pass (65,031 standard cells after flat synthesis), on an 8-core machine with 24 GB shared with other builds. Floorplan, placement and clock-tree synthesis completed, with a worst setup slack of +19.3 ps at the slow corner after clock-tree synthesis, and so did global routing. Detailed routing was stopped by the operating system when it ran out of memory, 30 % into its first iteration at 17.8 GB and with 4,585 violations open. It has not been run on this release's RTL. The units laid out alone with `DDB_TOP` are below, from earlier runs with the earlier constraints, which gave every port a fifth of the cycle, except the ddb_failover row.
 
 | Unit | Standard cells | Result | Slow corner setup, hold | Fast corner setup, hold |
 | --- | --- | --- | --- | --- |
 | ddb_csr | 4,786 | routed, no router violation | +1,468.8 ps, +17.4 ps | +1,965.3 ps, +31.2 ps |
 | ddb_timeout | 663 | routed, no router violation | +1,707.3 ps, +15.3 ps | +1,756.9 ps, +33.5 ps |
-| ddb_failover | 60 with tap and tie cells, run again with this release's constraints | routed, no router violation, no unrouted net | +2,186.5 ps, +18.7 ps | +2,303.6 ps, +26.9 ps |
+| ddb_failover | 60 with tap and tie cells, with this release's constraints | routed, no router violation, no unrouted net | +2,186.5 ps, +18.7 ps | +2,303.6 ps, +26.9 ps |
 | ddb_result_table, pnr and full size | 7,695 and 1,123 | clock-tree synthesis, every check passed (earlier release) | | |
 | ddb_arrival_port | 6,528 after synthesis | detailed routing stopped after 100 minutes with 193 violations left, when the machine ran out of memory | | |
 | ddb_release_fanout | | clock-tree synthesis stopped: repair reached its buffer limit on the small die | | |
 | ddb_reconfig | | floorplan stopped: 881 I/O pins do not fit the die at 45 % utilization | | |
 
-`make mutants` tries the 31 deliberate test bugs of dv/mutants/mutants.tsv, drawn across the units with half in control logic. Four rows whose lines this release removed were dropped and four were drawn anew (M39 to M42). 24 are caught by the test named for them, 4 are proved equivalent to the design by eqy, 2 are waived with their reasons in the table, and one (M41) survives and is listed below as a known issue.
+`make mutants` tries the 31 deliberate test bugs of dv/mutants/mutants.tsv, drawn across the units with half in control logic. Two rows whose lines the fold rework removed (M40, and M41, which had survived every test) were dropped and two were drawn anew (M43 and M44). Their results on this release's RTL are not yet measured.
 
 ## Known issues
 
-Each line is a missed target, a feature not yet built or a failing test, with its reason.
+Each line is a missed target, a feature not yet built, a failing test or a weakness found, with its reason.
 
-- Area: the default build synthesizes flat to 76,855 standard cells against a target of 60,000 (`make synth`, which fails on it). In the hierarchical run of the same build, 87,901 cells, every unit but the configuration registers, the release fan-out, the timeout group, the FP32 adder and the top level is over its budget, most of all the arrival port with the member state (16,357 cells against 9,000), the fold sequencer (14,570 against 6,000) and the event scheduler (8,939 against 3,000). The event from the scheduler to the engine still carries separate fields for the arrival's operand, the message's operand and the command's configuration, not one 64-bit payload.
-- Timing after synthesis: the worst path of the flat netlist at the slow corner takes 2,551.3 ps with setup, 1.3 ps more than the 2,550 ps allowed before layout (`make synth`, which fails on it). It runs from the engine's command response register to the clock-gate enables of the member flags in the arrival port.
-- FADD fold latency: in the worst burst at a 64-member hub (the last eight arrivals each the last of its block of eight) the fold finishes up to 20 cycles after the last member with table refusals (16 without), against 18, and a hub with local members and four children takes 7 cycles after a last child, against 6 (fold testbench, test burst, listed as known). With the arrivals two cycles apart and no refusals, one two-cycle adder behind a table read finishes the 31 adds at best 21 cycles after the last member, and the measured figure is lower only because the arrivals wait up to 13 cycles for fold work items. After a last child, the local sum is read from its fold row before three dependent adds, so 7 is the least without a per-group register. The sequencer serves the lowest level first, not the nearest-the-root-first order of the plan, because that order measured up to 27 cycles on the same burst. The 21-hub tree stays within its 120-cycle bound with FADD (`make latency`, 104 worst).
-- Per-hub latency allowances (hub1_latency, tests allowance_a, allowance_b and allowance_c, listed as known): a leaf takes up to 11 cycles from the last W beat to its first ARRIVE beat against 8, a mid hub up to 8 (NONE) and 7 (ADD) from the last received beat to the first ARRIVE beat against 5, the root up to 8 for NONE against 5, FADD 13 and 12 against 11 at a mid hub and the root, and an FADD leaf 5 cycles to the wake line against 4. The excess comes from a NULL already on the wire, which holds the first beat up to 3 cycles, and from two arrivals in adjacent cycles sharing the engine. About half of the NONE episodes at the root take 6 cycles, which has not been traced. The mean figures are within the allowances (doc/microarchitecture.rst).
+- Area: the default build synthesizes flat to 61,730 standard cells against a target of 60,000 (`make synth`, which fails on it), down from 76,855 before this release's area pass (compact engine event, scheduler holds without operator state, leaner member state, rebuilt fold sequencer with one completion entry and three work items, link stores written directly). In the hierarchical run the arrival port with the member state is 5,765 cells over its budget, the fold sequencer 1,660, the scheduler 887, the parent pair 143 and each child link up to 92. In the member state, the per-member flops and clock gates come to about 2,370 cells, the release match and the row-drop compare of every member to about 1,130 and the status and result read selection to about 1,400. A second round of cuts in the fold sequencer, the member state and the scheduler (347, 232 and 252 cells in the hierarchical run) gave flat totals of 62,518, 61,640 and 61,763, within the variation of the flow's mapping from one small change to the next, so it was not taken.
+- FADD worst case against the tree bound: the per-hub worst cases of doc/interface.rst (Performance) add up to 143 cycles for FADD with one-member leaves and 177 with a 64-member leaf in the fold's worst burst, against 120 (doc/microarchitecture.rst, Budgets). No test has run such a path. Two cases would exceed with little else in the way: every leaf completing in the same cycle, where the last child ARRIVE waits 12 cycles at the mid hub and 12 at the root, so the path takes 112 cycles and NULL flits on three transmissions take it over, and a burst leaf whose ARRIVE meets the other three children at its mid hub and again at the root, 135 cycles. `make latency` runs the burst and the every-leaf case separately (110 worst). For NONE and ADD the worst cases add up to 104 (106 at a leaf of more than 32 members).
+- FADD fold latency: in the worst burst at a 64-member hub (the last eight arrivals each the last of its block of eight) the fold finishes up to 23 cycles after the last member, against the 21 that one adder allows (fold testbench, test burst, listed as known). A hub with five top-tree inputs takes 7 cycles after a last child. The fold has one completion entry, so an FADD arrival that may complete its episode waits while another group's completion is in the fold, and FADD arrivals to one group are granted at most every second engine slot.
+- An integer ARRIVE (FADD bit clear) reaching an FADD group is not held behind the group's completing event, so in a tree whose hubs disagree on the operator its abort can leave before the fold's release of the episode that has just completed.
+- DR-30 at a down port: the five-hub test fadd_abort_race_down_port sweeps the timing but was not seen to put the abort between the root's count and its release. That case rests on the engine testbench's fadd_hold.
 - An early header is not covered by the CRC when the scheduler acts on it, so a corrupted first beat can take an engine slot and its reservations, and hold its group for a slot, before the link kills it. Nothing of it reaches the table or an output.
-- The parent pair keeps two CRC units. The unrouted port's TRAIN flits carry alignment flags and a session bit, so its content is not fixed and the units are not shared.
+- The parent pair keeps two CRC units. The unrouted port's TRAIN flits carry alignment flags and a session bit, so its content is not fixed and the units are not shared. A clock gate on the CRC state register, tried for area, made the transmit CRC miss the first word of the first TRAIN flit in simulation, and the cause in the clock gate's latch model was not found. The register keeps its enable multiplexer.
 - The link replay model (`make model`, model link) runs at a bounded size: one fault before faults stop and three messages per session, without sequence-number wrap within a session. The pair model allows one flit per wire and one route change. doc/models.rst says what each leaves out.
-- The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The same properties run as bound SVA in the engine and link testbenches.
-- The reference model refuses a quiesce of a non-root group whose subtree is complete, where the specification accepts it and waits for the release or abort. No test reaches that case yet. The specification does not say what REG_GRD_ACC reads for an open FADD episode, so the tests compare it only once the episode has ended.
-- Mutant M41 (ddb_fold_top, the completion entry's fetch flag set instead of cleared when an entry opens) survives every test tried, the fold testbench's late_child included, which makes the table refuse the first read of a waiting local sum and still passes with the fault. It is listed as a known survivor in the table, so `make mutants` reports it without failing, and it has neither a killing test nor an equivalence proof (eqy fails on the flag's own partition).
-- Two cover properties of the RTL are never hit in the `ci` runs: c_integer_without_room (event scheduler) and c_port_lost (reconfiguration).
-- CI time: the 25 minutes that `.ci/run` should take on an 8-core machine have not been shown. The parts were timed at three jobs on a loaded machine (table above), where `make test COVERAGE=1` took 58 minutes and `make mutants` 27. The processor time of all parts, 110 minutes, comes to about 14 minutes on 8 cores that are kept busy, which is an estimate and not a measurement. The build of the 21-hub bench is the longest path, with 224 s of single-threaded Verilator work before its 341 C++ files can start. A 2-core machine needs at least 55 minutes for the same processor time.
-- Layout: `make pnr` now lays out the whole pnr build, and that run has not been finished with the current RTL and constraints. Of the units laid out alone, only ddb_csr, ddb_timeout and ddb_failover have been routed (table above). ddb_arrival_port ran out of memory in detailed routing, ddb_release_fanout stopped at its buffer limit in clock-tree synthesis, ddb_reconfig has more I/O pins than its die at the shared 45 % utilization, and the links, the parent pair, the engine, the scheduler and the fold sequencer have not been laid out alone. The full build has not been laid out. The gate-level test (`make gatesim`) has been run on the synthesized netlist of the pnr build, not yet on a routed one.
+- The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The same properties run as bound SVA in the engine and link testbenches. The engine proofs leave out FADD commands, so the DR-30 and DR-31 holds are checked in simulation only.
+- The allowance tests of hub1_latency read four signals inside the hub (the scheduler's check grant, the table's fold ready signals and the release ready) to tell the cause of each episode's figure.
+- CI time: `.ci/run` has not yet been timed on this release's RTL.
+- Layout: the whole pnr build did not complete `make pnr` on this machine, because detailed routing ran out of memory at 17.8 GB (above), and it has not been laid out on this release's RTL. Of the units laid out alone, only ddb_csr, ddb_timeout and ddb_failover have been routed. The full build has not been laid out. The gate-level test (`make gatesim`) has been run on the synthesized netlist of the pnr build, not on a routed one.
