@@ -1257,30 +1257,40 @@ Area
 ----
 
 ASAP7 in this flow has no enable flop and no mux cell, so a stored bit costs
-about two cells. The budget for the default build is 60,000 standard cells,
-SRAM excluded.
+about two cells unless its row is written through a clock gate. The target
+for the default build is 60,000 standard cells with both macros left out,
+checked on the flat synthesis of ``make synth``. The budgets below are in
+cells of the hierarchical run of the same target, which keeps every unit as
+its own module and so comes out higher than the flat run.
 
 .. list-table::
    :header-rows: 1
    :widths: 60 40
 
    * - Unit
-     - Cells
-   * - Child links 0 to 3, about 4,700 each
-     - 18,800
-   * - Parent and backup links with shared stores
-     - 6,200
-   * - Arrival port with the result registers
-     - 17,000
-   * - Group engine and port map
+     - Budget
+   * - Each child link (ddb_link with its stores and CRC units)
+     - 5,300
+   * - Parent and backup pair
+     - 8,500
+   * - Arrival port with the member state and the table's arbitration
+     - 9,000
+   * - Fold sequencer with the FP32 adder (the adder alone 2,300)
      - 6,000
-   * - Combine ALU with the FP32 adder
-     - 5,000
-   * - Scheduler, fan-out, registers, timeout, failover, reconfiguration
-     - 6,000
+   * - Engine with the ALU, the update logic and the port map
+     - 7,000
+   * - Event scheduler
+     - 3,000
+   * - Configuration registers
+     - 3,800
+   * - Release fan-out
+     - 1,700
+   * - Timeout, failover and reconfiguration
+     - 2,100
+   * - Top level
+     - 500
    * - Total
-     - 59,000
+     - 62,800
 
-Without the shared parent stores the six links come to about 28,600 cells,
-which leaves no room. The design is synthesized early with a cell count per
-unit, so that long paths and overruns are found before the units grow.
+The budgets sum to 62,800 cells in the hierarchical run, which flattens to
+about 55,000. The README gives the measured figures of each unit.
