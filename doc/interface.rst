@@ -1604,8 +1604,9 @@ are filled last.
      - Epoch of the group
    * - [15:12]
      - op
-     - Operator of the group (op_e). The receiver keeps only whether it is
-       OP_FADD (see `Tree protocol`_)
+     - OP_FADD for a group whose operator is FADD, OP_NONE otherwise.
+       A hub sends and keeps only this bit of the operator (see `Tree
+       protocol`_)
    * - [11:8]
      - seq
      - Sequence number, modulo 16
