@@ -1148,12 +1148,10 @@ of the formal property modules.
 Results
 -------
 
-The figures below were measured with ``make coverage`` over 99 of the 100
-``ci`` and ``known`` runs, in the default, nofp32, nobackup, minimal and pnr
-builds. The run left out is latency_corrupt_short, which failed in the
-coverage build: 6 flits were corrupted of 10,089 sent up the tree, outside
-40 % of one in 1,000. The coverage build has more variables, so Verilator's
-random initial state differs from that of the ``make test`` build.
+The figures below were measured by ``make test COVERAGE=1`` and
+``make coverage-report`` in one ``.ci/run`` of this release, over every
+``ci`` run and the passing ``known`` runs, in the default, nofp32, nobackup,
+minimal and pnr builds.
 
 .. list-table::
    :header-rows: 1
@@ -1163,8 +1161,8 @@ random initial state differs from that of the ``make test`` build.
      - Lines
      - Branches
    * - rtl/ddb_arrival_port.sv
-     - 100.0 % (164 of 164)
-     - 100.0 % (52 of 52)
+     - 100.0 % (161 of 161)
+     - 100.0 % (54 of 54)
    * - rtl/ddb_clock_gate.sv
      - 100.0 % (3 of 3)
      - 100.0 % (2 of 2)
@@ -1175,62 +1173,62 @@ random initial state differs from that of the ``make test`` build.
      - 100.0 % (13 of 13)
      - 100.0 % (6 of 6)
    * - rtl/ddb_csr.sv
-     - 99.7 % (296 of 297)
+     - 99.7 % (290 of 291)
      - 99.3 % (145 of 146)
    * - rtl/ddb_engine_update.sv
-     - 97.9 % (230 of 235)
-     - 97.6 % (83 of 85)
+     - 98.7 % (235 of 238)
+     - 98.8 % (85 of 86)
    * - rtl/ddb_event_sched.sv
-     - 100.0 % (170 of 170)
+     - 100.0 % (188 of 188)
      - 100.0 % (48 of 48)
    * - rtl/ddb_failover.sv
      - 100.0 % (27 of 27)
      - 100.0 % (13 of 13)
    * - rtl/ddb_fold_seq.sv
-     - 98.9 % (259 of 262)
-     - 95.5 % (84 of 88)
+     - 100.0 % (182 of 182)
+     - 100.0 % (66 of 66)
    * - rtl/ddb_fold_top.sv
-     - 100.0 % (185 of 185)
-     - 100.0 % (53 of 53)
+     - 100.0 % (110 of 110)
+     - 100.0 % (58 of 58)
    * - rtl/ddb_fp32_add.sv
      - 100.0 % (54 of 54)
      - 100.0 % (36 of 36)
    * - rtl/ddb_group_engine.sv
-     - 100.0 % (117 of 117)
-     - 100.0 % (23 of 23)
+     - 100.0 % (125 of 125)
+     - 100.0 % (21 of 21)
    * - rtl/ddb_hub.sv
-     - 100.0 % (16 of 16)
+     - 100.0 % (34 of 34)
      - 100.0 % (6 of 6)
    * - rtl/ddb_link.sv
      - 100.0 % (8 of 8)
-     - no branch
+     - 100.0 % (0 of 0)
    * - rtl/ddb_link_pair.sv
-     - 100.0 % (19 of 19)
-     - 100.0 % (10 of 10)
+     - 100.0 % (21 of 21)
+     - 100.0 % (14 of 14)
    * - rtl/ddb_link_rx.sv
-     - 100.0 % (129 of 129)
-     - 98.4 % (60 of 61)
+     - 100.0 % (152 of 152)
+     - 98.7 % (78 of 79)
    * - rtl/ddb_link_store.sv
-     - 100.0 % (34 of 34)
-     - 100.0 % (4 of 4)
+     - 100.0 % (35 of 35)
+     - 100.0 % (6 of 6)
    * - rtl/ddb_link_tx.sv
-     - 98.8 % (161 of 163)
-     - 97.7 % (85 of 87)
+     - 98.8 % (163 of 165)
+     - 97.7 % (84 of 86)
    * - rtl/ddb_member_regs.sv
-     - 100.0 % (77 of 77)
-     - 100.0 % (30 of 30)
+     - 100.0 % (86 of 86)
+     - 100.0 % (32 of 32)
    * - rtl/ddb_port_map.sv
      - 100.0 % (1 of 1)
      - 100.0 % (2 of 2)
    * - rtl/ddb_reconfig.sv
-     - 98.7 % (155 of 157)
+     - 98.7 % (148 of 150)
      - 97.5 % (78 of 80)
    * - rtl/ddb_regfile.sv
      - 100.0 % (11 of 11)
      - 100.0 % (6 of 6)
    * - rtl/ddb_release_fanout.sv
-     - 100.0 % (37 of 37)
-     - 100.0 % (10 of 10)
+     - 100.0 % (42 of 42)
+     - 100.0 % (14 of 14)
    * - rtl/ddb_reset_sync.sv
      - 100.0 % (5 of 5)
      - 100.0 % (2 of 2)
@@ -1244,25 +1242,18 @@ random initial state differs from that of the ``make test`` build.
      - 100.0 % (48 of 48)
      - 100.0 % (23 of 23)
    * - Total
-     - 99.4 % (2,271 of 2,284)
-     - 98.7 % (910 of 922)
+     - 99.6 % (2,194 of 2,202)
+     - 99.3 % (928 of 935)
 
 Every cover property of the corner cases was hit. c_integer_without_room
 (ddb_event_sched) is hit by integer_under_fadd_load and the fold tests.
 c_port_lost (ddb_reconfig) is hit by quiesce_port_lost. It used to test the
 drain's record of lost ports, which a port leaves in the cycle the record is
 set, so it could never be hit. It now tests a port of the map that goes down
-while the drain waits for its acknowledgments. The lines and branches left uncovered are:
-
-* ddb_engine_update: a message for a group past the build size, and an
-  ARRIVE from a child whose port is faulted
-* ddb_csr: the default of the link register decode
-* ddb_fold_seq: the fetch of a waiting completion whose row is done, and
-  three arms of the read and step selects
-* ddb_link_rx and ddb_link_tx: the saturation of the idle, replay and
-  keep-alive timers
-* ddb_reconfig: one arm of the idle state of the command path, and the
-  drain's wait for the fold sequencer
+while the drain waits for its acknowledgments. The lines and branches left
+uncovered in this run are in ddb_csr, ddb_engine_update, ddb_link_rx,
+ddb_link_tx and ddb_reconfig, and ``make coverage-report`` lists each of them
+under its file. They were not read one by one for this release.
 
 Run time
 --------
