@@ -62,19 +62,20 @@ make test COVERAGE=1
 make coverage-report formal mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on every shipped build: the default, without FP32 (`DDB_NO_FP32`), without the backup parent (`DDB_NO_BACKUP`), with both left out, and the layout size of 64 groups and 16 members (`DDB_SIZE_PNR`). `make elab` reads every build with Yosys and fails on a latch other than the clock gate's, a combinational loop, an undriven or a multiply driven net. `make test` builds and runs the unit testbenches and the top-level runs marked `ci` in dv/tests.txt, with assertions on and Verilator's random initial state, including short versions of the throughput, latency and corruption runs. The `ci` set holds one run per behaviour, and doc/testplan.rst gives the reason for each run kept in `full` only. The benches are built side by side, and each run starts as soon as its bench is built, with at most `JOBS` processes at once (the number of cores by default). `make test-full` runs every listed run. `make coverage` runs the `ci` runs in builds with Verilator line and user coverage, merges their data and reports the line and branch coverage of every RTL file and the hits of every cover property, against a target of 90 % of lines and branches. It prints MISSED when the total is under the target, and fails only when a run fails or no report can be made. CI splits it in two: `make test COVERAGE=1` runs the tests in the coverage builds, and `make coverage-report` merges and reports their data. `make model` runs the protocol models (needs rumur). `make formal` runs the SymbiYosys proofs and cover runs of doc/formal.rst, up to three at a time (`FORMAL_JOBS`, at most the number of cores), and fails on any run that fails or cannot start. `make mutants` applies each deliberate test bug of dv/mutants/mutants.tsv to a copy of the tree and runs the test named for it, `JOBS` mutants at a time, and `bash dv/scripts/run_mutants.sh M01 M40` runs the named rows alone. CI runs the proofs and the mutants side by side. `make synth` synthesizes the default build twice with the OpenROAD flow for ASAP7, from the one flow configuration of syn/ with only the hierarchy setting changed. The flat run (SYNTH_HIERARCHICAL = 0, the flow's default) is the one checked, because its netlist is the one that placement starts from and the one whose timing layout has to close. It prints the worst slow-corner path of the flat netlist and its standard-cell total, and names the two macros left out of the count (fakeram7_256x256 and fakeregfile_128x64). It fails when the total is over 60,000 cells, when the worst path with its setup time takes more than 2,550 ps of the 3,000 ps clock (450 ps are kept for wires and clock skew in layout), or when a report, a section or one of the two macros is missing. The hierarchical run (SYNTH_HIERARCHICAL = 1) keeps every unit as its own module and gives the cells of each unit against its budget. It cannot optimize across unit boundaries, so its total is higher than the flat one, and a unit over its budget is listed without failing the target. With `SYNTH_PATHS=450` the flat run also lists the worst path of each of the 40 worst endpoint groups and every path between two top-level units with less than 450 ps of slack (synth_paths.txt in the flat run's reports). `make pnr` lays out the whole hub at the pnr size from its flat netlist, and `DDB_TOP=<unit>` lays out one unit alone as a diagnostic (for example `DDB_TOP=ddb_csr`). `PNR_STAGE=<stage>` stops the flow early (for example `cts`), and the target then fails, because its report needs the finished layout. After the flow it reads the flow's reports and prints the standard cells, area, utilization, worst setup and hold slack at the slow (WC) and fast (BC) corners, unrouted nets and router violations. It fails on negative slack, an unrouted net or a router violation, and on any report or section it cannot find or read. `make gatesim`, which CI does not run, simulates the flat netlist of the pnr build in Icarus Verilog with the ASAP7 cell models and the macro models of dv/models, from X and without initial values. Its plain testbench (dv/gate/tb_gate.sv) drives the top ports only: it configures two groups over AXI4-Lite, arrives at both, checks the wake lines of each release and reads every result against the sum and minimum it computes from the operands, and checks every cycle after reset that the wake lines, the interrupt, the AXI valid and ready outputs and the PHY transmit valids are known.
+`make lint` runs Verilator `-Wall` and slang on every shipped build: the default, without FP32 (`DDB_NO_FP32`), without the backup parent (`DDB_NO_BACKUP`), with both left out, and the layout size of 64 groups and 16 members (`DDB_SIZE_PNR`). `make elab` reads every build with Yosys and fails on a latch other than the clock gate's, a combinational loop, an undriven or a multiply driven net. `make test` builds and runs the unit testbenches and the top-level runs marked `ci` in dv/tests.txt, with assertions on and Verilator's random initial state, including short versions of the throughput, latency and corruption runs. The `ci` set holds one run per behaviour, and doc/testplan.rst gives the reason for each run kept in `full` only. The benches are built side by side, and each run starts as soon as its bench is built, with at most `JOBS` processes at once (the number of cores by default). `make test-full` runs every listed run. `make coverage` runs the `ci` runs in builds with Verilator line and user coverage, merges their data and reports the line and branch coverage of every RTL file and the hits of every cover property, against a target of 90 % of lines and branches. It prints MISSED when the total is under the target, and fails only when a run fails or no report can be made. CI splits it in two: `make test COVERAGE=1` runs the tests in the coverage builds, and `make coverage-report` merges and reports their data. `make model` runs the protocol models (needs rumur). `make formal` runs the SymbiYosys proofs and cover runs of doc/formal.rst, up to three at a time (`FORMAL_JOBS`, at most the number of cores), and fails on any run that fails or cannot start. `make mutants` applies each deliberate test bug of dv/mutants/mutants.tsv to a copy of the tree and runs the test named for it, `JOBS` mutants at a time, and `bash dv/scripts/run_mutants.sh M01 M40` runs the named rows alone. CI splits `make mutants` in two: the eqy rows run beside the tests and the other rows beside the proofs. `make synth` synthesizes the default build twice with the OpenROAD flow for ASAP7, from the one flow configuration of syn/ with only the hierarchy setting changed. The flat run (SYNTH_HIERARCHICAL = 0, the flow's default) is the one checked, because its netlist is the one that placement starts from and the one whose timing layout has to close. It prints the worst slow-corner path of the flat netlist and its standard-cell total, and names the two macros left out of the count (fakeram7_256x256 and fakeregfile_128x64). It fails when the total is over 60,000 cells, when the worst path with its setup time takes more than 2,550 ps of the 3,000 ps clock (450 ps are kept for wires and clock skew in layout), or when a report, a section or one of the two macros is missing. The hierarchical run (SYNTH_HIERARCHICAL = 1) keeps every unit as its own module and gives the cells of each unit against its budget. It cannot optimize across unit boundaries, so its total is higher than the flat one, and a unit over its budget is listed without failing the target. With `SYNTH_PATHS=450` the flat run also lists the worst path of each of the 40 worst endpoint groups and every path between two top-level units with less than 450 ps of slack (synth_paths.txt in the flat run's reports). `make pnr` lays out the whole hub at the pnr size from its flat netlist, and `DDB_TOP=<unit>` lays out one unit alone as a diagnostic (for example `DDB_TOP=ddb_csr`). `PNR_STAGE=<stage>` stops the flow early (for example `cts`), and the target then fails, because its report needs the finished layout. After the flow it reads the flow's reports and prints the standard cells, area, utilization, worst setup and hold slack at the slow (WC) and fast (BC) corners, unrouted nets and router violations. It fails on negative slack, an unrouted net or a router violation, and on any report or section it cannot find or read. `make gatesim`, which CI does not run, simulates the flat netlist of the pnr build in Icarus Verilog with the ASAP7 cell models and the macro models of dv/models, from X and without initial values. Its plain testbench (dv/gate/tb_gate.sv) drives the top ports only: it configures two groups over AXI4-Lite, arrives at both, checks the wake lines of each release and reads every result against the sum and minimum it computes from the operands, and checks every cycle after reset that the wake lines, the interrupt, the AXI valid and ready outputs and the PHY transmit valids are known.
 
-CI runs `make lint elab` with the two side by side, `make test COVERAGE=1` and `make coverage-report`, and then `make formal` and `make mutants` side by side, the proofs on up to three cores and the mutants on the rest. The parts below are from one `.ci/run` of this release on a clean clone, with an empty HOME, on an 8-core machine with little other load. The whole run took 29 minutes 17 seconds, with 129 minutes of user time.
+CI runs `make lint elab` with the two side by side, then `make test COVERAGE=1` and `make coverage-report` with the eqy rows of the mutant table beside them, and then `make formal` beside the other mutant rows, the proofs on up to three cores and the mutants on the rest. The parts below are from one `.ci/run` of this release on a clean clone, with an empty HOME, on an 8-core machine with little other load. The whole run took 23 minutes 9 seconds, with 116 minutes of user time.
 
 | Part of .ci/run | Wall time | Result |
 | --- | --- | --- |
-| `make lint elab`, side by side | 19 s | passed |
-| `make test COVERAGE=1` | 1,090 s | 125 runs passed, the known burst run failed as listed |
-| `make coverage-report` | 4 s | 99.6 % of lines, 99.3 % of branches |
-| `make formal`, beside the mutants | 250 s | every run passed |
-| `make mutants`, beside the proofs | 635 s, of which the eqy proof of M24 about 9 minutes | 25 killed, 4 proved equivalent, 2 waived |
+| `make lint elab`, side by side | 21 s | passed |
+| `make test COVERAGE=1` | 1,115 s | 125 runs passed, the known burst run failed as listed |
+| eqy rows of `make mutants`, beside the tests | 666 s, most of it the proof of M24 | 4 proved equivalent |
+| `make coverage-report` | 3 s | 99.6 % of lines, 99.3 % of branches |
+| `make formal`, beside the other mutants | 156 s | every run passed |
+| other rows of `make mutants`, beside the proofs | 243 s | 25 killed, 2 waived |
 
-The proofs together use at most 0.45 GB, so memory does not limit `FORMAL_JOBS`. The eqy rows run first and one at a time, so the proof of M24 sets the time of `make mutants`.
+The proofs together use at most 0.45 GB, so memory does not limit `FORMAL_JOBS`.
 
 ## Measured results
 
@@ -135,5 +136,5 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - The link replay model (`make model`, model link) runs at a bounded size: one fault before faults stop and three messages per session, without sequence-number wrap within a session. The pair model allows one flit per wire and one route change. doc/models.rst says what each leaves out.
 - The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The same properties run as bound SVA in the engine and link testbenches. The engine proofs leave out FADD commands, so the DR-30 and DR-31 holds are checked in simulation only.
 - The allowance tests of hub1_latency read four signals inside the hub (the scheduler's check grant, the table's fold ready signals and the release ready) to tell the cause of each episode's figure.
-- CI time: `.ci/run` took 29 minutes 17 seconds on an 8-core machine (table above), against the 25 minutes it should take. The eqy proof of mutant M24 (about 9 minutes) runs after the tests, and the build of the 21-hub bench, with about 4 minutes of single-threaded Verilator work, is the longest path of `make test`. A 2-core machine needs at least 69 minutes for the same processor time, within the 120 at which CI is stopped.
+- CI time on 2 cores: `.ci/run` took 23 minutes on 8 cores (table above), within the 25 it should take there. Its processor time, about 123 minutes, needs at least an hour on a 2-core machine, within the 120 minutes at which CI is stopped but well over the half hour that CI aims at.
 - Layout: the whole pnr build did not complete `make pnr` on this machine, because detailed routing ran out of memory at 17.8 GB (above), and it has not been laid out on this release's RTL. Of the units laid out alone, only ddb_csr, ddb_timeout and ddb_failover have been routed. The full build has not been laid out. The gate-level test (`make gatesim`) has been run on the synthesized netlist of the pnr build, not on a routed one.
