@@ -1258,20 +1258,46 @@ under its file. They were not read one by one for this release.
 Run time
 --------
 
-Coverage costs build and run time. The five-hub bench built with coverage
-took 728 s of processor time against 432 s without it (69 % more), and its
-tree_all_ops, link_corrupt and failover runs took 20 % to 33 % more. Because
-the builds take most of the time, CI can run the tests once, in the coverage
-builds (``make test COVERAGE=1``), and then only merge and report
-(``make coverage-report``), as CI does. The whole ``make coverage`` took 119 minutes
-(91 minutes of user time) at ``JOBS=3`` on an 8-core machine shared with
-other builds (load average 20 to 30). The coverage build of the 21-hub bench
-alone took 58 minutes, and the builds took most of the rest. With the
-benches built side by side, the test tasks of each bench top compiled at
--O0 and the ``ci`` set above, ``make test COVERAGE=1`` took 58 minutes (72
-minutes of processor time) at ``JOBS=3`` on the same kind of loaded machine,
-and the merged coverage was the same as with the earlier ``ci`` set, 99.7 %
-of lines (2,372 of 2,380) and 99.3 % of branches (968 of 975).
+CI runs ``make lint elab`` with the two side by side, then
+``make test COVERAGE=1`` and ``make coverage-report`` with the eqy rows of the
+mutant table beside them, and then ``make formal`` beside the other mutant
+rows, the proofs on up to three cores and the mutants on the rest. The tests
+run once, in the coverage builds, because the builds take most of the time
+and coverage adds about 70 % to a bench's build.
+
+The parts below are from one ``.ci/run`` on a clean clone of the previous
+release, with an empty HOME, on an 8-core machine with little other load.
+The whole run took 23 minutes 9 seconds, with 116 minutes of user time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 20 36
+
+   * - Part of .ci/run
+     - Wall time
+     - Result
+   * - ``make lint elab``, side by side
+     - 21 s
+     - passed
+   * - ``make test COVERAGE=1``
+     - 1,115 s
+     - 125 runs passed, the known burst run failed as listed
+   * - eqy rows of ``make mutants``, beside the tests
+     - 666 s, most of it the proof of M24
+     - 4 proved equivalent
+   * - ``make coverage-report``
+     - 3 s
+     - 99.6 % of lines, 99.3 % of branches
+   * - ``make formal``, beside the other mutants
+     - 156 s
+     - every run passed
+   * - other rows of ``make mutants``, beside the proofs
+     - 243 s
+     - 25 killed, 2 waived
+
+The proofs together use at most 0.45 GB, so memory does not limit
+``FORMAL_JOBS``. On a 2-core machine the same processor time needs at least
+an hour.
 
 Known issues
 ============

@@ -1,0 +1,164 @@
+==============================================
+Downdraft-BRN synthesis, layout and gate level
+==============================================
+
+The hub is implemented with the OpenROAD flow for ASAP7 from one
+configuration (syn/config.mk) and one constraint file (syn/constraints.sdc).
+Every setting that differs from the platform's default is given with its
+reason in the configuration, and every port delay with its reason in the
+constraints.
+
+Synthesis
+=========
+
+``make synth`` synthesizes the default build twice, with only the hierarchy
+setting changed. The flat run (SYNTH_HIERARCHICAL = 0, the flow's default) is
+the one checked, because its netlist is the one that placement starts from.
+The target prints the worst slow-corner path of the flat netlist and its
+standard-cell total, and names the two macros left out of the count
+(fakeram7_256x256 for the group table and fakeregfile_128x64 for the result
+and fold table). It fails when the total is over 60,000 cells, when the
+worst path with its setup time takes more than 2,550 ps of the 3,000 ps
+clock, or when a report, a section or one of the two macros is missing. The
+450 ps kept back are for wires and clock skew in layout.
+
+The hierarchical run (SYNTH_HIERARCHICAL = 1) keeps every unit as its own
+module and gives the cells of each unit against its budget
+(microarchitecture, Area). It cannot optimize across unit boundaries and
+keeps a buffer wherever a unit's output port also drives another port, so
+its total is higher than the flat one. A unit over its budget is listed
+without failing the target. With ``SYNTH_PATHS=450`` the flat run also lists
+the worst path of each of the 40 worst endpoint groups and every path
+between two top-level units with less than 450 ps of slack
+(synth_paths.txt in the flat run's reports).
+
+Cells per unit
+--------------
+
+The table gives the cells of each unit in the hierarchical run of the
+default build, from ``make synth`` on the previous release, which came to
+70,366 cells against the flat run's 61,730. The two macros are left out of
+both counts. The failover unit is below the size at which the hierarchical
+run keeps a module, so its cells are counted in the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 28 20
+
+   * - Unit
+     - Cells
+     - Budget
+   * - Child links 0 to 3
+     - 5,304, 5,392, 5,392, 5,392
+     - 5,300
+   * - Parent and backup pair
+     - 8,643
+     - 8,500
+   * - Arrival port with the member state and the table's arbitration
+     - 14,765
+     - 9,000
+   * - Fold sequencer with the FP32 adder
+     - 7,660
+     - 6,000
+   * - The FP32 adder alone
+     - 2,372
+     - 2,300
+   * - Engine with ALU, update and port map
+     - 6,425
+     - 7,000
+   * - Event scheduler
+     - 3,887
+     - 3,000
+   * - Configuration registers
+     - 3,574
+     - 3,800
+   * - Release fan-out
+     - 1,644
+     - 1,700
+   * - Timeout, failover and reconfiguration
+     - 1,918
+     - 2,100
+   * - Top level
+     - 370
+     - 500
+
+The timing of the synthesized netlist leaves out the paths from the reset
+synchronizer, because that net is unbuffered until placement.
+
+Layout
+======
+
+``make pnr`` lays out the whole hub at the pnr size (64 groups, 16 members,
+``DDB_SIZE_PNR``) from its flat netlist. The group table macro
+(fakeram7_64x256) is placed at the lower left corner of the core inside a
+2 um halo, with its pins facing the core. The result and fold table of this
+size is 32 rows and stays in flops. ``DDB_TOP=<unit>`` lays out one unit
+alone as a diagnostic, and ``PNR_STAGE=<stage>`` stops the flow early (for
+example ``cts``), in which case the target fails, because its report needs
+the finished layout. ``NUM_CORES`` sets the flow's thread count.
+
+After the flow, syn/pnr_report.py reads the flow's reports and prints the
+standard cells, area, utilization, worst setup and hold slack at the slow
+(WC) and fast (BC) corners, unrouted nets and router violations. It fails on
+negative slack, an unrouted net or a router violation, and on any report or
+section it cannot find or read.
+
+Layout runs
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Design
+     - Cells after synthesis
+     - Result
+   * - Whole hub, pnr size, RTL before the third area pass
+     - 65,031
+     - Floorplan, placement and clock-tree synthesis completed, with a worst
+       setup slack of +19.3 ps at the slow corner after clock-tree synthesis,
+       and global routing completed. Detailed routing was stopped when the
+       machine ran out of memory, 30 % into its first iteration at 17.8 GB,
+       with 4,585 violations open. Eight threads, other builds running.
+   * - ddb_csr alone
+     - 4,786
+     - Routed, no router violation. Slow corner +1,468.8 ps setup, +17.4 ps
+       hold. Fast corner +1,965.3 ps, +31.2 ps. Earlier constraints.
+   * - ddb_timeout alone
+     - 663
+     - Routed, no router violation. Slow corner +1,707.3 ps, +15.3 ps. Fast
+       corner +1,756.9 ps, +33.5 ps. Earlier constraints.
+   * - ddb_failover alone
+     - 60
+     - Routed, no router violation, no unrouted net. Slow corner +2,186.5 ps,
+       +18.7 ps. Fast corner +2,303.6 ps, +26.9 ps.
+   * - ddb_result_table alone, pnr and full size
+     - 7,695 and 1,123
+     - Clock-tree synthesis completed, every check passed.
+   * - ddb_arrival_port alone
+     - 6,528
+     - Detailed routing stopped after 100 minutes with 193 violations left,
+       when the machine ran out of memory.
+   * - ddb_release_fanout alone
+     -
+     - Clock-tree synthesis stopped, because repair reached its buffer limit
+       on the small die.
+   * - ddb_reconfig alone
+     -
+     - Floorplan stopped, because 881 I/O pins do not fit the die at 45 %
+       utilization.
+
+The units laid out alone give every port a fifth of the cycle on each side,
+which is the constraint file's rule for a unit without the hub's ports.
+
+Gate level
+==========
+
+``make gatesim`` simulates the flat netlist of the pnr build in Icarus
+Verilog with the ASAP7 cell models and the macro models of dv/models, from X
+and without initial values. Its plain testbench (dv/gate/tb_gate.sv) drives
+the top ports only. It configures two groups over AXI4-Lite, arrives at
+both, checks the wake lines of each release and reads every result against
+the sum and minimum it computes from the operands. In every cycle after
+reset it checks that the wake lines, the interrupt, the AXI valid and ready
+outputs and the PHY transmit valids are known. CI does not run it.

@@ -54,7 +54,7 @@ Downdraft-BRN is a barrier and reduction network hub for a multi-chiplet acceler
 
 ## Building and testing
 
-The test commands, which CI runs, are
+The test command, which CI runs through `.ci/run`, is
 
 ```
 make lint elab
@@ -62,20 +62,21 @@ make test COVERAGE=1
 make coverage-report formal mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on every shipped build: the default, without FP32 (`DDB_NO_FP32`), without the backup parent (`DDB_NO_BACKUP`), with both left out, and the layout size of 64 groups and 16 members (`DDB_SIZE_PNR`). `make elab` reads every build with Yosys and fails on a latch other than the clock gate's, a combinational loop, an undriven or a multiply driven net. `make test` builds and runs the unit testbenches and the top-level runs marked `ci` in dv/tests.txt, with assertions on and Verilator's random initial state, including short versions of the throughput, latency and corruption runs. The `ci` set holds one run per behaviour, and doc/testplan.rst gives the reason for each run kept in `full` only. The benches are built side by side, and each run starts as soon as its bench is built, with at most `JOBS` processes at once (the number of cores by default). `make test-full` runs every listed run. `make coverage` runs the `ci` runs in builds with Verilator line and user coverage, merges their data and reports the line and branch coverage of every RTL file and the hits of every cover property, against a target of 90 % of lines and branches. It prints MISSED when the total is under the target, and fails only when a run fails or no report can be made. CI splits it in two: `make test COVERAGE=1` runs the tests in the coverage builds, and `make coverage-report` merges and reports their data. `make model` runs the protocol models (needs rumur). `make formal` runs the SymbiYosys proofs and cover runs of doc/formal.rst, up to three at a time (`FORMAL_JOBS`, at most the number of cores), and fails on any run that fails or cannot start. `make mutants` applies each deliberate test bug of dv/mutants/mutants.tsv to a copy of the tree and runs the test named for it, `JOBS` mutants at a time, and `bash dv/scripts/run_mutants.sh M01 M40` runs the named rows alone. CI splits `make mutants` in two: the eqy rows run beside the tests and the other rows beside the proofs. `make synth` synthesizes the default build twice with the OpenROAD flow for ASAP7, from the one flow configuration of syn/ with only the hierarchy setting changed. The flat run (SYNTH_HIERARCHICAL = 0, the flow's default) is the one checked, because its netlist is the one that placement starts from and the one whose timing layout has to close. It prints the worst slow-corner path of the flat netlist and its standard-cell total, and names the two macros left out of the count (fakeram7_256x256 and fakeregfile_128x64). It fails when the total is over 60,000 cells, when the worst path with its setup time takes more than 2,550 ps of the 3,000 ps clock (450 ps are kept for wires and clock skew in layout), or when a report, a section or one of the two macros is missing. The hierarchical run (SYNTH_HIERARCHICAL = 1) keeps every unit as its own module and gives the cells of each unit against its budget. It cannot optimize across unit boundaries, so its total is higher than the flat one, and a unit over its budget is listed without failing the target. With `SYNTH_PATHS=450` the flat run also lists the worst path of each of the 40 worst endpoint groups and every path between two top-level units with less than 450 ps of slack (synth_paths.txt in the flat run's reports). `make pnr` lays out the whole hub at the pnr size from its flat netlist, and `DDB_TOP=<unit>` lays out one unit alone as a diagnostic (for example `DDB_TOP=ddb_csr`). `PNR_STAGE=<stage>` stops the flow early (for example `cts`), and the target then fails, because its report needs the finished layout. After the flow it reads the flow's reports and prints the standard cells, area, utilization, worst setup and hold slack at the slow (WC) and fast (BC) corners, unrouted nets and router violations. It fails on negative slack, an unrouted net or a router violation, and on any report or section it cannot find or read. `make gatesim`, which CI does not run, simulates the flat netlist of the pnr build in Icarus Verilog with the ASAP7 cell models and the macro models of dv/models, from X and without initial values. Its plain testbench (dv/gate/tb_gate.sv) drives the top ports only: it configures two groups over AXI4-Lite, arrives at both, checks the wake lines of each release and reads every result against the sum and minimum it computes from the operands, and checks every cycle after reset that the wake lines, the interrupt, the AXI valid and ready outputs and the PHY transmit valids are known.
+| Target | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on every shipped build (default, `DDB_NO_FP32`, `DDB_NO_BACKUP`, both, `DDB_SIZE_PNR`) |
+| `make elab` | Yosys reads every build and fails on a latch other than the clock gate's, a combinational loop, an undriven or a multiply driven net |
+| `make test` | the unit testbenches and the top-level runs of set `ci` in dv/tests.txt, with assertions on and random initial state; `make test-full` runs every listed run |
+| `make coverage` | the `ci` runs with line and user coverage, merged and reported against 90 % of lines and branches and the cover points of the test plan |
+| `make formal` | the SymbiYosys proofs of doc/formal.rst |
+| `make mutants` | the deliberate test bugs of dv/mutants/mutants.tsv, each applied to a copy and run against the test named for it |
+| `make throughput`, `make latency`, `make corruption` | the measured targets, each printing its figure |
+| `make model` | the Murphi models of model/ (needs rumur), not run in CI |
+| `make synth` | flat and hierarchical synthesis of the default build (doc/implementation.rst) |
+| `make pnr` | layout of the whole hub at the pnr size, `DDB_TOP=<unit>` for one unit (doc/implementation.rst) |
+| `make gatesim` | the pnr build's flat netlist from X in Icarus Verilog, not run in CI |
 
-CI runs `make lint elab` with the two side by side, then `make test COVERAGE=1` and `make coverage-report` with the eqy rows of the mutant table beside them, and then `make formal` beside the other mutant rows, the proofs on up to three cores and the mutants on the rest. The parts below are from one `.ci/run` of this release on a clean clone, with an empty HOME, on an 8-core machine with little other load. The whole run took 23 minutes 9 seconds, with 116 minutes of user time.
-
-| Part of .ci/run | Wall time | Result |
-| --- | --- | --- |
-| `make lint elab`, side by side | 21 s | passed |
-| `make test COVERAGE=1` | 1,115 s | 125 runs passed, the known burst run failed as listed |
-| eqy rows of `make mutants`, beside the tests | 666 s, most of it the proof of M24 | 4 proved equivalent |
-| `make coverage-report` | 3 s | 99.6 % of lines, 99.3 % of branches |
-| `make formal`, beside the other mutants | 156 s | every run passed |
-| other rows of `make mutants`, beside the proofs | 243 s | 25 killed, 2 waived |
-
-The proofs together use at most 0.45 GB, so memory does not limit `FORMAL_JOBS`.
+doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.ci/run`.
 
 ## Measured results
 
@@ -92,35 +93,7 @@ The proofs together use at most 0.45 GB, so memory does not limit `FORMAL_JOBS`.
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | Result read behind continuous FP32 fold traffic, AR accepted to R valid | worst 4 cycles | at most 7 cycles (specification) | `make test` (result_read_fold_traffic) |
 
-The per-hub latency figures of one hub (the allowances that make up the tree bound) and their worst cases by cause are given in doc/interface.rst (Performance) and checked by allowance_a, allowance_b and allowance_c of `make test`. The timing of the synthesized netlist leaves out the paths from the reset synchronizer, because that net is unbuffered until placement. The cells of each unit below come from the hierarchical run of the same `make synth`, which comes to 70,366 cells against the flat run's 61,730, because it keeps a buffer wherever a unit's output port also drives another port and cannot optimize across units. The group table macro (fakeram7_256x256) and the result and fold table macro (fakeregfile_128x64) are left out of both counts. The failover unit is below the size at which the hierarchical run keeps a module, so its cells are counted in the top level.
-
-| Unit | Cells | Budget |
-| --- | --- | --- |
-| Child links 0 to 3 | 5,304, 5,392, 5,392, 5,392 | 5,300 |
-| Parent and backup pair | 8,643 | 8,500 |
-| Arrival port with the member state and the table's arbitration | 14,765 | 9,000 |
-| Fold sequencer with the FP32 adder | 7,660 | 6,000 |
-| The FP32 adder alone | 2,372 | 2,300 |
-| Engine with ALU, update and port map | 6,425 | 7,000 |
-| Event scheduler | 3,887 | 3,000 |
-| Configuration registers | 3,574 | 3,800 |
-| Release fan-out | 1,644 | 1,700 |
-| Timeout, failover and reconfiguration | 1,918 | 2,100 |
-| Top level | 370 | 500 |
-
-`make pnr` lays out the whole pnr build from its flat netlist, with the group table macro (fakeram7_64x256) placed at the lower left corner of the core inside a 2 um halo. It was run once in this release, on the RTL before the area pass (65,031 standard cells after flat synthesis), on an 8-core machine with 24 GB shared with other builds. Floorplan, placement and clock-tree synthesis completed, with a worst setup slack of +19.3 ps at the slow corner after clock-tree synthesis, and so did global routing. Detailed routing was stopped by the operating system when it ran out of memory, 30 % into its first iteration at 17.8 GB and with 4,585 violations open. It has not been run on this release's RTL. The units laid out alone with `DDB_TOP` are below, from earlier runs with the earlier constraints, which gave every port a fifth of the cycle, except the ddb_failover row.
-
-| Unit | Standard cells | Result | Slow corner setup, hold | Fast corner setup, hold |
-| --- | --- | --- | --- | --- |
-| ddb_csr | 4,786 | routed, no router violation | +1,468.8 ps, +17.4 ps | +1,965.3 ps, +31.2 ps |
-| ddb_timeout | 663 | routed, no router violation | +1,707.3 ps, +15.3 ps | +1,756.9 ps, +33.5 ps |
-| ddb_failover | 60 with tap and tie cells, with this release's constraints | routed, no router violation, no unrouted net | +2,186.5 ps, +18.7 ps | +2,303.6 ps, +26.9 ps |
-| ddb_result_table, pnr and full size | 7,695 and 1,123 | clock-tree synthesis, every check passed (earlier release) | | |
-| ddb_arrival_port | 6,528 after synthesis | detailed routing stopped after 100 minutes with 193 violations left, when the machine ran out of memory | | |
-| ddb_release_fanout | | clock-tree synthesis stopped: repair reached its buffer limit on the small die | | |
-| ddb_reconfig | | floorplan stopped: 881 I/O pins do not fit the die at 45 % utilization | | |
-
-`make mutants` tries the 31 deliberate test bugs of dv/mutants/mutants.tsv, drawn across the units with half in control logic. Two rows whose lines the fold rework removed (M40, and M41, which had survived every test) were dropped and two were drawn anew (M43 and M44). 25 are caught by the test named for them, 4 are proved equivalent to the design by eqy and 2 are waived with their reasons in the table. Each row names the shortest run that catches it, a unit testbench wherever one does.
+The per-hub latency allowances behind the tree bound, with their worst cases, are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` and the layout runs are in doc/implementation.rst. `make pnr` has not yet completed on the whole hub (see the known issues). `make mutants` tries 31 deliberate test bugs drawn across the units, half in control logic: 25 are caught by the test named for them, 4 are proved equivalent to the design by eqy and 2 are waived with their reasons in dv/mutants/mutants.tsv.
 
 ## Known issues
 
