@@ -2172,111 +2172,443 @@ The hub is measured against these targets.
 * With the PHY models corrupting one flit in 1,000, every episode completes
   exactly once and the mean barrier latency rises by no more than 15 %.
 
-The 120 cycles of the first target are shared out as per-hub allowances,
-which are design figures and not part of the requirement. Each allowance is
-counted between two events at the hub's own pins, at the clock edge that
-samples them, and is given for an undisturbed event and as a worst case.
+Per-hub allowances
+------------------
+
+The first target is checked by the path analysis of `Latency path`_,
+which is built from the allowances below. They are design figures and not part of
+the requirement. Each allowance is counted between two events at the hub's
+own pins, at the clock edge that samples them, for an undisturbed event.
 An undisturbed event finds the engine, the port and the result and fold
 table free, and its figure includes the cycle it can lose to the phase of
 the engine, which takes an event every second cycle.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 12 12 12 12
+   :widths: 52 16 32
 
    * - Allowance
-     - Undisturbed
-     - Worst, NONE and ADD
-     - Undisturbed, FADD
-     - Worst, FADD
+     - NONE, ADD
+     - FADD
    * - A, leaf, acceptance of the last W beat to the first transmitted
        beat of the ARRIVE
      - 8
-     - 12, or 14 at a leaf of more than 32 members
-     - 11 with one member, 34 in the worst burst of 64 members
-     - 17 with one member, 51 in the worst burst
+     - 11 with one member. In the worst burst of 64 members, 13 plus the
+       fold's burst figure (36 today)
    * - B, mid hub, last received beat of the last child ARRIVE to the
        first transmitted beat of the ARRIVE
      - 5
-     - 14
-     - 12
-     - 31
+     - 11, or 12 at a hub with local members
    * - B, root, last received beat of the last child ARRIVE to the first
        transmitted beat of a RELEASE
      - 5
-     - 14
-     - 12
-     - 31
+     - 11, or 12 at a hub with local members
    * - B, mid hub, last received beat of the RELEASE to the first
        transmitted beat of a RELEASE to a child
      - 5
-     - 10
      - 5
-     - 10
    * - C, leaf, last received beat of the RELEASE to the wake line
      - 4
-     - 10
      - 4
-     - 10
 
-The worst cases are the sums of the causes below, each at its largest.
+A hop takes 11 cycles from the first beat sent to the last beat received
+(three beats after the first, and the PHY's 8 cycles).
+
+The FADD figures add the fold to the integer ones. The table below gives
+the figures of the fold, the scheduler and the links that the analysis
+uses. The last three belong to designs that will change, and the sums of
+the analysis are to be updated with them. The 13 cycles of A in the burst are the
+8 of an integer arrival and the 5 that the one arrival always waiting ahead
+of the last one costs (see the causes below).
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 20 28
+   :widths: 56 16 28
 
-   * - Cause
-     - Allowances
-     - Adds
-   * - A NULL flit already started on the port holds the first beat
-     - A, B
+   * - Design figure
+     - Today
+     - Used in
+   * - Fold after the last member, one member and no children
+     - 3
+     - A, FADD
+   * - Fold after the last child, at most four of the five top-tree inputs
+       (seven cycles with all five)
+     - 6
+     - B up and root, FADD
+   * - Fold's burst figure: fold after the last member in the worst burst
+       of 64 members, without table refusals
+     - 23
+     - A, FADD burst
+   * - Spacing of the FADD events of one group in the engine, per event
+     - 4
+     - A, B, FADD
+   * - NULL hold: a NULL flit already started on a port holds the first
+       beat of a message
      - up to 3
-   * - Another member's arrival is still ahead in the arrival queue when the
-       last W beat is accepted (at most one can be, and for FADD it can
-       itself wait for the slot after its predecessor's)
-     - A
-     - 1, FADD 5
-   * - Each event of the same group ahead of it for the engine, such as the
-       other child ARRIVEs when every leaf completes in the same cycle (at
-       most three on the path of the target)
-     - B, ARRIVE
-     - 2 each, FADD 4 each
-   * - A timeout check of the group granted in the slot before, which holds
-       a RELEASE, an ABORT and every FADD event of that group for one slot
-     - A for FADD, B, C
-     - 2
-   * - A forced timeout check, which takes a slot only after 64 cycles
-       without a free one, so only at a leaf of more than 32 members
-       arriving together
-     - A
-     - 2
-   * - The fold after the last member (FADD)
-     - A
-     - 3 for one member, 21 in the worst burst of 64 members
-   * - The fold after a last child (FADD), three dependent adds and the
-       read of the local sum
-     - B, ARRIVE
-     - 7 with five top-tree leaves, 6 with at most four
-   * - A fold read or write refused by the result and fold table, at most
-       one of each in any five cycles
-     - A, B for FADD
-     - 1 each, up to 1 with one member, 12 in the burst and 2 after a last
-       child
-   * - The write of the release waits behind fold writes of other groups
-       (TABLE_WAIT_MAX)
-     - C
-     - up to 4
+     - Every transmission
 
-In the worst burst the W beats of 64 arrivals are issued back to back, and
-each of the last eight completes a block of eight member slots. The last
-arrival then always has one ahead of it, and its undisturbed figure of 34
-counts the 5 cycles of that wait. The figure
-of 21 after the last member is the least in which the one adder can finish
+The fold's burst figure is the worst that the fold unit testbench has
+measured (test burst, ``make unit``). One adder needs at least 21 cycles for
 the adds left after the last member, and no upper bound has been derived.
-The fold unit testbench has measured 23 (test burst, ``make unit``), because
-the node in the adder is taken ahead of a queued node of the last arrival,
-so the worst cases of the burst are open by at least 2 cycles. The figure of
-7 after a last child comes from the three adds after it, which depend on one
-another, and the read of the local sum before the first.
+The spacing comes from the scheduler, which holds an FADD event behind any
+event of its group granted in the slot before, so that the events of one
+FADD group take every second slot.
 
-A hop takes 11 cycles from the first beat sent to the last beat received.
+Latency path
+------------
+
+The path runs from the first leaf through its mid hub, the root and a mid
+hub to the last leaf, whose wake line rises last. The measurement starts at
+the last accepted W beat at any leaf. Every leaf's last arrival is accepted
+no later than that, so every ARRIVE that a mid hub waits for leaves its leaf
+within A of the start, and the first leaf is whichever leaf sends the last
+of them. In the same way every ARRIVE that the root waits for leaves its mid
+hub within B of that hub's last child ARRIVE.
+
+The analysis takes the tree of the target carrying one group, with local
+members only at the leaves, no flit lost or corrupted, and a build with
+FP32_EN. A cause adds the cycles below to the undisturbed allowance of its
+hub.
+
+* An event of the same group granted ahead of the path's event costs its
+  slot, 2 cycles, or one FADD spacing, 4 cycles, when both are FADD events.
+* In a build with FP32_EN the scheduler holds a RELEASE, an ABORT and every
+  FADD event for one slot behind any event of its group granted in the slot
+  before, a timeout check included, which adds 2 cycles. An integer ARRIVE
+  and an integer local arrival are not held. Timeout checks take slots that
+  no other source wants, and the checker visits the group once in a pass
+  over every group index, so at most one check of the group meets the path
+  at each hub.
+* A forced timeout check takes a slot from every other source, 2 cycles,
+  after 64 cycles in which no check was granted.
+* A NULL flit already started on the port holds the first beat of the
+  message for up to 3 cycles. A NULL is owed for an acknowledgment, a credit
+  or a keep-alive (see `Credits and NULL`_). The keep-alive can fall due at
+  any transmission, so each of the four transmissions of the path can meet
+  one.
+* A fold read refused by the result and fold table adds a cycle. A result
+  read takes the port after 4 refused cycles (TABLE_WAIT_MAX), so at most
+  one fold read in five cycles is refused.
+
+.. list-table:: Causes that can meet on the path
+   :header-rows: 1
+   :widths: 16 54 15 15
+
+   * - Hub
+     - Cause
+     - NONE, ADD
+     - FADD
+   * - First leaf
+     - Another member's arrival waiting ahead of the last one (leaves of
+       more than one member). For FADD, the one ahead is held behind its
+       predecessor and the last one behind it
+     - 1
+     - 5
+   * -
+     - A timeout check of the group in the slot before the last arrival's
+       grant
+     -
+     - 2
+   * -
+     - A forced timeout check (leaves of more than 32 members). At an FADD
+       leaf a forced check of the group itself also holds the next arrival
+     - 2
+     - 2
+   * -
+     - A keep-alive NULL on the parent port
+     - 3
+     - 3
+   * -
+     - Fold reads refused during the burst of 64 members
+     -
+     - up to 12
+   * - Mid hub, up
+     - The other three child ARRIVEs of the group in the same cycles (every
+       leaf completes in lockstep)
+     - 6
+     - 12
+   * -
+     - A timeout check of the group in the slot before the first ARRIVE
+     -
+     - 2
+   * -
+     - A keep-alive NULL on the parent port
+     - 3
+     - 3
+   * - Root
+     - The other three child ARRIVEs of the group in the same cycles
+     - 6
+     - 12
+   * -
+     - A timeout check of the group in the slot before the first ARRIVE
+     -
+     - 2
+   * -
+     - A NULL on the port to the last mid hub, for a keep-alive or for the
+       acknowledgment of that hub's ARRIVE
+     - 3
+     - 3
+   * - Mid hub, down
+     - A timeout check of the group in the slot before the RELEASE
+     - 2
+     - 2
+   * -
+     - A keep-alive NULL on the port to the last leaf
+     - 3
+     - 3
+   * - Last leaf
+     - A timeout check of the group in the slot before the RELEASE
+     - 2
+     - 2
+
+The other causes cannot occur on this path, for these reasons.
+
+At the first leaf, the last accepted W beat starts the clock, so no arrival
+of the group follows it. W beats are accepted only while fewer than two
+arrivals wait for a grant, so at most one arrival is ahead, and none at a
+one-member leaf. Only a leaf of more than 32 members arriving together can
+fill the 64 cycles that force a check. The arrivals of one FADD group leave
+every second slot free, and the checker takes those slots except while its
+index rests at the group itself, whose check is held with the arrivals and
+can then be forced. The two check rows therefore add 4 at most, and a
+one-member leaf, whose engine is never full, meets only the first. The leaf's parent port has received nothing since the previous
+RELEASE, whose acknowledgment and credit NULLs end before a new ARRIVE can
+be ready, so only a keep-alive NULL can be on it. The fold of a single member
+reads no row, so a one-member FADD leaf meets no refusal.
+
+At the mid hub on the way up, each child sends one ARRIVE per episode, so at
+most three events of the group can be ahead of the last. With no local
+members, the top tree of the fold reads no row and meets no refusal (a hub
+with local members counted earlier takes 7 cycles after the last child and
+can meet 2 refusals). A forced check needs a full engine for 64 cycles,
+which four ARRIVEs do not make. The parent port has received nothing since
+the previous RELEASE, so only a keep-alive NULL can be on it. No other
+completion can hold the group's completion entry.
+
+At the root the same holds, except for the NULL. The acknowledgment of the
+ARRIVE from the last mid hub starts in the cycle after that flit's last beat.
+When that ARRIVE is the only one, it holds a NONE or ADD RELEASE for 1 or 2
+cycles, and when the other three arrive in the same cycles it has ended
+before the RELEASE is ready. Either way the NULL adds at most 3.
+
+At the mid hub on the way down, the subtree has been complete since its
+ARRIVE went up, so the only events of the group are the RELEASE and timeout
+checks. A check cannot abort the group (rule 6), but its grant holds the
+RELEASE of any operator for one slot. The fan-out queue is empty, so the
+RELEASE is sent from S3. The port to the last leaf has received nothing since
+that leaf's ARRIVE, so only a keep-alive NULL can be on it.
+
+At the last leaf, every member of the group is counted and pending, and a
+second arrival of a pending member is refused as busy without the engine, so
+only a check can be ahead of the RELEASE. No other group has fold writes in
+this tree, so the release write does not wait. Nothing is transmitted.
+
+The path sums follow. A 64-member FADD leaf runs the fold's worst burst: the
+last eight arrivals are each the last of its block of eight member slots,
+one every second cycle.
+
+.. list-table:: Latency path, today's design
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Segment
+     - NONE, ADD, one-member leaves
+     - NONE, ADD, 64-member leaves
+     - FADD, one-member leaves
+     - FADD, 64-member leaves in the burst
+   * - First leaf
+     - 8 + 3 = 11
+     - 8 + 1 + 2 + 3 = 14
+     - 11 + 2 + 3 = 16
+     - 36 + 4 + 3 + 12 = 55
+   * - Four hops
+     - 44
+     - 44
+     - 44
+     - 44
+   * - Mid hub, up
+     - 5 + 6 + 3 = 14
+     - 14
+     - 11 + 12 + 2 + 3 = 28
+     - 28
+   * - Root
+     - 5 + 6 + 3 = 14
+     - 14
+     - 11 + 12 + 2 + 3 = 28
+     - 28
+   * - Mid hub, down
+     - 5 + 2 + 3 = 10
+     - 10
+     - 10
+     - 10
+   * - Last leaf
+     - 4 + 2 = 6
+     - 6
+     - 6
+     - 6
+   * - Path, against 120
+     - 99
+     - 102
+     - 132
+     - 171
+
+NONE and ADD are within the bound with 21 cycles to spare, or 18 with
+64-member leaves. FADD is not. With nothing else in the way, every leaf
+completing in lockstep gives 83 cycles for NONE and ADD, 110 for FADD with
+one-member leaves and 135 for FADD with 64-member leaves in the burst. The
+FADD excess comes from the spacing of its events (12 cycles at each of the
+mid hub and the root), the NULL hold (12 over the path), the timeout checks
+(10, or 12 at a 64-member leaf) and, at a 64-member leaf, the fold's burst
+figure and its refusals.
+
+The last arrival of the burst can also wait for a fold work item after its W
+beat is accepted. That wait is not in the fold's burst figure, which counts
+from the last member's fold job, and it has no derived bound, so the burst
+column is short by it. The fold unit testbench has measured up to 23 cycles
+of such waits over the eight arrivals of the burst, and the hub1_latency
+testbench up to 33 cycles for the whole of A in the burst (allowance_a,
+``make test``). In a build without FP32_EN no event is held, and the check
+rows add nothing.
+
+Other groups
+------------
+
+The sums above hold for a tree that carries one group. Traffic of other
+groups adds to them as follows, at each hub on the path.
+
+Each event of another group that the engine grants while the path's event
+is eligible and waiting adds 2 cycles. The scheduler's holds match the
+group, so an event of another group never holds the path's event. The
+fairness of the scheduler bounds the number of such events:
+
+* An event at the arrival queue or at a child port (the first leaf, the
+  mid hub on the way up and the root) is a round-robin source. At most
+  62 events are granted ahead of it: one from each of the six other
+  round-robin sources, each of them after up to eight grants to the parent
+  ports, and eight parent grants before its own. This adds at most 124
+  cycles.
+* An event at the parent port (the mid hub on the way down and the last
+  leaf) is granted first. At most one round-robin grant, after eight parent
+  grants in a row, and the messages ahead of it in its own receive buffer
+  are granted before it, 2 cycles each.
+* A forced check adds 2 cycles, at most once in 33 slots.
+
+Other groups also share the units after the engine. A flit of another group
+ahead of the path's message in the same replay buffer adds 4 cycles, and a
+message waits for a credit while the far end's receive buffer is full. An
+FADD event that can complete its episode waits while another group's
+completion is in the fold, up to that completion's fold figure, and an FADD
+arrival waits while other groups' work holds the fold's three work items. A
+release write waits up to 4 cycles behind fold writes, and a release that
+finds another job in the fan-out queue is sent from the head of the queue
+after that job.
+
+Figures the current designs aim at
+----------------------------------
+
+The table below gives the same path sums with three changes at the figures
+their designs aim at. They are not measured and not derived from RTL, and
+each is to be replaced by the figure measured when its design lands.
+
+* The fold serves the node nearest the root first and prefetches the
+  sibling's row, aiming at 18 cycles after the last member in the burst,
+  result reads of polling members included.
+* The scheduler holds an FADD event behind the previous event of its group
+  only when that event may have completed the group. Four lockstep child
+  ARRIVEs of one FADD group are then granted at *t*, *t* + 4, *t* + 6 and
+  *t* + 8, and at a 64-member leaf the last arrival is granted 2 cycles
+  after the one ahead of it, which is granted 4 after its predecessor. A
+  timeout check cannot complete a group, so it holds nothing.
+* A port starts no NULL flit from the grant of the event that will send a
+  message on it until the message's first beat, unless the message is
+  credit-blocked or an acknowledgment, credit or keep-alive is overdue. A
+  NULL started before that grant ends before the message is ready at every
+  hub of the path, so NULLs add nothing.
+
+With these changes the arrivals of one FADD group can take consecutive slots,
+so a forced check can meet the last arrival at a 64-member FADD leaf.
+
+.. list-table:: Latency path at the figures the designs aim at
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Segment
+     - NONE, ADD, one-member leaves
+     - NONE, ADD, 64-member leaves
+     - FADD, one-member leaves
+     - FADD, 64-member leaves in the burst
+   * - First leaf
+     - 8
+     - 8 + 1 + 2 = 11
+     - 11
+     - 8 + 3 + 18 + 2 = 31
+   * - Four hops
+     - 44
+     - 44
+     - 44
+     - 44
+   * - Mid hub, up
+     - 5 + 6 = 11
+     - 11
+     - 11 + 8 = 19
+     - 19
+   * - Root
+     - 5 + 6 = 11
+     - 11
+     - 11 + 8 = 19
+     - 19
+   * - Mid hub, down
+     - 5
+     - 5
+     - 5
+     - 5
+   * - Last leaf
+     - 4
+     - 4
+     - 4
+     - 4
+   * - Path, against 120
+     - 83
+     - 86
+     - 102
+     - 122
+
+At these figures the 64-member FADD case exceeds the bound by the forced
+check, and meets it exactly without one. The work-item wait of the burst's
+last arrival is not in this column either.
+
+Measured figures
+----------------
+
+``make latency`` measured the 21-hub tree on this release (seed 1). Its
+leaves have one to four members, and one leaf has sixteen (ADD) or 64 (FADD)
+for the burst cases. No figure exceeds the analysis.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 34
+
+   * - Case
+     - Measured
+     - Analysis
+   * - NONE and ADD, random arrivals
+     - 75, 77
+     - at most 99, or 102 with 64 members
+   * - ADD, sixteen members of one leaf together
+     - 74
+     - at most 102
+   * - NONE and ADD, every leaf together
+     - 83
+     - 83 with nothing else in the way
+   * - FADD, random arrivals
+     - 99
+     - at most 132
+   * - FADD, every leaf together
+     - 110
+     - 110 with nothing else in the way
+   * - FADD, burst at one 64-member leaf, the other leaves long complete
+     - 110
+     - 111 with nothing else in the way, 36 + 44 + 11 + 11 + 5 + 4
+
+No case of the bench is built to meet a timeout check or a keep-alive NULL
+on the path, and none runs every 64-member leaf in the burst.

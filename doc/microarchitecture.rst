@@ -998,94 +998,26 @@ flits from S3, in the cycle the job arrives, and only its member write waits
 at the head of the queue. A release behind another job, and every abort, is
 sent from the head of the queue one cycle later or more.
 
-The specification (Performance) gives the worst case of each allowance with
-the causes that add to it. Along the path of the target they add up as
-follows. The leaf in the last two columns has 64 members and completes in
-the fold's worst burst.
+The FADD figures add the fold: 3 cycles after a single member, 6 after the
+last child with at most four top-tree inputs and 7 with all five, and the
+burst figure of `Fold sequencer`_ after the last member of a 64-member burst.
+In the 21-hub tree of the target only the leaves have members, so the mid
+hubs and the root take 11 cycles for FADD.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 12 12 12 12 12 12
-
-   * - Segment
-     - NONE, ADD
-     - Worst
-     - FADD
-     - Worst
-     - FADD burst
-     - Worst
-   * - Leaf, A
-     - 8
-     - 12
-     - 11
-     - 17
-     - 34
-     - 51
-   * - Four hops
-     - 44
-     - 44
-     - 44
-     - 44
-     - 44
-     - 44
-   * - Mid hub, ARRIVE
-     - 5
-     - 14
-     - 12
-     - 31
-     - 12
-     - 31
-   * - Root
-     - 5
-     - 14
-     - 12
-     - 31
-     - 12
-     - 31
-   * - Mid hub, RELEASE
-     - 5
-     - 10
-     - 5
-     - 10
-     - 5
-     - 10
-   * - Leaf, C
-     - 4
-     - 10
-     - 4
-     - 10
-     - 4
-     - 10
-   * - Path, against 120
-     - 71
-     - 104
-     - 88
-     - 143
-     - 111
-     - 177
-
-For NONE and ADD the worst case is within the bound, with 16 cycles to spare
-(14 at a leaf of more than 32 members, whose arrivals can meet a forced
-timeout check). When every leaf completes in the same cycle, the last of the
-four child ARRIVEs at the mid hub and at the root waits three slots, which
-gives 83 cycles with nothing else in the way.
-
-For FADD the sum of the worst cases exceeds 120, and no test has run such a
-path. The events of one FADD group are granted at most every second slot, so
-when every leaf completes in the same cycle the last child ARRIVE waits 12
-cycles at the mid hub and 12 at the root, and the path takes 112 cycles
-undisturbed. Nine more cycles exceed the bound, for example NULL flits
-holding the ARRIVE at the leaf, the ARRIVE at the mid hub and the RELEASE at
-the root. A leaf of 64 members in the fold's worst burst exceeds it with
-nothing else in the way when its ARRIVE meets those of the three other
-children of its mid hub, and that hub's ARRIVE meets the other three at the
-root: 111 + 24 = 135 cycles. The 21-hub latency test runs the
-burst and the leaves that complete together as separate cases, and on this
-release measured 83 cycles for NONE and ADD and 110 for FADD with every leaf
-together, and 110 for the burst (``make latency``, seed 1). The burst
-columns count 21 cycles for the fold after the last member, which is the
-least for its adds. The fold unit testbench has measured 23 (see `Fold
-sequencer`_), so they are at least 2 cycles short of a true worst case.
+The worst case along the path is derived in the specification (Performance,
+Latency path), hub by hub, from the causes that can meet there once the
+measurement has started at the last accepted leaf arrival. Undisturbed, with
+every leaf completing in the same cycle, the path takes 71 + 6 + 6 = 83
+cycles for NONE and ADD, because the last of four child ARRIVEs waits three
+slots at the mid hub and at the root. For FADD the events of one group are
+granted at most every second slot, so the last ARRIVE waits 12 cycles at each
+of them, and the path takes 86 + 24 = 110 cycles with one-member leaves and
+111 + 24 = 135 with 64-member leaves in the fold's worst burst. The 21-hub
+latency test measured 83 and 110 for these cases with one-member leaves
+(``make latency``, seed 1). With the check holds, the NULL flits and the
+refusals that can meet on the path, the specification's sums are 99 cycles
+for NONE and ADD (102 with 64-member leaves), 132 for FADD with one-member
+leaves and 171 in the burst.
 
 Measured per hub
 ~~~~~~~~~~~~~~~~

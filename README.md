@@ -93,14 +93,15 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | Result read behind continuous FP32 fold traffic, AR accepted to R valid | worst 4 cycles | at most 7 cycles (specification) | `make test` (result_read_fold_traffic) |
 
-The per-hub latency allowances behind the tree bound, with their worst cases, are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` and the layout runs are in doc/implementation.rst. `make pnr` has not yet completed on the whole hub (see the known issues). `make mutants` tries 31 deliberate test bugs drawn across the units, half in control logic: 25 are caught by the test named for them, 4 are proved equivalent to the design by eqy and 2 are waived with their reasons in dv/mutants/mutants.tsv.
+The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` and the layout runs are in doc/implementation.rst. `make pnr` has not yet completed on the whole hub (see the known issues). `make mutants` tries 31 deliberate test bugs drawn across the units, half in control logic: 25 are caught by the test named for them, 4 are proved equivalent to the design by eqy and 2 are waived with their reasons in dv/mutants/mutants.tsv.
 
 ## Known issues
 
 Each line is a missed target, a feature not yet built, a failing test or a weakness found, with its reason.
 
 - Area: the default build synthesizes flat to 61,730 standard cells against a target of 60,000 (`make synth`, which fails on it), down from 76,855 before this release's area pass (compact engine event, scheduler holds without operator state, leaner member state, rebuilt fold sequencer with one completion entry and three work items, link stores written directly). In the hierarchical run the arrival port with the member state is 5,765 cells over its budget, the fold sequencer 1,660, the scheduler 887, the parent pair 143 and each child link up to 92. In the member state, the per-member flops and clock gates come to about 2,370 cells, the release match and the row-drop compare of every member to about 1,130 and the status and result read selection to about 1,400. A second round of cuts in the fold sequencer, the member state and the scheduler (347, 232 and 252 cells in the hierarchical run) gave flat totals of 62,518, 61,640 and 61,763, within the variation of the flow's mapping from one small change to the next, so it was not taken.
-- FADD worst case against the tree bound: the per-hub worst cases of doc/interface.rst (Performance) add up to 143 cycles for FADD with one-member leaves and 177 with a 64-member leaf in the fold's worst burst, against 120 (doc/microarchitecture.rst, Budgets). No test has run such a path. Two cases would exceed with little else in the way: every leaf completing in the same cycle, where the last child ARRIVE waits 12 cycles at the mid hub and 12 at the root, so the path takes 112 cycles and NULL flits on three transmissions take it over, and a burst leaf whose ARRIVE meets the other three children at its mid hub and again at the root, 135 cycles. `make latency` runs the burst and the every-leaf case separately (110 worst). For NONE and ADD the worst cases add up to 104 (106 at a leaf of more than 32 members).
+- FADD worst case against the tree bound: the path analysis of doc/interface.rst (Performance) comes to 132 cycles for FADD with one-member leaves and 171 with 64-member leaves in the fold's worst burst, against 120. With nothing else in the way, every leaf completing in the same cycle takes 110 cycles with one-member leaves, because the last child ARRIVE waits 12 cycles at the mid hub and 12 at the root, and 135 with 64-member leaves in the burst. The timeout checks, keep-alive NULL flits and table refusals that can meet on the path add the rest. The burst figure also leaves out the last arrival's wait for a fold work item, which has no derived bound. `make latency` runs the burst at one leaf and the every-leaf case separately (110 worst), and no test has run a path with every 64-member leaf in the burst. For NONE and ADD the analysis gives 99 cycles (102 with 64-member leaves).
+- Timeout checks hold releases: in a build with FP32_EN the scheduler holds a RELEASE of any operator, an ABORT and every FADD event for one slot behind any event of its group granted in the slot before, a timeout check included, although a check never completes an episode and an integer group has no fold output to wait for. On the tree path this costs 2 cycles at the mid hub on the way down and at the leaf for every operator, and 2 more at each of the first leaf, the mid hub and the root for FADD (doc/interface.rst, Latency path; measured 7 and 6 against 5 and 4 by hub1_latency).
 - FADD fold latency: in the worst burst at a 64-member hub (the last eight arrivals each the last of its block of eight) the fold finishes up to 23 cycles after the last member, against the 21 that one adder allows (fold testbench, test burst, listed as known). A hub with five top-tree inputs takes 7 cycles after a last child. The fold has one completion entry, so an FADD arrival that may complete its episode waits while another group's completion is in the fold, and FADD arrivals to one group are granted at most every second engine slot.
 - An integer ARRIVE (FADD bit clear) reaching an FADD group is not held behind the group's completing event, so in a tree whose hubs disagree on the operator its abort can leave before the fold's release of the episode that has just completed.
 - DR-30 at a down port: the five-hub test fadd_abort_race_down_port sweeps the timing but was not seen to put the abort between the root's count and its release. That case rests on the engine testbench's fadd_hold.
