@@ -65,11 +65,24 @@ coverage-report:
 throughput:
 	@bash dv/scripts/run_tests.sh throughput
 
-# one run over NONE, ADD and FADD, whose summary of the worst figures is printed
+# the random and every-leaf runs over NONE, ADD and FADD and the worst-case runs of FADD and ADD, then one
+# summary of the worst figure of each case over every run and seed
+LATENCY_TESTS := latency latency_burst_lockstep latency_leaves_lockstep latency_burst_null latency_leaves_null \
+  latency_burst_last
+
 latency:
-	@bash dv/scripts/run_tests.sh latency; status=$$?; \
-	  awk '/^worst latency/ { shown = 1; print; next } shown && /^  / { print; next } { shown = 0 }' \
-	    $(BUILD)/sim/hub21_default.latency.*.log; exit $$status
+	@status=0; for test in $(LATENCY_TESTS); do bash dv/scripts/run_tests.sh $$test || status=1; done; \
+	  awk '/^worst latency/ { shown = 1; if (title == "") title = $$0; next } \
+	    shown && /^  / { line = $$0; sub(/ +MISS *$$/, "", line); sub(/ +$$/, "", line); \
+	      value = line; sub(/.* /, "", value); name = line; sub(/ +[0-9]+$$/, "", name); sub(/^ +/, "", name); \
+	      if (!(name in worst)) { order[++count] = name; worst[name] = value + 0 } \
+	      else if (value + 0 > worst[name]) worst[name] = value + 0; next } \
+	    { shown = 0 } \
+	    END { print title; bound = title; gsub(/[^0-9]/, "", bound); \
+	      for (i = 1; i <= count; i++) \
+	        printf "  %-40s %4d %s\n", order[i], worst[order[i]], (worst[order[i]] > bound + 0) ? "MISS" : "" }' \
+	    $$(for test in $(LATENCY_TESTS); do ls $(BUILD)/sim/hub21_default.$$test.*.log 2>/dev/null; done); \
+	  exit $$status
 
 corruption:
 	@bash dv/scripts/run_tests.sh latency_corrupt

@@ -503,7 +503,7 @@ def hub21_masks(rng, kind):
     for h in range(FIRST_LEAF, 21):
         if kind == "single":
             masks[h] = 1 << rng.randrange(NUM_MEMBERS)
-        elif kind == "burst" and h == 9:
+        elif (kind == "burst" and h == 9) or kind == "full":
             masks[h] = ALL_MEMBERS
         else:
             for m in rng.sample(range(NUM_MEMBERS), rng.randint(1, 4)):
@@ -514,12 +514,15 @@ def hub21_masks(rng, kind):
 def fadd_tree_episodes(out):
     rng = random.Random(0x7AEE)
     lines = []
-    for kind, count in (("random", 40), ("single", 8), ("burst", 8)):
+    # every leaf full: 1,024 members, without specials so that the sum is not almost always a NaN
+    weights = {"full": [9, 0, 1, 0]}
+    for kind, count in (("random", 40), ("single", 8), ("burst", 8), ("full", 8)):
         masks = hub21_masks(rng, kind)
         lines.append(f"group {kind} {count}")
         lines += [f"{h} {masks[h]:016x}" for h in range(21)]
         for _ in range(count):
-            operands = [[fadd_operand(rng, rng.choices(["near", "normal", "subnormal", "special"], [6, 2, 1, 1])[0])
+            mix = weights.get(kind, [6, 2, 1, 1])
+            operands = [[fadd_operand(rng, rng.choices(["near", "normal", "subnormal", "special"], mix)[0])
                          if masks[h] >> m & 1 else 0 for m in range(NUM_MEMBERS)] for h in range(21)]
             values = [0] * 21
             for h in reversed(range(21)):

@@ -42,6 +42,8 @@ module ddb_phy_model #(
   output int          last_seq_ba_o,
   output int unsigned copies_ab_o,
   output int unsigned copies_ba_o,
+  output int unsigned nulls_ab_o,
+  output int unsigned nulls_ba_o,
 
   // single strike on the next sequenced flit
   input  logic        strike_ab_i,
@@ -215,6 +217,11 @@ module ddb_phy_model #(
     return int'(hdr.seq);
   endfunction
 
+  function automatic bit null_flit(lane_t lane, bit flit);
+    flit_beat0_t hdr = lane.window[HEADER_BEAT];
+    return flit && hdr.ftype == FLIT_NULL;
+  endfunction
+
   // a strike input held high corrupts one beat of the next sequenced flit, and struck stays high until the
   // input falls, which rearms it; a beat that has already left the line counts as missed and the strike waits
   function automatic bit strike_flit(inout lane_t lane, input int seq, input bit dropped, input int unsigned beat,
@@ -268,6 +275,8 @@ module ddb_phy_model #(
       dropped_ab_o <= 0;
       dropped_ba_o <= 0;
       drop_missed_o <= 0;
+      nulls_ab_o <= 0;
+      nulls_ba_o <= 0;
       strike_missed_ab_o <= 0;
       strike_missed_ba_o <= 0;
       struck_ab_o <= 1'b0;
@@ -324,6 +333,8 @@ module ddb_phy_model #(
       beats_ba_o <= beats_ba_o + send_ba;
       flits_ab_o <= flits_ab_o + flit_ab;
       flits_ba_o <= flits_ba_o + flit_ba;
+      nulls_ab_o <= nulls_ab_o + null_flit(ab_d, flit_ab && !drop_ab);
+      nulls_ba_o <= nulls_ba_o + null_flit(ba_d, flit_ba && !drop_ba);
       corrupted_ab_o <= corrupted_ab_o + hit_ab + strike_ab;
       corrupted_ba_o <= corrupted_ba_o + hit_ba + strike_ba;
       strike_missed_ab_o <= strike_missed_ab_o + strike_miss_ab;

@@ -48,6 +48,8 @@ module ddb_tb_tree #(
   int          last_seq_ba[NUM_LINKS];
   int unsigned copies_ab [NUM_LINKS];
   int unsigned copies_ba [NUM_LINKS];
+  int unsigned nulls_ab  [NUM_LINKS];
+  int unsigned nulls_ba  [NUM_LINKS];
   logic        strike_ab [NUM_LINKS];
   logic        strike_ba [NUM_LINKS];
   int unsigned strike_beat_ab[NUM_LINKS];
@@ -152,6 +154,8 @@ module ddb_tb_tree #(
       .last_seq_ba_o (last_seq_ba[l]),
       .copies_ab_o   (copies_ab[l]),
       .copies_ba_o   (copies_ba[l]),
+      .nulls_ab_o    (nulls_ab[l]),
+      .nulls_ba_o    (nulls_ba[l]),
       .strike_ab_i   (strike_ab[l]),
       .strike_ba_i   (strike_ba[l]),
       .strike_beat_ab_i(strike_beat_ab[l]),

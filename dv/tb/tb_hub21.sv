@@ -55,6 +55,7 @@ module tb_hub21;
   `include "ddb_tree_steps.svh"
   `include "tb_hub21_link_tests.svh"
   `include "tb_hub21_tests.svh"
+  `include "tb_hub21_worst_tests.svh"
   `include "tb_tree_fadd_tests.svh"
   `include "tb_hub21_proto_tests.svh"
 

@@ -196,6 +196,7 @@ typedef enum int {
   FADD_RANDOM,
   FADD_SINGLE,
   FADD_BURST,
+  FADD_FULL,
   FADD_KINDS
 } fadd_kind_e;
 
@@ -487,6 +488,10 @@ task automatic run_test(string name);
       test_latency_corrupt();
     end
     "link_drop": test_link_drop();
-    default: $fatal(1, "FAIL %s: no such test in tb_hub21", name);
+    default: begin
+      bit found;
+      run_worst_test(name, found);
+      if (!found) $fatal(1, "FAIL %s: no such test in tb_hub21", name);
+    end
   endcase
 endtask
