@@ -4,12 +4,56 @@ bit null_load = 0;
 
 // figures of the last measured episode
 int     worst_leaf;
+int     worst_ties;
 longint worst_spread;
 int     worst_gap;
 int     worst_nulls;
+string  worst_path;
 
 // last accepted arrival of each leaf, for the lockstep spread
 longint leaf_last[NUM_HUBS];
+
+// cycles from the start of an episode to the last arrival of its burst
+longint episode_start;
+int     burst_span = 100;
+
+// cycle in which the last beat of the latest sequenced flit of each link direction was sent
+longint seq_down_end[NUM_LINKS];
+longint seq_up_end[NUM_LINKS];
+
+task automatic watch_sequenced();
+  int down_seen[NUM_LINKS];
+  int up_seen[NUM_LINKS];
+  for (int l = 0; l < NUM_LINKS; l++) begin
+    down_seen[l] = u_tree.last_seq_ab[l];
+    up_seen[l] = u_tree.last_seq_ba[l];
+    seq_down_end[l] = -1;
+    seq_up_end[l] = -1;
+  end
+  fork
+    forever begin
+      @(negedge clk);
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        if (u_tree.last_seq_ab[l] != down_seen[l]) seq_down_end[l] = env.cycle;
+        if (u_tree.last_seq_ba[l] != up_seen[l]) seq_up_end[l] = env.cycle;
+        down_seen[l] = u_tree.last_seq_ab[l];
+        up_seen[l] = u_tree.last_seq_ba[l];
+      end
+    end
+  join_none
+  #0;
+endtask
+
+// the path of the last leaf as the cycles, after its last arrival, in which the ARRIVE left the leaf and its
+// mid hub and the RELEASE left the root and the mid hub
+function automatic string path_times(int leaf, longint last_accept);
+  int leaf_link = leaf - 1;
+  int mid_link = LINK_PARENT[leaf_link] - 1;
+  if (leaf < FIRST_LEAF) return "";
+  return $sformatf("ARRIVE from leaf +%0d and mid hub +%0d, RELEASE from root +%0d and mid hub +%0d",
+                   seq_up_end[leaf_link] - last_accept, seq_up_end[mid_link] - last_accept,
+                   seq_down_end[mid_link] - last_accept, seq_down_end[leaf_link] - last_accept);
+endfunction
 
 // member threads for writes already submitted: each waits for its B response, then for its wake
 task automatic spawn_outcome(int h, int m, ddb_axi_req req);
@@ -68,6 +112,7 @@ task automatic worst_episode(int g, logic [NUM_HUBS-1:0] burst_hubs, output int 
   for (int k = 0; k < NUM_MEMBERS / 8; k++) closing.push_back(8 * k + 7);
   closing.shuffle();
   nulls_before = link_nulls();
+  episode_start = env.cycle;
 
   for (int h = 0; h < hub_count; h++) begin
     int order[$];
@@ -119,11 +164,15 @@ task automatic worst_episode(int g, logic [NUM_HUBS-1:0] burst_hubs, output int 
       if (leaf_last[h] > last_burst) last_burst = leaf_last[h];
     end
   worst_spread = last_burst - first_last;
+  if (last_burst >= 0) burst_span = int'(last_burst - episode_start);
   for (int h = 0; h < hub_count; h++)
     for (int m = 0; m < member_count; m++)
       if (tree_members[g][h][m] && env.rise_cycle[h][m] > last_wake) last_wake = env.rise_cycle[h][m];
   latency = int'(last_wake - last_accept);
+  worst_ties = 0;
+  for (int h = FIRST_LEAF; h < hub_count; h++) worst_ties += (leaf_last[h] == last_accept);
   worst_nulls = int'(link_nulls() - nulls_before);
+  worst_path = path_times(worst_leaf, last_accept);
 
   // each closing arrival of a burst hub was accepted after the rest of its hub
   for (int h = 0; h < hub_count; h++) begin
@@ -141,8 +190,10 @@ endtask
 
 task automatic check_worst(string what, int e, int latency);
   latencies.push_back(latency);
-  $display("%s episode %0d: %0d cycles, last arrival at hub %0d, leaf spread %0d, closing gap %0d, %0d NULL flits",
-           what, e, latency, worst_leaf, worst_spread, worst_gap, worst_nulls);
+  $display("%s episode %0d: %0d cycles, last arrival at hub %0d (%0d leaves in that cycle), %s", what, e, latency,
+           worst_leaf, worst_ties, $sformatf("leaf spread %0d, closing gap %0d, %0d NULL flits", worst_spread,
+                                             worst_gap, worst_nulls));
+  $display("  %s, last wake +%0d (last beats sent)", worst_path, latency);
   env.check(latency <= LATENCY_MAX, $sformatf(
             "%s episode %0d: %0d cycles from the last leaf arrival (hub %0d) to the last wake", what, e, latency,
             worst_leaf));
@@ -203,7 +254,9 @@ task automatic leaves_lockstep_cases(op_e op);
   report(what, latencies);
 endtask
 
-// one 64-member leaf bursts last, and the members of the other leaves arrive up to 100 cycles into its burst
+// One 64-member leaf bursts last. The members of the other leaves arrive in the 40 cycles that end 6 to 60
+// cycles before the burst of the previous episode ended (100 cycles in the first), so that every other leaf
+// completes just before it.
 task automatic burst_last_cases(op_e op);
   int g = pick_group();
   int latency;
@@ -212,15 +265,16 @@ task automatic burst_last_cases(op_e op);
   worst_group(g, op, FADD_BURST, 4'h7);
   for (int h = FIRST_LEAF; h < hub_count; h++) if (fadd_mask[FADD_BURST][h] == '1) burst_leaf = h;
   env.check(burst_leaf >= 0, "no leaf with every member in the burst group");
+  burst_span = 100;
   latencies.delete();
   for (int e = 0; e < worst_episodes && burst_leaf >= 0; e++) begin
     logic [NUM_HUBS-1:0] burst_hubs = '0;
-    int lead = $urandom_range(60, 0);
+    int lead = $urandom_range(60, 6);
     burst_hubs[burst_leaf] = 1'b1;
     if (op == OP_FADD) fadd_episode(g, FADD_BURST, e % fadd_count[FADD_BURST]);
     for (int h = 0; h < hub_count; h++)
       for (int m = 0; m < member_count; m++)
-        delay[h][m] = tree_members[g][h][m] ? $urandom_range(100 - lead, 60 - lead) : 0;
+        delay[h][m] = tree_members[g][h][m] ? $urandom_range(burst_span - lead, burst_span - lead - 40) : 0;
     env.wait_cycles($urandom_range(40, 1));
     worst_episode(g, burst_hubs, latency);
     check_worst(what, e, latency);
@@ -232,9 +286,12 @@ endtask
 
 task automatic test_latency_worst(string which);
   op_e ops[2] = '{OP_FADD, OP_ADD};
+  // every episode over the bound is reported, and the run goes on to the other operator
+  env.max_errors = 100;
   load_fadd_cases();
   boot_tree();
   for (int h = 0; h < hub_count; h++) env.axi[h].quiet_timing();
+  watch_sequenced();
   foreach (ops[i])
     case (which)
       "burst": burst_lockstep_cases(ops[i]);
