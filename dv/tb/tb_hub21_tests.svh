@@ -90,7 +90,7 @@ endfunction
 function automatic void report_worst();
   $display("worst latency, bound %0d cycles:", LATENCY_MAX);
   foreach (worst_names[i])
-    $display("  %-36s %4d %s", worst_names[i], worst_values[i], (worst_values[i] > LATENCY_MAX) ? "MISS" : "");
+    $display("  %-46s %4d %s", worst_names[i], worst_values[i], (worst_values[i] > LATENCY_MAX) ? "MISS" : "");
 endfunction
 
 function automatic real mean_of(ref int values[$]);

@@ -218,7 +218,7 @@ endtask
 task automatic burst_lockstep_cases(op_e op);
   int g = pick_group();
   int latency;
-  string what = $sformatf("%s burst at every leaf%s", op_label(op), load_label());
+  string what = $sformatf("%s bursts at every leaf in lockstep%s", op_label(op), load_label());
   worst_group(g, op, FADD_FULL, 4'h5);
   latencies.delete();
   for (int e = 0; e < worst_episodes; e++) begin
@@ -238,7 +238,7 @@ endtask
 task automatic leaves_lockstep_cases(op_e op);
   int g = pick_group();
   int latency;
-  string what = $sformatf("%s every leaf together%s", op_label(op), load_label());
+  string what = $sformatf("%s one-member leaves in lockstep%s", op_label(op), load_label());
   worst_group(g, op, FADD_SINGLE, 4'h6);
   latencies.delete();
   for (int e = 0; e < worst_episodes; e++) begin
