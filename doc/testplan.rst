@@ -72,7 +72,7 @@ which is combined with the common reset so that a test can reset one hub
 while the others run.
 The model recognizes a flit in each direction as four transmitted beats
 whose last beat is the CRC of the first three, and reads the type and
-sequence number from beat 0 and the ack from beat 2. It counts transmitted beats and flits, corrupted flits, dropped
+sequence number from beat 0 and the ack from beat 2. It counts transmitted beats and flits, NULL flits, corrupted flits, dropped
 flits and flits that were to be dropped but had partly left the delay line
 (which only ready toggling can cause). It also reports the last sequence
 number sent in each direction. A corrupted or dropped flit is chosen when
@@ -772,7 +772,7 @@ per-hub latency figures).
        hub's expected sum come from dv/tests/cases/fadd_tree_episodes.txt,
        which dv/scripts/gen_fp32.py writes with softfloatpy in the fixed
        order. Mean and worst of each case are printed, then the worst of
-       every case in one summary, which make latency shows. latency_short
+       every case in one summary. latency_short
        runs 4 random episodes for NONE and ADD, 6 for FADD and 2 of every
        other case.
      - passing (worst 89 cycles for NONE, 88 for ADD and 105 for FADD over
@@ -783,6 +783,70 @@ per-hub latency figures).
      - latency_fadd_short passing (worst 104 cycles over random arrivals,
        108 with every leaf together, 114 for the burst at a full leaf);
        latency_fadd not rerun
+   * - latency_burst_lockstep
+     - FADD and ADD over a group with all 64 members at every leaf and no
+       member elsewhere. In each episode every leaf gets its 64
+       arrive-and-wait writes in the same cycle, issued back to back. The
+       56 other members go first in a random order, then slots 7, 15, ...,
+       63 in an order drawn for the episode, so that each of the last eight
+       arrivals closes its block of eight slots (the worst burst of FADD
+       latency). The leaves run the burst in the same cycles, so three
+       sibling ARRIVEs meet the last one at each mid hub and at the root.
+       Every episode must take at most 120 cycles from the last accepted
+       leaf arrival to the last wake line, every leaf must accept its last
+       arrival in the same cycle, each closing arrival must be accepted
+       after the rest of its leaf, and every member must read the model's
+       result. A failure names the episode, its figure and the leaf of the
+       last arrival. Each episode also prints, for the path of that leaf,
+       the cycles after the last arrival in which the last beat of the
+       ARRIVE left the leaf and the mid hub and the last beat of the
+       RELEASE left the root and the mid hub. The FADD operands and sums
+       are group full of fadd_tree_episodes.txt. 8 episodes of each
+       operator, and 2 in latency_burst_lockstep_short.
+     - failing, listed as known (FADD 128 to 132 cycles in each of the
+       first five episodes of seeds 1 and 2, ADD 84)
+   * - latency_leaves_lockstep
+     - As latency_burst_lockstep, over the members of group single of
+       fadd_tree_episodes.txt (one member at every leaf), whose writes are
+       issued in the same cycle at every leaf. 8 episodes of each operator,
+       and 3 in latency_leaves_lockstep_short.
+     - passing (worst 109 cycles for FADD and 85 for ADD, seeds 1 and 2)
+   * - latency_burst_null, latency_leaves_null
+     - latency_burst_lockstep and latency_leaves_lockstep with the ports of
+       the path kept busy with NULL flits. Before each episode
+       REG_KEEPALIVE of every hub is set to 1 to 4 cycles, drawn for the
+       episode, so that a port with no message to send starts a NULL that
+       many cycles after its last flit. Every idle port of the tree then
+       sends NULLs almost back to back, and each message of the path finds
+       a NULL under way on most hops. The episode starts 1 to 40 cycles
+       after the previous one, so the phase of the NULLs against each
+       message changes from episode to episode. The bench cannot start a
+       NULL in a chosen cycle, because NULLs are the hub's own choice, so
+       the worst phase (a NULL started in the cycle before the message is
+       ready) is sampled and not forced. Nor can it make a hub owe an
+       acknowledgment or a credit at a chosen cycle, but with a keep-alive
+       of a few cycles such a NULL would only take the place of a keep-alive
+       one. Each episode prints the NULL flits that the PHY models saw. The
+       short runs have 2 and 3 episodes of each operator.
+     - latency_burst_null failing, listed as known (FADD 130 to 136
+       cycles in each of the first five episodes of seeds 1 and 2, ADD 86).
+       latency_leaves_null passing (worst 115 cycles for FADD and 87 for
+       ADD, seeds 1 and 2)
+   * - latency_burst_last
+     - FADD and ADD over group burst of fadd_tree_episodes.txt, with all 64
+       members at leaf 9 and one to four at every other leaf. Leaf 9 gets
+       its 64 writes in one cycle in the burst order above. Every member of
+       another leaf arrives in a window of 40 cycles that ends 6 to 60
+       cycles (drawn for the episode) before the time the previous
+       episode's burst took to its last arrival, and 100 cycles after the
+       start in the first episode. The other leaves therefore complete just
+       before the burst leaf, whose ARRIVE then finds their events at the
+       mid hub and the root done or nearly done. The test fails when the
+       last arrival is not at leaf 9. 8 episodes of each operator, and 2 in
+       latency_burst_last_short.
+     - passing (worst 110 cycles for FADD and 76 for ADD, seeds 1 and 2,
+       with the other leaves arriving 60 to 100 cycles after the burst
+       started)
    * - latency_corrupt
      - One group over the tree with up to four members a leaf. Episodes of
        random arrivals run with every link corrupting one flit in 1000 in
@@ -822,6 +886,12 @@ per-hub latency figures).
        SET_EPOCH and REARM, the group completes three episodes. A group on
        other links runs throughout and is never aborted.
      - passing
+
+``make latency`` runs latency and then the full runs of the five
+worst-case tests above, one test after another, and prints one summary with
+the worst figure of each case over every run and seed. A figure over 120 is
+marked MISS. The target fails when any of these runs fails, those listed as
+known included.
 
 Corner cases of the requirements
 ================================
@@ -1275,6 +1345,11 @@ of lines (2,372 of 2,380) and 99.3 % of branches (968 of 975).
 
 Known issues
 ============
+
+* latency_burst_lockstep and latency_burst_null fail against the 120-cycle
+  tree bound. With every 64-member leaf running the worst burst in the same
+  cycles, FADD episodes take 128 to 132 cycles, and 130 to 136 with the
+  ports busy with NULL flits. ADD stays at 84 and 86 cycles.
 
 * The fold unit testbench's burst test fails: the worst burst at a 64-member
   hub finishes up to 23 cycles after the last member against the stated 21.
