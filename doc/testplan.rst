@@ -1353,7 +1353,7 @@ Known issues
 
 * The fold unit testbench's burst test fails: the worst burst at a 64-member
   hub finishes up to 23 cycles after the last member against the stated 21.
-  The 21-hub tree still meets its 120-cycle bound with FADD (latency_fadd).
+  The FADD cases of latency_fadd still meet the 120-cycle tree bound.
 * In fadd_abort_race_down_port the root either sees the port down on its
   last member's own event or has released before the outsider's event, so
   no trial puts that abort between the count and the release. From the
