@@ -49,7 +49,11 @@ endtask
 function automatic string path_times(int leaf, longint last_accept);
   int leaf_link = leaf - 1;
   int mid_link = LINK_PARENT[leaf_link] - 1;
-  if (leaf < FIRST_LEAF) return "";
+  if (leaf < FIRST_LEAF) return "path not known";
+  // the PHY models are not reset and can start with the number of the first flit, which then goes unseen
+  if (seq_up_end[leaf_link] < episode_start || seq_up_end[mid_link] < episode_start ||
+      seq_down_end[mid_link] < episode_start || seq_down_end[leaf_link] < episode_start)
+    return "path flits not seen";
   return $sformatf("ARRIVE from leaf +%0d and mid hub +%0d, RELEASE from root +%0d and mid hub +%0d",
                    seq_up_end[leaf_link] - last_accept, seq_up_end[mid_link] - last_accept,
                    seq_down_end[mid_link] - last_accept, seq_down_end[leaf_link] - last_accept);
