@@ -80,7 +80,7 @@ latency:
 	    { shown = 0 } \
 	    END { print title; bound = title; gsub(/[^0-9]/, "", bound); \
 	      for (i = 1; i <= count; i++) \
-	        printf "  %-46s %4d %s\n", order[i], worst[order[i]], (worst[order[i]] > bound + 0) ? "MISS" : "" }' \
+	        printf "  %-50s %4d %s\n", order[i], worst[order[i]], (worst[order[i]] > bound + 0) ? "MISS" : "" }' \
 	    $$(for test in $(LATENCY_TESTS); do ls $(BUILD)/sim/hub21_default.$$test.*.log 2>/dev/null; done); \
 	  exit $$status
 

@@ -803,14 +803,14 @@ per-hub latency figures).
        RELEASE left the root and the mid hub. The FADD operands and sums
        are group full of fadd_tree_episodes.txt. 8 episodes of each
        operator, and 2 in latency_burst_lockstep_short.
-     - failing, listed as known (FADD 128 to 132 cycles in each of the
-       first five episodes of seeds 1 and 2, ADD 84)
+     - failing, listed as known (FADD 128 to 132 cycles in every episode
+       of seeds 1 and 2, mean 130, against 120. ADD worst 86)
    * - latency_leaves_lockstep
      - As latency_burst_lockstep, over the members of group single of
        fadd_tree_episodes.txt (one member at every leaf), whose writes are
        issued in the same cycle at every leaf. 8 episodes of each operator,
        and 3 in latency_leaves_lockstep_short.
-     - passing (worst 109 cycles for FADD and 85 for ADD, seeds 1 and 2)
+     - passing (worst 109 cycles for FADD and 83 for ADD, seeds 1 and 2)
    * - latency_burst_null, latency_leaves_null
      - latency_burst_lockstep and latency_leaves_lockstep with the ports of
        the path kept busy with NULL flits. Before each episode
@@ -828,10 +828,10 @@ per-hub latency figures).
        of a few cycles such a NULL would only take the place of a keep-alive
        one. Each episode prints the NULL flits that the PHY models saw. The
        short runs have 2 and 3 episodes of each operator.
-     - latency_burst_null failing, listed as known (FADD 130 to 136
-       cycles in each of the first five episodes of seeds 1 and 2, ADD 86).
-       latency_leaves_null passing (worst 115 cycles for FADD and 87 for
-       ADD, seeds 1 and 2)
+     - latency_burst_null failing, listed as known (FADD 130 to 138
+       cycles in every episode of seeds 1 and 2, ADD worst 88).
+       latency_leaves_null passing (worst 114 cycles for FADD
+       and 87 for ADD, seeds 1 and 2)
    * - latency_burst_last
      - FADD and ADD over group burst of fadd_tree_episodes.txt, with all 64
        members at leaf 9 and one to four at every other leaf. Leaf 9 gets
@@ -844,9 +844,7 @@ per-hub latency figures).
        mid hub and the root done or nearly done. The test fails when the
        last arrival is not at leaf 9. 8 episodes of each operator, and 2 in
        latency_burst_last_short.
-     - passing (worst 110 cycles for FADD and 76 for ADD, seeds 1 and 2,
-       with the other leaves arriving 60 to 100 cycles after the burst
-       started)
+     - passing (worst 110 cycles for FADD and 76 for ADD, seeds 1 and 2)
    * - latency_corrupt
      - One group over the tree with up to four members a leaf. Episodes of
        random arrivals run with every link corrupting one flit in 1000 in
@@ -1348,8 +1346,12 @@ Known issues
 
 * latency_burst_lockstep and latency_burst_null fail against the 120-cycle
   tree bound. With every 64-member leaf running the worst burst in the same
-  cycles, FADD episodes take 128 to 132 cycles, and 130 to 136 with the
-  ports busy with NULL flits. ADD stays at 84 and 86 cycles.
+  cycles, FADD episodes take 128 to 132 cycles, and 130 to 138 with the
+  ports busy with NULL flits. On the path of the last leaf the leaf sends
+  its ARRIVE about 35 cycles after its last arrival, and the mid hub and
+  the root, each with four FADD child ARRIVEs arriving in the same cycle,
+  take about 21 and 23 cycles from the last received beat to the first
+  beat sent. ADD stays at 86 and 88 cycles.
 
 * The fold unit testbench's burst test fails: the worst burst at a 64-member
   hub finishes up to 23 cycles after the last member against the stated 21.
