@@ -889,7 +889,16 @@ per-hub latency figures).
 worst-case tests above, one test after another, and prints one summary with
 the worst figure of each case over every run and seed. A figure over 120 is
 marked MISS. The target fails when any of these runs fails, those listed as
-known included.
+known included. The figures of the worst-case tests in the table come from
+their full runs with seeds 1 and 2, each started on the bench that
+dv/scripts/run_tests.sh had built, and the summary of make latency was
+printed from those logs. make latency itself was not run as one command.
+In these runs every leaf accepted its last arrival in the same cycle, and a
+leaf accepted the closing arrivals of an FADD burst 6 to 8 cycles apart
+(those of an ADD burst 2 cycles apart), although the writes were issued
+back to back. The first episode of a run prints no path times, because the
+PHY models are not reset and the first sequenced flit of a link can go
+unseen.
 
 Corner cases of the requirements
 ================================
