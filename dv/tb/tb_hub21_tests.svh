@@ -90,7 +90,7 @@ endfunction
 function automatic void report_worst();
   $display("worst latency, bound %0d cycles:", LATENCY_MAX);
   foreach (worst_names[i])
-    $display("  %-36s %4d %s", worst_names[i], worst_values[i], (worst_values[i] > LATENCY_MAX) ? "MISS" : "");
+    $display("  %-46s %4d %s", worst_names[i], worst_values[i], (worst_values[i] > LATENCY_MAX) ? "MISS" : "");
 endfunction
 
 function automatic real mean_of(ref int values[$]);
@@ -196,6 +196,7 @@ typedef enum int {
   FADD_RANDOM,
   FADD_SINGLE,
   FADD_BURST,
+  FADD_FULL,
   FADD_KINDS
 } fadd_kind_e;
 
@@ -487,6 +488,10 @@ task automatic run_test(string name);
       test_latency_corrupt();
     end
     "link_drop": test_link_drop();
-    default: $fatal(1, "FAIL %s: no such test in tb_hub21", name);
+    default: begin
+      bit found;
+      run_worst_test(name, found);
+      if (!found) $fatal(1, "FAIL %s: no such test in tb_hub21", name);
+    end
   endcase
 endtask
