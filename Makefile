@@ -71,7 +71,7 @@ LATENCY_TESTS := latency latency_burst_lockstep latency_leaves_lockstep latency_
   latency_burst_last
 
 latency:
-	@status=0; for test in $(LATENCY_TESTS); do bash dv/scripts/run_tests.sh $$test || status=1; done; \
+	@status=0; bash dv/scripts/run_tests.sh $(LATENCY_TESTS) || status=1; \
 	  awk '/^worst latency/ { shown = 1; if (title == "") title = $$0; next } \
 	    shown && /^  / { line = $$0; sub(/ +MISS *$$/, "", line); sub(/ +$$/, "", line); \
 	      value = line; sub(/.* /, "", value); name = line; sub(/ +[0-9]+$$/, "", name); sub(/^ +/, "", name); \

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Builds and runs the runs of dv/tests.txt in the set named by $1 (ci, full or unit), or every run of
-# the test named by $1.
+# the tests named by the arguments.
 # A run passes when it exits 0, prints a line starting with PASS and reports no %Error. Runs in the known set
 # are run and reported but do not fail the suite.
 # COVERAGE=1 builds with line and user coverage in a separate folder and has every run write its coverage
@@ -9,7 +9,7 @@
 # JOBS slots between the Verilator passes, the C++ compiles of every bench and the runs, so that no more
 # than JOBS processes run at once.
 set -u
-selection=${1:-ci}
+selection=${*:-ci}
 build=${BUILD:-build}/sim
 jobs=${JOBS:-$(nproc)}
 coverage_flags=""
@@ -38,7 +38,7 @@ wanted() {
     ci) [[ $1 == ci || $1 == known ]] ;;
     full) true ;;
     unit) [[ $2 == unit/* ]] ;;
-    *) [[ $3 == "$selection" ]] ;;
+    *) [[ " $selection " == *" $3 "* ]] ;;
   esac
 }
 
