@@ -396,9 +396,11 @@ Arrival port
 
 The arrival port keeps 16 write slots in acceptance order for the B channel
 and a queue of at most two arrivals waiting for an engine grant. The operand
-of an accepted arrival waits only in that queue. An abort mark sets the
-marked bit of every queued arrival to the group, the one entering the queue
-in that cycle included.
+of an accepted arrival waits only in that queue. The queue shifts the control
+fields of its two entries, while the two operands are written through a clock
+gate each and read in order through one-bit pointers, so that the operand
+needs no shift multiplexer. An abort mark sets the marked bit of every queued
+arrival to the group, the one entering the queue in that cycle included.
 
 Member state
 ------------
@@ -443,7 +445,11 @@ and the row is used only while row valid is set.
 
 That is 31 bits and five clock gates per member in the default build. The
 tenant shares the gate of the arrival fields and is read only by the status
-read. The outcome is not cleared when an arrival is accepted. The status
+read. It costs 256 flops and four lanes of the read multiplexer, about 450
+cells, and stays so that the status word keeps its fields. A release or abort
+matches its members by group, epoch and, for a release, sense, so a job that
+waited in the fan-out while the group was re-armed cannot touch a member
+counted in the new episode (DR-34). The outcome is not cleared when an arrival is accepted. The status
 read shows OUT_NONE while the member is pending, which is what the word held
 before. A refusal and a release can apply to two members in one cycle, so
 each member selects the refusal's or the release's outcome, and neither
@@ -451,7 +457,10 @@ waits for the other.
 
 The port sees the member state through two narrow paths: the busy bit of the
 member named by the W beat, and the view of the member at the head of the
-read queue. The only per-member vectors that leave ddb_member_regs are the
+read queue. The head's member index comes from a register that the port
+loads with the member of the next cycle's head, so the one-hot read select
+is decoded from a flop and no read takes an extra cycle. The only per-member
+vectors that leave ddb_member_regs are the
 wake lines and the members that a release or abort applied to, which the
 fold sequencer needs to clear their fold rows. The state of a queued arrival
 is checked by assertions where the engine decides it.
@@ -480,8 +489,16 @@ sampled when the sample stage and the two-entry R buffer have room, and a
 result read only in the cycle in which the table grants it the read port.
 The sample stage holds the member's status and row-valid bit for the cycle
 in which the table returns the row, and the beat then enters the R buffer.
-Room is counted from registers only, so RREADY never reaches the table's
-arbitration.
+The R buffer's two entries are written through a clock gate each and read in
+order through one-bit pointers. Room is counted from registers only, so
+RREADY never reaches the table's arbitration.
+
+The row index that addresses the table is read from the member state in the
+grant cycle itself, with no register in between, and the member drops its
+row only when the engine counts its next arrival. A count in the grant cycle
+therefore frees the row only after the table has taken the read's address,
+and a release that takes the row in the next cycle writes it after the read
+(DR-27, and the extra-cycle case of DR-38 does not arise).
 
 The table's read grant depends on the fold sequencer's read request in the
 same cycle, and it ends at the sample register. A granted result read leaves

@@ -319,7 +319,7 @@ module ddb_arrival_port
     queue_entry.arrival.waiting = w_slot.waiting;
     queue_entry.arrival.marked = mark_valid_i && (mark_group_i == w_slot.group);
     queue_entry.arrival.tag = w_index;
-    queue_entry.arrival.operand = s_axi_wdata_i;
+    queue_entry.arrival.operand = '0;
   end
 
   always_comb begin
@@ -360,8 +360,49 @@ module ddb_arrival_port
     queue_q <= queue_d;
   end
 
+  // The operands wait in two entries of their own, each written through its own clock gate and
+  // read in the order they were written, with one-bit pointers, so that the 64-bit operand needs
+  // no shift multiplexer. The queue above carries the control fields only.
+  logic operand_wr_q;
+  logic operand_rd_q;
+  logic [ARR_WAITING_MAX-1:0][DATA_W-1:0] operands;
+  arrival_t head_arrival;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      operand_wr_q <= 1'b0;
+      operand_rd_q <= 1'b0;
+    end else begin
+      operand_wr_q <= operand_wr_q ^ w_accept;
+      operand_rd_q <= operand_rd_q ^ ev_pop_i;
+    end
+  end
+
+  for (genvar i = 0; i < ARR_WAITING_MAX; i++) begin : g_operand
+    logic operand_clk;
+    logic [DATA_W-1:0] operand_q;
+
+    ddb_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (w_accept && (operand_wr_q == 1'(i))),
+        .test_en_i(1'b0),
+        .clk_o    (operand_clk)
+    );
+
+    always_ff @(posedge operand_clk) begin
+      operand_q <= s_axi_wdata_i;
+    end
+
+    assign operands[i] = operand_q;
+  end
+
+  always_comb begin
+    head_arrival = queue_q[0].arrival;
+    head_arrival.operand = operands[operand_rd_q];
+  end
+
   // the scheduler adds the FADD bit of the group at the grant
-  assign ev_o = arrival_event(queue_q[0].group, queue_q[0].arrival);
+  assign ev_o = arrival_event(queue_q[0].group, head_arrival);
 
   assign ev_valid_o = queue_count_q != '0;
 
@@ -409,13 +450,17 @@ module ddb_arrival_port
   logic local_pop;
   logic [REQ_COUNT_W-1:0] req_pops;
 
+  logic granted_pop_d;
+  logic [MEMBER_W-1:0] head_member_d;
+  logic [MEMBER_W-1:0] head_member_q;
+
   read_sample_t sample_d;
   read_sample_t sample_q;
-  read_beat_t [READ_DEPTH-1:0] read_d;
   read_beat_t [READ_DEPTH-1:0] read_q;
   logic [READ_COUNT_W-1:0] read_count_d;
   logic [READ_COUNT_W-1:0] read_count_q;
-  logic [READ_COUNT_W-1:0] read_level;
+  logic read_wr_q;
+  logic read_rd_q;
   logic read_room;
   logic read_push;
   logic read_pop;
@@ -511,6 +556,15 @@ module ddb_arrival_port
     req_q <= req_d;
   end
 
+  // The member of the request at the head in the next cycle is registered, so the member state
+  // decodes its one-hot read select from a flop. It equals head_req.member in every cycle.
+  assign granted_pop_d = take && (head_req.kind == READ_RESULT);
+  assign head_member_d = granted_pop_d ? req_d[1].member : req_d[0].member;
+
+  always_ff @(posedge clk_i) begin
+    head_member_q <= head_member_d;
+  end
+
   // read beats, with the table data of a result read granted in the previous cycle
   assign read_push = sample_q.valid;
   assign read_pop  = s_axi_rvalid_o && s_axi_rready_i;
@@ -527,41 +581,45 @@ module ddb_arrival_port
     endcase
   end
 
-  always_comb begin
-    read_d = read_q;
-    if (read_pop) begin
-      for (int unsigned i = 0; i + 1 < READ_DEPTH; i++) begin
-        read_d[i] = read_q[i+1];
-      end
-    end
-
-    read_level = read_count_q - READ_COUNT_W'(read_pop);
-    for (int unsigned i = 0; i < READ_DEPTH; i++) begin
-      if (read_push && (read_level == READ_COUNT_W'(i))) begin
-        read_d[i] = read_beat;
-      end
-    end
-
-    read_count_d = read_level + READ_COUNT_W'(read_push);
-  end
+  // two entries, each written through its own clock gate and read in the order they were
+  // written, with one-bit pointers
+  assign read_count_d = read_count_q + READ_COUNT_W'(read_push) - READ_COUNT_W'(read_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_count_q <= '0;
+      read_wr_q <= 1'b0;
+      read_rd_q <= 1'b0;
     end else begin
       read_count_q <= read_count_d;
+      read_wr_q <= read_wr_q ^ read_push;
+      read_rd_q <= read_rd_q ^ read_pop;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    read_q <= read_d;
+  for (genvar i = 0; i < READ_DEPTH; i++) begin : g_read
+    logic read_clk;
+    read_beat_t entry_q;
+
+    ddb_clock_gate u_gate (
+        .clk_i    (clk_i),
+        .en_i     (read_push && (read_wr_q == 1'(i))),
+        .test_en_i(1'b0),
+        .clk_o    (read_clk)
+    );
+
+    always_ff @(posedge read_clk) begin
+      entry_q <= read_beat;
+    end
+
+    assign read_q[i] = entry_q;
   end
 
   assign s_axi_rvalid_o = read_count_q != '0;
-  assign s_axi_rid_o = read_q[0].id;
-  assign s_axi_rdata_o = read_q[0].data;
-  assign s_axi_rresp_o = read_q[0].error ? AXI_SLVERR : AXI_OKAY;
-  assign s_axi_rlast_o = read_q[0].last;
+  assign s_axi_rid_o = read_q[read_rd_q].id;
+  assign s_axi_rdata_o = read_q[read_rd_q].data;
+  assign s_axi_rresp_o = read_q[read_rd_q].error ? AXI_SLVERR : AXI_OKAY;
+  assign s_axi_rlast_o = read_q[read_rd_q].last;
 
   // reads carry no tenant check and every read burst type is taken
   logic unused_read_fields;
@@ -589,7 +647,7 @@ module ddb_arrival_port
       .res_wr_valid_o(res_wr_valid_o),
       .res_wr_ready_i(res_wr_ready_i),
       .res_wr_row_o  (res_wr_row_o),
-      .read_member_i (head_req.member),
+      .read_member_i (head_member_q),
       .read_view_o   (read_view),
       .clear_valid_i (sample_q.clear),
       .clear_member_i(sample_q.member),
@@ -631,6 +689,7 @@ module ddb_arrival_port
   `DDB_ASSERT(a_queue_room, w_accept |-> 32'(queue_count_q) < ARR_WAITING_MAX)
   `DDB_ASSERT(a_queue_bound, 32'(queue_count_q) <= ARR_WAITING_MAX)
   `DDB_ASSERT(a_pop_valid, ev_pop_i |-> ev_valid_o)
+  `DDB_ASSERT(a_operand_pointers, (operand_wr_q ^ operand_rd_q) == queue_count_q[0])
   // read path
   `DDB_ASSERT(a_read_bound, 32'(read_count_q) <= READ_DEPTH)
   `DDB_ASSERT(a_req_bound, 32'(req_count_q) <= REQ_DEPTH)
@@ -638,6 +697,8 @@ module ddb_arrival_port
   `DDB_ASSERT(a_res_read_held, res_rd_valid_o && !res_rd_ready_i |=> res_rd_valid_o)
   `DDB_ASSERT(a_beat_bound, head_valid |-> beat_q <= head_req.len)
   `DDB_ASSERT(a_granted_queued, granted_pop |-> req_count_q != '0)
+  `DDB_ASSERT(a_head_member, head_valid |-> head_member_q == head_req.member)
+  `DDB_ASSERT(a_read_pointers, (read_wr_q ^ read_rd_q) == read_count_q[0])
 
   for (genvar i = 0; i < ARR_WAITING_MAX; i++) begin : g_queue_check
     `DDB_ASSERT(a_queued_undecided,

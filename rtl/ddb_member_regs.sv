@@ -43,12 +43,10 @@ module ddb_member_regs
     output logic [NUM_MEMBERS-1:0] wake_o
 );
 
-  member_flags_t [NUM_MEMBERS-1:0] flags;
-  member_entry_t [NUM_MEMBERS-1:0] entry;
-  member_episode_t [NUM_MEMBERS-1:0] episode;
-  logic [NUM_MEMBERS-1:0][RESULT_ROW_W-1:0] row;
   member_view_t [NUM_MEMBERS-1:0] views;
   logic [NUM_MEMBERS-1:0] pending;
+  logic [NUM_MEMBERS-1:0] rel_hit;
+  logic [NUM_MEMBERS-1:0] drop_shared;
 
   // one-hot member selects, shared by the per-member writes and the read multiplexers
   logic [NUM_MEMBERS-1:0] park_select;
@@ -68,7 +66,6 @@ module ddb_member_regs
   logic [MEMBER_W-1:0] dec_member;
   logic dec_count;
   logic rel_released;
-  logic [NUM_MEMBERS-1:0] rel_hit;
   logic rel_apply;
   logic alloc;
 
@@ -79,15 +76,6 @@ module ddb_member_regs
   // the response slot of a decision is the port's business, and the result goes to the table
   logic unused_fields;
   assign unused_fields = ^{dec_i.tag, rel_i.result};
-
-  // members of the released or aborted episode
-  always_comb begin
-    for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      rel_hit[m] = rel_valid_i && flags[m].counted && (entry[m].group == rel_i.group) &&
-          (episode[m].epoch == rel_i.epoch) &&
-          (!rel_i.match_sense || (episode[m].sense == rel_i.sense));
-    end
-  end
 
   // row allocation
   logic [ NUM_MEMBERS-1:0] free_d;
@@ -115,29 +103,20 @@ module ddb_member_regs
   // The engine counts at most one arrival per cycle, so one comparison of every member's row
   // against the dropped row decides whether the row goes back to the free mask.
   logic drop;
-  logic [RESULT_ROW_W-1:0] drop_row;
-  logic [NUM_MEMBERS-1:0] drop_shared;
-  logic drop_free;
-
   logic drop_held;
+  logic [RESULT_ROW_W-1:0] drop_row;
+  logic drop_free;
 
   always_comb begin
     drop_held = 1'b0;
     drop_row  = '0;
     for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      drop_held = drop_held | (dec_select[m] & flags[m].row_valid);
-      drop_row  = drop_row | ({RESULT_ROW_W{dec_select[m]}} & row[m]);
+      drop_held = drop_held | (dec_select[m] & views[m].flags.row_valid);
+      drop_row  = drop_row | ({RESULT_ROW_W{dec_select[m]}} & views[m].row);
     end
   end
 
   assign drop = dec_count && drop_held;
-
-  always_comb begin
-    for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      drop_shared[m] = flags[m].row_valid && (row[m] == drop_row) && !dec_select[m];
-    end
-  end
-
   assign drop_free = drop && (drop_shared == '0);
 
   always_comb begin
@@ -192,6 +171,11 @@ module ddb_member_regs
     assign dec_refuse = dec_hit && !dec_i.counted;
     assign rel_take = rel_apply && rel_hit[m];
     assign read_clear = clear_valid_i && clear_select[m];
+
+    // members of the released or aborted episode
+    assign rel_hit[m] = rel_valid_i && flags_q.counted && (entry_q.group == rel_i.group) &&
+        (episode_q.epoch == rel_i.epoch) && (!rel_i.match_sense || (episode_q.sense == rel_i.sense));
+    assign drop_shared[m] = flags_q.row_valid && (row_q == drop_row) && !dec_select[m];
 
     // flags
     always_comb begin
@@ -295,10 +279,6 @@ module ddb_member_regs
       row_q <= free_row;
     end
 
-    assign flags[m] = flags_q;
-    assign entry[m] = entry_q;
-    assign episode[m] = episode_q;
-    assign row[m] = row_q;
     assign views[m] = '{
             flags: flags_q,
             outcome: outcome_q,
@@ -319,9 +299,6 @@ module ddb_member_regs
   assign park_busy_o = (pending & park_select) != '0;
 
   // read view
-  // The arrival fields read as 0 until the member's first accepted arrival, which leaves it
-  // pending or with an outcome from then on. An outcome is kept while the next arrival is
-  // pending, and reads as OUT_NONE until that arrival is decided.
   member_view_t view;
   logic view_written;
 
@@ -344,8 +321,8 @@ module ddb_member_regs
   // checks
   `DDB_ASSERT(a_park_idle, park_valid_i |-> !pending[park_member_i])
   `DDB_ASSERT(a_dec_range, dec_valid_i |-> (32'(dec_i.member) < NUM_MEMBERS))
-  `DDB_ASSERT(a_dec_queued, dec_valid_i |-> flags[dec_member].pending && !flags[dec_member].counted)
-  `DDB_ASSERT(a_dec_group, dec_valid_i && dec_i.counted |-> entry[dec_member].group == dec_i.group)
+  `DDB_ASSERT(a_dec_queued, dec_valid_i |-> views[dec_member].flags.pending && !views[dec_member].flags.counted)
+  `DDB_ASSERT(a_dec_group, dec_valid_i && dec_i.counted |-> views[dec_member].entry.group == dec_i.group)
   `DDB_ASSERT(a_dec_park, dec_valid_i |-> !(park_valid_i && (park_member_i == dec_member)))
   `DDB_ASSERT(a_rel_outcome, rel_valid_i |-> rel_i.outcome != OUT_NONE)
   `DDB_ASSERT(a_rel_dec, !(dec_valid_i && rel_hit[dec_member]))
@@ -362,8 +339,8 @@ module ddb_member_regs
   always_comb begin
     held_rows = '0;
     for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      if (flags[m].row_valid) begin
-        held_rows[row[m]] = 1'b1;
+      if (views[m].flags.row_valid) begin
+        held_rows[views[m].row] = 1'b1;
       end
     end
   end

@@ -1712,6 +1712,127 @@ module tb_arrival;
     $display("test release_refusal done (%0d meetings)", release_refusal_meetings - meetings);
   endtask
 
+  // DR-34: an abort held in the fan-out behind another group's release, while a replaying child
+  // port keeps that release at the head, reaches the members only after the group was re-armed
+  // and a member was counted in the new episode. It applies to the member counted at its own
+  // epoch and leaves the new episode's member counted.
+  task automatic test_late_abort();
+    int a;
+    int b;
+    int g;
+    int h;
+    a = mi(50);
+    b = mi(51);
+    g = 30;
+    h = 31;
+    fold_rd_pct = 0;
+    fold_wr_pct = 0;
+    if (member[a].pending || member[b].pending) fail("late abort: members busy");
+    group_epoch[g]  = 3'd4;
+    group_sense[g]  = 1'b1;
+    group_refuse[g] = OUT_NONE;
+    arrive(a, g, 64'hA50, 1'b1);
+    wait_idle("late abort: first episode");
+    if (!member[a].counted) fail("late abort: member not counted");
+
+    // a release of another group whose flit waits for child port 0, and the abort behind it
+    child_ready = 4'b1110;
+    push_job(DJ_RELEASE, h, 0, 0, OUT_RELEASED, 1'b1, 4'b0001, 64'h31);
+    push_job(DJ_ABORT, g, 4, 1, OUT_ABORT_TIMEOUT, 1'b1, '0, 64'h0);
+
+    // the group is aborted, refuses the next arrival, and is re-armed at epoch 5
+    group_refuse[g] = OUT_REF_ABORTED;
+    arrive(b, g, 64'hB51, 1'b1);
+    step(20);
+    if (member[b].pending || member[b].outcome != OUT_REF_ABORTED)
+      fail("late abort: arrival not refused");
+    group_refuse[g] = OUT_NONE;
+    group_epoch[g]  = 3'd5;
+    group_sense[g]  = 1'b0;
+    arrive(b, g, 64'hB52, 1'b1);
+    step(20);
+    if (!member[b].counted || !member[a].counted || job_model.size() != 2)
+      fail("late abort: the abort did not wait");
+    read(1, ADDR_STATUS, a);
+    read(2, ADDR_STATUS, b);
+    step(10);
+
+    // the port comes back and the late abort applies
+    child_ready = '1;
+    wait_idle("late abort");
+    if (member[a].counted || member[a].pending || member[a].outcome != OUT_ABORT_TIMEOUT)
+      fail("late abort: the member of the aborted episode");
+    if (!member[b].counted || !member[b].pending || member[b].epoch != 3'd5)
+      fail("late abort: the member of the new episode was touched");
+    read_members(50, 51);
+
+    // the new episode releases its member alone
+    release_members(g, 5, 0, 64'h5151);
+    if (member[b].outcome != OUT_RELEASED || member[b].result != 64'h5151 || !member[b].wake)
+      fail("late abort: release of the new episode");
+    read_members(50, 51);
+    defaults();
+    $display("test late_abort done");
+  endtask
+
+  // DR-38: a result read granted in the cycle in which the engine counts the member's next
+  // arrival registers the row index that the count frees, and another member's release takes that
+  // row right after. The read returns the row's value from before the release, never the other
+  // release's result.
+  task automatic test_read_drop();
+    int aligned;
+    int runs;
+    aligned = 0;
+    runs = 0;
+    fold_rd_pct = 0;
+    fold_wr_pct = 0;
+    for (int early = 0; early <= 8; early++) begin
+      for (int late = 0; late <= 4; late++) begin
+        int x;
+        int y;
+        logic [DATA_W-1:0] old_result;
+        x = row_holder(0);
+        if (x < 0) fail("read drop: row 0 is not held");
+        // the next idle member after the holder, since earlier tests leave some members pending
+        y = mi(x + 1);
+        while (member[y].pending) y = mi(y + 1);
+        if (member[x].pending || y == x) fail("read drop: members busy");
+        old_result = member[x].result;
+
+        arrive(y, own_group(y), 64'h700);
+        wait_idle("read drop: other member counted");
+        for (int t = 0; t <= 14; t++) begin
+          if (t == 2) arrive(x, own_group(x), 64'h701);
+          if (t == 2 + early) read(4, ADDR_RESULT, x);
+          if (t == 4 + early + late) begin
+            push_job(DJ_RELEASE, own_group(y), 0, 0, OUT_RELEASED, 1'b1, '0, 64'hE000 + 64'(runs));
+          end
+          step();
+        end
+        wait_idle("read drop");
+        runs++;
+
+        // the read was granted in the cycle of the count, and the freed row went to the other
+        // member while the read's data was on its way
+        if (dec_cycle[x] == sample_cycle[x] && member[y].row == 0 && rel_cycle > dec_cycle[x] &&
+            rel_cycle <= dec_cycle[x] + 3) begin
+          aligned++;
+          if (r_log[r_log.size()-1].data != old_result)
+            fail($sformatf("read drop: read returned %h, expected %h", r_log[r_log.size()-1].data,
+                           old_result));
+        end
+        release_own(x, 64'hF000 + 64'(runs));
+        read(5, ADDR_RESULT, x);
+        read(6, ADDR_RESULT, y);
+        wait_idle("read drop: results");
+      end
+    end
+    defaults();
+    if (aligned == 0) fail("read drop: no read was granted in the cycle of the count");
+    $display("test read_drop done (%0d runs, %0d granted in the cycle of the count)", runs,
+             aligned);
+  endtask
+
   task automatic test_reset();
     engine_on = 1'b0;
     for (int m = 10; m < 14; m++) arrive(m, 61, 64'(m), 1'b1, m);
@@ -1804,6 +1925,8 @@ module tb_arrival;
     test_read_wait();
     test_release_status();
     test_release_refusal();
+    test_late_abort();
+    test_read_drop();
     test_reset();
     $display(
         "fold reads %0d, result reads refused %0d times, release writes %0d times, releases beside a refusal %0d times",
