@@ -54,14 +54,15 @@ module ddb_member_regs
   logic [NUM_MEMBERS-1:0] read_select;
   logic [NUM_MEMBERS-1:0] clear_select;
 
-  always_comb begin
-    for (int unsigned m = 0; m < NUM_MEMBERS; m++) begin
-      park_select[m]  = park_member_i == MEMBER_W'(m);
-      dec_select[m]   = dec_i.member[MEMBER_W-1:0] == MEMBER_W'(m);
-      read_select[m]  = read_member_i == MEMBER_W'(m);
-      clear_select[m] = clear_member_i == MEMBER_W'(m);
-    end
-  end
+  function automatic logic [NUM_MEMBERS-1:0] onehot(logic [MEMBER_W-1:0] index);
+    onehot = '0;
+    onehot[index] = 1'b1;
+  endfunction
+
+  assign park_select = onehot(park_member_i);
+  assign dec_select = onehot(dec_i.member[MEMBER_W-1:0]);
+  assign read_select = onehot(read_member_i);
+  assign clear_select = onehot(clear_member_i);
 
   logic [MEMBER_W-1:0] dec_member;
   logic dec_count;
