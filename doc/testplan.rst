@@ -39,6 +39,11 @@ test is chosen at run time with ``+TEST=<name>`` and ``+SEED=<n>``.
      - dv/tb/hub21.f
      - Root hub 0, mid hubs 1 to 4 on its ports 0 to 3, and leaves 5 to 20,
        four below each mid hub on ports 0 to 3.
+   * - tb_hub1_far
+     - dv/tb/hub1_far.f
+     - One hub with a far-end link on child ports 0 to 3 and on the parent
+       port, each through a PHY model of 8 cycles whose corruption the
+       tests set (see `One hub with far ends`_)
 
 Every link between two hubs passes through a PHY model (``ddb_phy_model``).
 
@@ -371,6 +376,18 @@ One hub
        cycles after the arrival, under FADD traffic. The read returns the
        member's last result or 0, never the other tenant's result.
      - passing
+   * - result_read_row_reuse
+     - Member 5 holds a result row alone, and every other member but 6 and
+       7 holds one of its own, so the only free rows when member 5's next
+       arrival is counted are member 5's and the one member 7 drops. Member
+       7's group (another tenant) releases right after and takes one of
+       them. Three result reads of member 5 are swept from 6 cycles before
+       to 8 cycles after its arrival, and member 7's arrival from 2 cycles
+       before to 8 after, in 165 trials, so that the count lands in the
+       cycle in which a read's row index is registered and in the cycles
+       around it. Every read returns member 5's own result or 0, and no
+       read returns the result after one has returned 0 (DR-38).
+     - ROWSTATUS
    * - fadd_inf_zero
      - +inf with -inf, +0 with -0, -0 with -0 in member slots that meet at
        the first, a middle and the last level of the tree, a lone NaN, and
@@ -611,6 +628,28 @@ Five hubs
        result, REG_PROTO_COUNT and REG_STALE_COUNT stay 0, REG_FAULT stays
        clear at both ends, and the group completes further episodes.
      - passing
+   * - credit_block_idle
+     - REG_IDLE_DOWN is 1,000 at hubs 1 and 4. Every flit from hub 1 to the
+       root is corrupted, so hub 1's parent link replays and hub 1 can send
+       nothing up. Forty groups over hubs 0, 1 and 4 then complete at hub 4,
+       whose ARRIVEs fill hub 1's receive buffer until hub 4 holds no
+       credit. Hub 4 must send no new ARRIVE for 3,000 cycles, during which
+       no link may go down and no hub may set a REG_FAULT link bit. Once
+       the corruption ends every episode must be released exactly once
+       with the model's result. Two rounds (DR-36).
+     - CREDITSTATUS
+   * - link_both_credit_blocked
+     - Both ends of the link between the root and hub 1 are
+       credit-blocked at once. Every flit from hub 1 to hub 4 is corrupted,
+       so the RELEASEs of 24 groups over hubs 0, 1 and 4 stop at hub 1,
+       which then takes no more messages from the root, and the root's
+       RELEASEs wait for credit. Then 24 groups over hubs 0 and 1 complete
+       at the root's members and at hub 1, so hub 1's ARRIVEs need RELEASEs
+       that the root cannot send, and wait for credit too. Neither end may
+       send a new sequenced flit for 3,000 cycles, three times REG_IDLE_DOWN,
+       and the link must stay up. Once the corruption ends every episode
+       must complete. Two rounds (DR-10, DR-36).
+     - BOTHSTATUS
    * - early_arrive
      - The PHY model corrupts one beat of one chosen ARRIVE: the one a leaf
        sends when its subtree completes, to the mid hub (hub 4 to hub 1) and
@@ -692,23 +731,28 @@ Five hubs
        the model applies that order, and every member must match it: on a
        release the root and hub 2 are released, hubs 1 and 4 aborted with
        cause LINK and the root's next episode aborted, and on an abort no
-       member is released. Both orders must occur (DR-30).
-     - passing (release first in 8 trials,
-       abort first in 18, 5 of them with
-       the last member counted)
+       member is released. Both orders must occur, and a release-first
+       trial must lie one cycle from an abort-first one, which puts the
+       ABORT in the engine slot right after the completing event (DR-30,
+       DR-35).
+     - CHILDSTATUS
    * - fadd_abort_race_down_port
      - An FADD group over hubs 0 to 3 whose children have arrived. The
        root's link to hub 3 is dropped 2 cycles before the root's last
        member arrives (two trials), so that the last member's own event
-       finds the port down, and then 4 or 5 cycles after it, with a member
-       outside the group arriving 1 to 12 cycles after the last member
-       (24 trials), so that its event finds the down port and aborts the
+       finds the port down, and then 3 to 6 cycles after it, with a member
+       outside the group arriving 1 to 10 cycles after the last member
+       (40 trials), so that its event finds the down port and aborts the
        group with cause LINK. The model applies the order the root shows,
        and the members of hubs 0, 1 and 2 must be released or aborted
-       together. Both orders must occur (DR-30).
-     - passing (release first in 24 trials,
-       abort first in 2), but no trial
-       aborts with the last member counted
+       together. Both orders must occur. An ABORT that the root sends to
+       hub 1 within 60 cycles of the drop was made by an event on the
+       group, because the link-fault sweep reaches the last group hundreds
+       of cycles later. At least one release-first trial must have such an
+       ABORT with the outsider at most 3 cycles behind the last member, so
+       that the outsider's event was granted right after the completing
+       event (DR-30, DR-35).
+     - DOWNSTATUS
 
 One hub with far ends
 ---------------------
@@ -747,6 +791,55 @@ per-hub latency figures).
        rise of a waiting member's wake line, against the stated figure for
        its cause.
      - passing
+
+The tb_hub1_far bench has the same far ends behind PHY models of 8 cycles,
+with the corruption of each direction driven by the tests. A far end
+returns credits only for messages that the test has taken, and its idle-down
+time and retry limit are set so that it never takes its link down. The
+model holds the same parent as in hub1_latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 60 18
+
+   * - Test
+     - Covers
+     - Status
+   * - abort_fanout_rearm
+     - Group g (ADD) has members a and b at the hub, which is its root.
+       Every flit to the far end of child port 0 is corrupted, so that port
+       replays and acknowledges nothing. Nine groups over the hub and child
+       port 0 complete, so their RELEASEs fill the port's eight replay
+       entries and the ninth waits at the head of the fan-out. Member a is
+       counted and g's deadline expires, so the abort's job queues behind
+       that RELEASE. Member b is then refused with OUT_REF_ABORTED, g is
+       re-armed, and b is counted in the new epoch. a must still be
+       counted at that point (the abort is still queued), and this must
+       happen in at least one trial. A third arrival of b is refused as
+       busy, before and after the corruption ends. Once the fan-out drains
+       a has OUT_ABORT_TIMEOUT, b is still pending and counted in the new
+       epoch, and the next episode, completed by a, has exactly a's and
+       b's new operands. Six trials with deadlines of 4 to 9 ticks (DR-34).
+     - ABORTADDSTATUS
+   * - abort_fanout_rearm_fadd
+     - As abort_fanout_rearm with g an FADD group. b's operand in the
+       re-armed episode goes to the fold while the old abort waits, and
+       the released sum must include it (DR-34).
+     - ABORTFADDSTATUS
+   * - four_children_together
+     - A mid-hub group with two local members and child ports 0 to 3.
+       After the local members, the four far ends send their ARRIVEs in
+       the same cycle, so their last beats reach the hub together. The
+       ARRIVE up must carry the combined value (FADD with whole-number
+       operands, ADD), and the time from the last received beat of the
+       last child ARRIVE to the first transmitted beat of the ARRIVE up
+       must be within the stated worst case of a mid hub, 31 cycles for
+       FADD and 14 for ADD. The test also prints the episodes above the
+       undisturbed figure plus 4 (FADD) or 2 (ADD) for each of the three
+       ARRIVEs ahead and 3 for a NULL seen on the parent port, because a
+       timeout check and table refusals cannot be seen at the pins. Forty
+       episodes, alternating FADD and ADD (DR-35).
+     - FOURSTATUS
 
 21 hubs
 -------

@@ -1266,6 +1266,7 @@ task automatic run_test(string name);
     "release_status_early": test_release_status_early();
     "integer_under_fadd_load": test_integer_under_fadd_load();
     "fadd_op_change_race": test_fadd_op_change_race();
+    "result_read_row_reuse": test_result_read_row_reuse();
     default: $fatal(1, "FAIL %s: no such test in tb_hub1", name);
   endcase
 endtask

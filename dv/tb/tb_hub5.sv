@@ -40,6 +40,7 @@ module tb_hub5;
   `include "tb_hub5_fp32_audit_tests.svh"
   `include "tb_hub5_proto_tests.svh"
   `include "tb_hub5_early_tests.svh"
+  `include "tb_hub5_credit_tests.svh"
   `include "tb_hub5_race_tests.svh"
 
   initial begin

@@ -290,6 +290,8 @@ task automatic test_fadd_abort_race_child();
   int released = 0;
   int aborted = 0;
   int in_fold = 0;
+  int released_at[int];
+  bit edge_found = 0;
   clear_tree_state();
   boot_tree();
   env.axi[0].quiet_timing();
@@ -377,6 +379,7 @@ task automatic test_fadd_abort_race_child();
         else void'(env.model.decide(0, root_member, env.cycle, reason));
       end
     end
+    if (trial > 0) released_at[offset] = (probe_seen.outcome == OUT_RELEASED);
     $display("trial %0d: last root arrival %0d cycles after the drop, root %s, last member %s", trial, offset,
              probe_seen.outcome.name(), last_seen.outcome.name());
     tolerate_aborts(g, 1'b0);
@@ -393,6 +396,11 @@ task automatic test_fadd_abort_race_child();
   $display("fadd_abort_race_child: root released first in %0d trials and aborted first in %0d, %0d of them after counting its last member",
            released, aborted, in_fold);
   env.check(released > 0 && aborted > 0, "the sweep did not bracket the race at the root");
+  // the ABORT granted in the slot after the completing event is the release-first trial next to an
+  // abort-first one
+  foreach (released_at[offset])
+    if (released_at[offset] && released_at.exists(offset + 1) && !released_at[offset+1]) edge_found = 1;
+  env.check(edge_found, "no release-first trial was one cycle from an abort-first one");
   check_tree();
 endtask
 
@@ -409,20 +417,25 @@ task automatic test_fadd_abort_race_down_port();
   int released = 0;
   int aborted = 0;
   int in_fold = 0;
+  int landed = 0;
   clear_tree_state();
   boot_tree();
+  start_snoop();
   env.axi[0].quiet_timing();
   used_groups[g] = 1'b1;
   tree_group_exact(g, OP_FADD, 4'hb, 5'b01111, 2);
   outsider = $clog2(64'(take_members(0, 1)));
   run_whole_episode(g);
 
-  for (int trial = 0; trial < 26; trial++) begin
+  for (int trial = 0; trial < 42; trial++) begin
     int root_member = last_member(g, 0);
     int leaf_member = last_member(g, 3);
     int probe = -1;
-    int drop = (trial < 2) ? 2 : 4 + trial % 2;
-    int gap = (trial < 2) ? 3 : 1 + (trial - 2) / 2;
+    int drop = (trial < 2) ? 2 : 3 + trial % 4;
+    int gap = (trial < 2) ? 3 : 1 + (trial - 2) / 4;
+    longint drop_cycle;
+    int aborts_before;
+    bit early_abort;
     member_status_t last_seen, probe_seen, outsider_seen, leaf_seen;
     ddb_axi_req last_req, outsider_req;
     for (int m = 0; m < member_count; m++) if (tree_members[g][0][m] && m != root_member) probe = m;
@@ -445,11 +458,13 @@ task automatic test_fadd_abort_race_down_port();
     env.defer[0][g] = 1;
     last_req = env.make_write(root_member, ADDR_ARRIVE + 16'(8 * g), whole_operand(0, root_member), 4'hb);
     outsider_req = env.make_write(outsider, ADDR_ARRIVE + 16'(8 * g), 64'h1, 4'hb);
+    aborts_before = snoop_aborts[2];
     env.axi[0].submit(last_req);
     fork
       begin
         env.wait_cycles(drop);
         u_tree.link_en[link] = 1'b0;
+        drop_cycle = env.cycle;
       end
       begin
         env.wait_cycles(gap);
@@ -457,6 +472,9 @@ task automatic test_fadd_abort_race_down_port();
       end
     join
     env.wait_cycles(100);
+    // an ABORT to hub 1 this soon was made by an event on the group, since the sweep reaches the last group
+    // hundreds of cycles later
+    early_abort = snoop_aborts[2] > aborts_before && snoop_abort_cycle[2] - drop_cycle < 60;
     wait_sweep_done(0);
     wait_sweep_done(3);
     env.peek_status(0, probe, probe_seen);
@@ -500,9 +518,10 @@ task automatic test_fadd_abort_race_down_port();
       outcome_e reason;
       void'(env.model.decide(0, outsider, env.cycle, reason));
     end
-    $display("trial %0d: drop %0d and outsider %0d cycles after the last member: root %s, last member %s, outsider %s, hub 3 %s",
+    if (probe_seen.outcome == OUT_RELEASED && early_abort && gap <= 3) landed++;
+    $display("trial %0d: drop %0d and outsider %0d cycles after the last member: root %s, last member %s, outsider %s, hub 3 %s, %s",
              trial, drop, gap, probe_seen.outcome.name(), last_seen.outcome.name(), outsider_seen.outcome.name(),
-             leaf_seen.outcome.name());
+             leaf_seen.outcome.name(), early_abort ? "ABORT to hub 1 at once" : "ABORT to hub 1 from the sweep");
     tolerate_aborts(g, 1'b0);
     env.await_outcome(0, probe, 1'b0);
     env.await_outcome(0, root_member, 1'b0);
@@ -519,6 +538,9 @@ task automatic test_fadd_abort_race_down_port();
   end
   $display("fadd_abort_race_down_port: root released first in %0d trials and aborted first in %0d, %0d of them after counting its last member",
            released, aborted, in_fold);
+  $display("fadd_abort_race_down_port: %0d trials released first with the outsider, at most 3 cycles behind, aborting at once",
+           landed);
   env.check(released > 0 && aborted > 0, "the sweep did not bracket the race at the root");
+  env.check(landed > 0, "no trial had the outsider's event abort the group right behind the completing event");
   check_tree();
 endtask

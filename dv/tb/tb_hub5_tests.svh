@@ -352,6 +352,8 @@ task automatic run_test(string name);
     "grd_acc_open_fadd": test_grd_acc_open_fadd();
     "fadd_abort_race_child": test_fadd_abort_race_child();
     "fadd_abort_race_down_port": test_fadd_abort_race_down_port();
+    "credit_block_idle": test_credit_block_idle();
+    "link_both_credit_blocked": test_link_both_credit_blocked();
     default: $fatal(1, "FAIL %s: no such test in tb_hub5", name);
   endcase
 endtask

@@ -1,0 +1,308 @@
+// hub 0 with a far-end link on child ports 0 to 3 and on the parent port, each through a PHY model whose
+// faults the tests drive
+module tb_hub1_far;
+  import ddb_pkg::*;
+  import ddb_tb_pkg::*;
+
+  localparam int unsigned PHY_DELAY = 8;
+  localparam int unsigned FAR_PORTS = PORT_PARENT + 1;
+  localparam link_cfg_t FAR_CFG = '{enable: 1'b1, hold_down: 1'b0};
+  localparam link_timing_t FAR_TIMING = '{
+      replay_timer: REPLAY_TIMER_RESET,
+      retry_limit: 8'd255,
+      keepalive: KEEPALIVE_RESET,
+      idle_down: 16'hffff
+  };
+
+  localparam int unsigned HEADER_BEAT = FLIT_HEADER_BEAT;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = ~clk;
+
+  // hub pins
+  logic [NUM_PORTS-1:0][31:0] tx_data;
+  logic [NUM_PORTS-1:0]       tx_valid;
+  logic [NUM_PORTS-1:0]       tx_ready;
+  logic [NUM_PORTS-1:0][31:0] rx_data;
+  logic [NUM_PORTS-1:0]       rx_valid;
+  logic [NUM_PORTS-1:0]       link_up;
+
+  // far-end pins
+  logic [31:0] far_tx_data [FAR_PORTS];
+  logic        far_tx_valid[FAR_PORTS];
+  logic        far_tx_ready[FAR_PORTS];
+  logic [31:0] far_rx_data [FAR_PORTS];
+  logic        far_rx_valid[FAR_PORTS];
+  logic        far_link_up [FAR_PORTS];
+
+  // far-end messages, driven by the tests
+  logic         far_send_valid[FAR_PORTS];
+  msg_t         far_send_msg  [FAR_PORTS];
+  logic         far_send_ready[FAR_PORTS];
+  logic         far_recv_valid[FAR_PORTS];
+  msg_t         far_recv_msg  [FAR_PORTS];
+  logic         far_recv_pop  [FAR_PORTS];
+  link_status_t far_status    [FAR_PORTS];
+
+  // PHY faults, hub to far end (ab) and back (ba)
+  int unsigned corrupt_ab [FAR_PORTS];
+  int unsigned corrupt_ba [FAR_PORTS];
+  int unsigned hits_ab    [FAR_PORTS];
+  int unsigned hits_ba    [FAR_PORTS];
+
+  ddb_tb_hub u_hub0 (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .phy_tx_data_o (tx_data),
+    .phy_tx_valid_o(tx_valid),
+    .phy_tx_ready_i(tx_ready),
+    .phy_rx_data_i (rx_data),
+    .phy_rx_valid_i(rx_valid),
+    .phy_link_up_i (link_up)
+  );
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    if (p < FAR_PORTS) begin : g_far
+      ddb_phy_model #(
+        .DELAY(PHY_DELAY)
+      ) u_phy (
+        .clk_i             (clk),
+        .rst_ni            (rst_n),
+        .a_tx_data_i       (tx_data[p]),
+        .a_tx_valid_i      (tx_valid[p]),
+        .a_tx_ready_o      (tx_ready[p]),
+        .a_rx_data_o       (rx_data[p]),
+        .a_rx_valid_o      (rx_valid[p]),
+        .a_link_up_o       (link_up[p]),
+        .b_tx_data_i       (far_tx_data[p]),
+        .b_tx_valid_i      (far_tx_valid[p]),
+        .b_tx_ready_o      (far_tx_ready[p]),
+        .b_rx_data_o       (far_rx_data[p]),
+        .b_rx_valid_o      (far_rx_valid[p]),
+        .b_link_up_o       (far_link_up[p]),
+        .link_en_i         (1'b1),
+        .skew_a_i          (0),
+        .skew_b_i          (0),
+        .corrupt_ab_i      (corrupt_ab[p]),
+        .corrupt_ba_i      (corrupt_ba[p]),
+        .toggle_ready_i    (1'b0),
+        .drop_ack_ab_i     (-1),
+        .drop_ack_ba_i     (-1),
+        .beats_ab_o        (),
+        .beats_ba_o        (),
+        .corrupted_ab_o    (hits_ab[p]),
+        .corrupted_ba_o    (hits_ba[p]),
+        .flits_ab_o        (),
+        .flits_ba_o        (),
+        .dropped_ab_o      (),
+        .dropped_ba_o      (),
+        .drop_missed_o     (),
+        .last_seq_ab_o     (),
+        .last_seq_ba_o     (),
+        .copies_ab_o       (),
+        .copies_ba_o       (),
+        .strike_ab_i       (1'b0),
+        .strike_ba_i       (1'b0),
+        .strike_beat_ab_i  (0),
+        .strike_beat_ba_i  (0),
+        .strike_mask_ab_i  ('0),
+        .strike_mask_ba_i  ('0),
+        .struck_ab_o       (),
+        .struck_ba_o       (),
+        .struck_header_ab_o(),
+        .struck_header_ba_o(),
+        .strike_missed_ab_o(),
+        .strike_missed_ba_o()
+      );
+
+      ddb_link u_far (
+        .clk_i         (clk),
+        .rst_ni        (rst_n),
+        .cfg_i         (FAR_CFG),
+        .timing_i      (FAR_TIMING),
+        .retrain_i     (1'b0),
+        .tx_valid_i    (far_send_valid[p]),
+        .tx_msg_i      (far_send_msg[p]),
+        .tx_ready_o    (far_send_ready[p]),
+        .tx_free_o     (),
+        .rx_valid_o    (far_recv_valid[p]),
+        .rx_msg_o      (far_recv_msg[p]),
+        .rx_pop_i      (far_recv_pop[p]),
+        .status_o      (far_status[p]),
+        .down_o        (),
+        .phy_tx_data_o (far_tx_data[p]),
+        .phy_tx_valid_o(far_tx_valid[p]),
+        .phy_tx_ready_i(far_tx_ready[p]),
+        .phy_rx_data_i (far_rx_data[p]),
+        .phy_rx_valid_i(far_rx_valid[p]),
+        .phy_link_up_i (far_link_up[p])
+      );
+    end else begin : g_open
+      assign tx_ready[p] = 1'b1;
+      assign rx_data[p] = '0;
+      assign rx_valid[p] = 1'b0;
+      assign link_up[p] = 1'b0;
+    end
+  end
+
+  // flits on the hub's pins
+
+  typedef struct {
+    logic [31:0] beat[FLIT_BEATS];
+    longint      cycle[FLIT_BEATS];
+  } window_t;
+
+  function automatic logic [31:0] crc32(logic [31:0] beat0, logic [31:0] beat1, logic [31:0] beat2);
+    logic [95:0] body = {beat2, beat1, beat0};
+    logic [31:0] crc = '1;
+    for (int i = 0; i < 96; i++) crc = (crc >> 1) ^ ((body[i] ^ crc[0]) ? 32'hEDB8_8320 : 32'h0);
+    return ~crc;
+  endfunction
+
+  // shift one beat in; 1 when the last four beats form a flit
+  function automatic bit take_beat(ref window_t window, input logic [31:0] data, input longint cycle);
+    for (int b = 0; b < FLIT_BEATS - 1; b++) begin
+      window.beat[b] = window.beat[b+1];
+      window.cycle[b] = window.cycle[b+1];
+    end
+    window.beat[FLIT_BEATS-1] = data;
+    window.cycle[FLIT_BEATS-1] = cycle;
+    return window.beat[FLIT_CRC_BEAT] == crc32(window.beat[0], window.beat[1], window.beat[2]);
+  endfunction
+
+  function automatic flit_type_e flit_type(window_t window);
+    flit_beat0_t header = window.beat[HEADER_BEAT];
+    return header.ftype;
+  endfunction
+
+  function automatic int flit_group(window_t window);
+    flit_beat0_t header = window.beat[HEADER_BEAT];
+    return int'(header.group);
+  endfunction
+
+  function automatic int flit_seq(window_t window);
+    flit_beat0_t header = window.beat[HEADER_BEAT];
+    return int'(header.seq);
+  endfunction
+
+  // pin events, each at the clock edge that samples it
+  longint now;
+  longint null_end    [FAR_PORTS];
+  longint up_tx_start [NUM_GROUPS];
+  longint child_rx_end[NUM_CHILDREN][NUM_GROUPS];
+  int     good_rx     [FAR_PORTS];
+  int     tx_flits    [FAR_PORTS];
+
+  window_t hub_tx_window[FAR_PORTS];
+  window_t hub_rx_window[FAR_PORTS];
+  window_t far_rx_window[FAR_PORTS];
+
+  // a far end pops only flits it has received whole, and none while the test holds it
+  int     far_next_seq[FAR_PORTS];
+  longint far_pop_from[FAR_PORTS][$];
+  bit     far_hold    [FAR_PORTS];
+
+  always @(posedge clk) begin
+    int g;
+    now++;
+    for (int p = 0; p < FAR_PORTS; p++) begin
+      if (tx_valid[p] && tx_ready[p] && take_beat(hub_tx_window[p], tx_data[p], now)) begin
+        g = flit_group(hub_tx_window[p]);
+        tx_flits[p]++;
+        if (flit_type(hub_tx_window[p]) == FLIT_NULL) null_end[p] = now;
+        if (g < NUM_GROUPS && p == PORT_PARENT && flit_type(hub_tx_window[p]) == FLIT_ARRIVE && up_tx_start[g] < 0)
+          up_tx_start[g] = hub_tx_window[p].cycle[0];
+      end
+
+      if (rx_valid[p] && take_beat(hub_rx_window[p], rx_data[p], now)) begin
+        g = flit_group(hub_rx_window[p]);
+        good_rx[p]++;
+        if (g < NUM_GROUPS && p < NUM_CHILDREN && flit_type(hub_rx_window[p]) == FLIT_ARRIVE)
+          child_rx_end[p][g] = now;
+      end
+
+      if (far_rx_valid[p] && take_beat(far_rx_window[p], far_rx_data[p], now)) begin
+        if (flit_type(far_rx_window[p]) inside {FLIT_ARRIVE, FLIT_RELEASE, FLIT_ABORT} &&
+            flit_seq(far_rx_window[p]) == far_next_seq[p]) begin
+          far_next_seq[p] = (far_next_seq[p] + 1) % (1 << SEQ_W);
+          far_pop_from[p].push_back(now + 2);
+        end
+      end
+    end
+  end
+
+  // far-end message queues
+
+  msg_t far_outbox[FAR_PORTS][$];
+  msg_t far_inbox [FAR_PORTS][$];
+
+  task automatic far_sender(int p);
+    forever begin
+      @(negedge clk);
+      far_send_valid[p] = 1'b0;
+      if (far_outbox[p].size() == 0) continue;
+      far_send_valid[p] = 1'b1;
+      far_send_msg[p] = far_outbox[p][0];
+      forever begin
+        #1;
+        if (far_send_ready[p]) break;
+        @(negedge clk);
+      end
+      void'(far_outbox[p].pop_front());
+    end
+  endtask
+
+  task automatic far_receiver(int p);
+    forever begin
+      @(negedge clk);
+      #1;
+      far_recv_pop[p] = !far_hold[p] && far_recv_valid[p] && far_pop_from[p].size() > 0 &&
+                        far_pop_from[p][0] <= now;
+      if (!far_recv_pop[p]) continue;
+      void'(far_pop_from[p].pop_front());
+      far_inbox[p].push_back(far_recv_msg[p]);
+    end
+  endtask
+
+  ddb_env env;
+  string  test_name;
+  int     seed;
+
+  `include "tb_hub1_far_tests.svh"
+
+  initial begin
+    for (int p = 0; p < FAR_PORTS; p++) begin
+      far_send_valid[p] = 1'b0;
+      far_send_msg[p] = '0;
+      far_recv_pop[p] = 1'b0;
+      far_next_seq[p] = 0;
+      far_hold[p] = 0;
+      null_end[p] = -1;
+      corrupt_ab[p] = 0;
+      corrupt_ba[p] = 0;
+      good_rx[p] = 0;
+      tx_flits[p] = 0;
+    end
+    now = 0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "abort_fanout_rearm";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    #1 rst_n = 1'b0;
+    env = new(1, test_name);
+    env.attach(0, u_hub0.axi, u_hub0.lite);
+    env.start();
+    for (int p = 0; p < FAR_PORTS; p++)
+      fork
+        automatic int port = p;
+        far_sender(port);
+        far_receiver(port);
+      join_none
+    run_test(test_name);
+    env.finish();
+  end
+
+  final if (env != null && env.passed) $display("PASS %s", test_name);
+
+endmodule
