@@ -387,7 +387,9 @@ One hub
        cycle in which a read's row index is registered and in the cycles
        around it. Every read returns member 5's own result or 0, and no
        read returns the result after one has returned 0 (DR-38).
-     - ROWSTATUS
+     - passing (165 trials, the W beat from 10
+       cycles before to 7 after the AR, 388
+       reads of the own result and 107 of 0)
    * - fadd_inf_zero
      - +inf with -inf, +0 with -0, -0 with -0 in member slots that meet at
        the first, a middle and the last level of the tree, a lone NaN, and
@@ -637,7 +639,9 @@ Five hubs
        no link may go down and no hub may set a REG_FAULT link bit. Once
        the corruption ends every episode must be released exactly once
        with the model's result. Two rounds (DR-36).
-     - CREDITSTATUS
+     - passing (16 of 40 ARRIVEs sent before
+       the hold and none during it, in both
+       rounds)
    * - link_both_credit_blocked
      - Both ends of the link between the root and hub 1 are
        credit-blocked at once. Every flit from hub 1 to hub 4 is corrupted,
@@ -649,7 +653,9 @@ Five hubs
        send a new sequenced flit for 3,000 cycles, three times REG_IDLE_DOWN,
        and the link must stay up. Once the corruption ends every episode
        must complete. Two rounds (DR-10, DR-36).
-     - BOTHSTATUS
+     - passing (32 of 48 RELEASEs and 32 of 48
+       ARRIVEs sent before the hold and none
+       during it, in both rounds)
    * - early_arrive
      - The PHY model corrupts one beat of one chosen ARRIVE: the one a leaf
        sends when its subtree completes, to the mid hub (hub 4 to hub 1) and
@@ -735,24 +741,40 @@ Five hubs
        trial must lie one cycle from an abort-first one, which puts the
        ABORT in the engine slot right after the completing event (DR-30,
        DR-35).
-     - CHILDSTATUS
+     - passing (release first in 13 trials,
+       abort first in 13, the edge between 17
+       and 18 cycles)
    * - fadd_abort_race_down_port
      - An FADD group over hubs 0 to 3 whose children have arrived. The
        root's link to hub 3 is dropped 2 cycles before the root's last
        member arrives (two trials), so that the last member's own event
        finds the port down, and then 3 to 6 cycles after it, with a member
-       outside the group arriving 1 to 10 cycles after the last member
-       (40 trials), so that its event finds the down port and aborts the
+       outside the group arriving 1 to 6 cycles after the last member
+       (24 trials), so that its event finds the down port and aborts the
        group with cause LINK. The model applies the order the root shows,
        and the members of hubs 0, 1 and 2 must be released or aborted
-       together. Both orders must occur. An ABORT that the root sends to
-       hub 1 within 60 cycles of the drop was made by an event on the
-       group, because the link-fault sweep reaches the last group hundreds
-       of cycles later. At least one release-first trial must have such an
-       ABORT with the outsider at most 3 cycles behind the last member, so
-       that the outsider's event was granted right after the completing
-       event (DR-30, DR-35).
-     - DOWNSTATUS
+       together. Both orders must occur (DR-30). An ABORT that the root
+       sends to hub 1 within 60 cycles of the drop was made by an event on
+       the group, because the link-fault sweep reaches the last group
+       hundreds of cycles later. The test prints the release-first trials
+       that still send such an ABORT with the outsider at most 3 cycles
+       behind the last member, which are the trials in the window.
+     - passing, but no trial lands in the
+       window
+   * - fadd_abort_race_down_port_window
+     - As fadd_abort_race_down_port with 40 trials of outsiders 1 to 10
+       cycles behind, and at least one trial must land in the window
+       (DR-30, DR-35)
+     - failing (listed as known): the
+       outsider's event never aborts at once
+   * - link_loss_event_abort
+     - An ADD group over hubs 0 to 3. The root's link to hub 3 is dropped
+       and, 40 cycles later, a member of the group or a member outside it
+       arrives at the root. The group is the last one, so the link-fault
+       sweep reaches it hundreds of cycles after the drop, and the root's
+       ABORT to hub 1 must follow the arrival's W beat within 40 cycles.
+       Two trials of each.
+     - EVSTATUS
 
 One hub with far ends
 ---------------------
@@ -820,12 +842,14 @@ model holds the same parent as in hub1_latency.
        a has OUT_ABORT_TIMEOUT, b is still pending and counted in the new
        epoch, and the next episode, completed by a, has exactly a's and
        b's new operands. Six trials with deadlines of 4 to 9 ticks (DR-34).
-     - ABORTADDSTATUS
+     - passing (abort still queued at the
+       re-armed count in 6 of 6 trials)
    * - abort_fanout_rearm_fadd
      - As abort_fanout_rearm with g an FADD group. b's operand in the
        re-armed episode goes to the fold while the old abort waits, and
        the released sum must include it (DR-34).
-     - ABORTFADDSTATUS
+     - passing (abort still queued at the
+       re-armed count in 6 of 6 trials)
    * - four_children_together
      - A mid-hub group with two local members and child ports 0 to 3.
        After the local members, the four far ends send their ARRIVEs in
@@ -839,7 +863,8 @@ model holds the same parent as in hub1_latency.
        ARRIVEs ahead and 3 for a NULL seen on the parent port, because a
        timeout check and table refusals cannot be seen at the pins. Forty
        episodes, alternating FADD and ADD (DR-35).
-     - FOURSTATUS
+     - passing (worst 26 cycles for FADD and
+       11 for ADD, last beats in one cycle)
 
 21 hubs
 -------
@@ -997,8 +1022,8 @@ Design-review findings
      - tb_hub21
      - passing
    * - DR-10
-     - link_both_saturated
-     - link unit testbench
+     - link_both_saturated, link_both_credit_blocked
+     - link unit testbench, tb_hub5
      - passing
    * - DR-11
      - fadd_order (busy arrival in every episode), busy_refusal,
@@ -1071,7 +1096,7 @@ Design-review findings
      - passing
    * - DR-27
      - read_race and read_events (arrival unit testbench),
-       result_read_same_member, result_read_edges
+       result_read_same_member, result_read_edges, result_read_row_reuse
      - tb_hub1
      - passing
    * - DR-28
@@ -1086,7 +1111,9 @@ Design-review findings
      - fadd_hold (engine unit testbench), fadd_abort_race_child,
        fadd_abort_race_down_port
      - tb_hub5
-     - passing
+     - fadd_abort_race_down_port_window
+       failing (listed as known), the others
+       passing
    * - DR-31
      - fadd_bit (engine unit testbench), fadd_op_change_race
      - tb_hub1
@@ -1101,6 +1128,25 @@ Design-review findings
      - tb_hub1
      - passing (each stream shows 4 to 6 reads
        pending before the release)
+   * - DR-34
+     - abort_fanout_rearm, abort_fanout_rearm_fadd
+     - tb_hub1_far
+     - passing
+   * - DR-35
+     - fadd_abort_race_child, fadd_abort_race_down_port,
+       four_children_together
+     - tb_hub5, tb_hub1_far
+     - fadd_abort_race_down_port_window
+       failing (listed as known), the others
+       passing
+   * - DR-36
+     - credit_block_idle, link_both_credit_blocked
+     - tb_hub5
+     - passing
+   * - DR-38
+     - result_read_row_reuse
+     - tb_hub1
+     - passing
 
 Fold unit testbench
 ===================

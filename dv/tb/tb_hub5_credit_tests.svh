@@ -19,9 +19,11 @@ endfunction
 
 always @(posedge clk) begin
   for (int s = 0; s < SNOOP_PINS; s++) begin
-    int h = SNOOP_HUB[s];
-    int p = SNOOP_PORT[s];
+    int h;
+    int p;
     flit_beat0_t header;
+    h = SNOOP_HUB[s];
+    p = SNOOP_PORT[s];
     if (!(u_tree.tx_valid[h][p] && u_tree.tx_ready[h][p])) continue;
     for (int b = 0; b < FLIT_BEATS - 1; b++) snoop_window[s][b] = snoop_window[s][b+1];
     snoop_window[s][FLIT_BEATS-1] = u_tree.tx_data[h][p];
@@ -54,15 +56,22 @@ task automatic expect_tree_links_up();
   for (int h = 0; h < hub_count; h++) env.reg_expect(h, REG_FAULT, 32'h0, 32'h3f);
 endtask
 
+// right after the links come up, when the next sequence number of every direction is 0
 task automatic start_snoop();
   for (int s = 0; s < SNOOP_PINS; s++) begin
     snoop_next_seq[s] = 0;
+    for (int b = 0; b < FLIT_BEATS; b++) snoop_window[s][b] = '0;
+  end
+  clear_snoop_counts();
+endtask
+
+function automatic void clear_snoop_counts();
+  for (int s = 0; s < SNOOP_PINS; s++) begin
     snoop_new[s] = 0;
     snoop_aborts[s] = 0;
     snoop_abort_cycle[s] = -1;
-    for (int b = 0; b < FLIT_BEATS; b++) snoop_window[s][b] = '0;
   end
-endtask
+endfunction
 
 // groups over the given hubs, one member at each hub that has members
 task automatic credit_groups(ref int groups[$], input int count, input logic [NUM_HUBS-1:0] hubs,
@@ -94,6 +103,7 @@ task automatic test_credit_block_idle();
   int sent_before_hold;
   clear_tree_state();
   boot_tree();
+  start_snoop();
   enable_irqs();
   for (int h = 0; h < hub_count; h++) begin
     env.reg_write(h, REG_RETRY_LIMIT, 255);
@@ -104,7 +114,7 @@ task automatic test_credit_block_idle();
   wait_workers();
 
   for (int round = 0; round < 2; round++) begin
-    start_snoop();
+    clear_snoop_counts();
     u_tree.corrupt_ba[LINK_ROOT_HUB1] = 1;
     arrive_groups(groups, 0);
     arrive_groups(groups, 4);
@@ -146,6 +156,7 @@ task automatic test_link_both_credit_blocked();
   int arrived_before;
   clear_tree_state();
   boot_tree();
+  start_snoop();
   enable_irqs();
   for (int h = 0; h < hub_count; h++) begin
     env.reg_write(h, REG_RETRY_LIMIT, 255);
@@ -158,7 +169,7 @@ task automatic test_link_both_credit_blocked();
   wait_workers();
 
   for (int round = 0; round < 2; round++) begin
-    start_snoop();
+    clear_snoop_counts();
     u_tree.corrupt_ab[LINK_HUB1_HUB4] = 1;
     arrive_groups(down_groups, 4);
     arrive_groups(down_groups, 0);

@@ -406,10 +406,12 @@ endtask
 
 // The same race at the root with a local arrival as the abort. Any event on the group after the root has
 // seen its link to hub 3 go down aborts the group with cause LINK. The first two trials drop the link
-// before the root's last member arrives. The others drop it 4 or 5 cycles after, which the last member's
-// own event does not yet see, and a member outside the group arrives 1 to 12 cycles after the last one.
-// Hub 3's members arrive without waiting, so that their outcome can be read before the model is set.
-task automatic test_fadd_abort_race_down_port();
+// before the root's last member arrives. The others drop it 3 to 6 cycles after, and a member outside the
+// group arrives 1 or more cycles after the last one, one cycle later every four trials. Hub 3's members
+// arrive without waiting, so that their outcome can be read before the model is set. A trial lands in the
+// window when the root releases first and still sends ABORT to hub 1 at once, which only the outsider's
+// event can cause, with the outsider at most 3 cycles behind the last member.
+task automatic test_fadd_abort_race_down_port(int trials, bit need_landing);
   int g = NUM_GROUPS - 1;
   int link = LINK_ROOT_HUB3;
   int port = LINK_PARENT_PORT[LINK_ROOT_HUB3];
@@ -427,7 +429,7 @@ task automatic test_fadd_abort_race_down_port();
   outsider = $clog2(64'(take_members(0, 1)));
   run_whole_episode(g);
 
-  for (int trial = 0; trial < 42; trial++) begin
+  for (int trial = 0; trial < trials; trial++) begin
     int root_member = last_member(g, 0);
     int leaf_member = last_member(g, 3);
     int probe = -1;
@@ -541,6 +543,63 @@ task automatic test_fadd_abort_race_down_port();
   $display("fadd_abort_race_down_port: %0d trials released first with the outsider, at most 3 cycles behind, aborting at once",
            landed);
   env.check(released > 0 && aborted > 0, "the sweep did not bracket the race at the root");
-  env.check(landed > 0, "no trial had the outsider's event abort the group right behind the completing event");
+  if (need_landing)
+    env.check(landed > 0, "no trial had the outsider's event abort the group right behind the completing event");
+  check_tree();
+endtask
+
+// An event on a group that uses a lost port, before the link-fault sweep reaches the group, aborts the group
+// at once with cause LINK. The root's link to hub 3 is dropped, and 40 cycles later a member of the group or
+// a member outside it arrives at the root. The sweep visits the last group hundreds of cycles after the
+// drop, so the root's ABORT to hub 1 must follow the arrival's W beat within 40 cycles.
+task automatic test_link_loss_event_abort();
+  int g = NUM_GROUPS - 1;
+  int link = LINK_ROOT_HUB3;
+  int port = LINK_PARENT_PORT[LINK_ROOT_HUB3];
+  int outsider;
+  int late[2] = '{0, 0};
+  clear_tree_state();
+  boot_tree();
+  start_snoop();
+  env.axi[0].quiet_timing();
+  used_groups[g] = 1'b1;
+  tree_group_exact(g, OP_ADD, 4'hb, 5'b01111, 2);
+  outsider = $clog2(64'(take_members(0, 1)));
+  spawn_group(g, 1, 10);
+  wait_workers();
+
+  for (int trial = 0; trial < 4; trial++) begin
+    bit member = trial % 2;
+    int m = member ? last_member(g, 0) : outsider;
+    int aborts_before = snoop_aborts[2];
+    ddb_axi_req req;
+    int delay;
+    u_tree.link_en[link] = 1'b0;
+    env.model.link_down(0, port, env.cycle);
+    env.wait_cycles(40);
+    req = env.make_write(m, ADDR_ARRIVE + 16'(8 * g), 64'h5, 4'hb);
+    env.transfer(0, req);
+    env.wait_cycles(100);
+    delay = (snoop_aborts[2] > aborts_before) ? int'(snoop_abort_cycle[2] - req.accept_cycle) : -1;
+    $display("trial %0d: %s arrival 40 cycles after the drop, root's ABORT to hub 1 %0d cycles after its W beat",
+             trial, member ? "member" : "non-member", delay);
+    if (delay < 0 || delay > 40) late[member]++;
+    env.check(delay >= 0 && delay <= 40, $sformatf(
+              "trial %0d: the %s arrival did not abort the group at once (ABORT to hub 1 %0d cycles after its W beat)",
+              trial, member ? "member's" : "non-member's", delay));
+    wait_sweep_done(0);
+    wait_sweep_done(3);
+    env.await_outcome(0, m, 1'b0);
+    settle_group(g);
+    check_groups(g);
+    u_tree.link_en[link] = 1'b1;
+    wait_link_active(link, 20000);
+    wait_sweep_done(0);
+    wait_sweep_done(3);
+    realign_tree(g);
+    spawn_group(g, 1, 10);
+    wait_workers();
+  end
+  $display("link_loss_event_abort: late aborts after %0d non-member and %0d member arrivals", late[0], late[1]);
   check_tree();
 endtask

@@ -351,8 +351,10 @@ task automatic run_test(string name);
     "op_mismatch_rearm": test_op_mismatch_rearm();
     "grd_acc_open_fadd": test_grd_acc_open_fadd();
     "fadd_abort_race_child": test_fadd_abort_race_child();
-    "fadd_abort_race_down_port": test_fadd_abort_race_down_port();
+    "fadd_abort_race_down_port": test_fadd_abort_race_down_port(26, 1'b0);
+    "fadd_abort_race_down_port_window": test_fadd_abort_race_down_port(42, 1'b1);
     "credit_block_idle": test_credit_block_idle();
+    "link_loss_event_abort": test_link_loss_event_abort();
     "link_both_credit_blocked": test_link_both_credit_blocked();
     default: $fatal(1, "FAIL %s: no such test in tb_hub5", name);
   endcase
