@@ -374,7 +374,10 @@ One hub
      - A result read and the next arrival of the same member in cycles -3 to
        3 of each other, with the release of another tenant's group 0 to 6
        cycles after the arrival, under FADD traffic. The read returns the
-       member's last result or 0, never the other tenant's result.
+       member's last result or 0, never the other tenant's result. Member
+       6 still holds the row of the last release of the pair, so member
+       5's count does not free it. result_read_row_reuse covers a freed
+       row, without FADD traffic.
      - passing
    * - result_read_row_reuse
      - Member 5 holds a result row alone, and every other member but 6 and
@@ -386,7 +389,10 @@ One hub
        before to 8 after, in 165 trials, so that the count lands in the
        cycle in which a read's row index is registered and in the cycles
        around it. Every read returns member 5's own result or 0, and no
-       read returns the result after one has returned 0 (DR-38).
+       read returns the result after one has returned 0 (DR-38). Which of
+       the two free rows the other release takes cannot be seen at the
+       ports, so a single trial is not known to have reused member 5's
+       row.
      - passing (165 trials, the W beat from 10
        cycles before to 7 after the AR, 388
        reads of the own result and 107 of 0)
@@ -815,10 +821,10 @@ per-hub latency figures).
      - passing
 
 The tb_hub1_far bench has the same far ends behind PHY models of 8 cycles,
-with the corruption of each direction driven by the tests. A far end
-returns credits only for messages that the test has taken, and its idle-down
-time and retry limit are set so that it never takes its link down. The
-model holds the same parent as in hub1_latency.
+with the corruption of each direction driven by the tests. The idle-down
+time and retry limit of a far end are set so that it never takes its link
+down, and the hub's retry limit is 255. The model holds the same parent as
+in hub1_latency.
 
 .. list-table::
    :header-rows: 1
@@ -1418,11 +1424,14 @@ Known issues
 * The fold unit testbench's burst test fails: the worst burst at a 64-member
   hub finishes up to 23 cycles after the last member against the stated 21.
   The 21-hub tree still meets its 120-cycle bound with FADD (latency_fadd).
-* In fadd_abort_race_down_port the root either sees the port down on its
-  last member's own event or has released before the outsider's event, so
-  no trial puts that abort between the count and the release. From the
-  ports it cannot be told whether the fold had finished or whether the
-  refused arrival of a non-member skips the port check.
+* fadd_abort_race_down_port_window fails. In every trial the root either
+  sees the port down on its last member's own event, and then sends ABORT
+  to hub 1 at once, or releases first and sends ABORT to hub 1 only when
+  the link-fault sweep reaches the group, even with the outsider's arrival
+  10 cycles behind the last member. The outsider's refused arrival does not
+  abort the group at once, so no trial puts that abort between the count
+  and the release, and the top-level case of DR-30 and DR-35 rests on the
+  engine testbench's fadd_hold.
 * A result read is checked against any value that the model held during the
   lag window before its AR beat up to its R beat, because a read is sampled
   when the table grants it. The exact cycle of a read against a release or

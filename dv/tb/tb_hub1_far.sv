@@ -199,10 +199,9 @@ module tb_hub1_far;
   window_t hub_rx_window[FAR_PORTS];
   window_t far_rx_window[FAR_PORTS];
 
-  // a far end pops only flits it has received whole, and none while the test holds it
+  // a far end pops only flits it has received whole
   int     far_next_seq[FAR_PORTS];
   longint far_pop_from[FAR_PORTS][$];
-  bit     far_hold    [FAR_PORTS];
 
   always @(posedge clk) begin
     int g;
@@ -258,8 +257,7 @@ module tb_hub1_far;
     forever begin
       @(negedge clk);
       #1;
-      far_recv_pop[p] = !far_hold[p] && far_recv_valid[p] && far_pop_from[p].size() > 0 &&
-                        far_pop_from[p][0] <= now;
+      far_recv_pop[p] = far_recv_valid[p] && far_pop_from[p].size() > 0 && far_pop_from[p][0] <= now;
       if (!far_recv_pop[p]) continue;
       void'(far_pop_from[p].pop_front());
       far_inbox[p].push_back(far_recv_msg[p]);
@@ -278,7 +276,6 @@ module tb_hub1_far;
       far_send_msg[p] = '0;
       far_recv_pop[p] = 1'b0;
       far_next_seq[p] = 0;
-      far_hold[p] = 0;
       null_end[p] = -1;
       corrupt_ab[p] = 0;
       corrupt_ba[p] = 0;

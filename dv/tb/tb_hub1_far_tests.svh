@@ -10,7 +10,6 @@ localparam int EVENT_AHEAD = 2;
 localparam int EVENT_AHEAD_FADD = 4;
 localparam int NULL_HOLD = 3;
 
-int member_count = NUM_MEMBERS;
 bit used_groups[NUM_GROUPS];
 
 // setup
