@@ -780,7 +780,10 @@ Five hubs
        sweep reaches it hundreds of cycles after the drop, and the root's
        ABORT to hub 1 must follow the arrival's W beat within 40 cycles.
        Two trials of each.
-     - EVSTATUS
+     - failing (listed as known): a member's
+       arrival aborts 12 cycles after its W
+       beat, a non-member's not until the
+       sweep
 
 One hub with far ends
 ---------------------
@@ -1424,6 +1427,13 @@ Known issues
 * The fold unit testbench's burst test fails: the worst burst at a 64-member
   hub finishes up to 23 cycles after the last member against the stated 21.
   The 21-hub tree still meets its 120-cycle bound with FADD (latency_fadd).
+* link_loss_event_abort fails. An arrival of a member at the root 40
+  cycles after the loss of its port to hub 3 aborts the group, and the
+  ABORT to hub 1 leaves 12 cycles after the arrival's W beat. An arrival of
+  a member outside the group, refused with OUT_REF_MEMBER, does not abort
+  it, and the group is aborted only when the link-fault sweep reaches it.
+  The specification (Requests that meet, link loss and an event on a group
+  that uses the port) makes no exception for a refused arrival.
 * fadd_abort_race_down_port_window fails. In every trial the root either
   sees the port down on its last member's own event, and then sends ABORT
   to hub 1 at once, or releases first and sends ABORT to hub 1 only when
