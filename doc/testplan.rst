@@ -873,7 +873,9 @@ in hub1_latency.
        timeout check and table refusals cannot be seen at the pins. Forty
        episodes, alternating FADD and ADD (DR-35).
      - passing (worst 26 cycles for FADD and
-       11 for ADD, last beats in one cycle)
+       11 for ADD, last beats in one cycle,
+       none above the figure of the causes
+       seen at the pins)
 
 21 hubs
 -------
