@@ -765,8 +765,9 @@ Five hubs
        hundreds of cycles later. The test prints the release-first trials
        that still send such an ABORT with the outsider at most 3 cycles
        behind the last member, which are the trials in the window.
-     - passing, but no trial lands in the
-       window
+     - passing (release first in 18 trials,
+       abort first in 8), but no trial lands
+       in the window
    * - fadd_abort_race_down_port_window
      - As fadd_abort_race_down_port with 40 trials of outsiders 1 to 10
        cycles behind, and at least one trial must land in the window
