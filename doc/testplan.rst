@@ -39,6 +39,11 @@ test is chosen at run time with ``+TEST=<name>`` and ``+SEED=<n>``.
      - dv/tb/hub21.f
      - Root hub 0, mid hubs 1 to 4 on its ports 0 to 3, and leaves 5 to 20,
        four below each mid hub on ports 0 to 3.
+   * - tb_hub1_far
+     - dv/tb/hub1_far.f
+     - One hub with a far-end link on child ports 0 to 3 and on the parent
+       port, each through a PHY model of 8 cycles whose corruption the
+       tests set (see `One hub with far ends`_)
 
 Every link between two hubs passes through a PHY model (``ddb_phy_model``).
 
@@ -369,8 +374,28 @@ One hub
      - A result read and the next arrival of the same member in cycles -3 to
        3 of each other, with the release of another tenant's group 0 to 6
        cycles after the arrival, under FADD traffic. The read returns the
-       member's last result or 0, never the other tenant's result.
+       member's last result or 0, never the other tenant's result. Member
+       6 still holds the row of the last release of the pair, so member
+       5's count does not free it. result_read_row_reuse covers a freed
+       row, without FADD traffic.
      - passing
+   * - result_read_row_reuse
+     - Member 5 holds a result row alone, and every other member but 6 and
+       7 holds one of its own, so the only free rows when member 5's next
+       arrival is counted are member 5's and the one member 7 drops. Member
+       7's group (another tenant) releases right after and takes one of
+       them. Three result reads of member 5 are swept from 6 cycles before
+       to 8 cycles after its arrival, and member 7's arrival from 2 cycles
+       before to 8 after, in 165 trials, so that the count lands in the
+       cycle in which a read's row index is registered and in the cycles
+       around it. Every read returns member 5's own result or 0, and no
+       read returns the result after one has returned 0 (DR-38). Which of
+       the two free rows the other release takes cannot be seen at the
+       ports, so a single trial is not known to have reused member 5's
+       row.
+     - passing (165 trials, the W beat from 10
+       cycles before to 7 after the AR, 388
+       reads of the own result and 107 of 0)
    * - fadd_inf_zero
      - +inf with -inf, +0 with -0, -0 with -0 in member slots that meet at
        the first, a middle and the last level of the tree, a lone NaN, and
@@ -611,6 +636,32 @@ Five hubs
        result, REG_PROTO_COUNT and REG_STALE_COUNT stay 0, REG_FAULT stays
        clear at both ends, and the group completes further episodes.
      - passing
+   * - credit_block_idle
+     - REG_IDLE_DOWN is 1,000 at hubs 1 and 4. Every flit from hub 1 to the
+       root is corrupted, so hub 1's parent link replays and hub 1 can send
+       nothing up. Forty groups over hubs 0, 1 and 4 then complete at hub 4,
+       whose ARRIVEs fill hub 1's receive buffer until hub 4 holds no
+       credit. Hub 4 must send no new ARRIVE for 3,000 cycles, during which
+       no link may go down and no hub may set a REG_FAULT link bit. Once
+       the corruption ends every episode must be released exactly once
+       with the model's result. Two rounds (DR-36).
+     - passing (16 of 40 ARRIVEs sent before
+       the hold and none during it, in both
+       rounds)
+   * - link_both_credit_blocked
+     - Both ends of the link between the root and hub 1 are
+       credit-blocked at once. Every flit from hub 1 to hub 4 is corrupted,
+       so the RELEASEs of 24 groups over hubs 0, 1 and 4 stop at hub 1,
+       which then takes no more messages from the root, and the root's
+       RELEASEs wait for credit. Then 24 groups over hubs 0 and 1 complete
+       at the root's members and at hub 1, so hub 1's ARRIVEs need RELEASEs
+       that the root cannot send, and wait for credit too. Neither end may
+       send a new sequenced flit for 3,000 cycles, three times REG_IDLE_DOWN,
+       and the link must stay up. Once the corruption ends every episode
+       must complete. Two rounds (DR-10, DR-36).
+     - passing (32 of 48 RELEASEs and 32 of 48
+       ARRIVEs sent before the hold and none
+       during it, in both rounds)
    * - early_arrive
      - The PHY model corrupts one beat of one chosen ARRIVE: the one a leaf
        sends when its subtree completes, to the mid hub (hub 4 to hub 1) and
@@ -692,23 +743,48 @@ Five hubs
        the model applies that order, and every member must match it: on a
        release the root and hub 2 are released, hubs 1 and 4 aborted with
        cause LINK and the root's next episode aborted, and on an abort no
-       member is released. Both orders must occur (DR-30).
-     - passing (release first in 8 trials,
-       abort first in 18, 5 of them with
-       the last member counted)
+       member is released. Both orders must occur, and a release-first
+       trial must lie one cycle from an abort-first one, which puts the
+       ABORT in the engine slot right after the completing event (DR-30,
+       DR-35).
+     - passing (release first in 13 trials,
+       abort first in 13, the edge between 17
+       and 18 cycles)
    * - fadd_abort_race_down_port
      - An FADD group over hubs 0 to 3 whose children have arrived. The
        root's link to hub 3 is dropped 2 cycles before the root's last
        member arrives (two trials), so that the last member's own event
-       finds the port down, and then 4 or 5 cycles after it, with a member
-       outside the group arriving 1 to 12 cycles after the last member
+       finds the port down, and then 3 to 6 cycles after it, with a member
+       outside the group arriving 1 to 6 cycles after the last member
        (24 trials), so that its event finds the down port and aborts the
        group with cause LINK. The model applies the order the root shows,
        and the members of hubs 0, 1 and 2 must be released or aborted
-       together. Both orders must occur (DR-30).
-     - passing (release first in 24 trials,
-       abort first in 2), but no trial
-       aborts with the last member counted
+       together. Both orders must occur (DR-30). An ABORT that the root
+       sends to hub 1 within 60 cycles of the drop was made by an event on
+       the group, because the link-fault sweep reaches the last group
+       hundreds of cycles later. The test prints the release-first trials
+       that still send such an ABORT with the outsider at most 3 cycles
+       behind the last member, which are the trials in the window.
+     - passing (release first in 18 trials,
+       abort first in 8), but no trial lands
+       in the window
+   * - fadd_abort_race_down_port_window
+     - As fadd_abort_race_down_port with 40 trials of outsiders 1 to 10
+       cycles behind, and at least one trial must land in the window
+       (DR-30, DR-35)
+     - failing (listed as known): the
+       outsider's event never aborts at once
+   * - link_loss_event_abort
+     - An ADD group over hubs 0 to 3. The root's link to hub 3 is dropped
+       and, 40 cycles later, a member of the group or a member outside it
+       arrives at the root. The group is the last one, so the link-fault
+       sweep reaches it hundreds of cycles after the drop, and the root's
+       ABORT to hub 1 must follow the arrival's W beat within 40 cycles.
+       Two trials of each.
+     - failing (listed as known): a member's
+       arrival aborts 12 cycles after its W
+       beat, a non-member's not until the
+       sweep
 
 One hub with far ends
 ---------------------
@@ -747,6 +823,60 @@ per-hub latency figures).
        rise of a waiting member's wake line, against the stated figure for
        its cause.
      - passing
+
+The tb_hub1_far bench has the same far ends behind PHY models of 8 cycles,
+with the corruption of each direction driven by the tests. The idle-down
+time and retry limit of a far end are set so that it never takes its link
+down, and the hub's retry limit is 255. The model holds the same parent as
+in hub1_latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 60 18
+
+   * - Test
+     - Covers
+     - Status
+   * - abort_fanout_rearm
+     - Group g (ADD) has members a and b at the hub, which is its root.
+       Every flit to the far end of child port 0 is corrupted, so that port
+       replays and acknowledges nothing. Nine groups over the hub and child
+       port 0 complete, so their RELEASEs fill the port's eight replay
+       entries and the ninth waits at the head of the fan-out. Member a is
+       counted and g's deadline expires, so the abort's job queues behind
+       that RELEASE. Member b is then refused with OUT_REF_ABORTED, g is
+       re-armed, and b is counted in the new epoch. a must still be
+       counted at that point (the abort is still queued), and this must
+       happen in at least one trial. A third arrival of b is refused as
+       busy, before and after the corruption ends. Once the fan-out drains
+       a has OUT_ABORT_TIMEOUT, b is still pending and counted in the new
+       epoch, and the next episode, completed by a, has exactly a's and
+       b's new operands. Six trials with deadlines of 4 to 9 ticks (DR-34).
+     - passing (abort still queued at the
+       re-armed count in 6 of 6 trials)
+   * - abort_fanout_rearm_fadd
+     - As abort_fanout_rearm with g an FADD group. b's operand in the
+       re-armed episode goes to the fold while the old abort waits, and
+       the released sum must include it (DR-34).
+     - passing (abort still queued at the
+       re-armed count in 6 of 6 trials)
+   * - four_children_together
+     - A mid-hub group with two local members and child ports 0 to 3.
+       After the local members, the four far ends send their ARRIVEs in
+       the same cycle, so their last beats reach the hub together. The
+       ARRIVE up must carry the combined value (FADD with whole-number
+       operands, ADD), and the time from the last received beat of the
+       last child ARRIVE to the first transmitted beat of the ARRIVE up
+       must be within the stated worst case of a mid hub, 31 cycles for
+       FADD and 14 for ADD. The test also prints the episodes above the
+       undisturbed figure plus 4 (FADD) or 2 (ADD) for each of the three
+       ARRIVEs ahead and 3 for a NULL seen on the parent port, because a
+       timeout check and table refusals cannot be seen at the pins. Forty
+       episodes, alternating FADD and ADD (DR-35).
+     - passing (worst 26 cycles for FADD and
+       11 for ADD, last beats in one cycle,
+       none above the figure of the causes
+       seen at the pins)
 
 21 hubs
 -------
@@ -981,8 +1111,8 @@ Design-review findings
      - tb_hub21
      - passing
    * - DR-10
-     - link_both_saturated
-     - link unit testbench
+     - link_both_saturated, link_both_credit_blocked
+     - link unit testbench, tb_hub5
      - passing
    * - DR-11
      - fadd_order (busy arrival in every episode), busy_refusal,
@@ -1055,7 +1185,7 @@ Design-review findings
      - passing
    * - DR-27
      - read_race and read_events (arrival unit testbench),
-       result_read_same_member, result_read_edges
+       result_read_same_member, result_read_edges, result_read_row_reuse
      - tb_hub1
      - passing
    * - DR-28
@@ -1070,7 +1200,9 @@ Design-review findings
      - fadd_hold (engine unit testbench), fadd_abort_race_child,
        fadd_abort_race_down_port
      - tb_hub5
-     - passing
+     - fadd_abort_race_down_port_window
+       failing (listed as known), the others
+       passing
    * - DR-31
      - fadd_bit (engine unit testbench), fadd_op_change_race
      - tb_hub1
@@ -1085,6 +1217,25 @@ Design-review findings
      - tb_hub1
      - passing (each stream shows 4 to 6 reads
        pending before the release)
+   * - DR-34
+     - abort_fanout_rearm, abort_fanout_rearm_fadd
+     - tb_hub1_far
+     - passing
+   * - DR-35
+     - fadd_abort_race_child, fadd_abort_race_down_port,
+       four_children_together
+     - tb_hub5, tb_hub1_far
+     - fadd_abort_race_down_port_window
+       failing (listed as known), the others
+       passing
+   * - DR-36
+     - credit_block_idle, link_both_credit_blocked
+     - tb_hub5
+     - passing
+   * - DR-38
+     - result_read_row_reuse
+     - tb_hub1
+     - passing
 
 Fold unit testbench
 ===================
@@ -1391,11 +1542,21 @@ Known issues
 * The fold unit testbench's burst test fails: the worst burst at a 64-member
   hub finishes up to 23 cycles after the last member against the stated 21.
   The FADD cases of latency_fadd still meet the 120-cycle tree bound.
-* In fadd_abort_race_down_port the root either sees the port down on its
-  last member's own event or has released before the outsider's event, so
-  no trial puts that abort between the count and the release. From the
-  ports it cannot be told whether the fold had finished or whether the
-  refused arrival of a non-member skips the port check.
+* link_loss_event_abort fails. An arrival of a member at the root 40
+  cycles after the loss of its port to hub 3 aborts the group, and the
+  ABORT to hub 1 leaves 12 cycles after the arrival's W beat. An arrival of
+  a member outside the group, refused with OUT_REF_MEMBER, does not abort
+  it, and the group is aborted only when the link-fault sweep reaches it.
+  The specification (Requests that meet, link loss and an event on a group
+  that uses the port) makes no exception for a refused arrival.
+* fadd_abort_race_down_port_window fails. In every trial the root either
+  sees the port down on its last member's own event, and then sends ABORT
+  to hub 1 at once, or releases first and sends ABORT to hub 1 only when
+  the link-fault sweep reaches the group, even with the outsider's arrival
+  10 cycles behind the last member. The outsider's refused arrival does not
+  abort the group at once, so no trial puts that abort between the count
+  and the release, and the top-level case of DR-30 and DR-35 rests on the
+  engine testbench's fadd_hold.
 * A result read is checked against any value that the model held during the
   lag window before its AR beat up to its R beat, because a read is sampled
   when the table grants it. The exact cycle of a read against a release or
