@@ -6,9 +6,10 @@ The architecture was reviewed before design work by reviewers who had no part
 in it. Each row is a failing case that they showed, the fix that was made, and
 the test or run that covers it. DR-18 to DR-23 come from a second review of
 the fixed plan, DR-24 to DR-29 from the review of the storage revision, and
-DR-30 onwards from the review of the second area pass (flat cell count,
+DR-30 to DR-33 from the review of the second area pass (flat cell count,
 compact engine event, scheduler holds without operator state, member and
-fold budgets, timing margin). Tests are top-level tests unless a make target
+fold budgets, timing margin), and DR-34 onwards from the review of the third
+area pass and the worst-case latency work. Tests are top-level tests unless a make target
 or a unit testbench is named. The status column says whether the covering
 test is in the suite yet.
 
@@ -341,4 +342,41 @@ test is in the suite yet.
      - Waiting and outcome stay in the per-member flops that a release
        writes in parallel.
      - arrival testbench release_status, release_status_early
+     - passes
+   * - DR-34
+     - A timeout aborts group G while member A is counted and member B has
+       not arrived. The abort waits in the fan-out behind another group's
+       release on a replaying port. B is refused, software re-arms G and B
+       is counted in the new episode. A late abort that matched members by
+       group alone would clear B, which could then be counted twice.
+     - serious
+     - A release or abort matches its members by group, epoch and sense, so
+       a late abort leaves a member of the re-armed episode untouched.
+     - abort_fanout_rearm, abort_fanout_rearm_fadd, arrival testbench
+       late_abort
+     - passes. In the FADD variant B's fold work has finished when the
+       abort reaches the head, so a wait for fold work is not forced.
+   * - DR-37
+     - With the plan's own figures, FADD with every 64-member leaf in the
+       fold's worst burst in lockstep came to 121 cycles before any NULL
+       flit, and NULL suppression did not count the time a message spends
+       in the fold. Result reads of polling members were not in the fold
+       figure.
+     - serious
+     - The bound is derived as a path analysis (interface, Latency path).
+       The hold on NULL flits runs from the grant of the event that will
+       send the message, and the fold serves its burst with the result
+       reads of polling members included.
+     - latency_burst_lockstep, latency_burst_null, latency_leaves_lockstep,
+       latency_leaves_null, latency_burst_last (make latency)
+     - runs. The FADD lockstep burst is over 120 and listed as known.
+   * - DR-38
+     - An extra cycle in the read selection before the table's read grant
+       would let a row be freed and reused between the registered index and
+       the grant, reopening DR-27.
+     - serious
+     - The read selection is decoded from a register that holds the member
+       of the request at the head in the next cycle, so no read takes an
+       extra cycle and the row index is still taken at the grant.
+     - result_read_row_reuse, arrival testbench read_drop
      - passes
