@@ -17,6 +17,8 @@ module ddb_link_pair
     input  msg_t                                tx_msg_i,
     output logic         [PAIR-1:0]             tx_ready_o,
     output logic         [PAIR-1:0][SLOT_W-1:0] tx_free_o,
+    // for the routed port; the port off the route sends no sequenced flit
+    input  logic                                null_hold_i,
     output logic         [PAIR-1:0]             rx_valid_o,
     output logic         [PAIR-1:0]             rx_early_o,
     // the head of the shared receive store, for whichever port is valid
@@ -159,6 +161,7 @@ module ddb_link_pair
         .peer_up_i       (peer_up[port]),
         .tx_valid_i      (tx_valid_i[port]),
         .tx_ready_o      (tx_ready_o[port]),
+        .null_hold_i     (null_hold_i),
         .tx_free_o       (tx_free_o[port]),
         .store_wr_lane_o (replay_wr_lane[port]),
         .store_wr_index_o(replay_wr_index[port]),

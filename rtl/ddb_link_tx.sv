@@ -24,6 +24,7 @@ module ddb_link_tx
     input  logic                         peer_up_i,
     input  logic                         tx_valid_i,
     output logic                         tx_ready_o,
+    input  logic                         null_hold_i,
     output logic      [      SLOT_W-1:0] tx_free_o,
     output logic      [  BODY_BEATS-1:0] store_wr_lane_o,
     output logic      [     INDEX_W-1:0] store_wr_index_o,
@@ -54,6 +55,7 @@ module ddb_link_tx
   localparam logic [BEAT_W-1:0] BEAT_CRC = BEAT_W'(FLIT_CRC_BEAT);
   localparam logic [SEQ_W-1:0] SEQ_NONE = '1;
   localparam logic [SEQ_W:0] WINDOW = (SEQ_W + 1)'(REPLAY_DEPTH);
+  localparam int unsigned OWED_W = $clog2(NULL_HOLD_MAX + 1);
 
   typedef enum logic [1:0] {
     KIND_TRAIN,
@@ -77,6 +79,7 @@ module ddb_link_tx
   logic [LINK_TIMER_W-1:0] keepalive_d, keepalive_q;
   logic [RETRY_W-1:0] retry_d, retry_q;
   logic [LINK_COUNT_W-1:0] replays_d, replays_q;
+  logic [OWED_W-1:0] owed_age_d, owed_age_q;
 
   // beat register
   logic [PHY_W-1:0] beat_d, beat_q;
@@ -133,6 +136,9 @@ module ddb_link_tx
   logic start_flit;
   kind_e start_kind;
   logic keepalive_due;
+  logic owed;
+  logic overdue;
+  logic null_hold;
   logic null_owed;
   logic [BEAT_W-1:0] next_index;
   kind_e next_kind;
@@ -145,8 +151,14 @@ module ddb_link_tx
   assign continue_flit = slot_free && in_flit;
 
   assign keepalive_due = (timing_i.keepalive != '0) && (keepalive_q >= timing_i.keepalive);
-  assign null_owed = (ack_sent_q != local_ack_i) || (credit_sent_q != local_credit_i) || again_q ||
-      keepalive_due;
+  assign owed = (ack_sent_q != local_ack_i) || (credit_sent_q != local_credit_i) || again_q;
+  assign null_owed = owed || keepalive_due;
+
+  // A message on its way holds back NULLs only while it can be sent when it arrives, and never
+  // past NULL_HOLD_MAX cycles of an owed acknowledgment or credit, so both loops keep running.
+  assign overdue = owed_age_q == OWED_W'(NULL_HOLD_MAX);
+  assign null_hold = null_hold_i && carry && peer_up_i && !blocked && !full && !overdue &&
+      !keepalive_due;
 
   always_comb begin
     start_flit = 1'b0;
@@ -160,7 +172,7 @@ module ddb_link_tx
       end else if (seq_eligible) begin
         start_flit = 1'b1;
         start_kind = KIND_SEQ;
-      end else if (null_owed) begin
+      end else if (null_owed && !null_hold) begin
         start_flit = 1'b1;
         start_kind = KIND_NULL;
       end
@@ -320,6 +332,16 @@ module ddb_link_tx
   assign again_d = ack_again_i || (again_q && !tail_load);
   assign nak_owed_d = nak_request_i || (nak_owed_q && !(start_flit && (start_kind == KIND_NAK)));
 
+  // age of the oldest acknowledgment or credit change not yet sent
+  always_comb begin
+    owed_age_d = owed_age_q;
+    if (!owed || tail_load) begin
+      owed_age_d = '0;
+    end else if (!overdue) begin
+      owed_age_d = owed_age_q + OWED_W'(1);
+    end
+  end
+
   always_comb begin
     keepalive_d = keepalive_q;
     if (start_flit) begin
@@ -380,6 +402,7 @@ module ddb_link_tx
       replay_timer_q <= '0;
       keepalive_q <= '0;
       retry_q <= '0;
+      owed_age_q <= '0;
     end else if (!active_i) begin
       ack_q <= SEQ_NONE;
       send_q <= '0;
@@ -391,6 +414,7 @@ module ddb_link_tx
       replay_timer_q <= '0;
       keepalive_q <= '0;
       retry_q <= '0;
+      owed_age_q <= '0;
     end else begin
       ack_q <= ack_d;
       send_q <= send_d;
@@ -402,6 +426,7 @@ module ddb_link_tx
       replay_timer_q <= replay_timer_d;
       keepalive_q <= keepalive_d;
       retry_q <= retry_d;
+      owed_age_q <= owed_age_d;
     end
   end
 
@@ -439,6 +464,13 @@ module ddb_link_tx
               == read_index)) |-> ((flit_seq_q - ack_q - SEQ_W'(1)) >= used))
   `DDB_ASSERT(tx_idle_when_down, (!active_i && !$past(active_i)
                                  ) |-> (used == '0) && (outstanding == '0))
+
+  // null hold
+  `DDB_ASSERT(tx_null_held, (start_flit && (start_kind == KIND_NULL) && null_hold_i && carry
+                            ) |-> blocked || full || !peer_up_i || overdue || keepalive_due)
+  `DDB_ASSERT(tx_overdue_null_sent, (active_i && slot_free && !in_flit && overdue && !nak_owed_q
+                                    && !seq_eligible) |-> start_flit && (start_kind == KIND_NULL))
+  `DDB_ASSERT(tx_owed_age_bound, owed_age_q <= OWED_W'(NULL_HOLD_MAX))
 
   // phy handshake
   `DDB_ASSERT(tx_phy_hold, (phy_tx_valid_o && !phy_tx_ready_i) |=> phy_tx_valid_o && $stable

@@ -4,6 +4,7 @@ module ddb_formal_link
     input logic                  clk_i,
     input logic                  send_valid_i,
     input logic [1:0]            rx_pop_i,
+    input logic [1:0]            null_hold_i,
     input logic [1:0]            phy_ready_i,
     input logic [1:0]            drop_i,
     input logic [1:0][PHY_W-1:0] flip_i
@@ -68,6 +69,7 @@ module ddb_formal_link
   logic                                up_q;
   logic                                send_valid;
   logic         [ENDS-1:0]             rx_pop;
+  logic         [ENDS-1:0]             null_hold;
   logic         [ENDS-1:0]             phy_ready;
   logic         [ENDS-1:0]             drop;
   logic         [ENDS-1:0][ PHY_W-1:0] flip;
@@ -83,6 +85,7 @@ module ddb_formal_link
         .tx_msg_i      (tx_msg[e]),
         .tx_ready_o    (tx_ready[e]),
         .tx_free_o     (tx_free[e]),
+        .null_hold_i   (null_hold[e]),
         .rx_valid_o    (rx_valid[e]),
         .rx_early_o    (rx_early[e]),
         .rx_msg_o      (rx_msg[e]),
@@ -111,6 +114,7 @@ module ddb_formal_link
 
   assign send_valid = up_q && send_valid_i;
   assign rx_pop = up_q ? rx_pop_i : '0;
+  assign null_hold = up_q ? null_hold_i : '0;
   assign phy_ready = up_q ? phy_ready_i : '1;
   assign drop = up_q ? drop_i : '0;
   assign flip = up_q ? flip_i : '0;

@@ -4,6 +4,7 @@ module ddb_formal_link_clock #(
 ) (
     input logic                  send_valid_i,
     input logic [1:0]            rx_pop_i,
+    input logic [1:0]            null_hold_i,
     input logic [1:0]            phy_ready_i,
     input logic [1:0]            drop_i,
     input logic [1:0][PHY_W-1:0] flip_i
@@ -22,6 +23,7 @@ module ddb_formal_link_clock #(
       .clk_i       (clk),
       .send_valid_i(send_valid_i),
       .rx_pop_i    (rx_pop_i),
+      .null_hold_i (null_hold_i),
       .phy_ready_i (phy_ready_i),
       .drop_i      (drop_i),
       .flip_i      (flip_i)

@@ -100,6 +100,7 @@ module tb_link;
   msg_t tx_msg[ENDS];
   logic tx_ready[ENDS];
   logic [SLOT_W-1:0] tx_free[ENDS];
+  logic null_hold[ENDS];
   logic rx_valid[ENDS];
   logic rx_early[ENDS];
   msg_t rx_msg[ENDS];
@@ -126,6 +127,7 @@ module tb_link;
           .tx_msg_i      (tx_msg[e]),
           .tx_ready_o    (tx_ready[e]),
           .tx_free_o     (tx_free[e]),
+          .null_hold_i   (null_hold[e]),
           .rx_valid_o    (rx_valid[e]),
           .rx_early_o    (rx_early[e]),
           .rx_msg_o      (rx_msg[e]),
@@ -213,6 +215,7 @@ module tb_link;
       .tx_msg_i      (pair_tx_msg),
       .tx_ready_o    (pair_tx_ready),
       .tx_free_o     (pair_tx_free),
+      .null_hold_i   (null_hold[END_PRIMARY+int'(u_pair.route_q)]),
       .rx_valid_o    (pair_rx_valid),
       .rx_early_o    (pair_rx_early),
       .rx_msg_o      (pair_rx_msg),
@@ -355,6 +358,40 @@ module tb_link;
     end
   end
 
+  // NULL flits held back or let through by the hold, at ends A and B
+  localparam int unsigned OWED_AGE_W = $clog2(NULL_HOLD_MAX + 1);
+  int unsigned held_nulls[2];
+  int unsigned nulls_under_hold[2];
+  int unsigned worst_blocked_age[2];
+  bit tx_owed[2];
+  bit tx_blocked[2];
+
+  for (genvar e = 0; e < 2; e++) begin : g_hold_probe
+    logic held;
+    logic started;
+    assign held = g_end[e].g_single.u_link.u_tx.null_owed &&
+        g_end[e].g_single.u_link.u_tx.null_hold && g_end[e].g_single.u_link.u_tx.slot_free &&
+        !g_end[e].g_single.u_link.u_tx.in_flit;
+    assign started = g_end[e].g_single.u_link.u_tx.start_flit &&
+        g_end[e].g_single.u_link.u_tx.null_owed && !g_end[e].g_single.u_link.u_tx.seq_eligible &&
+        !g_end[e].g_single.u_link.u_tx.nak_owed_q && (status[e].state == LINK_ACTIVE);
+    assign tx_owed[e] = g_end[e].g_single.u_link.u_tx.owed;
+    assign tx_blocked[e] = g_end[e].g_single.u_link.u_tx.blocked;
+
+    always @(posedge clk) begin
+      if (held) begin
+        held_nulls[e]++;
+      end
+      if (started && null_hold[e]) begin
+        nulls_under_hold[e]++;
+      end
+      if (null_hold[e] && tx_blocked[e] &&
+          g_end[e].g_single.u_link.u_tx.owed_age_q > OWED_AGE_W'(worst_blocked_age[e])) begin
+        worst_blocked_age[e] = 32'(g_end[e].g_single.u_link.u_tx.owed_age_q);
+      end
+    end
+  end
+
   // state changes, with +TRACE
   bit trace = 1'b0;
   link_status_t status_seen[ENDS];
@@ -369,6 +406,14 @@ module tb_link;
       status_seen[e] <= status[e];
     end
   end
+
+  task automatic clear_hold_counts();
+    for (int e = 0; e < 2; e++) begin
+      held_nulls[e] = 0;
+      nulls_under_hold[e] = 0;
+      worst_blocked_age[e] = 0;
+    end
+  endtask
 
   // test steps
   function automatic link_cfg_t default_cfg();
@@ -404,6 +449,7 @@ module tb_link;
       sink_percent[e] = 100;
       tx_valid[e] = 1'b0;
       tx_msg[e] = '0;
+      null_hold[e] = 1'b0;
       pop_enable[e] = 1'b0;
       claim_percent[e] = 0;
       claim_enable[e] = 1'b0;
@@ -418,6 +464,7 @@ module tb_link;
       stale_below[e] = 0;
       board[e].clear();
     end
+    clear_hold_counts();
     g_end[0].u_phy.defaults();
     g_end[1].u_phy.defaults();
     g_end[2].u_phy.defaults();
@@ -766,14 +813,17 @@ module tb_link;
     report_traffic();
   endtask
 
-  task automatic test_both_saturated();
+  // with hold set, both ends hold NULLs for a message on its way throughout
+  task automatic test_both_saturated(bit hold);
     longint unsigned start;
     real rate;
-    start_test("link_both_saturated", 40000);
+    start_test(hold ? "link_both_saturated_hold" : "link_both_saturated", 40000);
     // no keep-alive nulls to hide a credit that is never returned
     timing[END_A].keepalive = '0;
     timing[END_B].keepalive = '0;
     bring_up();
+    null_hold[END_A] = hold;
+    null_hold[END_B] = hold;
     source_mode[END_A]  = MODE_SATURATE;
     source_mode[END_B]  = MODE_SATURATE;
     sink_percent[END_A] = 12;
@@ -794,6 +844,174 @@ module tb_link;
       $fatal(1, "%s: %0d and %0d replays without any corruption", test_name, status[END_A].replays,
              status[END_B].replays);
     end
+    if (hold) begin
+      $display("  nulls held %0d %0d, sent under the hold %0d %0d", held_nulls[END_A],
+               held_nulls[END_B], nulls_under_hold[END_A], nulls_under_hold[END_B]);
+      if (held_nulls[END_A] == 0 || held_nulls[END_B] == 0 || nulls_under_hold[END_A] == 0 ||
+          nulls_under_hold[END_B] == 0) begin
+        $fatal(1, "%s: the hold was not exercised", test_name);
+      end
+    end
+    report_traffic();
+  endtask
+
+  // A's messages wait for credit behind a receiver that never pops, with both ends holding
+  // NULLs for far longer than the idle-down time. Keep-alive must keep the link up, and credits
+  // owed while A is blocked must go out at once.
+  task automatic test_hold_credit_blocked();
+    longint unsigned start;
+    int unsigned nulls_before;
+    msg_t msg;
+    start_test("link_hold_credit_blocked", 20000);
+    for (int e = END_A; e <= END_B; e++) begin
+      timing[e].idle_down = 16'd300;
+      timing[e].keepalive = 16'd64;
+    end
+    bring_up();
+    null_hold[END_A] = 1'b1;
+    null_hold[END_B] = 1'b1;
+    sink_percent[END_B] = 0;
+    // one message more than the far end has room for, so that A has replay entries free
+    for (int count = 0; count <= RX_DEPTH; count++) begin
+      while (!tx_ready[END_A]) begin
+        @(posedge clk);
+        #1;
+      end
+      send_one(END_A, msg);
+    end
+    start = cycle;
+    while (!tx_blocked[END_A]) begin
+      @(posedge clk);
+      if (cycle - start > 200) begin
+        $fatal(1, "%s: end A never ran out of credit", test_name);
+      end
+    end
+
+    // keep-alive alone
+    nulls_before = g_end[END_A].u_phy.null_flits;
+    wait_cycles(3 * 300);
+    expect_no_downs();
+    if (!both_active() || !tx_blocked[END_A] || board[END_A].delivered != 0) begin
+      $fatal(1, "%s: end A not held for credit throughout", test_name);
+    end
+    if (g_end[END_A].u_phy.null_flits - nulls_before < 3 * 300 / 64 - 1) begin
+      $fatal(1, "%s: %0d keep-alive nulls from end A in %0d cycles", test_name,
+             g_end[END_A].u_phy.null_flits - nulls_before, 3 * 300);
+    end
+
+    // credits for B's traffic, which A owes while blocked
+    clear_hold_counts();
+    source_mode[END_B] = MODE_RANDOM;
+    source_percent[END_B] = 10;
+    wait_cycles(600);
+    source_mode[END_B] = MODE_OFF;
+    wait_cycles(100);
+    expect_no_downs();
+    if (!tx_blocked[END_A] || tx_free[END_A] == '0 || board[END_B].delivered < 20) begin
+      $fatal(1, "%s: blocked %0d, %0d messages from end B", test_name, tx_blocked[END_A],
+             board[END_B].delivered);
+    end
+    $display("  oldest owed change at blocked end A: %0d cycles", worst_blocked_age[END_A]);
+    if (worst_blocked_age[END_A] >= NULL_HOLD_MAX || nulls_under_hold[END_A] == 0) begin
+      $fatal(1, "%s: a blocked end held a credit %0d cycles", test_name, worst_blocked_age[END_A]);
+    end
+
+    sink_percent[END_B] = 100;
+    drain(2000);
+    expect_no_downs();
+    if (board[END_A].delivered != RX_DEPTH + 1) begin
+      $fatal(1, "%s: %0d messages from end A, %0d accepted", test_name, board[END_A].delivered,
+             accepted[END_A]);
+    end
+    report_traffic();
+  endtask
+
+  // cycles from an owed acknowledgment at end A to the first beat of its NULL
+  task automatic time_owed_null(output int unsigned waited);
+    msg_t msg;
+    longint unsigned owed_at;
+    int unsigned nulls;
+    send_one(END_B, msg);
+    while (!tx_owed[END_A]) begin
+      @(posedge clk);
+      #1;
+    end
+    owed_at = cycle;
+    nulls = g_end[END_A].u_phy.null_flits;
+    while (!(phy_tx_valid[END_A] && phy_tx_ready[END_A] && phy_tx_data[END_A] == '0)) begin
+      @(posedge clk);
+      #1;
+      if (cycle - owed_at > 100) begin
+        $fatal(1, "%s: owed NULL never sent", test_name);
+      end
+    end
+    waited = 32'(cycle - owed_at);
+    wait_cycles(FLIT_BEATS);
+    #1;
+    if (g_end[END_A].u_phy.null_flits != nulls + 1) begin
+      $fatal(1, "%s: %0d flits taken for the owed NULL", test_name,
+             g_end[END_A].u_phy.null_flits - nulls);
+    end
+  endtask
+
+  // A message that follows an acknowledgment within the hold goes out first and carries it, and
+  // an acknowledgment that no message takes waits exactly NULL_HOLD_MAX cycles.
+  task automatic test_hold_overdue();
+    int unsigned free_wait;
+    int unsigned held_wait;
+    int unsigned first_beat;
+    int unsigned early;
+    int unsigned arrival;
+    int unsigned nulls;
+    msg_t msg;
+    start_test("link_hold_overdue", 20000);
+    timing[END_A].keepalive = '0;
+    timing[END_B].keepalive = '0;
+    bring_up();
+    wait_cycles(50);
+
+    for (int hold = 0; hold < 2; hold++) begin
+      null_hold[END_A] = hold[0];
+      for (int sample = 0; sample < 4; sample++) begin
+        send_one(END_B, msg);
+        while (!tx_owed[END_A]) begin
+          @(posedge clk);
+          #1;
+        end
+        nulls = g_end[END_A].u_phy.null_flits;
+        wait_cycles(2);
+        time_message(first_beat, early, arrival);
+        wait_cycles(40);
+        if (hold != 0 && (first_beat != 2 || g_end[END_A].u_phy.null_flits != nulls)) begin
+          $fatal(1, "%s: held: first beat after %0d cycles, %0d nulls", test_name, first_beat,
+                 g_end[END_A].u_phy.null_flits - nulls);
+        end
+        if (hold == 0 && first_beat <= 2) begin
+          $fatal(1, "%s: the NULL did not go ahead of the message without the hold", test_name);
+        end
+        if (tx_free[END_B] != SLOT_W'(REPLAY_DEPTH)) begin
+          $fatal(1, "%s: end B not acknowledged", test_name);
+        end
+      end
+    end
+
+    null_hold[END_A] = 1'b0;
+    time_owed_null(free_wait);
+    wait_cycles(40);
+    null_hold[END_A] = 1'b1;
+    for (int sample = 0; sample < 4; sample++) begin
+      time_owed_null(held_wait);
+      wait_cycles(40);
+      $display("  owed NULL after %0d cycles free, %0d held", free_wait, held_wait);
+      if (held_wait != free_wait + NULL_HOLD_MAX) begin
+        $fatal(1, "%s: held NULL after %0d cycles, free after %0d", test_name, held_wait, free_wait);
+      end
+      if (tx_free[END_B] != SLOT_W'(REPLAY_DEPTH)) begin
+        $fatal(1, "%s: end B not acknowledged", test_name);
+      end
+    end
+    drain(500);
+    expect_no_downs();
     report_traffic();
   endtask
 
@@ -1626,6 +1844,9 @@ module tb_link;
           "link_first_flit_corrupt",
           "bringup_corrupt_train",
           "link_both_saturated",
+          "link_both_saturated_hold",
+          "link_hold_credit_blocked",
+          "link_hold_overdue",
           "link_streaming",
           "link_one_way_down",
           "link_retrain",
@@ -1652,7 +1873,10 @@ module tb_link;
         "link_dup_ack": test_dup_ack();
         "link_first_flit_corrupt": test_first_flit_corrupt();
         "bringup_corrupt_train": test_bringup_corrupt_train();
-        "link_both_saturated": test_both_saturated();
+        "link_both_saturated": test_both_saturated(1'b0);
+        "link_both_saturated_hold": test_both_saturated(1'b1);
+        "link_hold_credit_blocked": test_hold_credit_blocked();
+        "link_hold_overdue": test_hold_overdue();
         "link_streaming": test_streaming();
         "link_one_way_down": test_one_way_down();
         "link_retrain": test_retrain();
