@@ -80,6 +80,7 @@ module ddb_link_tx
   logic [RETRY_W-1:0] retry_d, retry_q;
   logic [LINK_COUNT_W-1:0] replays_d, replays_q;
   logic [OWED_W-1:0] owed_age_d, owed_age_q;
+  logic null_hold_d, null_hold_q;
 
   // beat register
   logic [PHY_W-1:0] beat_d, beat_q;
@@ -138,7 +139,6 @@ module ddb_link_tx
   logic keepalive_due;
   logic owed;
   logic overdue;
-  logic null_hold;
   logic null_owed;
   logic [BEAT_W-1:0] next_index;
   kind_e next_kind;
@@ -152,13 +152,8 @@ module ddb_link_tx
 
   assign keepalive_due = (timing_i.keepalive != '0) && (keepalive_q >= timing_i.keepalive);
   assign owed = (ack_sent_q != local_ack_i) || (credit_sent_q != local_credit_i) || again_q;
-  assign null_owed = owed || keepalive_due;
-
-  // A message on its way holds back NULLs only while it can be sent when it arrives, and never
-  // past NULL_HOLD_MAX cycles of an owed acknowledgment or credit, so both loops keep running.
   assign overdue = owed_age_q == OWED_W'(NULL_HOLD_MAX);
-  assign null_hold = null_hold_i && carry && peer_up_i && !blocked && !full && !overdue &&
-      !keepalive_due;
+  assign null_owed = keepalive_due || (owed && !null_hold_q);
 
   always_comb begin
     start_flit = 1'b0;
@@ -172,7 +167,7 @@ module ddb_link_tx
       end else if (seq_eligible) begin
         start_flit = 1'b1;
         start_kind = KIND_SEQ;
-      end else if (null_owed && !null_hold) begin
+      end else if (null_owed) begin
         start_flit = 1'b1;
         start_kind = KIND_NULL;
       end
@@ -332,6 +327,13 @@ module ddb_link_tx
   assign again_d = ack_again_i || (again_q && !tail_load);
   assign nak_owed_d = nak_request_i || (nak_owed_q && !(start_flit && (start_kind == KIND_NAK)));
 
+  // A message on its way holds back NULLs only while it can be sent when it arrives, and never
+  // past NULL_HOLD_MAX cycles of an owed acknowledgment or credit, so both loops keep running.
+  // The hold is registered to keep it off the beat path. Taking null_hold_i a cycle late costs
+  // nothing, because a NULL started in the grant cycle ends before the message can start.
+  assign null_hold_d = null_hold_i && carry && peer_up_i && !blocked && !full &&
+      (owed_age_d != OWED_W'(NULL_HOLD_MAX));
+
   // age of the oldest acknowledgment or credit change not yet sent
   always_comb begin
     owed_age_d = owed_age_q;
@@ -403,6 +405,7 @@ module ddb_link_tx
       keepalive_q <= '0;
       retry_q <= '0;
       owed_age_q <= '0;
+      null_hold_q <= 1'b0;
     end else if (!active_i) begin
       ack_q <= SEQ_NONE;
       send_q <= '0;
@@ -415,6 +418,7 @@ module ddb_link_tx
       keepalive_q <= '0;
       retry_q <= '0;
       owed_age_q <= '0;
+      null_hold_q <= 1'b0;
     end else begin
       ack_q <= ack_d;
       send_q <= send_d;
@@ -427,6 +431,7 @@ module ddb_link_tx
       keepalive_q <= keepalive_d;
       retry_q <= retry_d;
       owed_age_q <= owed_age_d;
+      null_hold_q <= null_hold_d;
     end
   end
 
@@ -466,8 +471,8 @@ module ddb_link_tx
                                  ) |-> (used == '0) && (outstanding == '0))
 
   // null hold
-  `DDB_ASSERT(tx_null_held, (start_flit && (start_kind == KIND_NULL) && null_hold_i && carry
-                            ) |-> blocked || full || !peer_up_i || overdue || keepalive_due)
+  `DDB_ASSERT(tx_null_held, (start_flit && (start_kind == KIND_NULL) && !overdue && $past(
+                            null_hold_i && carry && peer_up_i && !blocked && !full)) |-> keepalive_due)
   `DDB_ASSERT(tx_overdue_null_sent, (active_i && slot_free && !in_flit && overdue && !nak_owed_q
                                     && !seq_eligible) |-> start_flit && (start_kind == KIND_NULL))
   `DDB_ASSERT(tx_owed_age_bound, owed_age_q <= OWED_W'(NULL_HOLD_MAX))

@@ -369,9 +369,11 @@ module tb_link;
   for (genvar e = 0; e < 2; e++) begin : g_hold_probe
     logic held;
     logic started;
-    assign held = g_end[e].g_single.u_link.u_tx.null_owed &&
-        g_end[e].g_single.u_link.u_tx.null_hold && g_end[e].g_single.u_link.u_tx.slot_free &&
-        !g_end[e].g_single.u_link.u_tx.in_flit;
+    assign held = g_end[e].g_single.u_link.u_tx.owed && g_end[e].g_single.u_link.u_tx.null_hold_q
+        && !g_end[e].g_single.u_link.u_tx.keepalive_due &&
+        g_end[e].g_single.u_link.u_tx.slot_free && !g_end[e].g_single.u_link.u_tx.in_flit &&
+        !g_end[e].g_single.u_link.u_tx.seq_eligible && !g_end[e].g_single.u_link.u_tx.nak_owed_q &&
+        (status[e].state == LINK_ACTIVE);
     assign started = g_end[e].g_single.u_link.u_tx.start_flit &&
         g_end[e].g_single.u_link.u_tx.null_owed && !g_end[e].g_single.u_link.u_tx.seq_eligible &&
         !g_end[e].g_single.u_link.u_tx.nak_owed_q && (status[e].state == LINK_ACTIVE);
