@@ -49,7 +49,11 @@ module ddb_fold_seq
     output logic      [NUM_CHILDREN-1:0] out_children_o,
     output logic      [        FP_W-1:0] out_result_o,
     output logic                         retire_up_o,
-    output logic                         retire_dj_o
+    output logic                         retire_dj_o,
+
+    // completion not yet handed on, for the links' NULL hold
+    output logic                    parent_hold_o,
+    output logic [NUM_CHILDREN-1:0] child_hold_o
 );
 
   localparam int unsigned LEVELS = FOLD_LEVELS;
@@ -588,7 +592,9 @@ module ddb_fold_seq
       .out_children_o(out_children_o),
       .out_result_o  (out_result_o),
       .retire_up_o   (retire_up_o),
-      .retire_dj_o   (retire_dj_o)
+      .retire_dj_o   (retire_dj_o),
+      .parent_hold_o (parent_hold_o),
+      .child_hold_o  (child_hold_o)
   );
 
   assign done_group_o[0] = group_q;

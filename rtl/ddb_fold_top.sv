@@ -55,7 +55,11 @@ module ddb_fold_top
     output logic      [NUM_CHILDREN-1:0] out_children_o,
     output logic      [        FP_W-1:0] out_result_o,
     output logic                         retire_up_o,
-    output logic                         retire_dj_o
+    output logic                         retire_dj_o,
+
+    // completion not yet handed on, for the links' NULL hold
+    output logic                    parent_hold_o,
+    output logic [NUM_CHILDREN-1:0] child_hold_o
 );
 
   localparam int unsigned EXP_W = 8;
@@ -354,6 +358,10 @@ module ddb_fold_top
       right_q <= sum_i;
     end
   end
+
+  // NULL hold
+  assign parent_hold_o = valid_q && !entry_q.root && entry_q.send;
+  assign child_hold_o = (valid_q && entry_q.root) ? entry_q.children : '0;
 
   // checks
   logic unused_top;

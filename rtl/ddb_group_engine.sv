@@ -44,7 +44,11 @@ module ddb_group_engine
     output cmd_resp_t                   cmd_resp_o,
     output logic                        stale_o,
     output logic                        proto_err_o,
-    output logic                        timeout_abort_o
+    output logic                        timeout_abort_o,
+
+    // events that may still send a message, for the links' NULL hold
+    output logic                    parent_hold_o,
+    output logic [NUM_CHILDREN-1:0] child_hold_o
 );
 
   localparam int unsigned MEMBER_LEVELS = $clog2(NUM_MEMBERS);
@@ -432,6 +436,29 @@ module ddb_group_engine
   assign stale_o = s3_stale_q;
   assign proto_err_o = s3_proto_q;
   assign timeout_abort_o = s3_timeout_q;
+
+  // NULL hold, from the grant until the job leaves for the link, the fan-out or the fold
+  // Before the entry is read, an event may send down on any child port.
+  always_comb begin
+    parent_hold_o = ((ev_valid_i || s1_valid_q) && ev_up_i && !(s1_valid_q && s1_entry.root)) ||
+        (s2_valid_q && s2_up_q && !s2_entry_q.root) || s3_up_q || fold_keeps_up;
+    child_hold_o = '0;
+    if (ev_valid_i && ev_dj_i) begin
+      child_hold_o = '1;
+    end
+    if (s1_valid_q && ev_dj_i) begin
+      child_hold_o = child_hold_o | s1_entry.child_mask;
+    end
+    if (s2_valid_q && s2_dj_q) begin
+      child_hold_o = child_hold_o | s2_entry_q.child_mask;
+    end
+    if (s3_dj_q) begin
+      child_hold_o = child_hold_o | s3_dj_ports_q;
+    end
+    if (fold_keeps_dj) begin
+      child_hold_o = child_hold_o | s3_entry_q.child_mask;
+    end
+  end
 
   ev_arrival_t s2_arrival;
   assign s2_arrival = ev_arrival_t'(s2_event_q.ctrl[EV_ARRIVAL_W-1:0]);

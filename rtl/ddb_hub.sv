@@ -189,6 +189,16 @@ module ddb_hub
   logic [NUM_CHILDREN-1:0] child_tx_valid;
   msg_t [NUM_CHILDREN-1:0] child_tx_msg;
 
+  // NULL hold
+  logic engine_parent_hold;
+  logic [NUM_CHILDREN-1:0] engine_child_hold;
+  logic fold_parent_hold;
+  logic [NUM_CHILDREN-1:0] fold_child_hold;
+  logic fanout_parent_hold;
+  logic [NUM_CHILDREN-1:0] fanout_child_hold;
+  logic parent_hold;
+  logic [NUM_CHILDREN-1:0] child_hold;
+
   ddb_reset_sync u_reset_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
@@ -437,7 +447,9 @@ module ddb_hub
       .cmd_resp_o      (cmd_resp),
       .stale_o         (stale),
       .proto_err_o     (proto_err),
-      .timeout_abort_o (timeout_abort)
+      .timeout_abort_o (timeout_abort),
+      .parent_hold_o   (engine_parent_hold),
+      .child_hold_o    (engine_child_hold)
   );
 
   // FADD sums, which leave only in cycles the engine leaves free
@@ -480,7 +492,9 @@ module ddb_hub
         .out_children_o  (fold_out_children),
         .out_result_o    (fold_out_result),
         .retire_up_o     (fold_retire_up),
-        .retire_dj_o     (fold_retire_dj)
+        .retire_dj_o     (fold_retire_dj),
+        .parent_hold_o   (fold_parent_hold),
+        .child_hold_o    (fold_child_hold)
     );
 
     always_comb begin
@@ -524,6 +538,8 @@ module ddb_hub
     assign fold_dj = '0;
     assign fold_retire_up = 1'b0;
     assign fold_retire_dj = 1'b0;
+    assign fold_parent_hold = 1'b0;
+    assign fold_child_hold = '0;
   end
 
 
@@ -545,8 +561,14 @@ module ddb_hub
       .fold_busy_i     (fanout_fold_busy),
       .child_tx_valid_o(child_tx_valid),
       .child_tx_msg_o  (child_tx_msg),
-      .child_tx_ready_i(tx_ready[NUM_CHILDREN-1:0])
+      .child_tx_ready_i(tx_ready[NUM_CHILDREN-1:0]),
+      .parent_hold_o   (fanout_parent_hold),
+      .child_hold_o    (fanout_child_hold)
   );
+
+  // a message on its way holds back NULL flits on its port, and parent_hold follows the route
+  assign parent_hold = engine_parent_hold || fold_parent_hold || fanout_parent_hold;
+  assign child_hold  = engine_child_hold | fold_child_hold | fanout_child_hold;
 
   // quiesce drain, which shares the command source with the registers
   ddb_reconfig u_reconfig (
@@ -608,6 +630,7 @@ module ddb_hub
         .tx_msg_i      (tx_msg[port]),
         .tx_ready_o    (tx_ready[port]),
         .tx_free_o     (tx_free[port]),
+        .null_hold_i   (child_hold[port]),
         .rx_valid_o    (rx_valid[port]),
         .rx_early_o    (rx_early[port]),
         .rx_msg_o      (rx_msg[port]),
@@ -645,6 +668,7 @@ module ddb_hub
         .tx_msg_i      (tx_msg[PORT_PARENT]),
         .tx_ready_o    (tx_ready[PORT_BACKUP:PORT_PARENT]),
         .tx_free_o     (tx_free[PORT_BACKUP:PORT_PARENT]),
+        .null_hold_i   (parent_hold),
         .rx_valid_o    (rx_valid[PORT_BACKUP:PORT_PARENT]),
         .rx_early_o    (rx_early[PORT_BACKUP:PORT_PARENT]),
         .rx_msg_o      (pair_rx_msg),
@@ -670,6 +694,7 @@ module ddb_hub
         .tx_msg_i      (tx_msg[PORT_PARENT]),
         .tx_ready_o    (tx_ready[PORT_PARENT]),
         .tx_free_o     (tx_free[PORT_PARENT]),
+        .null_hold_i   (parent_hold),
         .rx_valid_o    (rx_valid[PORT_PARENT]),
         .rx_early_o    (rx_early[PORT_PARENT]),
         .rx_msg_o      (rx_msg[PORT_PARENT]),
@@ -713,6 +738,9 @@ module ddb_hub
   end
 
   `DDB_ASSERT(a_up_has_room, up_valid |-> (route ? tx_ready[PORT_BACKUP] : tx_ready[PORT_PARENT]))
+  // every message reaches its link under a hold that began at the latest in the cycle before
+  `DDB_ASSERT(a_up_held, up_valid |-> $past(parent_hold))
+  `DDB_ASSERT(a_child_held, (child_tx_valid & ~$past(child_hold)) == '0)
   `DDB_ASSERT(a_one_up, !(engine_up_valid && fold_up_valid))
   `DDB_ASSERT(a_one_dj, !(engine_dj_valid && fold_dj_valid))
   `DDB_ASSERT(a_known_wake, !$isunknown(wake_o))

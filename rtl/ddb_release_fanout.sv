@@ -26,7 +26,11 @@ module ddb_release_fanout
     // child links
     output logic [NUM_CHILDREN-1:0] child_tx_valid_o,
     output msg_t [NUM_CHILDREN-1:0] child_tx_msg_o,
-    input  logic [NUM_CHILDREN-1:0] child_tx_ready_i
+    input  logic [NUM_CHILDREN-1:0] child_tx_ready_i,
+
+    // child flits not yet queued, for the links' NULL hold
+    output logic                    parent_hold_o,
+    output logic [NUM_CHILDREN-1:0] child_hold_o
 );
 
   localparam int unsigned JOB_PTR_W = (DJ_DEPTH > 1) ? $clog2(DJ_DEPTH) : 1;
@@ -148,6 +152,25 @@ module ddb_release_fanout
     for (int unsigned p = 0; p < NUM_CHILDREN; p++) begin
       child_tx_valid_o[p] = bypass ? dj_i.child_ports[p] : (pop && !sent_q && head.child_ports[p]);
       child_tx_msg_o[p]   = flit_msg;
+    end
+  end
+
+  // NULL hold: every queued job whose flits have not gone, which is all but a sent head
+  assign parent_hold_o = 1'b0;
+
+  always_comb begin
+    child_hold_o = '0;
+    for (int unsigned i = 0; i < DJ_DEPTH; i++) begin
+      logic after_head;
+      logic before_tail;
+      logic queued;
+      after_head = JOB_PTR_W'(i) >= head_q;
+      before_tail = JOB_PTR_W'(i) < tail_q;
+      queued = (count_q == DJ_FREE_W'(DJ_DEPTH)) ||
+          ((head_q <= tail_q) ? (after_head && before_tail) : (after_head || before_tail));
+      if (queued && !(sent_q && (JOB_PTR_W'(i) == head_q))) begin
+        child_hold_o = child_hold_o | jobs[i].child_ports;
+      end
     end
   end
 
