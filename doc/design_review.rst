@@ -5,10 +5,11 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it. Each row is a failing case that they showed, the fix that was made, and
 the test or run that covers it. DR-18 to DR-23 come from a second review of
-the fixed plan, DR-24 to DR-29 from the review of the storage revision, and
-DR-30 onwards from the review of the second area pass (flat cell count,
+the fixed plan, DR-24 to DR-29 from the review of the storage revision,
+DR-30 to DR-33 from the review of the second area pass (flat cell count,
 compact engine event, scheduler holds without operator state, member and
-fold budgets, timing margin). Tests are top-level tests unless a make target
+fold budgets, timing margin), and DR-34 onwards from the review of the
+third area pass and the worst-case latency bound. Tests are top-level tests unless a make target
 or a unit testbench is named. The status column says whether the covering
 test is in the suite yet.
 
@@ -341,4 +342,19 @@ test is in the suite yet.
      - Waiting and outcome stay in the per-member flops that a release
        writes in parallel.
      - arrival testbench release_status, release_status_early
+     - passes
+   * - DR-36
+     - NULL flits held back while a message waits to be sent starve credits
+       and keep-alive. A mid hub's parent link is replaying, so the mid hub
+       takes no up job and its receive buffer from a leaf stays full. The
+       leaf's ARRIVE waits for credit and holds back every NULL, keep-alive
+       included, and after the idle-down time the mid hub takes the healthy
+       link down and aborts its groups.
+     - serious
+     - A message on its way holds back only NULL flits for an owed ack or
+       credit, and only while the port has a credit and a free replay entry
+       for it. A keep-alive is never held, and an ack or credit owed for
+       NULL_HOLD_MAX (8) cycles is sent regardless.
+     - link testbench link_both_saturated_hold, link_hold_credit_blocked,
+       link_hold_overdue
      - passes

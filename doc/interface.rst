@@ -1133,8 +1133,9 @@ retrains the link. Enable and the hold-down are the only per-port settings.
 REG_REPLAY_TIMER, REG_RETRY_LIMIT, REG_KEEPALIVE and REG_IDLE_DOWN are one
 set for the hub, apply to every port and accept every value. Note that
 REG_KEEPALIVE must be well below the far end's REG_IDLE_DOWN, and
-REG_REPLAY_TIMER above the 32-cycle acknowledgment loop, or healthy links
-will go down or replay.
+REG_REPLAY_TIMER above the acknowledgment loop of 40 cycles (32 cycles and
+up to NULL_HOLD_MAX cycles of NULL hold, see `Transmit rules`_), or healthy
+links will go down or replay.
 
 Groups
 ======
@@ -1745,6 +1746,17 @@ Transmit rules
 * A flit, once started, is sent whole. Beats of one flit may be separated by
   cycles in which ``phy_tx_ready_i`` is low.
 * Every flit carries the current ack and credit, a replayed one included.
+* While the hub holds an event that may send an ARRIVE, RELEASE or ABORT on
+  an ACTIVE port, from the second cycle after the event's grant until the
+  message is queued for the port, the port starts no NULL for an owed ack or
+  credit. The message carries them instead of a NULL that could hold up its
+  first beat. The time the message spends in the engine, the fold sequencer
+  and the release fan-out counts. The hold does not apply while the port has
+  no credit or no free replay entry for a new flit, or has not yet received
+  a good non-TRAIN flit since it came up on a TRAIN, and it never delays a
+  keep-alive NULL. A NULL owed for NULL_HOLD_MAX (8) cycles is started
+  regardless, so an event that in the end sends nothing on the port delays
+  its ack and credit by at most 8 cycles.
 
 Bring-up
 --------
@@ -1852,7 +1864,8 @@ flit loses no credit.
 
 A NULL is owed when no sequenced flit can be sent and the ack or credit value
 has changed since the last flit sent or a duplicate must be acknowledged,
-credit-blocked included. A NULL is also sent when no flit has been sent for
+credit-blocked included, unless a message on its way holds it back as
+`Transmit rules`_ allow. A NULL is also sent when no flit has been sent for
 REG_KEEPALIVE cycles.
 
 Link down

@@ -391,6 +391,10 @@ write and flits alike, while the fold sequencer holds work of its group
 (DR-26). The abort's mark cancels that work in the cycle it leaves the
 engine, so the wait is at most a cycle.
 
+Every queued job whose child flits have not gone sets its ports in
+``child_hold_o``, which holds back NULL flits on those ports (see `NULL
+hold`_). The bit of each entry is found from the head and tail pointers.
+
 Arrival port
 ============
 
@@ -753,6 +757,71 @@ Each link takes two configuration inputs from ddb_csr. link_cfg_t is per
 port and holds only enable and hold_down, the latter driven in ddb_hub from
 the port's fault sweep. link_timing_t holds the replay timer, retry limit,
 keep-alive and idle-down times, and one copy of it is wired to every link.
+
+NULL hold
+---------
+
+A NULL that starts just before a message delays the message's first beat by
+up to 3 cycles. Each link therefore takes ``null_hold_i``, which is high
+while a unit of the hub holds an event or job that may still send a message
+on the port. The engine, the fold sequencer's completion entry
+(ddb_fold_top) and the release fan-out each drive a ``parent_hold_o`` bit
+and a ``child_hold_o`` bit per child port, as listed below. ddb_hub ORs them
+per port and wires the child bits to the child links and the parent bit to
+ddb_link_pair, which applies it to the routed port only. A bit may be set
+for an event that in the end sends nothing, but only while the event is in
+its unit, so each hold is bounded by that unit's latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Unit and stage
+     - ``parent_hold_o``
+     - ``child_hold_o``
+   * - Engine, grant cycle
+     - The event holds an up-job reservation
+     - Every port, when the event holds a down-job reservation
+   * - Engine, table read (s1)
+     - As above, unless the entry is a root
+     - child_mask of the entry, when the event holds a down-job reservation
+   * - Engine, combine (s2)
+     - As s1
+     - As s1
+   * - Engine, write (s3)
+     - An up message leaves, or a completion that will send up goes to the
+       fold
+     - The ports of the down job, or child_mask of a root completion that
+       goes to the fold
+   * - Fold completion entry
+     - The entry is valid, not a root and will send its ARRIVE
+     - The entry is valid and a root, its children
+   * - Release fan-out
+     - Never
+     - The ports of every queued job whose child flits have not gone
+
+The transmitter registers the hold (null_hold_q), so it takes effect one
+cycle after ``null_hold_i`` and stays off the beat and CRC path. A NULL that
+starts in the grant cycle ends before the message can start, so the
+register costs no latency. The registered hold is cleared whenever the port
+holds no credit or no free replay entry for a new flit, is not on the route,
+or has not received a good non-TRAIN flit since it came up on a TRAIN,
+because the message then cannot go when it arrives and the NULL must not
+wait for it. A 4-bit counter (owed_age_q) gives the age of the oldest ack or
+credit change not yet sent, and the hold is cleared in the cycle it reaches
+NULL_HOLD_MAX. A keep-alive NULL is never held. The credits of DR-10's case
+and the keep-alive therefore flow as before, and DR-36's leaf, whose ARRIVE
+waits for credit at a replaying mid hub, keeps the link up.
+
+ddb_link_tx asserts that a held NULL starts only for a keep-alive, and that
+an overdue NULL starts as soon as the port is free. ddb_hub asserts that
+every up message and every child flit is offered under a hold that was set
+in the cycle before. The link testbench covers the hold with
+link_both_saturated_hold (DR-10's case with both ends holding throughout),
+link_hold_credit_blocked (a message blocked for credit with both ends
+holding for three idle-down times) and link_hold_overdue (a message after an
+owed acknowledgment leaves first, and an acknowledgment that no message
+takes is sent exactly NULL_HOLD_MAX cycles late).
 
 Link stores
 ===========
