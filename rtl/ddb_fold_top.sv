@@ -361,7 +361,7 @@ module ddb_fold_top
 
   // NULL hold
   assign parent_hold_o = valid_q && !entry_q.root && entry_q.send;
-  assign child_hold_o = (valid_q && entry_q.root) ? entry_q.children : '0;
+  assign child_hold_o  = (valid_q && entry_q.root) ? entry_q.children : '0;
 
   // checks
   logic unused_top;

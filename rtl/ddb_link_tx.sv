@@ -471,10 +471,12 @@ module ddb_link_tx
                                  ) |-> (used == '0) && (outstanding == '0))
 
   // null hold
-  `DDB_ASSERT(tx_null_held, (start_flit && (start_kind == KIND_NULL) && !overdue && $past(
-                            null_hold_i && carry && peer_up_i && !blocked && !full)) |-> keepalive_due)
-  `DDB_ASSERT(tx_overdue_null_sent, (active_i && slot_free && !in_flit && overdue && !nak_owed_q
-                                    && !seq_eligible) |-> start_flit && (start_kind == KIND_NULL))
+  `DDB_ASSERT(tx_null_held, (start_flit && (start_kind == KIND_NULL) && !overdue && $past
+                            (null_hold_i && carry && peer_up_i && !blocked && !full)
+                            ) |-> keepalive_due)
+  `DDB_ASSERT(
+      tx_overdue_null_sent,
+      (active_i && slot_free && !in_flit && overdue && !nak_owed_q && !seq_eligible) |-> start_flit && (start_kind == KIND_NULL))
   `DDB_ASSERT(tx_owed_age_bound, owed_age_q <= OWED_W'(NULL_HOLD_MAX))
 
   // phy handshake

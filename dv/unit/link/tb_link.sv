@@ -939,7 +939,7 @@ module tb_link;
       #1;
     end
     owed_at = cycle;
-    nulls = g_end[END_A].u_phy.null_flits;
+    nulls   = g_end[END_A].u_phy.null_flits;
     while (!(phy_tx_valid[END_A] && phy_tx_ready[END_A] && phy_tx_data[END_A] == '0)) begin
       @(posedge clk);
       #1;
@@ -974,7 +974,7 @@ module tb_link;
 
     for (int hold = 0; hold < 2; hold++) begin
       null_hold[END_A] = hold[0];
-      for (int sample = 0; sample < 4; sample++) begin
+      for (int sample = 0; sample < 4; sample ++) begin
         send_one(END_B, msg);
         while (!tx_owed[END_A]) begin
           @(posedge clk);
@@ -1001,12 +1001,13 @@ module tb_link;
     time_owed_null(free_wait);
     wait_cycles(40);
     null_hold[END_A] = 1'b1;
-    for (int sample = 0; sample < 4; sample++) begin
+    for (int sample = 0; sample < 4; sample ++) begin
       time_owed_null(held_wait);
       wait_cycles(40);
       $display("  owed NULL after %0d cycles free, %0d held", free_wait, held_wait);
       if (held_wait != free_wait + NULL_HOLD_MAX) begin
-        $fatal(1, "%s: held NULL after %0d cycles, free after %0d", test_name, held_wait, free_wait);
+        $fatal(1, "%s: held NULL after %0d cycles, free after %0d", test_name, held_wait,
+               free_wait);
       end
       if (tx_free[END_B] != SLOT_W'(REPLAY_DEPTH)) begin
         $fatal(1, "%s: end B not acknowledged", test_name);
