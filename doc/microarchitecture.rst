@@ -810,8 +810,9 @@ because the message then cannot go when it arrives and the NULL must not
 wait for it. A 4-bit counter (owed_age_q) gives the age of the oldest ack or
 credit change not yet sent, and the hold is cleared in the cycle it reaches
 NULL_HOLD_MAX. A keep-alive NULL is never held. The credits of DR-10's case
-and the keep-alive therefore flow as before, and DR-36's leaf, whose ARRIVE
-waits for credit at a replaying mid hub, keeps the link up.
+therefore flow as before, and in DR-36's case the leaf, whose ARRIVE waits
+for credit at a replaying mid hub, still sends its keep-alive, so the mid
+hub keeps the link up.
 
 ddb_link_tx asserts that a held NULL starts only for a keep-alive, and that
 an overdue NULL starts as soon as the port is free. ddb_hub asserts that
