@@ -262,7 +262,9 @@ module ddb_fold_seq
     end
   end
 
-  // decision: the local sum read first, then the node in the adder, then the queue
+  // Decision: the local sum read first, then the node of the lowest level, the node in the adder
+  // on a tie. The lowest level has the longest chain of adds ahead of it, and a node in the adder
+  // that is passed over goes to the queue with its sum.
   logic                      job_item_valid;
   logic                      queue_pick_valid;
   logic       [ QUEUE_W-1:0] queue_pick;
@@ -298,12 +300,13 @@ module ddb_fold_seq
   end
 
   assign pick_fetch = fetch_valid && !entry_cancel;
-  assign pick_chain = !pick_fetch && chain_valid;
+  assign pick_chain = !pick_fetch && chain_valid &&
+      !(queue_pick_valid && (queue_q[queue_pick].level < flight1_item_q.level));
   assign pick_queue = !pick_fetch && !pick_chain && queue_pick_valid;
   assign pick_valid = pick_fetch || chain_valid || queue_pick_valid;
   // a node from the adder takes its value from the sum in the check stage
   always_comb begin
-    pick = chain_valid ? flight1_item_q : queue_q[queue_pick];
+    pick = pick_chain ? flight1_item_q : queue_q[queue_pick];
     pick.value = queue_q[queue_pick].value;
   end
 

@@ -118,7 +118,8 @@ module ddb_fold_top
     member_any = |alloc_job_i.member_mask;
     alloc_plan = '0;
     alloc_plan.local_wait = member_any;
-    alloc_plan.fetch = member_any;
+    // a completion that counts a member finishes its local sum later, so its row holds no sum yet
+    alloc_plan.fetch = member_any && !alloc_job_i.count;
     alloc_plan.left_add = member_any && child[0];
     alloc_plan.right_add = child[1] && child[2];
     alloc_plan.left_any = member_any || child[0];

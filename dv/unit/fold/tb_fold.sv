@@ -5,8 +5,8 @@ module tb_fold;
   localparam int unsigned MAX_ERRORS_SHOWN = 10;
   localparam int unsigned IDLE_WAIT = 60;
   localparam int unsigned TURN_WAIT_MAX = 200;
-  // figures of the specification after the engine's decision on the last input, without table refusals,
-  // each of which adds a cycle
+  // bounds of the specification after the engine's decision on the last input, with the result
+  // reads of polling members, and each refused fold write adds a cycle
   localparam int unsigned MEMBER_LAST_BOUND = 21;
   localparam int unsigned CHILD_LAST_BOUND = 7;
 
@@ -110,6 +110,7 @@ module tb_fold;
   int worst_member_last = 0;
   int worst_child_last = 0;
   int unsigned table_pressure = 0;
+  bit table_writes_off = 1'b0;
   int unsigned ready_percent = 100;
   int unsigned job_gap = 2;
   logic [EPOCH_W-1:0] group_epoch[NUM_GROUPS];
@@ -226,9 +227,33 @@ module tb_fold;
     if (rst_n && fold_wr_valid && !fold_wr_ready) wr_refused++;
   end
 
+  // Result reads of polling members. A read is held until the table grants it, as the arrival
+  // port holds it, and at a pressure of 100 the next read follows at once.
+  bit read_granted = 1'b0;
+  int read_wait = 0;
+  int read_wait_worst = 0;
+
+  always @(posedge clk) begin
+    read_granted = 1'b0;
+    if (rst_n && res_rd_valid) begin
+      if (res_rd_ready) begin
+        read_granted = 1'b1;
+        read_wait = 0;
+      end else begin
+        read_wait++;
+        if (read_wait > read_wait_worst) read_wait_worst = read_wait;
+        if (read_wait > TABLE_WAIT_MAX) begin
+          fail($sformatf("result read refused for %0d cycles", read_wait));
+        end
+      end
+    end
+  end
+
   always @(negedge clk) begin
-    res_rd_valid <= $urandom_range(0, 99) < table_pressure;
-    res_wr_valid <= $urandom_range(0, 99) < table_pressure;
+    if (!res_rd_valid || read_granted) begin
+      res_rd_valid <= $urandom_range(0, 99) < table_pressure;
+    end
+    res_wr_valid <= !table_writes_off && ($urandom_range(0, 99) < table_pressure);
     out_ready <= $urandom_range(0, 99) < ready_percent;
   end
 
@@ -699,17 +724,25 @@ module tb_fold;
     table_pressure = 0;
   endtask
 
-  // the worst burst: the last eight arrivals each the last of its block of eight
+  // The worst burst: the last eight arrivals each the last of its block of eight. A third of the
+  // rounds run quiet, a third with members polling their results on the table's read port
+  // throughout, and a third with release writes as well. The bound holds with the polling reads,
+  // and each refused fold write adds a cycle.
   task automatic test_burst();
     int quiet_worst;
+    int poll_worst;
     int held_worst;
     int span_worst;
-    int refused_before;
-    int refusals;
+    int rd_before;
+    int wr_before;
+    int read_refusals;
+    int child_worst[2];
     quiet_worst = 0;
-    held_worst  = 0;
-    span_worst  = 0;
-    for (int round = 0; round < 12; round++) begin
+    poll_worst = 0;
+    held_worst = 0;
+    span_worst = 0;
+    read_refusals = 0;
+    for (int round = 0; round < 18; round++) begin
       int order[$];
       int last[$];
       episode_c e;
@@ -727,14 +760,20 @@ module tb_fold;
       order.shuffle();
       last.shuffle();
       foreach (last[k]) order.push_back(last[k]);
-      table_pressure = (round % 2) ? 95 : 0;
-      refused_before = rd_refused + wr_refused;
+      table_pressure = 0;
       e = open_episode(index, free_group(), order);
       e.hold_at = order.size() - 8;
       e.mark = order.size() - 8;
       job_gap = 2;
       settle(e);
+      table_pressure = (round % 3 == 0) ? 0 : 100;
+      table_writes_off = round % 3 != 2;
+      rd_before = rd_refused;
+      wr_before = wr_refused;
       e.hold_at = -1;
+      while (!e.done) step();
+      table_pressure = 0;
+      table_writes_off = 1'b0;
       run_until_idle();
       // cycles the work-item reservation held the engine during the eight arrivals
       if (int'(e.last_cycle - e.mark_cycle) - 14 > held_worst) begin
@@ -743,24 +782,34 @@ module tb_fold;
       if (int'(e.last_cycle - e.mark_cycle) + e.latency > span_worst) begin
         span_worst = int'(e.last_cycle - e.mark_cycle) + e.latency;
       end
-      refusals = rd_refused + wr_refused - refused_before;
-      if (e.latency > MEMBER_LAST_BOUND + refusals) begin
-        fail($sformatf("burst finished %0d cycles after the last member, bound %0d with %0d refusals",
-                       e.latency, MEMBER_LAST_BOUND + refusals, refusals));
+      read_refusals += rd_refused - rd_before;
+      if (e.latency > MEMBER_LAST_BOUND + wr_refused - wr_before) begin
+        fail($sformatf("burst finished %0d cycles after the last member, bound %0d with %0d refused writes",
+                       e.latency, MEMBER_LAST_BOUND + wr_refused - wr_before,
+                       wr_refused - wr_before));
       end
-      if (table_pressure == 0 && e.latency > quiet_worst) quiet_worst = e.latency;
+      if (round % 3 == 0 && e.latency > quiet_worst) quiet_worst = e.latency;
+      if (round % 3 == 1 && e.latency > poll_worst) poll_worst = e.latency;
     end
-    $display("worst burst without table refusals: %0d cycles after the last member", quiet_worst);
+    $display("worst burst without table traffic: %0d cycles after the last member", quiet_worst);
+    $display("worst burst with polling reads: %0d cycles after the last member, %0d fold reads refused",
+             poll_worst, read_refusals);
     $display("engine held up to %0d cycles by the work-item reservation during the burst",
              held_worst);
     $display("worst burst: %0d cycles after the first of the eight arrivals", span_worst);
+    if (read_refusals == 0) fail("burst: the polling reads refused no fold read");
 
-    // last input a child, with and without local members
+    // last input a child, with four and with five top-tree leaves
+    child_worst = '{0, 0};
     for (int round = 0; round < 12; round++) begin
       int order[$];
       episode_c e;
       int index;
+      int leaves;
+      int bound;
       index = pick_case((round % 2) ? 4 : 3);
+      leaves = $countones(cases[index].children) + int'(cases[index].mask != '0);
+      bound = (leaves == 5) ? CHILD_LAST_BOUND : CHILD_LAST_BOUND - 1;
       random_order(index, order);
       // a child last
       foreach (order[k]) begin
@@ -772,21 +821,24 @@ module tb_fold;
           break;
         end
       end
-      table_pressure = (round % 4 >= 2) ? 95 : 0;
-      refused_before = rd_refused + wr_refused;
       e = open_episode(index, free_group(), order);
       e.hold_at = order.size() - 1;
       settle(e);
+      table_pressure = (round % 4 >= 2) ? 100 : 0;
+      wr_before = wr_refused;
       e.hold_at = -1;
+      while (!e.done) step();
+      table_pressure = 0;
       run_until_idle();
-      refusals = rd_refused + wr_refused - refused_before;
-      if (e.latency > CHILD_LAST_BOUND + refusals) begin
-        fail($sformatf("%0d cycles after a last child with %0d leaves, bound %0d with %0d refusals",
-                       e.latency, $countones(cases[index].children) + (cases[index].mask != '0),
-                       CHILD_LAST_BOUND + refusals, refusals));
+      if (e.latency > bound + wr_refused - wr_before) begin
+        fail($sformatf("%0d cycles after a last child with %0d leaves, bound %0d", e.latency,
+                       leaves, bound + wr_refused - wr_before));
       end
+      if (e.latency > child_worst[leaves-4]) child_worst[leaves-4] = e.latency;
     end
-    table_pressure = 0;
+    $display("worst after a last child: %0d with four leaves, %0d with five", child_worst[0],
+             child_worst[1]);
+    $display("worst wait of a result read: %0d cycles", read_wait_worst);
   endtask
 
   // a group cancelled in mid-chain, and DR-26: its member arrives at once in another group
