@@ -156,17 +156,19 @@ module ddb_fold_seq
 
   // state
   logic       [NUM_MEMBERS-1:0] row_valid;
-  logic       [ FOLD_ITEMS-1:0] queue_valid_q;
-  fold_item_t [ FOLD_ITEMS-1:0] queue_q;
+  logic       [ FOLD_ITEMS-1:0] slot_used_q;
+  logic       [ FOLD_ITEMS-1:0] slot_wait_q;
+  fold_item_t [ FOLD_ITEMS-1:0] slot_q;
   step_t                        step_q;
   step_t                        step_d;
   step_e                        step_kind_q;
   step_e                        step_kind_d;
-  fold_item_t                   flight1_item_q;
-  fold_item_t                   flight2_item_q;
+  logic       [    QUEUE_W-1:0] step_slot_q;
   flight_t                      flight1_q;
   flight_t                      flight1_d;
   flight_t                      flight2_q;
+  logic       [    QUEUE_W-1:0] flight1_slot_q;
+  logic       [    QUEUE_W-1:0] flight2_slot_q;
   logic                         write_valid_q;
   write_t                       write_q;
 
@@ -219,6 +221,7 @@ module ddb_fold_seq
   logic                 check_claim;
   logic                 fetch_done;
   logic                 consume;
+  logic                 step_ends;
 
   always_comb begin
     row_data = rd_data_i;
@@ -239,6 +242,7 @@ module ddb_fold_seq
                                      ((step_kind_q == STEP_CHECK) && !node_ok));
   assign fetch_done = step_live && (step_kind_q == STEP_FETCH) && node_ok;
   assign consume = check_add || fetch_done;
+  assign step_ends = check_claim || (step_live && (step_kind_q == STEP_DELIVER));
 
   assign local_valid = fetch_done || (step_live && (step_kind_q == STEP_DELIVER));
   assign local_value = fetch_done ? row_data.value : own_value;
@@ -263,16 +267,15 @@ module ddb_fold_seq
   end
 
   // Decision: the local sum read first, then the node of the lowest level, the node in the adder
-  // on a tie. The lowest level has the longest chain of adds ahead of it, and a node in the adder
-  // that is passed over goes to the queue with its sum.
+  // on a tie. The lowest level has the longest chain of adds ahead of it. A node in the adder
+  // that is passed over waits in its slot once its sum is back.
   logic                      job_item_valid;
-  logic                      queue_pick_valid;
-  logic       [ QUEUE_W-1:0] queue_pick;
   logic                      chain_valid;
+  logic       [ QUEUE_W-1:0] slot_pick;
   logic                      pick_valid;
   logic                      pick_fetch;
   logic                      pick_chain;
-  logic                      pick_queue;
+  logic                      pick_slot;
   fold_item_t                pick;
   logic       [MEMBER_W-1:0] pick_row;
   logic                      pick_done;
@@ -284,31 +287,33 @@ module ddb_fold_seq
   logic                      fetch_read;
 
   assign job_item_valid = job_valid_i && job_i.count;
-  assign chain_valid = flight1_q.member && !cancelled(flight1_item_q.tag.group);
+  assign chain_valid = flight1_q.member && !cancelled(slot_q[flight1_slot_q].tag.group);
 
   always_comb begin
-    queue_pick_valid = 1'b0;
-    queue_pick = '0;
+    logic [FOLD_ITEMS-1:0] ready;
+    logic found;
+    for (int i = 0; i < FOLD_ITEMS; i++) begin
+      ready[i] = slot_wait_q[i] ||
+          (chain_valid && (flight1_slot_q == QUEUE_W'(i)));
+      ready[i] = ready[i] && !cancelled(slot_q[i].tag.group);
+    end
+    found = chain_valid;
+    slot_pick = flight1_slot_q;
     for (int i = FOLD_ITEMS - 1; i >= 0; i--) begin
-      if (queue_valid_q[i] && !cancelled(
-              queue_q[i].tag.group
-          ) && (!queue_pick_valid || (queue_q[i].level <= queue_q[queue_pick].level))) begin
-        queue_pick_valid = 1'b1;
-        queue_pick = QUEUE_W'(i);
+      if (ready[i] && (!found || (slot_q[i].level < slot_q[slot_pick].level) ||
+                       ((slot_q[i].level == slot_q[slot_pick].level) &&
+                        !(chain_valid && (slot_pick == flight1_slot_q))))) begin
+        found = 1'b1;
+        slot_pick = QUEUE_W'(i);
       end
     end
+    pick_slot = found;
   end
 
   assign pick_fetch = fetch_valid && !entry_cancel;
-  assign pick_chain = !pick_fetch && chain_valid &&
-      !(queue_pick_valid && (queue_q[queue_pick].level < flight1_item_q.level));
-  assign pick_queue = !pick_fetch && !pick_chain && queue_pick_valid;
-  assign pick_valid = pick_fetch || chain_valid || queue_pick_valid;
-  // a node from the adder takes its value from the sum in the check stage
-  always_comb begin
-    pick = pick_chain ? flight1_item_q : queue_q[queue_pick];
-    pick.value = queue_q[queue_pick].value;
-  end
+  assign pick_chain = !pick_fetch && chain_valid && (slot_pick == flight1_slot_q);
+  assign pick_valid = pick_fetch || pick_slot;
+  assign pick = slot_q[slot_pick];
 
   // the local sum sits at level LEVEL_DONE of the group's home row
   assign pick_done = pick_fetch || (pick.level == LEVEL_DONE);
@@ -363,13 +368,13 @@ module ddb_fold_seq
   end
 
   // adder flight
-  fold_item_t merged;
+  logic [LEVEL_W-1:0] merged_level;
+  logic [MEMBER_W-1:0] merged_home;
+
+  assign merged_level = target(step_q.item.present, step_q.item.level + 1'b1);
+  assign merged_home  = own_right ? step_q.row : step_q.item.home;
 
   always_comb begin
-    merged = step_q.item;
-    merged.level = target(step_q.item.present, step_q.item.level + 1'b1);
-    merged.home = own_right ? step_q.row : step_q.item.home;
-
     flight1_d = '0;
     if (check_add) begin
       flight1_d.member = 1'b1;
@@ -379,68 +384,100 @@ module ddb_fold_seq
     end
   end
 
-  // queue: a new job, and a node leaving the adder that the decision did not chain
-  logic       [           1:0]                 push;
-  fold_item_t [           1:0]                 push_item;
-  logic       [FOLD_ITEMS-1:0]                 queue_pop;
-  logic       [           1:0][FOLD_ITEMS-1:0] push_slot;
+  // Slots. A work item keeps its slot from its job to its last claim or delivery. An add moves
+  // the slot to the merged node, and a sum that the decision passed over is written back.
+  logic [QUEUE_W-1:0] job_slot;
+  logic [FOLD_ITEMS-1:0] slot_new;
+  logic [FOLD_ITEMS-1:0] slot_merge;
+  logic [FOLD_ITEMS-1:0] slot_sum;
+  logic [FOLD_ITEMS-1:0] slot_free;
+  logic [FOLD_ITEMS-1:0] slot_taken;
+  logic sum_back;
+
+  assign sum_back = flight2_q.member && !cancelled(slot_q[flight2_slot_q].tag.group);
 
   always_comb begin
-    push[0] = flight2_q.member && !cancelled(flight2_item_q.tag.group);
-    push_item[0] = flight2_item_q;
-    push_item[0].value = sum;
-    push[1] = job_item_valid;
-    push_item[1] = job_item;
-    for (int i = 0; i < FOLD_ITEMS; i++) begin
-      queue_pop[i] = (decide_go && pick_queue && (queue_pick == QUEUE_W'(i))) ||
-          (queue_valid_q[i] && cancelled(queue_q[i].tag.group));
+    job_slot = '0;
+    for (int i = FOLD_ITEMS - 1; i >= 0; i--) begin
+      if (!slot_used_q[i]) job_slot = QUEUE_W'(i);
     end
-  end
-
-  always_comb begin
-    logic [FOLD_ITEMS-1:0] taken;
-    taken = queue_valid_q;
-    push_slot = '0;
-    for (int p = 0; p < 2; p++) begin
-      for (int i = FOLD_ITEMS - 1; i >= 0; i--) begin
-        if (!taken[i]) begin
-          push_slot[p] = '0;
-          push_slot[p][i] = 1'b1;
-        end
-      end
-      if (push[p]) begin
-        taken = taken | push_slot[p];
-      end else begin
-        push_slot[p] = '0;
-      end
+    for (int i = 0; i < FOLD_ITEMS; i++) begin
+      slot_new[i] = job_item_valid && (job_slot == QUEUE_W'(i));
+      slot_merge[i] = check_add && (step_slot_q == QUEUE_W'(i));
+      slot_sum[i] = sum_back && (flight2_slot_q == QUEUE_W'(i));
+      slot_taken[i] = decide_go && !pick_fetch && (slot_pick == QUEUE_W'(i));
+      slot_free[i] = (step_ends && (step_slot_q == QUEUE_W'(i))) ||
+          (slot_used_q[i] && cancelled(slot_q[i].tag.group));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_valid_q <= '0;
+      slot_used_q <= '0;
+      slot_wait_q <= '0;
     end else begin
-      queue_valid_q <= (queue_valid_q & ~queue_pop) | push_slot[0] | push_slot[1];
+      slot_used_q <= (slot_used_q & ~slot_free) | slot_new;
+      slot_wait_q <= ((slot_wait_q & ~slot_taken) | slot_new | slot_sum) & ~slot_free;
     end
   end
 
-  for (genvar i = 0; i < FOLD_ITEMS; i++) begin : g_queue
-    logic queue_clk;
+  for (genvar i = 0; i < FOLD_ITEMS; i++) begin : g_slot
+    logic item_clk;
+    logic node_clk;
+    logic value_clk;
 
-    ddb_clock_gate u_gate (
+    ddb_clock_gate u_item_gate (
         .clk_i    (clk_i),
-        .en_i     (push_slot[0][i] || push_slot[1][i]),
+        .en_i     (slot_new[i]),
         .test_en_i(1'b0),
-        .clk_o    (queue_clk)
+        .clk_o    (item_clk)
     );
 
-    fold_item_t item_q;
+    ddb_clock_gate u_node_gate (
+        .clk_i    (clk_i),
+        .en_i     (slot_new[i] || slot_merge[i]),
+        .test_en_i(1'b0),
+        .clk_o    (node_clk)
+    );
 
-    always_ff @(posedge queue_clk) begin
-      item_q <= push_slot[0][i] ? push_item[0] : push_item[1];
+    ddb_clock_gate u_value_gate (
+        .clk_i    (clk_i),
+        .en_i     (slot_new[i] || slot_sum[i]),
+        .test_en_i(1'b0),
+        .clk_o    (value_clk)
+    );
+
+    fold_tag_t              tag_q;
+    logic [MEMBER_W-1:0]    member_q;
+    logic [LEVELS-1:0]      present_q;
+    logic [FOLD_REPS_W-1:0] reps_q;
+    logic [LEVEL_W-1:0]     level_q;
+    logic [MEMBER_W-1:0]    home_q;
+    logic [FP_W-1:0]        value_q;
+
+    always_ff @(posedge item_clk) begin
+      tag_q <= job_item.tag;
+      member_q <= job_item.member;
+      present_q <= job_item.present;
+      reps_q <= job_item.reps;
     end
 
-    assign queue_q[i] = item_q;
+    always_ff @(posedge node_clk) begin
+      level_q <= slot_new[i] ? job_item.level : merged_level;
+      home_q  <= slot_new[i] ? job_item.home : merged_home;
+    end
+
+    always_ff @(posedge value_clk) begin
+      value_q <= slot_new[i] ? job_item.value : sum;
+    end
+
+    assign slot_q[i].tag = tag_q;
+    assign slot_q[i].member = member_q;
+    assign slot_q[i].present = present_q;
+    assign slot_q[i].reps = reps_q;
+    assign slot_q[i].level = level_q;
+    assign slot_q[i].home = home_q;
+    assign slot_q[i].value = value_q;
   end
 
   // Row writes. A claim goes to the table at once, or waits in the buffer when the port is
@@ -550,11 +587,10 @@ module ddb_fold_seq
   end
 
   always_ff @(posedge clk_i) begin
-    step_q.pending <= step_d.pending;
-    step_q.row <= step_d.row;
-    step_q.item <= step_d.item;
-    flight1_item_q <= merged;
-    flight2_item_q <= flight1_item_q;
+    step_q <= step_d;
+    step_slot_q <= slot_pick;
+    flight1_slot_q <= step_slot_q;
+    flight2_slot_q <= flight1_slot_q;
   end
 
   ddb_fold_top u_top (
@@ -599,16 +635,11 @@ module ddb_fold_seq
 
   // items held, for the scheduler's reservation
   logic [FOLD_ITEM_FREE_W-1:0] held;
-  logic                        step_item;
-
-  assign step_item = (step_kind_q == STEP_CHECK) || (step_kind_q == STEP_CLAIM) ||
-      (step_kind_q == STEP_DELIVER);
 
   always_comb begin
-    held = FOLD_ITEM_FREE_W'(step_item) + FOLD_ITEM_FREE_W'(flight1_q.member) +
-        FOLD_ITEM_FREE_W'(flight2_q.member);
+    held = '0;
     for (int i = 0; i < FOLD_ITEMS; i++) begin
-      held = held + FOLD_ITEM_FREE_W'(queue_valid_q[i]);
+      held = held + FOLD_ITEM_FREE_W'(slot_used_q[i]);
     end
   end
 
@@ -616,13 +647,9 @@ module ddb_fold_seq
 
   // work of a group anywhere in the sequencer
   function automatic logic holds(logic [GROUP_W-1:0] group);
-    holds = (job_valid_i && (job_i.group == group)) ||
-        ((step_kind_q != STEP_NONE) && (step_q.item.tag.group == group)) ||
-        (flight1_q.member && (flight1_item_q.tag.group == group)) ||
-        (flight2_q.member && (flight2_item_q.tag.group == group)) ||
-        (done_busy_o[0] && (group_q == group));
+    holds = (job_valid_i && (job_i.group == group)) || (done_busy_o[0] && (group_q == group));
     for (int i = 0; i < FOLD_ITEMS; i++) begin
-      holds = holds || (queue_valid_q[i] && (queue_q[i].tag.group == group));
+      holds = holds || (slot_used_q[i] && (slot_q[i].tag.group == group));
     end
     holds = holds || (write_valid_q && (write_q.tag.group == group));
   endfunction
@@ -632,15 +659,18 @@ module ddb_fold_seq
 
   // checks
   logic unused_seq;
-  assign unused_seq = ^{sum_tag, row_data.unused, flight1_item_q.value, flight2_item_q.value};
+  assign unused_seq = ^{sum_tag, row_data.unused, step_q.item.reps};
 
   `DDB_ASSERT(a_job_member, job_valid_i && job_i.count |-> job_i.member_mask[job_i.member])
   `DDB_ASSERT(a_job_cancel, !(job_valid_i && cancel_valid_i))
   `DDB_ASSERT(a_job_room, job_valid_i && job_i.count |-> held < FOLD_ITEM_FREE_W'(FOLD_ITEMS))
-  `DDB_ASSERT(a_queue_room, 32'($countones(push)) <= FOLD_ITEMS - $countones(queue_valid_q))
+  `DDB_ASSERT(a_slot_room, job_item_valid |-> !(&slot_used_q))
+  `DDB_ASSERT(a_slot_wait_used, (slot_wait_q & ~slot_used_q) == '0)
+  `DDB_ASSERT(a_slot_step, step_live && (step_kind_q != STEP_FETCH) |-> slot_used_q[step_slot_q])
   `DDB_ASSERT(a_write_room, claim_set && write_buffered |-> fold_wr_ready_i)
   `DDB_ASSERT(a_step_pending_sum, (step_kind_q != STEP_NONE) && step_q.pending |-> sum_valid)
   `DDB_ASSERT(a_spill_sum, flight2_q.member || flight2_q.top |-> sum_valid)
+  `DDB_ASSERT(a_sum_slot_idle, sum_back |-> !slot_wait_q[flight2_slot_q])
   `DDB_ASSERT(a_fetch_tag, fetch_done |-> row_data.tag.group == step_q.item.tag.group)
   // a release or an abort clears the row of a member at the latest when it is counted again
   `DDB_ASSERT(

@@ -79,13 +79,10 @@ module ddb_fold_top
     logic last_add;
     logic left_busy;
     logic right_busy;
-    logic left_any;
-    logic last_any;
-    logic result_left;
-    logic result_c3;
   } plan_t;
 
-  // the left value holds C0, then L + C0, the join and the result; the right value C1 + C2
+  // The left value holds C0 or -0, then L + C0, the join and the result. The right value holds
+  // C1 + C2, or the one of them present.
   logic              valid_q;
   entry_t            entry_q;
   plan_t             plan_q;
@@ -122,12 +119,8 @@ module ddb_fold_top
     alloc_plan.fetch = member_any && !alloc_job_i.count;
     alloc_plan.left_add = member_any && child[0];
     alloc_plan.right_add = child[1] && child[2];
-    alloc_plan.left_any = member_any || child[0];
-    alloc_plan.join_add = alloc_plan.left_any && (child[1] || child[2]);
-    alloc_plan.last_any = alloc_plan.left_any || child[1] || child[2];
-    alloc_plan.last_add = alloc_plan.last_any && child[3];
-    alloc_plan.result_left = alloc_plan.left_any || alloc_plan.last_add;
-    alloc_plan.result_c3 = !alloc_plan.last_any && child[3];
+    alloc_plan.join_add = child[1] || child[2];
+    alloc_plan.last_add = child[3];
   end
 
   // entry as it stands this cycle, with a new entry and a returning sum
@@ -198,7 +191,7 @@ module ddb_fold_top
       add_kind = ADD_RIGHT;
     end else if (plan.join_add && left_done && right_done) begin
       add_kind = ADD_JOIN;
-    end else if (plan.last_add && !plan.join_add && (plan.left_any ? left_done : right_done)) begin
+    end else if (plan.last_add && !plan.join_add && left_done) begin
       add_kind = ADD_LAST;
     end else begin
       add_valid_o = 1'b0;
@@ -206,7 +199,7 @@ module ddb_fold_top
     add_right_o = add_kind == ADD_RIGHT;
 
     // the adds are commutative, so one operand comes from the left or the right value
-    if ((add_kind == ADD_RIGHT) || ((add_kind == ADD_LAST) && !plan.left_any)) begin
+    if (add_kind == ADD_RIGHT) begin
       add_a_o = right_now;
     end else begin
       add_a_o = left;
@@ -226,20 +219,8 @@ module ddb_fold_top
   logic            out_fire;
   logic            free_now;
 
-  assign finished = valid_q && left_done && right_done && !plan.join_add && !plan.last_add;
-
-  always_comb begin
-    if (plan_q.result_left) begin
-      result = left;
-    end else if (plan_q.last_any) begin
-      result = right;
-    end else if (plan_q.result_c3) begin
-      result = c3_q;
-    end else begin
-      result = FP_NEG_ZERO;
-    end
-    result = canonical(result);
-  end
+  assign finished = valid_q && left_done && !plan.join_add && !plan.last_add;
+  assign result = canonical(left);
 
   // an ARRIVE whose parent link was down at completion is dropped, as the engine drops its own
   assign out_valid = finished && !cancel_hit;
@@ -340,7 +321,7 @@ module ddb_fold_top
 
   always_ff @(posedge left_clk) begin
     if (!valid_q) begin
-      left_q <= alloc_job_i.acc[FP_W-1:0];
+      left_q <= child[0] ? alloc_job_i.acc[FP_W-1:0] : FP_NEG_ZERO;
     end else if (local_valid_i) begin
       left_q <= local_value_i;
     end else begin
