@@ -71,13 +71,6 @@ module ddb_fold_seq
     fold_item_t          item;
   } step_t;
 
-  typedef struct packed {
-    logic [MEMBER_W-1:0] row;
-    fold_tag_t           tag;
-    logic [LEVEL_W-1:0]  level;
-    logic [FP_W-1:0]     value;
-  } write_t;
-
   // an add in flight: a member node, whose item travels beside it, or a top-tree add
   typedef struct packed {
     logic member;
@@ -169,8 +162,6 @@ module ddb_fold_seq
   flight_t                      flight2_q;
   logic       [    QUEUE_W-1:0] flight1_slot_q;
   logic       [    QUEUE_W-1:0] flight2_slot_q;
-  logic                         write_valid_q;
-  write_t                       write_q;
 
   // completion entry
   logic                         lookup_hit;
@@ -222,15 +213,9 @@ module ddb_fold_seq
   logic                 fetch_done;
   logic                 consume;
   logic                 step_ends;
+  logic                 claim_retry;
 
-  always_comb begin
-    row_data = rd_data_i;
-    if (write_valid_q && (write_q.row == step_q.row)) begin
-      row_data.tag   = write_q.tag;
-      row_data.level = write_q.level;
-      row_data.value = write_q.value;
-    end
-  end
+  assign row_data = rd_data_i;
 
   assign step_live = (step_kind_q != STEP_NONE) && !cancelled(step_q.item.tag.group);
   assign own_value = step_q.pending ? sum : step_q.item.value;
@@ -242,7 +227,8 @@ module ddb_fold_seq
                                      ((step_kind_q == STEP_CHECK) && !node_ok));
   assign fetch_done = step_live && (step_kind_q == STEP_FETCH) && node_ok;
   assign consume = check_add || fetch_done;
-  assign step_ends = check_claim || (step_live && (step_kind_q == STEP_DELIVER));
+  assign claim_retry = check_claim && !fold_wr_ready_i;
+  assign step_ends = (check_claim && fold_wr_ready_i) || (step_live && (step_kind_q == STEP_DELIVER));
 
   assign local_valid = fetch_done || (step_live && (step_kind_q == STEP_DELIVER));
   assign local_value = fetch_done ? row_data.value : own_value;
@@ -281,8 +267,6 @@ module ddb_fold_seq
   logic                      pick_done;
   logic                      row_live;
   logic                      need_read;
-  logic                      may_claim;
-  logic                      write_room;
   logic                      decide_go;
   logic                      fetch_read;
 
@@ -325,23 +309,16 @@ module ddb_fold_seq
   logic claim_set;
   logic [MEMBER_W-1:0] claim_row;
 
-  assign claim_set  = check_claim;
+  assign claim_set  = check_claim && fold_wr_ready_i;
   assign claim_row  = step_q.item.home;
   assign row_live   = row_valid[pick_row] || (claim_set && (claim_row == pick_row));
 
   assign lookup_tag = pick.tag;
   assign need_read  = (pick_fetch || !pick_done) && row_live;
-  assign may_claim  = !pick_fetch && !(pick_done && lookup_hit);
 
-  // a claim of this item next cycle finds the write buffer empty
-  logic write_hold;
+  assign decide_go = pick_valid && (!need_read || (fold_rd_ready_i && !inhibit));
 
-  assign write_room = !write_hold;
-
-  assign decide_go = pick_valid && (!need_read || (fold_rd_ready_i && !inhibit)) &&
-      (!may_claim || write_room);
-
-  assign fold_rd_valid_o = pick_valid && need_read && !inhibit && (!may_claim || write_room);
+  assign fold_rd_valid_o = pick_valid && need_read && !inhibit;
   assign fold_rd_member_o = pick_row;
   assign fetch_taken = pick_fetch && decide_go;
   assign fetch_read = pick_fetch && need_read;
@@ -392,6 +369,7 @@ module ddb_fold_seq
   logic [FOLD_ITEMS-1:0] slot_sum;
   logic [FOLD_ITEMS-1:0] slot_free;
   logic [FOLD_ITEMS-1:0] slot_taken;
+  logic [FOLD_ITEMS-1:0] slot_retry;
   logic sum_back;
 
   assign sum_back = flight2_q.member && !cancelled(slot_q[flight2_slot_q].tag.group);
@@ -404,7 +382,9 @@ module ddb_fold_seq
     for (int i = 0; i < FOLD_ITEMS; i++) begin
       slot_new[i] = job_item_valid && (job_slot == QUEUE_W'(i));
       slot_merge[i] = check_add && (step_slot_q == QUEUE_W'(i));
-      slot_sum[i] = sum_back && (flight2_slot_q == QUEUE_W'(i));
+      slot_retry[i] = claim_retry && (step_slot_q == QUEUE_W'(i));
+      slot_sum[i] = (sum_back && (flight2_slot_q == QUEUE_W'(i))) ||
+          (slot_retry[i] && step_q.pending);
       slot_taken[i] = decide_go && !pick_fetch && (slot_pick == QUEUE_W'(i));
       slot_free[i] = (step_ends && (step_slot_q == QUEUE_W'(i))) ||
           (slot_used_q[i] && cancelled(slot_q[i].tag.group));
@@ -417,7 +397,7 @@ module ddb_fold_seq
       slot_wait_q <= '0;
     end else begin
       slot_used_q <= (slot_used_q & ~slot_free) | slot_new;
-      slot_wait_q <= ((slot_wait_q & ~slot_taken) | slot_new | slot_sum) & ~slot_free;
+      slot_wait_q <= ((slot_wait_q & ~slot_taken) | slot_new | slot_sum | slot_retry) & ~slot_free;
     end
   end
 
@@ -480,55 +460,17 @@ module ddb_fold_seq
     assign slot_q[i].value = value_q;
   end
 
-  // Row writes. A claim goes to the table at once, or waits in the buffer when the port is
-  // taken. A claim of the row in the buffer drops the waiting write, which it replaces.
-  write_t write_in;
-  logic   write_drop;
-  logic   write_buffered;
-
-  assign write_in.row = claim_row;
-  assign write_in.tag = step_q.item.tag;
-  assign write_in.level = step_q.item.level;
-  assign write_in.value = own_value;
-
-  assign write_drop = cancelled(write_q.tag.group) || (claim_set && (write_q.row == claim_row));
-  assign write_buffered = write_valid_q && !write_drop;
-
+  // Row writes. A claim that the table refuses goes back to its slot and is decided again, and
+  // its row stays invalid, so a sibling decided meanwhile claims its own row or waits.
   always_comb begin
     fold_row_t row;
-    write_t    head;
-    head = write_buffered ? write_q : write_in;
     row = '0;
-    row.tag = head.tag;
-    row.level = head.level;
-    row.value = head.value;
-    fold_wr_valid_o = write_buffered || claim_set;
-    fold_wr_member_o = head.row;
+    row.tag = step_q.item.tag;
+    row.level = step_q.item.level;
+    row.value = own_value;
+    fold_wr_valid_o = check_claim;
+    fold_wr_member_o = claim_row;
     fold_wr_data_o = row;
-  end
-
-  assign write_hold = write_buffered ? (!fold_wr_ready_i || claim_set) :
-      (claim_set && !fold_wr_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_valid_q <= 1'b0;
-    end else begin
-      write_valid_q <= write_hold;
-    end
-  end
-
-  logic write_clk;
-
-  ddb_clock_gate u_write_gate (
-      .clk_i    (clk_i),
-      .en_i     (claim_set && write_hold),
-      .test_en_i(1'b0),
-      .clk_o    (write_clk)
-  );
-
-  always_ff @(posedge write_clk) begin
-    write_q <= write_in;
   end
 
   // valid bit per row: set by a claim, cleared by use and by the release or abort of the member
@@ -651,7 +593,6 @@ module ddb_fold_seq
     for (int i = 0; i < FOLD_ITEMS; i++) begin
       holds = holds || (slot_used_q[i] && (slot_q[i].tag.group == group));
     end
-    holds = holds || (write_valid_q && (write_q.tag.group == group));
   endfunction
 
   assign abort_busy_o = holds(abort_group_i);
@@ -667,7 +608,6 @@ module ddb_fold_seq
   `DDB_ASSERT(a_slot_room, job_item_valid |-> !(&slot_used_q))
   `DDB_ASSERT(a_slot_wait_used, (slot_wait_q & ~slot_used_q) == '0)
   `DDB_ASSERT(a_slot_step, step_live && (step_kind_q != STEP_FETCH) |-> slot_used_q[step_slot_q])
-  `DDB_ASSERT(a_write_room, claim_set && write_buffered |-> fold_wr_ready_i)
   `DDB_ASSERT(a_step_pending_sum, (step_kind_q != STEP_NONE) && step_q.pending |-> sum_valid)
   `DDB_ASSERT(a_spill_sum, flight2_q.member || flight2_q.top |-> sum_valid)
   `DDB_ASSERT(a_sum_slot_idle, sum_back |-> !slot_wait_q[flight2_slot_q])
