@@ -175,7 +175,6 @@ module ddb_fold_seq
   logic                         top_valid;
   logic       [       FP_W-1:0] top_a;
   logic       [       FP_W-1:0] top_b;
-  logic                         top_take;
   logic                         top_right;
   logic       [    GROUP_W-1:0] group_q;
   logic                         entry_cancel;
@@ -208,12 +207,13 @@ module ddb_fold_seq
   logic      [FP_W-1:0] own_value;
   logic                 node_ok;
   logic                 own_right;
+  logic                 node_add;
   logic                 check_add;
   logic                 check_claim;
   logic                 fetch_done;
   logic                 consume;
   logic                 step_ends;
-  logic                 claim_retry;
+  logic                 step_retry;
 
   assign row_data = rd_data_i;
 
@@ -222,26 +222,22 @@ module ddb_fold_seq
   // the row must hold exactly the sibling node of this episode (DR-24)
   assign node_ok = (row_data.tag == step_q.item.tag) && (row_data.level == step_q.item.level);
   assign own_right = ((step_q.item.member >> step_q.item.level) & MEMBER_W'(1)) != '0;
-  assign check_add = step_live && (step_kind_q == STEP_CHECK) && node_ok;
+  assign node_add = step_live && (step_kind_q == STEP_CHECK) && node_ok;
+  assign check_add = node_add && !top_valid;
   assign check_claim = step_live && ((step_kind_q == STEP_CLAIM) ||
                                      ((step_kind_q == STEP_CHECK) && !node_ok));
   assign fetch_done = step_live && (step_kind_q == STEP_FETCH) && node_ok;
   assign consume = check_add || fetch_done;
-  assign claim_retry = check_claim && !fold_wr_ready_i;
+  assign step_retry = (check_claim && !fold_wr_ready_i) || (node_add && top_valid);
   assign step_ends = (check_claim && fold_wr_ready_i) || (step_live && (step_kind_q == STEP_DELIVER));
 
   assign local_valid = fetch_done || (step_live && (step_kind_q == STEP_DELIVER));
   assign local_value = fetch_done ? row_data.value : own_value;
 
-  // A top add that finds the adder taken stops new row reads for a cycle, so it waits at most
-  // one cycle behind member adds.
-  logic inhibit;
-
-  assign top_take = top_valid && !check_add;
-  assign inhibit  = top_valid && check_add;
-
+  // A top add takes the adder from a member add, which goes back to its slot and is decided
+  // again, so that the completion entry never waits for the adder.
   always_comb begin
-    add_valid = check_add || top_take;
+    add_valid = check_add || top_valid;
     // the sum rounds once and is commutative, so the halves need no order at the adder input
     if (check_add) begin
       add_a = own_value;
@@ -316,9 +312,9 @@ module ddb_fold_seq
   assign lookup_tag = pick.tag;
   assign need_read  = (pick_fetch || !pick_done) && row_live;
 
-  assign decide_go = pick_valid && (!need_read || (fold_rd_ready_i && !inhibit));
+  assign decide_go = pick_valid && (!need_read || fold_rd_ready_i);
 
-  assign fold_rd_valid_o = pick_valid && need_read && !inhibit;
+  assign fold_rd_valid_o = pick_valid && need_read;
   assign fold_rd_member_o = pick_row;
   assign fetch_taken = pick_fetch && decide_go;
   assign fetch_read = pick_fetch && need_read;
@@ -355,7 +351,7 @@ module ddb_fold_seq
     flight1_d = '0;
     if (check_add) begin
       flight1_d.member = 1'b1;
-    end else if (top_take) begin
+    end else if (top_valid) begin
       flight1_d.top   = 1'b1;
       flight1_d.right = top_right;
     end
@@ -382,7 +378,7 @@ module ddb_fold_seq
     for (int i = 0; i < FOLD_ITEMS; i++) begin
       slot_new[i] = job_item_valid && (job_slot == QUEUE_W'(i));
       slot_merge[i] = check_add && (step_slot_q == QUEUE_W'(i));
-      slot_retry[i] = claim_retry && (step_slot_q == QUEUE_W'(i));
+      slot_retry[i] = step_retry && (step_slot_q == QUEUE_W'(i));
       slot_sum[i] = (sum_back && (flight2_slot_q == QUEUE_W'(i))) ||
           (slot_retry[i] && step_q.pending);
       slot_taken[i] = decide_go && !pick_fetch && (slot_pick == QUEUE_W'(i));
@@ -552,7 +548,6 @@ module ddb_fold_seq
       .add_valid_o   (top_valid),
       .add_a_o       (top_a),
       .add_b_o       (top_b),
-      .add_take_i    (top_take),
       .add_right_o   (top_right),
       .sum_valid_i   (flight2_q.top && !entry_cancel),
       .sum_right_i   (flight2_q.right),

@@ -32,7 +32,6 @@ module ddb_fold_top
     output logic            add_valid_o,
     output logic [FP_W-1:0] add_a_o,
     output logic [FP_W-1:0] add_b_o,
-    input  logic            add_take_i,
     output logic            add_right_o,
     input  logic            sum_valid_i,
     input  logic            sum_right_i,
@@ -88,7 +87,6 @@ module ddb_fold_top
   plan_t             plan_q;
   logic   [FP_W-1:0] left_q;
   logic   [FP_W-1:0] right_q;
-  logic   [FP_W-1:0] c2_q;
   logic   [FP_W-1:0] c3_q;
 
   // a lone NaN passes up without an add, so the result is made canonical here
@@ -159,7 +157,8 @@ module ddb_fold_top
   assign cancel_hit   = cancel_valid_i && valid_q && (entry_q.tag.group == cancel_group_i);
   assign cancel_hit_o = cancel_hit;
 
-  // next add in tree order; the local sum meets C0 in the cycle it comes, when the adder is free
+  // Next add in tree order. C1 + C2 is issued from the job in the cycle the entry opens, and
+  // L + C0 in the cycle the local sum comes. A top add always takes the adder.
   typedef enum logic [1:0] {
     ADD_LEFT  = 2'd0,
     ADD_RIGHT = 2'd1,
@@ -174,13 +173,6 @@ module ddb_fold_top
 
   assign left_done  = !plan.local_wait && !plan.left_busy;
   assign right_done = !plan.right_add && !plan.right_busy;
-
-  // C1 + C2 can start in the cycle the entry opens, from the job itself
-  logic [FP_W-1:0] right_now;
-  logic [FP_W-1:0] c2_now;
-
-  assign right_now = valid_q ? right : alloc_job_i.acc[DATA_W-1-:FP_W];
-  assign c2_now = valid_q ? c2_q : alloc_job_i.park[FP_W-1:0];
 
   always_comb begin
     add_valid_o = valid_q ? !cancel_hit : (alloc_valid_i && plan.right_add);
@@ -200,13 +192,13 @@ module ddb_fold_top
 
     // the adds are commutative, so one operand comes from the left or the right value
     if (add_kind == ADD_RIGHT) begin
-      add_a_o = right_now;
+      add_a_o = alloc_job_i.acc[DATA_W-1-:FP_W];
     end else begin
       add_a_o = left;
     end
     unique case (add_kind)
       ADD_LEFT:  add_b_o = local_value_i;
-      ADD_RIGHT: add_b_o = c2_now;
+      ADD_RIGHT: add_b_o = alloc_job_i.park[FP_W-1:0];
       ADD_JOIN:  add_b_o = right;
       default:   add_b_o = c3_q;
     endcase
@@ -240,7 +232,7 @@ module ddb_fold_top
 
   // entry state
   logic take;
-  assign take = add_valid_o && add_take_i;
+  assign take = add_valid_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,7 +307,6 @@ module ddb_fold_top
 
   always_ff @(posedge open_clk) begin
     entry_q <= alloc_entry;
-    c2_q <= alloc_job_i.park[FP_W-1:0];
     c3_q <= alloc_job_i.park[DATA_W-1-:FP_W];
   end
 
@@ -345,7 +336,8 @@ module ddb_fold_top
   `DDB_ASSERT(a_alloc_room, alloc_valid_i |-> !valid_q)
   `DDB_ASSERT(a_alloc_no_cancel, !(alloc_valid_i && cancel_valid_i))
   `DDB_ASSERT(a_local_once, local_valid_i |-> valid_q && plan_q.local_wait)
-  `DDB_ASSERT(a_local_add, local_valid_i && plan_q.left_add |-> add_valid_o && add_take_i)
+  `DDB_ASSERT(a_local_add, local_valid_i && plan_q.left_add |-> add_valid_o)
+  `DDB_ASSERT(a_right_at_open, !(valid_q && plan_q.right_add))
   `DDB_ASSERT(a_sum_busy,
               sum_valid_i |-> valid_q && (sum_right_i ? plan_q.right_busy : plan_q.left_busy))
   `DDB_ASSERT(a_sum_no_local, !(sum_valid_i && !sum_right_i && local_valid_i))
