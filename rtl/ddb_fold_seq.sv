@@ -218,7 +218,7 @@ module ddb_fold_seq
   assign row_data = rd_data_i;
 
   assign step_live = (step_kind_q != STEP_NONE) && !cancelled(step_q.item.tag.group);
-  assign own_value = step_q.pending ? sum : step_q.item.value;
+  assign own_value = step_q.pending ? sum : slot_q[step_slot_q].value;
   // the row must hold exactly the sibling node of this episode (DR-24)
   assign node_ok = (row_data.tag == step_q.item.tag) && (row_data.level == step_q.item.level);
   assign own_right = ((step_q.item.member >> step_q.item.level) & MEMBER_W'(1)) != '0;
@@ -595,7 +595,7 @@ module ddb_fold_seq
 
   // checks
   logic unused_seq;
-  assign unused_seq = ^{sum_tag, row_data.unused, step_q.item.reps};
+  assign unused_seq = ^{sum_tag, row_data.unused, step_q.item.reps, step_q.item.value};
 
   `DDB_ASSERT(a_job_member, job_valid_i && job_i.count |-> job_i.member_mask[job_i.member])
   `DDB_ASSERT(a_job_cancel, !(job_valid_i && cancel_valid_i))
