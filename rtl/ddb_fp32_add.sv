@@ -153,7 +153,8 @@ module ddb_fp32_add
   // stage 2: normalize, round, pack
 
   logic             carry;
-  logic [EXT_W-1:0] limit;
+  logic [ LZ_W-1:0] count;
+  logic [EXP_W-1:0] floor;
   logic [ LZ_W-1:0] zeros;
   logic [EXT_W-1:0] norm_left;
   logic [EXT_W-1:0] norm_right;
@@ -162,15 +163,10 @@ module ddb_fp32_add
 
   assign carry = s1_sum_q[SUM_W-1];
 
-  // A marker bit at the position of exponent 1 stops the count, so the left
-  // shift never takes the exponent below 1 and subnormals fall out unshifted.
-  always_comb begin
-    for (int unsigned i = 0; i < EXT_W; i++) begin
-      limit[i] = s1_exp_q == EXP_W'(EXT_W - i);
-    end
-  end
-
-  assign zeros = leading_zeros(s1_sum_q[EXT_W-1:0] | limit);
+  // The left shift stops at exponent 1, so subnormals fall out unshifted.
+  assign count = leading_zeros(s1_sum_q[EXT_W-1:0]);
+  assign floor = s1_exp_q - 1'b1;
+  assign zeros = (floor < EXP_W'(count)) ? LZ_W'(floor) : count;
   assign norm_left = s1_sum_q[EXT_W-1:0] << zeros;
   assign exp_left = {1'b0, s1_exp_q} - (EXP_W + 1)'(zeros);
 
