@@ -67,29 +67,28 @@ module ddb_fp32_add
 
   assign subtract = a_sign ^ b_sign;
 
-  logic [    EXP_W:0] diff_ab;
+  logic [  EXP_W-1:0] diff_ab;
   logic [  EXP_W-1:0] diff_ba;
-  logic               b_exp_larger;
+  logic               b_larger;
   logic [  EXP_W-1:0] exp_diff;
   logic [SHIFT_W-1:0] shift;
   logic [  EXP_W-1:0] big_exp;
   logic               big_sign;
-  logic               small_sign;
   logic [ MANT_W-1:0] big_mant;
   logic [ MANT_W-1:0] small_mant;
 
-  // order by exponent only, so the shifter does not wait for a full magnitude compare
-  assign diff_ab = {1'b0, a_exp} - {1'b0, b_exp};
+  // Order by magnitude, so the subtraction never goes negative. Both exponent differences are
+  // formed beside the compare, which then only selects one.
+  assign diff_ab = a_exp - b_exp;
   assign diff_ba = b_exp - a_exp;
-  assign b_exp_larger = diff_ab[EXP_W];
-  assign exp_diff = b_exp_larger ? diff_ba : diff_ab[EXP_W-1:0];
+  assign b_larger = {b_exp, b_mant} > {a_exp, a_mant};
+  assign exp_diff = b_larger ? diff_ba : diff_ab;
   assign shift = (|exp_diff[EXP_W-1:SHIFT_W]) ? '1 : exp_diff[SHIFT_W-1:0];
 
-  assign big_exp = b_exp_larger ? b_exp : a_exp;
-  assign big_sign = b_exp_larger ? b_sign : a_sign;
-  assign small_sign = b_exp_larger ? a_sign : b_sign;
-  assign big_mant = b_exp_larger ? b_mant : a_mant;
-  assign small_mant = b_exp_larger ? a_mant : b_mant;
+  assign big_exp = b_larger ? b_exp : a_exp;
+  assign big_sign = b_larger ? b_sign : a_sign;
+  assign big_mant = b_larger ? b_mant : a_mant;
+  assign small_mant = b_larger ? a_mant : b_mant;
 
   logic [ EXT_W-2:0] shifted;
   logic [MANT_W-1:0] sticky_mask;
@@ -106,20 +105,10 @@ module ddb_fp32_add
 
   assign aligned = {shifted, |(small_mant & sticky_mask)};
 
-  logic             exchange;
-  logic [EXT_W-1:0] larger;
-  logic [EXT_W-1:0] smaller;
   logic [SUM_W-1:0] sum;
-  logic             sum_sign;
 
-  // Equal exponents leave the operands unshifted, so the larger mantissa can be
-  // picked after alignment and the subtraction never goes negative.
-  assign exchange = (a_exp == b_exp) && (b_mant > a_mant);
-  assign larger = exchange ? aligned : {big_mant, 3'b000};
-  assign smaller = exchange ? {big_mant, 3'b000} : aligned;
-  assign sum_sign = exchange ? small_sign : big_sign;
-
-  assign sum = {1'b0, larger} + ({1'b0, smaller} ^ {SUM_W{subtract}}) + SUM_W'(subtract);
+  assign sum = {1'b0, big_mant, 3'b000} + ({1'b0, aligned} ^ {SUM_W{subtract}}) +
+      SUM_W'(subtract);
 
   logic             s1_valid_q;
   logic [SUM_W-1:0] s1_sum_q;
@@ -142,7 +131,7 @@ module ddb_fp32_add
   always_ff @(posedge clk_i) begin
     s1_sum_q <= sum;
     s1_exp_q <= big_exp;
-    s1_sign_q <= sum_sign;
+    s1_sign_q <= big_sign;
     s1_subtract_q <= subtract;
     s1_nan_q <= a_nan || b_nan || (a_inf && b_inf && subtract);
     s1_inf_q <= a_inf || b_inf;
