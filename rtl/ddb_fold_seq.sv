@@ -612,6 +612,8 @@ module ddb_fold_seq
       a_arrival_row_free,
       job_item_valid |-> !row_valid[job_i.member] || (clear_valid_i && clear_members_i[job_i.member]))
   `DDB_ASSERT(a_claim_free_row, claim_set |-> !row_valid[claim_row] || row_clear[claim_row])
+  `DDB_ASSERT(a_done_at_open, job_valid_i && job_i.complete && pick_slot && !pick_fetch && pick_done
+                              |-> pick.tag != {job_i.group, job_i.epoch, job_i.sense})
   `DDB_COVER(c_fetch_refused, fetch_read && !fold_rd_ready_i)
   `DDB_ASSERT_KNOWN(a_known_ports, {fold_rd_valid_o, fold_wr_valid_o, up_valid_o, dj_valid_o})
 

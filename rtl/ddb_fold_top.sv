@@ -145,8 +145,9 @@ module ddb_fold_top
   assign left = (sum_valid_i && !sum_right_i) ? sum_i : left_q;
   assign right = (sum_valid_i && sum_right_i) ? sum_i : right_q;
 
-  assign lookup_hit_o = valid_q ? (entry_q.tag == lookup_tag_i) :
-      (alloc_valid_i && (alloc_entry.tag == lookup_tag_i));
+  // No node of an episode can finish its local sum in the cycle its completion arrives, because
+  // the fetch then takes the decision, or the completion counts the last member itself.
+  assign lookup_hit_o = valid_q && (entry_q.tag == lookup_tag_i);
   assign fetch_valid_o = valid && plan.fetch;
   assign fetch_tag_o = valid_q ? entry_q.tag : alloc_entry.tag;
   assign fetch_home_o = valid_q ? entry_q.home : alloc_entry.home;
