@@ -55,7 +55,7 @@ module ddb_fold_seq
   localparam int unsigned LEVELS = FOLD_LEVELS;
   localparam int unsigned LEVEL_W = FOLD_LEVEL_W;
   localparam logic [LEVEL_W-1:0] LEVEL_DONE = LEVEL_W'(LEVELS);
-  localparam int unsigned QUEUE_W = $clog2(FOLD_ITEMS);
+  localparam int unsigned ITEM_SLOT_W = $clog2(FOLD_ITEMS);
 
   typedef enum logic [2:0] {
     STEP_NONE    = 3'd0,
@@ -71,7 +71,7 @@ module ddb_fold_seq
     fold_item_t          item;
   } step_t;
 
-  // an add in flight: a member node, whose item travels beside it, or a top-tree add
+  // an add in flight: a member node, whose slot travels beside it, or a top-tree add
   typedef struct packed {
     logic member;
     logic top;
@@ -90,13 +90,14 @@ module ddb_fold_seq
     end
   endfunction
 
-  // lowest member of the sibling subtree at a level
+  // Lowest member of the sibling subtree at a level. The home of a node shares the bits above
+  // its level with every member inside it.
   function automatic logic [MEMBER_W-1:0] sibling(
-      logic [MEMBER_W-1:0] member, logic [FOLD_REPS_W-1:0] reps, logic [LEVEL_W-1:0] level);
-    sibling = member;
+      logic [MEMBER_W-1:0] home, logic [FOLD_REPS_W-1:0] reps, logic [LEVEL_W-1:0] level);
+    sibling = home;
     for (int j = 0; j < LEVELS; j++) begin
       if (LEVEL_W'(j) == level) begin
-        sibling[j] = !member[j];
+        sibling[j] = !home[j];
         for (int b = 0; b < j; b++) begin
           sibling[b] = reps[j*(j-1)/2+b];
         end
@@ -135,7 +136,6 @@ module ddb_fold_seq
       end
     end
     job_item.tag = {job_i.group, job_i.epoch, job_i.sense};
-    job_item.member = job_i.member;
     job_item.present = path_present;
     job_item.level = target(path_present, '0);
     job_item.home = job_i.member;
@@ -156,12 +156,12 @@ module ddb_fold_seq
   step_t                        step_d;
   step_e                        step_kind_q;
   step_e                        step_kind_d;
-  logic       [    QUEUE_W-1:0] step_slot_q;
+  logic       [ITEM_SLOT_W-1:0] step_slot_q;
   flight_t                      flight1_q;
   flight_t                      flight1_d;
   flight_t                      flight2_q;
-  logic       [    QUEUE_W-1:0] flight1_slot_q;
-  logic       [    QUEUE_W-1:0] flight2_slot_q;
+  logic       [ITEM_SLOT_W-1:0] flight1_slot_q;
+  logic       [ITEM_SLOT_W-1:0] flight2_slot_q;
 
   // completion entry
   logic                         lookup_hit;
@@ -221,7 +221,7 @@ module ddb_fold_seq
   assign own_value = step_q.pending ? sum : slot_q[step_slot_q].value;
   // the row must hold exactly the sibling node of this episode (DR-24)
   assign node_ok = (row_data.tag == step_q.item.tag) && (row_data.level == step_q.item.level);
-  assign own_right = ((step_q.item.member >> step_q.item.level) & MEMBER_W'(1)) != '0;
+  assign own_right = ((step_q.item.home >> step_q.item.level) & MEMBER_W'(1)) != '0;
   assign node_add = step_live && (step_kind_q == STEP_CHECK) && node_ok;
   assign check_add = node_add && !top_valid;
   assign check_claim = step_live && ((step_kind_q == STEP_CLAIM) ||
@@ -251,20 +251,20 @@ module ddb_fold_seq
   // Decision: the local sum read first, then the node of the lowest level, the node in the adder
   // on a tie. The lowest level has the longest chain of adds ahead of it. A node in the adder
   // that is passed over waits in its slot once its sum is back.
-  logic                      job_item_valid;
-  logic                      chain_valid;
-  logic       [ QUEUE_W-1:0] slot_pick;
-  logic                      pick_valid;
-  logic                      pick_fetch;
-  logic                      pick_chain;
-  logic                      pick_slot;
-  fold_item_t                pick;
-  logic       [MEMBER_W-1:0] pick_row;
-  logic                      pick_done;
-  logic                      row_live;
-  logic                      need_read;
-  logic                      decide_go;
-  logic                      fetch_read;
+  logic                         job_item_valid;
+  logic                         chain_valid;
+  logic       [ITEM_SLOT_W-1:0] slot_pick;
+  logic                         pick_valid;
+  logic                         pick_fetch;
+  logic                         pick_chain;
+  logic                         pick_slot;
+  fold_item_t                   pick;
+  logic       [   MEMBER_W-1:0] pick_row;
+  logic                         pick_done;
+  logic                         row_live;
+  logic                         need_read;
+  logic                         decide_go;
+  logic                         fetch_read;
 
   assign job_item_valid = job_valid_i && job_i.count;
   assign chain_valid = flight1_q.member && !cancelled(slot_q[flight1_slot_q].tag.group);
@@ -273,8 +273,7 @@ module ddb_fold_seq
     logic [FOLD_ITEMS-1:0] ready;
     logic found;
     for (int i = 0; i < FOLD_ITEMS; i++) begin
-      ready[i] = slot_wait_q[i] ||
-          (chain_valid && (flight1_slot_q == QUEUE_W'(i)));
+      ready[i] = slot_wait_q[i] || (chain_valid && (flight1_slot_q == ITEM_SLOT_W'(i)));
       ready[i] = ready[i] && !cancelled(slot_q[i].tag.group);
     end
     found = chain_valid;
@@ -284,7 +283,7 @@ module ddb_fold_seq
                        ((slot_q[i].level == slot_q[slot_pick].level) &&
                         !(chain_valid && (slot_pick == flight1_slot_q))))) begin
         found = 1'b1;
-        slot_pick = QUEUE_W'(i);
+        slot_pick = ITEM_SLOT_W'(i);
       end
     end
     pick_slot = found;
@@ -298,19 +297,19 @@ module ddb_fold_seq
   // the local sum sits at level LEVEL_DONE of the group's home row
   assign pick_done = pick_fetch || (pick.level == LEVEL_DONE);
   assign pick_row = pick_fetch ? fetch_home : (pick.level == LEVEL_DONE) ? pick.home : sibling(
-      pick.member, pick.reps, pick.level
+      pick.home, pick.reps, pick.level
   );
 
   // a claim in the check stage is seen here in the same cycle
   logic claim_set;
   logic [MEMBER_W-1:0] claim_row;
 
-  assign claim_set  = check_claim && fold_wr_ready_i;
-  assign claim_row  = step_q.item.home;
-  assign row_live   = row_valid[pick_row] || (claim_set && (claim_row == pick_row));
+  assign claim_set = check_claim && fold_wr_ready_i;
+  assign claim_row = step_q.item.home;
+  assign row_live = row_valid[pick_row] || (claim_set && (claim_row == pick_row));
 
   assign lookup_tag = pick.tag;
-  assign need_read  = (pick_fetch || !pick_done) && row_live;
+  assign need_read = (pick_fetch || !pick_done) && row_live;
 
   assign decide_go = pick_valid && (!need_read || fold_rd_ready_i);
 
@@ -341,7 +340,7 @@ module ddb_fold_seq
   end
 
   // adder flight
-  logic [LEVEL_W-1:0] merged_level;
+  logic [ LEVEL_W-1:0] merged_level;
   logic [MEMBER_W-1:0] merged_home;
 
   assign merged_level = target(step_q.item.present, step_q.item.level + 1'b1);
@@ -359,7 +358,7 @@ module ddb_fold_seq
 
   // Slots. A work item keeps its slot from its job to its last claim or delivery. An add moves
   // the slot to the merged node, and a sum that the decision passed over is written back.
-  logic [QUEUE_W-1:0] job_slot;
+  logic [ITEM_SLOT_W-1:0] job_slot;
   logic [FOLD_ITEMS-1:0] slot_new;
   logic [FOLD_ITEMS-1:0] slot_merge;
   logic [FOLD_ITEMS-1:0] slot_sum;
@@ -373,16 +372,16 @@ module ddb_fold_seq
   always_comb begin
     job_slot = '0;
     for (int i = FOLD_ITEMS - 1; i >= 0; i--) begin
-      if (!slot_used_q[i]) job_slot = QUEUE_W'(i);
+      if (!slot_used_q[i]) job_slot = ITEM_SLOT_W'(i);
     end
     for (int i = 0; i < FOLD_ITEMS; i++) begin
-      slot_new[i] = job_item_valid && (job_slot == QUEUE_W'(i));
-      slot_merge[i] = check_add && (step_slot_q == QUEUE_W'(i));
-      slot_retry[i] = step_retry && (step_slot_q == QUEUE_W'(i));
-      slot_sum[i] = (sum_back && (flight2_slot_q == QUEUE_W'(i))) ||
+      slot_new[i] = job_item_valid && (job_slot == ITEM_SLOT_W'(i));
+      slot_merge[i] = check_add && (step_slot_q == ITEM_SLOT_W'(i));
+      slot_retry[i] = step_retry && (step_slot_q == ITEM_SLOT_W'(i));
+      slot_sum[i] = (sum_back && (flight2_slot_q == ITEM_SLOT_W'(i))) ||
           (slot_retry[i] && step_q.pending);
-      slot_taken[i] = decide_go && !pick_fetch && (slot_pick == QUEUE_W'(i));
-      slot_free[i] = (step_ends && (step_slot_q == QUEUE_W'(i))) ||
+      slot_taken[i] = decide_go && !pick_fetch && (slot_pick == ITEM_SLOT_W'(i));
+      slot_free[i] = (step_ends && (step_slot_q == ITEM_SLOT_W'(i))) ||
           (slot_used_q[i] && cancelled(slot_q[i].tag.group));
     end
   end
@@ -423,17 +422,15 @@ module ddb_fold_seq
         .clk_o    (value_clk)
     );
 
-    fold_tag_t              tag_q;
-    logic [MEMBER_W-1:0]    member_q;
-    logic [LEVELS-1:0]      present_q;
-    logic [FOLD_REPS_W-1:0] reps_q;
-    logic [LEVEL_W-1:0]     level_q;
-    logic [MEMBER_W-1:0]    home_q;
-    logic [FP_W-1:0]        value_q;
+    fold_tag_t                   tag_q;
+    logic      [     LEVELS-1:0] present_q;
+    logic      [FOLD_REPS_W-1:0] reps_q;
+    logic      [    LEVEL_W-1:0] level_q;
+    logic      [   MEMBER_W-1:0] home_q;
+    logic      [       FP_W-1:0] value_q;
 
     always_ff @(posedge item_clk) begin
       tag_q <= job_item.tag;
-      member_q <= job_item.member;
       present_q <= job_item.present;
       reps_q <= job_item.reps;
     end
@@ -448,7 +445,6 @@ module ddb_fold_seq
     end
 
     assign slot_q[i].tag = tag_q;
-    assign slot_q[i].member = member_q;
     assign slot_q[i].present = present_q;
     assign slot_q[i].reps = reps_q;
     assign slot_q[i].level = level_q;
@@ -612,8 +608,9 @@ module ddb_fold_seq
       a_arrival_row_free,
       job_item_valid |-> !row_valid[job_i.member] || (clear_valid_i && clear_members_i[job_i.member]))
   `DDB_ASSERT(a_claim_free_row, claim_set |-> !row_valid[claim_row] || row_clear[claim_row])
-  `DDB_ASSERT(a_done_at_open, job_valid_i && job_i.complete && pick_slot && !pick_fetch && pick_done
-                              |-> pick.tag != {job_i.group, job_i.epoch, job_i.sense})
+  `DDB_ASSERT(
+      a_done_at_open,
+      job_valid_i && job_i.complete && pick_slot && !pick_fetch && pick_done |-> pick.tag != {job_i.group, job_i.epoch, job_i.sense})
   `DDB_COVER(c_fetch_refused, fetch_read && !fold_rd_ready_i)
   `DDB_ASSERT_KNOWN(a_known_ports, {fold_rd_valid_o, fold_wr_valid_o, up_valid_o, dj_valid_o})
 

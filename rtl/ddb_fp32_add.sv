@@ -107,8 +107,7 @@ module ddb_fp32_add
 
   logic [SUM_W-1:0] sum;
 
-  assign sum = {1'b0, big_mant, 3'b000} + ({1'b0, aligned} ^ {SUM_W{subtract}}) +
-      SUM_W'(subtract);
+  assign sum = {1'b0, big_mant, 3'b000} + ({1'b0, aligned} ^ {SUM_W{subtract}}) + SUM_W'(subtract);
 
   logic             s1_valid_q;
   logic [SUM_W-1:0] s1_sum_q;

@@ -602,7 +602,6 @@ package ddb_pkg;
   // a complete tree node on its way to the root, with the member's sibling path
   typedef struct packed {
     fold_tag_t               tag;
-    logic [MEMBER_W-1:0]     member;
     logic [FOLD_LEVEL_W-1:0] level;
     logic [MEMBER_W-1:0]     home;
     logic [FOLD_LEVELS-1:0]  present;
