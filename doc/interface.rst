@@ -1518,14 +1518,16 @@ FADD latency
 Every FADD group can have an episode open at once, and no arrival is
 refused for lack of fold resources. An FADD arrival may wait in the arrival
 queue while the fold sequencer's work items or its completion entry are
-taken (up to 23 cycles in the burst cases below), and the arrivals behind it
-in the queue wait with it.
+taken (up to 26 cycles in the burst cases below), and the arrivals behind
+it in the queue wait with it.
 
 The fold runs as members are counted. The table below gives the number of
 cycles from the engine's fold job for the last input of an episode (S3 of
 its event) to the cycle in which the finished sum is offered as an ARRIVE or
-a release. The figures include refusals of the fold ports of the result and
-fold table, which are at most one cycle in five and never two in a row.
+a release. The figures include the result reads of members that poll while
+the fold runs. A result read takes the table's read port from the fold after
+TABLE_WAIT_MAX refused cycles, so for at most one cycle in five. Each fold
+write that the table refuses adds a cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1539,7 +1541,7 @@ fold table, which are at most one cycle in five and never two in a row.
        block of eight, one every second cycle
      - 18
      - 21
-     - 23 (23)
+     - 20 (16)
    * - Last input a child, at most four of the five top-tree leaves present
      - 6
      - 6
@@ -1550,15 +1552,16 @@ fold table, which are at most one cycle in five and never two in a row.
      - 7
 
 The measured figures are the worst over the burst cases of the fold unit
-testbench (dv/unit/fold, test burst, seeds 1 to 6). The figure in parentheses
-is the worst of the cases without table refusals. The member burst completes
-31 tree nodes on the one adder, and each refused fold read adds a cycle. The
-arrivals of the burst wait for fold work items (up to 23 cycles in these
-cases), and the whole burst takes up to 54 cycles from the engine's job for
-the first of the eight arrivals. The measured 23 cycles exceed the bound of
-this case by 2. With a child last and all five top-tree leaves
-present, three adds follow the last input and the local sum is read from its
-fold row first, so 7 cycles is the least that one two-cycle adder allows.
+testbench (dv/unit/fold, test burst, seeds 1 to 6, ``make test-full``), in
+which members poll their results on the table's read port throughout the
+fold. The figure in parentheses is the worst of the cases without table
+traffic. The member burst completes 31 tree nodes on the one adder. The
+arrivals of the burst wait for fold work items (up to 26 cycles in these
+cases), and the whole burst takes up to 56 cycles from the engine's job
+for the first of the eight arrivals. With a child last and all five
+top-tree leaves present, three adds follow the last input and the local sum
+is read from its fold row first, so 7 cycles is the least that one
+two-cycle adder allows.
 
 Flit format
 ===========
@@ -2271,11 +2274,9 @@ In the worst burst the W beats of 64 arrivals are issued back to back, and
 each of the last eight completes a block of eight member slots. The last
 arrival then always has one ahead of it, and its undisturbed figure of 34
 counts the 5 cycles of that wait. The figure
-of 21 after the last member is the least in which the one adder can finish
-the adds left after the last member, and no upper bound has been derived.
-The fold unit testbench has measured 23 (test burst, ``make unit``), because
-the node in the adder is taken ahead of a queued node of the last arrival,
-so the worst cases of the burst are open by at least 2 cycles. The figure of
+of 21 after the last member is the bound of `FADD latency`_, which the fold
+unit testbench meets with members polling their results during the burst.
+The figure of
 7 after a last child comes from the three adds after it, which depend on one
 another, and the read of the local sum before the first.
 

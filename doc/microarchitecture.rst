@@ -521,25 +521,18 @@ completed.
    * - Row valid
      - 1 bit per slot
      - The row holds a partial that waits for its sibling
-   * - Work items
+   * - Work item slots
      - FOLD_ITEMS (3)
-     - Finished nodes, in the queue or in the pipeline
-   * - Queue
-     - 3 items
-     - New jobs and nodes from the adder that the decision did not take
-   * - Row write buffer
-     - 1 write
-     - A partial whose write the table refused
+     - One finished node each, from its job to its last claim or delivery
    * - Completion entry
      - FOLD_DONE (1)
      - Tag, root, send, child mask, home row, the adds still to issue and
-       four FP32 registers
+       three FP32 registers
 
-The valid bits sit on one ddb_clock_gate per slot, and the queue entries,
-the write buffer and the registers of the completion entry are loaded
-through clock gates as well. A node is represented by the lowest member of
-the group inside it (its home), so the rows of different groups never
-collide.
+The valid bits sit on one ddb_clock_gate per slot, and the work item slots
+and the registers of the completion entry are loaded through clock gates as
+well. A node is represented by the lowest member of the group inside it (its
+home), so the rows of different groups never collide.
 
 When the engine counts an FADD member operand it hands the sequencer a
 fold_job_t with the group's member mask. The sequencer computes the member's
@@ -551,18 +544,22 @@ members), and the mask is not kept.
 A work item is a finished node. Its level is the lowest level at or above
 its own whose sibling subtree holds a member, so levels with an empty
 sibling subtree pass the value up unchanged (-0 is an exact identity). Every
-job enters the queue. A decision stage takes one item per cycle, reads the
-sibling's row when its valid bit is set, and hands the item to a check stage
-in the next cycle. The candidates are, in order, the read of a local sum for
-the completion entry, the node whose add was issued in the previous cycle,
-and the queued item of the lowest level. The check stage has four outcomes:
+job takes a free slot, and the item stays in that slot while it climbs the
+tree. A decision stage takes one item per cycle, reads the sibling's row
+when its valid bit is set, and hands the item to a check stage in the next
+cycle. The read of a local sum for the completion entry goes first. After it
+comes the waiting item of the lowest level, and among items of one level
+the node whose add was issued in the previous cycle. The lowest level has
+the longest chain of dependent adds ahead of it, so this order serves the
+last arrival of a burst before the nodes near the root, which fill the
+adder cycles between its adds. The check stage has four outcomes:
 
 * The row holds the sibling node of this episode, that is, its tag matches
-  and its level equals the item's level (DR-24). The add is issued and the
-  sibling's valid bit is cleared. The sum is commutative, so the operands
-  need no order.
+  and its level equals the item's level (DR-24). The add is issued, the
+  sibling's valid bit is cleared and the slot moves to the merged node. The
+  sum is commutative, so the operands need no order.
 * The row was not read, or holds another node. The item writes its partial
-  to its home row at its level, sets the row's valid bit and ends.
+  to its home row at its level, sets the row's valid bit and frees its slot.
 * The item has no level left and the group's completion entry is open. The
   value is the local sum and goes to the entry.
 * The item has no level left and no entry is open. The item writes the
@@ -571,43 +568,44 @@ and the queued item of the lowest level. The check stage has four outcomes:
 The merged node of an add goes through the decision stage while its add is
 in flight, so it reaches the check stage in the cycle its sum leaves the
 adder, and a chain of adds issues one add every two cycles. A node that the
-decision stage cannot take then goes to the queue with its sum.
+decision stage does not take then waits in its slot with its sum.
 
 Decisions are serial and take effect on the valid bits at once. A claim in
-the check stage is seen by the decision stage in the same cycle, and a
-partial waiting in the write buffer is forwarded to the check stage, so two
+the check stage is seen by the decision stage in the same cycle, so two
 siblings that finish within the adder latency always meet: exactly one of
 them writes and the other adds. A claim is written to the table in the cycle
-it is made. When the table refuses the write, the partial waits in the
-buffer, and the decision stage takes no item that may write until the buffer
-is empty. A claim of the row in the buffer replaces the waiting write. A
-read that the table refuses is retried.
+it is made. When the table refuses the write, the valid bit is not set and
+the item goes back to its slot and is decided again. A sibling decided in
+that cycle then claims its own row, and the two meet when the refused item
+reads it. A read that the table refuses is retried.
 
 At completion the engine hands the sequencer the parked child partials
 (children 0 and 1 in acc, 2 and 3 in park). The completion entry evaluates
-((L + C0) + (C1 + C2)) + C3 with absent leaves skipped. It keeps four FP32
-registers: the left value (C0, then L + C0, the join and the result), the
-right value (C1 + C2, or the one of them present), C2 and C3. C1 + C2 can
-start in the cycle the entry opens, from the job itself. A sum from the
-adder can be used in the cycle it arrives. The local sum is read from the
-group's home row, with the first priority in the decision stage, from the
-cycle the completion comes until the read is granted, and the check stage
-takes it only at level 6. When the row is not valid, or holds a lower
-level, the local sum comes later from the decision stage. L + C0 is issued
-in the cycle the local sum arrives, which is free of member adds. The other
-top-tree adds use the adder in cycles that member adds leave free. A top add
-that finds the adder taken stops new row reads for a cycle, so it waits at
-most one cycle. The finished sum is offered on the engine's free output
-cycles, with its tag, child mask and value, and the hub forms the ARRIVE to
-the parent route or the down job from them, on the reservations of the
-completing event. A lone NaN that reaches the output without an add is
-replaced by FP_QNAN.
+((L + C0) + (C1 + C2)) + C3 with absent leaves skipped. It keeps three FP32
+registers: the left value (C0, or -0 without child 0, then L + C0, the join
+and the result), the right value (C1 + C2, or the one of them present) and
+C3. C1 + C2 is issued from the job in the cycle the entry opens. A sum from
+the adder can be used in the cycle it arrives. The local sum is read from
+the group's home row, with the first priority in the decision stage, from
+the cycle the completion comes until the read is granted, and the check
+stage takes it only at level 6. A completion that counts a member itself
+skips this read, because its local sum cannot be finished yet. When the row
+is not valid, or holds a lower level, the local sum comes later from the
+decision stage. L + C0 is issued in the cycle the local sum arrives. A
+top-tree add always takes the adder, and a member add in the check stage
+in that cycle goes back to its slot and is decided again, so the entry
+never waits for the adder. Without local members and child 0 the join adds
+the right value to -0, which costs one add. The finished sum is offered on
+the engine's free output cycles, with its tag, child mask and value, and
+the hub forms the ARRIVE to the parent route or the down job from them, on
+the reservations of the completing event. A lone NaN that reaches the
+output without an add is replaced by FP_QNAN.
 
-An abort's mark cancels the group's work items, waiting row write, adds in
-flight and completion entry in the same cycle. A cancelled completion
-returns its output reservation. The sequencer answers two queries, from the
-release fan-out and from the reconfiguration drain, with whether it holds
-any work of a group.
+An abort's mark cancels the group's work items, adds in flight and
+completion entry in the same cycle. A cancelled completion returns its
+output reservation. The sequencer answers two queries, from the release
+fan-out and from the reconfiguration drain, with whether it holds any work
+of a group.
 
 The row valid bits are cleared by use and by clear_members_i, which carries
 the members that a release or an abort applies to in the cycle the arrival
@@ -627,7 +625,7 @@ member, so a partial never outlives its episode, even after the group's
        block of eight
      - 18
      - 21
-     - 23 (23)
+     - 20 (16)
    * - Last input a child, at most four top-tree leaves
      - 6
      - 6
@@ -638,14 +636,17 @@ member, so a partial never outlives its episode, even after the group's
      - 7
 
 The figures come from the burst test of the fold unit testbench, seeds 1 to
-6, with table refusals. The figure in parentheses is the worst of the cases
-without table refusals. The burst completes 31 nodes on the one adder. The
-engine is held by the work-item reservation for up to 23 cycles during the
-eight arrivals, and the burst takes up to 54 cycles from the fold job of the
-first of the eight arrivals. The node in the adder goes first in the
-decision stage, so a queued node of the last arrival can wait behind the
-chains of earlier ones, and the figure after the last member is 2 cycles
-over the bound. Every refused fold read adds a cycle.
+6, with members polling their results on the table's read port throughout
+the burst. The figure in parentheses is the worst of the rounds without
+table traffic. The burst completes 31 nodes on the one adder. Without table
+traffic the last member's chain of six adds, one every two cycles, sets
+the figure, and the adds of the other nodes fit between them. A polling
+read takes the read port from the fold for one cycle in five while both
+ask for it, and each refused read on that chain adds a cycle. The engine is
+held by the work-item reservation for up to 26 cycles during the eight
+arrivals, and the burst takes up to 56 cycles from the fold job of the
+first of the eight arrivals. Serving the items nearest the root first
+instead gave 21 cycles without table traffic.
 
 With five top-tree leaves and a child last, three adds are in sequence after
 the last input, and the local sum, which waits in its home row, is read
@@ -1083,9 +1084,9 @@ root: 111 + 24 = 135 cycles. The 21-hub latency test runs the
 burst and the leaves that complete together as separate cases, and on this
 release measured 83 cycles for NONE and ADD and 110 for FADD with every leaf
 together, and 110 for the burst (``make latency``, seed 1). The burst
-columns count 21 cycles for the fold after the last member, which is the
-least for its adds. The fold unit testbench has measured 23 (see `Fold
-sequencer`_), so they are at least 2 cycles short of a true worst case.
+columns count 21 cycles for the fold after the last member, the bound of
+the specification, and the fold unit testbench has measured up to
+20 with members polling their results (see `Fold sequencer`_).
 
 Measured per hub
 ~~~~~~~~~~~~~~~~
