@@ -201,7 +201,7 @@ module ddb_fold_seq
       .tag_o      (sum_tag)
   );
 
-  // check stage: the row read in the previous cycle, or the write still waiting for it
+  // check stage, on the row read in the previous cycle
   fold_row_t            row_data;
   logic                 step_live;
   logic      [FP_W-1:0] own_value;
