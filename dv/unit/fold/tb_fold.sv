@@ -98,6 +98,7 @@ module tb_fold;
     int mark;
     longint unsigned mark_cycle;
     int turn_wait;
+    int entry_wait;
   endclass
 
   episode_c open_episodes[$];
@@ -109,6 +110,8 @@ module tb_fold;
   int retires_seen = 0;
   int worst_member_last = 0;
   int worst_child_last = 0;
+  int entry_waits = 0;
+  int entry_wait_worst = 0;
   int unsigned table_pressure = 0;
   bit table_writes_off = 1'b0;
   int unsigned ready_percent = 100;
@@ -391,6 +394,7 @@ module tb_fold;
     e.hold_at = -1;
     e.mark = -1;
     e.turn_wait = -1;
+    e.entry_wait = 0;
     open_episodes.push_back(e);
     all_episodes.push_back(e);
     members_taken |= vector.mask;
@@ -415,7 +419,11 @@ module tb_fold;
     if (e.cancelled || e.next >= e.inputs.size()) return 1'b0;
     if (e.hold_at >= 0 && e.next >= e.hold_at) return 1'b0;
     if (e.inputs[e.next] >= 0 && item_free == '0) return 1'b0;
-    if (e.next == e.inputs.size() - 1 && done_free == '0) return 1'b0;
+    if (e.next == e.inputs.size() - 1 && done_free == '0) begin
+      if (e.entry_wait++ == 0) entry_waits++;
+      if (e.entry_wait > entry_wait_worst) entry_wait_worst = e.entry_wait;
+      return 1'b0;
+    end
     // the last input waits, for a while, for a cycle in which the table refuses the fold read
     if (e.turn_wait >= 0 && e.next == e.inputs.size() - 1 && !u_table.rd_turn) begin
       if (e.turn_wait < TURN_WAIT_MAX) begin
@@ -966,6 +974,8 @@ module tb_fold;
     $display("worst latency %0d after a last member, %0d after a last child", worst_member_last,
              worst_child_last);
     $display("table refused %0d fold reads and %0d fold writes", rd_refused, wr_refused);
+    $display("%0d completions waited for the completion entry, the longest for %0d engine steps",
+             entry_waits, entry_wait_worst);
     if (errors == 0) begin
       $display("PASS tb_fold %s", test_name);
     end else begin
