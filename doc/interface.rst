@@ -1518,7 +1518,7 @@ FADD latency
 Every FADD group can have an episode open at once, and no arrival is
 refused for lack of fold resources. An FADD arrival may wait in the arrival
 queue while the fold sequencer's work items or its completion entry are
-taken (up to 26 cycles in the burst cases below), and the arrivals behind
+taken (up to 24 cycles in the burst cases below), and the arrivals behind
 it in the queue wait with it.
 
 The fold runs as members are counted. The table below gives the number of
@@ -1541,7 +1541,7 @@ write that the table refuses adds a cycle.
        block of eight, one every second cycle
      - 18
      - 21
-     - 20 (16)
+     - 21 (18)
    * - Last input a child, at most four of the five top-tree leaves present
      - 6
      - 6
@@ -1556,8 +1556,8 @@ testbench (dv/unit/fold, test burst, seeds 1 to 6, ``make test-full``), in
 which members poll their results on the table's read port throughout the
 fold. The figure in parentheses is the worst of the cases without table
 traffic. The member burst completes 31 tree nodes on the one adder. The
-arrivals of the burst wait for fold work items (up to 26 cycles in these
-cases), and the whole burst takes up to 56 cycles from the engine's job
+arrivals of the burst wait for fold work items (up to 24 cycles in these
+cases), and the whole burst takes up to 55 cycles from the engine's job
 for the first of the eight arrivals. With a child last and all five
 top-tree leaves present, three adds follow the last input and the local sum
 is read from its fold row first, so 7 cycles is the least that one

@@ -548,11 +548,13 @@ job takes a free slot, and the item stays in that slot while it climbs the
 tree. A decision stage takes one item per cycle, reads the sibling's row
 when its valid bit is set, and hands the item to a check stage in the next
 cycle. The read of a local sum for the completion entry goes first. After it
-comes the waiting item of the lowest level, and among items of one level
-the node whose add was issued in the previous cycle. The lowest level has
-the longest chain of dependent adds ahead of it, so this order serves the
-last arrival of a burst before the nodes near the root, which fill the
-adder cycles between its adds. The check stage has four outcomes:
+comes the node whose add was issued in the previous cycle, unless a waiting
+item is at least two levels below it, and otherwise the waiting item of the
+lowest level. The lowest level has the longest chain of dependent adds
+ahead of it, so a new arrival starts its chain at once and the nodes near
+the root fill the adder cycles between its adds, while a chain that is
+nearly done keeps its pace and frees its slot for the next arrival. The
+check stage has four outcomes:
 
 * The row holds the sibling node of this episode, that is, its tag matches
   and its level equals the item's level (DR-24). The add is issued, the
@@ -625,7 +627,7 @@ member, so a partial never outlives its episode, even after the group's
        block of eight
      - 18
      - 21
-     - 20 (16)
+     - 21 (18)
    * - Last input a child, at most four top-tree leaves
      - 6
      - 6
@@ -639,14 +641,17 @@ The figures come from the burst test of the fold unit testbench, seeds 1 to
 6, with members polling their results on the table's read port throughout
 the burst. The figure in parentheses is the worst of the rounds without
 table traffic. The burst completes 31 nodes on the one adder. Without table
-traffic the last member's chain of six adds, one every two cycles, sets
-the figure, and the adds of the other nodes fit between them. A polling
-read takes the read port from the fold for one cycle in five while both
-ask for it, and each refused read on that chain adds a cycle. The engine is
-held by the work-item reservation for up to 26 cycles during the eight
-arrivals, and the burst takes up to 56 cycles from the fold job of the
-first of the eight arrivals. Serving the items nearest the root first
-instead gave 21 cycles without table traffic.
+traffic the last member's chain of six adds, one every two cycles, sets most
+of the figure, and the adds of the other nodes fit between them. A polling
+read takes the read port from the fold for one cycle in five while both ask
+for it, and each refused read on that chain adds a cycle. The engine is held
+by the work-item reservation for up to 24 cycles during the eight arrivals,
+and the burst takes up to 55 cycles from the fold job of the first of the
+eight arrivals. In the same test, serving the items nearest the root first
+gave 21 cycles without table traffic. Serving the lowest level first with no
+margin for the node in the adder gave 16 (20 with polling reads), but it
+held the arrivals longer and took the figure A of a leaf in this burst to 36
+cycles in the hub1_latency testbench (allowance_a), over its bound of 34.
 
 With five top-tree leaves and a child last, three adds are in sequence after
 the last input, and the local sum, which waits in its home row, is read
@@ -1086,7 +1091,7 @@ release measured 83 cycles for NONE and ADD and 110 for FADD with every leaf
 together, and 110 for the burst (``make latency``, seed 1). The burst
 columns count 21 cycles for the fold after the last member, the bound of
 the specification, and the fold unit testbench has measured up to
-20 with members polling their results (see `Fold sequencer`_).
+21 with members polling their results (see `Fold sequencer`_).
 
 Measured per hub
 ~~~~~~~~~~~~~~~~
