@@ -59,7 +59,7 @@ module ddb_fold_seq
   localparam int unsigned LEVELS = FOLD_LEVELS;
   localparam int unsigned LEVEL_W = FOLD_LEVEL_W;
   localparam logic [LEVEL_W-1:0] LEVEL_DONE = LEVEL_W'(LEVELS);
-  localparam int unsigned QUEUE_W = $clog2(FOLD_ITEMS);
+  localparam int unsigned ITEM_SLOT_W = $clog2(FOLD_ITEMS);
 
   typedef enum logic [2:0] {
     STEP_NONE    = 3'd0,
@@ -75,14 +75,7 @@ module ddb_fold_seq
     fold_item_t          item;
   } step_t;
 
-  typedef struct packed {
-    logic [MEMBER_W-1:0] row;
-    fold_tag_t           tag;
-    logic [LEVEL_W-1:0]  level;
-    logic [FP_W-1:0]     value;
-  } write_t;
-
-  // an add in flight: a member node, whose item travels beside it, or a top-tree add
+  // an add in flight: a member node, whose slot travels beside it, or a top-tree add
   typedef struct packed {
     logic member;
     logic top;
@@ -101,13 +94,14 @@ module ddb_fold_seq
     end
   endfunction
 
-  // lowest member of the sibling subtree at a level
+  // Lowest member of the sibling subtree at a level. The home of a node shares the bits above
+  // its level with every member inside it.
   function automatic logic [MEMBER_W-1:0] sibling(
-      logic [MEMBER_W-1:0] member, logic [FOLD_REPS_W-1:0] reps, logic [LEVEL_W-1:0] level);
-    sibling = member;
+      logic [MEMBER_W-1:0] home, logic [FOLD_REPS_W-1:0] reps, logic [LEVEL_W-1:0] level);
+    sibling = home;
     for (int j = 0; j < LEVELS; j++) begin
       if (LEVEL_W'(j) == level) begin
-        sibling[j] = !member[j];
+        sibling[j] = !home[j];
         for (int b = 0; b < j; b++) begin
           sibling[b] = reps[j*(j-1)/2+b];
         end
@@ -146,7 +140,6 @@ module ddb_fold_seq
       end
     end
     job_item.tag = {job_i.group, job_i.epoch, job_i.sense};
-    job_item.member = job_i.member;
     job_item.present = path_present;
     job_item.level = target(path_present, '0);
     job_item.home = job_i.member;
@@ -160,19 +153,19 @@ module ddb_fold_seq
 
   // state
   logic       [NUM_MEMBERS-1:0] row_valid;
-  logic       [ FOLD_ITEMS-1:0] queue_valid_q;
-  fold_item_t [ FOLD_ITEMS-1:0] queue_q;
+  logic       [ FOLD_ITEMS-1:0] slot_used_q;
+  logic       [ FOLD_ITEMS-1:0] slot_wait_q;
+  fold_item_t [ FOLD_ITEMS-1:0] slot_q;
   step_t                        step_q;
   step_t                        step_d;
   step_e                        step_kind_q;
   step_e                        step_kind_d;
-  fold_item_t                   flight1_item_q;
-  fold_item_t                   flight2_item_q;
+  logic       [ITEM_SLOT_W-1:0] step_slot_q;
   flight_t                      flight1_q;
   flight_t                      flight1_d;
   flight_t                      flight2_q;
-  logic                         write_valid_q;
-  write_t                       write_q;
+  logic       [ITEM_SLOT_W-1:0] flight1_slot_q;
+  logic       [ITEM_SLOT_W-1:0] flight2_slot_q;
 
   // completion entry
   logic                         lookup_hit;
@@ -186,7 +179,6 @@ module ddb_fold_seq
   logic                         top_valid;
   logic       [       FP_W-1:0] top_a;
   logic       [       FP_W-1:0] top_b;
-  logic                         top_take;
   logic                         top_right;
   logic       [    GROUP_W-1:0] group_q;
   logic                         entry_cancel;
@@ -213,49 +205,43 @@ module ddb_fold_seq
       .tag_o      (sum_tag)
   );
 
-  // check stage: the row read in the previous cycle, or the write still waiting for it
+  // check stage, on the row read in the previous cycle
   fold_row_t            row_data;
   logic                 step_live;
   logic      [FP_W-1:0] own_value;
   logic                 node_ok;
   logic                 own_right;
+  logic                 node_add;
   logic                 check_add;
   logic                 check_claim;
   logic                 fetch_done;
   logic                 consume;
+  logic                 step_ends;
+  logic                 step_retry;
 
-  always_comb begin
-    row_data = rd_data_i;
-    if (write_valid_q && (write_q.row == step_q.row)) begin
-      row_data.tag   = write_q.tag;
-      row_data.level = write_q.level;
-      row_data.value = write_q.value;
-    end
-  end
+  assign row_data = rd_data_i;
 
   assign step_live = (step_kind_q != STEP_NONE) && !cancelled(step_q.item.tag.group);
-  assign own_value = step_q.pending ? sum : step_q.item.value;
+  assign own_value = step_q.pending ? sum : slot_q[step_slot_q].value;
   // the row must hold exactly the sibling node of this episode (DR-24)
   assign node_ok = (row_data.tag == step_q.item.tag) && (row_data.level == step_q.item.level);
-  assign own_right = ((step_q.item.member >> step_q.item.level) & MEMBER_W'(1)) != '0;
-  assign check_add = step_live && (step_kind_q == STEP_CHECK) && node_ok;
+  assign own_right = ((step_q.item.home >> step_q.item.level) & MEMBER_W'(1)) != '0;
+  assign node_add = step_live && (step_kind_q == STEP_CHECK) && node_ok;
+  assign check_add = node_add && !top_valid;
   assign check_claim = step_live && ((step_kind_q == STEP_CLAIM) ||
                                      ((step_kind_q == STEP_CHECK) && !node_ok));
   assign fetch_done = step_live && (step_kind_q == STEP_FETCH) && node_ok;
   assign consume = check_add || fetch_done;
+  assign step_retry = (check_claim && !fold_wr_ready_i) || (node_add && top_valid);
+  assign step_ends = (check_claim && fold_wr_ready_i) || (step_live && (step_kind_q == STEP_DELIVER));
 
   assign local_valid = fetch_done || (step_live && (step_kind_q == STEP_DELIVER));
   assign local_value = fetch_done ? row_data.value : own_value;
 
-  // A top add that finds the adder taken stops new row reads for a cycle, so it waits at most
-  // one cycle behind member adds.
-  logic inhibit;
-
-  assign top_take = top_valid && !check_add;
-  assign inhibit  = top_valid && check_add;
-
+  // A top add takes the adder from a member add, which goes back to its slot and is decided
+  // again, so that the completion entry never waits for the adder.
   always_comb begin
-    add_valid = check_add || top_take;
+    add_valid = check_add || top_valid;
     // the sum rounds once and is commutative, so the halves need no order at the adder input
     if (check_add) begin
       add_a = own_value;
@@ -266,78 +252,77 @@ module ddb_fold_seq
     end
   end
 
-  // decision: the local sum read first, then the node in the adder, then the queue
-  logic                      job_item_valid;
-  logic                      queue_pick_valid;
-  logic       [ QUEUE_W-1:0] queue_pick;
-  logic                      chain_valid;
-  logic                      pick_valid;
-  logic                      pick_fetch;
-  logic                      pick_chain;
-  logic                      pick_queue;
-  fold_item_t                pick;
-  logic       [MEMBER_W-1:0] pick_row;
-  logic                      pick_done;
-  logic                      row_live;
-  logic                      need_read;
-  logic                      may_claim;
-  logic                      write_room;
-  logic                      decide_go;
-  logic                      fetch_read;
+  // Decision: the local sum read first, then the node in the adder or the waiting node of the
+  // lowest level. The lowest level has the longest chain of adds ahead of it. A node in the
+  // adder that is passed over waits in its slot once its sum is back.
+  logic                         job_item_valid;
+  logic                         chain_valid;
+  logic       [ITEM_SLOT_W-1:0] slot_pick;
+  logic                         pick_valid;
+  logic                         pick_fetch;
+  logic                         pick_chain;
+  logic                         pick_slot;
+  fold_item_t                   pick;
+  logic       [   MEMBER_W-1:0] pick_row;
+  logic                         pick_done;
+  logic                         row_live;
+  logic                         need_read;
+  logic                         decide_go;
+  logic                         fetch_read;
 
   assign job_item_valid = job_valid_i && job_i.count;
-  assign chain_valid = flight1_q.member && !cancelled(flight1_item_q.tag.group);
+  assign chain_valid = flight1_q.member && !cancelled(slot_q[flight1_slot_q].tag.group);
+
+  // lowest level among the waiting slots
+  logic [ITEM_SLOT_W-1:0] wait_pick;
+  logic wait_found;
+  logic wait_first;
 
   always_comb begin
-    queue_pick_valid = 1'b0;
-    queue_pick = '0;
+    wait_found = 1'b0;
+    wait_pick  = '0;
     for (int i = FOLD_ITEMS - 1; i >= 0; i--) begin
-      if (queue_valid_q[i] && !cancelled(
-              queue_q[i].tag.group
-          ) && (!queue_pick_valid || (queue_q[i].level <= queue_q[queue_pick].level))) begin
-        queue_pick_valid = 1'b1;
-        queue_pick = QUEUE_W'(i);
+      if (slot_wait_q[i] && !cancelled(
+              slot_q[i].tag.group
+          ) && (!wait_found || (slot_q[i].level <= slot_q[wait_pick].level))) begin
+        wait_found = 1'b1;
+        wait_pick  = ITEM_SLOT_W'(i);
       end
     end
   end
 
+  // A waiting node goes ahead of the node in the adder only from two levels below it, so that
+  // chains finish and free their slots while a new arrival still starts its chain early.
+  assign wait_first = wait_found &&
+      (!chain_valid || ((slot_q[wait_pick].level + 1'b1) < slot_q[flight1_slot_q].level));
+  assign slot_pick = wait_first ? wait_pick : flight1_slot_q;
+  assign pick_slot = wait_found || chain_valid;
+
   assign pick_fetch = fetch_valid && !entry_cancel;
-  assign pick_chain = !pick_fetch && chain_valid;
-  assign pick_queue = !pick_fetch && !pick_chain && queue_pick_valid;
-  assign pick_valid = pick_fetch || chain_valid || queue_pick_valid;
-  // a node from the adder takes its value from the sum in the check stage
-  always_comb begin
-    pick = chain_valid ? flight1_item_q : queue_q[queue_pick];
-    pick.value = queue_q[queue_pick].value;
-  end
+  assign pick_chain = !pick_fetch && chain_valid && (slot_pick == flight1_slot_q);
+  assign pick_valid = pick_fetch || pick_slot;
+  assign pick = slot_q[slot_pick];
 
   // the local sum sits at level LEVEL_DONE of the group's home row
   assign pick_done = pick_fetch || (pick.level == LEVEL_DONE);
   assign pick_row = pick_fetch ? fetch_home : (pick.level == LEVEL_DONE) ? pick.home : sibling(
-      pick.member, pick.reps, pick.level
+      pick.home, pick.reps, pick.level
   );
 
   // a claim in the check stage is seen here in the same cycle
   logic claim_set;
   logic [MEMBER_W-1:0] claim_row;
 
-  assign claim_set  = check_claim;
-  assign claim_row  = step_q.item.home;
-  assign row_live   = row_valid[pick_row] || (claim_set && (claim_row == pick_row));
+  assign claim_set = check_claim && fold_wr_ready_i;
+  assign claim_row = step_q.item.home;
+  assign row_live = row_valid[pick_row] || (claim_set && (claim_row == pick_row));
 
   assign lookup_tag = pick.tag;
-  assign need_read  = (pick_fetch || !pick_done) && row_live;
-  assign may_claim  = !pick_fetch && !(pick_done && lookup_hit);
+  assign need_read = (pick_fetch || !pick_done) && row_live;
 
-  // a claim of this item next cycle finds the write buffer empty
-  logic write_hold;
+  assign decide_go = pick_valid && (!need_read || fold_rd_ready_i);
 
-  assign write_room = !write_hold;
-
-  assign decide_go = pick_valid && (!need_read || (fold_rd_ready_i && !inhibit)) &&
-      (!may_claim || write_room);
-
-  assign fold_rd_valid_o = pick_valid && need_read && !inhibit && (!may_claim || write_room);
+  assign fold_rd_valid_o = pick_valid && need_read;
   assign fold_rd_member_o = pick_row;
   assign fetch_taken = pick_fetch && decide_go;
   assign fetch_read = pick_fetch && need_read;
@@ -364,135 +349,129 @@ module ddb_fold_seq
   end
 
   // adder flight
-  fold_item_t merged;
+  logic [ LEVEL_W-1:0] merged_level;
+  logic [MEMBER_W-1:0] merged_home;
+
+  assign merged_level = target(step_q.item.present, step_q.item.level + 1'b1);
+  assign merged_home  = own_right ? step_q.row : step_q.item.home;
 
   always_comb begin
-    merged = step_q.item;
-    merged.level = target(step_q.item.present, step_q.item.level + 1'b1);
-    merged.home = own_right ? step_q.row : step_q.item.home;
-
     flight1_d = '0;
     if (check_add) begin
       flight1_d.member = 1'b1;
-    end else if (top_take) begin
+    end else if (top_valid) begin
       flight1_d.top   = 1'b1;
       flight1_d.right = top_right;
     end
   end
 
-  // queue: a new job, and a node leaving the adder that the decision did not chain
-  logic       [           1:0]                 push;
-  fold_item_t [           1:0]                 push_item;
-  logic       [FOLD_ITEMS-1:0]                 queue_pop;
-  logic       [           1:0][FOLD_ITEMS-1:0] push_slot;
+  // Slots. A work item keeps its slot from its job to its last claim or delivery. An add moves
+  // the slot to the merged node, and a sum that the decision passed over is written back.
+  logic [ITEM_SLOT_W-1:0] job_slot;
+  logic [FOLD_ITEMS-1:0] slot_new;
+  logic [FOLD_ITEMS-1:0] slot_merge;
+  logic [FOLD_ITEMS-1:0] slot_sum;
+  logic [FOLD_ITEMS-1:0] slot_free;
+  logic [FOLD_ITEMS-1:0] slot_taken;
+  logic [FOLD_ITEMS-1:0] slot_retry;
+  logic sum_back;
+
+  assign sum_back = flight2_q.member && !cancelled(slot_q[flight2_slot_q].tag.group);
 
   always_comb begin
-    push[0] = flight2_q.member && !cancelled(flight2_item_q.tag.group);
-    push_item[0] = flight2_item_q;
-    push_item[0].value = sum;
-    push[1] = job_item_valid;
-    push_item[1] = job_item;
-    for (int i = 0; i < FOLD_ITEMS; i++) begin
-      queue_pop[i] = (decide_go && pick_queue && (queue_pick == QUEUE_W'(i))) ||
-          (queue_valid_q[i] && cancelled(queue_q[i].tag.group));
+    job_slot = '0;
+    for (int i = FOLD_ITEMS - 1; i >= 0; i--) begin
+      if (!slot_used_q[i]) job_slot = ITEM_SLOT_W'(i);
     end
-  end
-
-  always_comb begin
-    logic [FOLD_ITEMS-1:0] taken;
-    taken = queue_valid_q;
-    push_slot = '0;
-    for (int p = 0; p < 2; p++) begin
-      for (int i = FOLD_ITEMS - 1; i >= 0; i--) begin
-        if (!taken[i]) begin
-          push_slot[p] = '0;
-          push_slot[p][i] = 1'b1;
-        end
-      end
-      if (push[p]) begin
-        taken = taken | push_slot[p];
-      end else begin
-        push_slot[p] = '0;
-      end
+    for (int i = 0; i < FOLD_ITEMS; i++) begin
+      slot_new[i] = job_item_valid && (job_slot == ITEM_SLOT_W'(i));
+      slot_merge[i] = check_add && (step_slot_q == ITEM_SLOT_W'(i));
+      slot_retry[i] = step_retry && (step_slot_q == ITEM_SLOT_W'(i));
+      slot_sum[i] = (sum_back && (flight2_slot_q == ITEM_SLOT_W'(i))) ||
+          (slot_retry[i] && step_q.pending);
+      slot_taken[i] = decide_go && !pick_fetch && (slot_pick == ITEM_SLOT_W'(i));
+      slot_free[i] = (step_ends && (step_slot_q == ITEM_SLOT_W'(i))) ||
+          (slot_used_q[i] && cancelled(slot_q[i].tag.group));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_valid_q <= '0;
+      slot_used_q <= '0;
+      slot_wait_q <= '0;
     end else begin
-      queue_valid_q <= (queue_valid_q & ~queue_pop) | push_slot[0] | push_slot[1];
+      slot_used_q <= (slot_used_q & ~slot_free) | slot_new;
+      slot_wait_q <= ((slot_wait_q & ~slot_taken) | slot_new | slot_sum | slot_retry) & ~slot_free;
     end
   end
 
-  for (genvar i = 0; i < FOLD_ITEMS; i++) begin : g_queue
-    logic queue_clk;
+  for (genvar i = 0; i < FOLD_ITEMS; i++) begin : g_slot
+    logic item_clk;
+    logic node_clk;
+    logic value_clk;
 
-    ddb_clock_gate u_gate (
+    ddb_clock_gate u_item_gate (
         .clk_i    (clk_i),
-        .en_i     (push_slot[0][i] || push_slot[1][i]),
+        .en_i     (slot_new[i]),
         .test_en_i(1'b0),
-        .clk_o    (queue_clk)
+        .clk_o    (item_clk)
     );
 
-    fold_item_t item_q;
+    ddb_clock_gate u_node_gate (
+        .clk_i    (clk_i),
+        .en_i     (slot_new[i] || slot_merge[i]),
+        .test_en_i(1'b0),
+        .clk_o    (node_clk)
+    );
 
-    always_ff @(posedge queue_clk) begin
-      item_q <= push_slot[0][i] ? push_item[0] : push_item[1];
+    ddb_clock_gate u_value_gate (
+        .clk_i    (clk_i),
+        .en_i     (slot_new[i] || slot_sum[i]),
+        .test_en_i(1'b0),
+        .clk_o    (value_clk)
+    );
+
+    fold_tag_t                   tag_q;
+    logic      [     LEVELS-1:0] present_q;
+    logic      [FOLD_REPS_W-1:0] reps_q;
+    logic      [    LEVEL_W-1:0] level_q;
+    logic      [   MEMBER_W-1:0] home_q;
+    logic      [       FP_W-1:0] value_q;
+
+    always_ff @(posedge item_clk) begin
+      tag_q <= job_item.tag;
+      present_q <= job_item.present;
+      reps_q <= job_item.reps;
     end
 
-    assign queue_q[i] = item_q;
+    always_ff @(posedge node_clk) begin
+      level_q <= slot_new[i] ? job_item.level : merged_level;
+      home_q  <= slot_new[i] ? job_item.home : merged_home;
+    end
+
+    always_ff @(posedge value_clk) begin
+      value_q <= slot_new[i] ? job_item.value : sum;
+    end
+
+    assign slot_q[i].tag = tag_q;
+    assign slot_q[i].present = present_q;
+    assign slot_q[i].reps = reps_q;
+    assign slot_q[i].level = level_q;
+    assign slot_q[i].home = home_q;
+    assign slot_q[i].value = value_q;
   end
 
-  // Row writes. A claim goes to the table at once, or waits in the buffer when the port is
-  // taken. A claim of the row in the buffer drops the waiting write, which it replaces.
-  write_t write_in;
-  logic   write_drop;
-  logic   write_buffered;
-
-  assign write_in.row = claim_row;
-  assign write_in.tag = step_q.item.tag;
-  assign write_in.level = step_q.item.level;
-  assign write_in.value = own_value;
-
-  assign write_drop = cancelled(write_q.tag.group) || (claim_set && (write_q.row == claim_row));
-  assign write_buffered = write_valid_q && !write_drop;
-
+  // Row writes. A claim that the table refuses goes back to its slot and is decided again, and
+  // its row stays invalid, so a sibling decided meanwhile claims its own row or waits.
   always_comb begin
     fold_row_t row;
-    write_t    head;
-    head = write_buffered ? write_q : write_in;
     row = '0;
-    row.tag = head.tag;
-    row.level = head.level;
-    row.value = head.value;
-    fold_wr_valid_o = write_buffered || claim_set;
-    fold_wr_member_o = head.row;
+    row.tag = step_q.item.tag;
+    row.level = step_q.item.level;
+    row.value = own_value;
+    fold_wr_valid_o = check_claim;
+    fold_wr_member_o = claim_row;
     fold_wr_data_o = row;
-  end
-
-  assign write_hold = write_buffered ? (!fold_wr_ready_i || claim_set) :
-      (claim_set && !fold_wr_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_valid_q <= 1'b0;
-    end else begin
-      write_valid_q <= write_hold;
-    end
-  end
-
-  logic write_clk;
-
-  ddb_clock_gate u_write_gate (
-      .clk_i    (clk_i),
-      .en_i     (claim_set && write_hold),
-      .test_en_i(1'b0),
-      .clk_o    (write_clk)
-  );
-
-  always_ff @(posedge write_clk) begin
-    write_q <= write_in;
   end
 
   // valid bit per row: set by a claim, cleared by use and by the release or abort of the member
@@ -551,11 +530,10 @@ module ddb_fold_seq
   end
 
   always_ff @(posedge clk_i) begin
-    step_q.pending <= step_d.pending;
-    step_q.row <= step_d.row;
-    step_q.item <= step_d.item;
-    flight1_item_q <= merged;
-    flight2_item_q <= flight1_item_q;
+    step_q <= step_d;
+    step_slot_q <= slot_pick;
+    flight1_slot_q <= step_slot_q;
+    flight2_slot_q <= flight1_slot_q;
   end
 
   ddb_fold_top u_top (
@@ -575,7 +553,6 @@ module ddb_fold_seq
       .add_valid_o   (top_valid),
       .add_a_o       (top_a),
       .add_b_o       (top_b),
-      .add_take_i    (top_take),
       .add_right_o   (top_right),
       .sum_valid_i   (flight2_q.top && !entry_cancel),
       .sum_right_i   (flight2_q.right),
@@ -602,16 +579,11 @@ module ddb_fold_seq
 
   // items held, for the scheduler's reservation
   logic [FOLD_ITEM_FREE_W-1:0] held;
-  logic                        step_item;
-
-  assign step_item = (step_kind_q == STEP_CHECK) || (step_kind_q == STEP_CLAIM) ||
-      (step_kind_q == STEP_DELIVER);
 
   always_comb begin
-    held = FOLD_ITEM_FREE_W'(step_item) + FOLD_ITEM_FREE_W'(flight1_q.member) +
-        FOLD_ITEM_FREE_W'(flight2_q.member);
+    held = '0;
     for (int i = 0; i < FOLD_ITEMS; i++) begin
-      held = held + FOLD_ITEM_FREE_W'(queue_valid_q[i]);
+      held = held + FOLD_ITEM_FREE_W'(slot_used_q[i]);
     end
   end
 
@@ -619,15 +591,10 @@ module ddb_fold_seq
 
   // work of a group anywhere in the sequencer
   function automatic logic holds(logic [GROUP_W-1:0] group);
-    holds = (job_valid_i && (job_i.group == group)) ||
-        ((step_kind_q != STEP_NONE) && (step_q.item.tag.group == group)) ||
-        (flight1_q.member && (flight1_item_q.tag.group == group)) ||
-        (flight2_q.member && (flight2_item_q.tag.group == group)) ||
-        (done_busy_o[0] && (group_q == group));
+    holds = (job_valid_i && (job_i.group == group)) || (done_busy_o[0] && (group_q == group));
     for (int i = 0; i < FOLD_ITEMS; i++) begin
-      holds = holds || (queue_valid_q[i] && (queue_q[i].tag.group == group));
+      holds = holds || (slot_used_q[i] && (slot_q[i].tag.group == group));
     end
-    holds = holds || (write_valid_q && (write_q.tag.group == group));
   endfunction
 
   assign abort_busy_o = holds(abort_group_i);
@@ -635,21 +602,26 @@ module ddb_fold_seq
 
   // checks
   logic unused_seq;
-  assign unused_seq = ^{sum_tag, row_data.unused, flight1_item_q.value, flight2_item_q.value};
+  assign unused_seq = ^{sum_tag, row_data.unused, step_q.item.reps, step_q.item.value};
 
   `DDB_ASSERT(a_job_member, job_valid_i && job_i.count |-> job_i.member_mask[job_i.member])
   `DDB_ASSERT(a_job_cancel, !(job_valid_i && cancel_valid_i))
   `DDB_ASSERT(a_job_room, job_valid_i && job_i.count |-> held < FOLD_ITEM_FREE_W'(FOLD_ITEMS))
-  `DDB_ASSERT(a_queue_room, 32'($countones(push)) <= FOLD_ITEMS - $countones(queue_valid_q))
-  `DDB_ASSERT(a_write_room, claim_set && write_buffered |-> fold_wr_ready_i)
+  `DDB_ASSERT(a_slot_room, job_item_valid |-> !(&slot_used_q))
+  `DDB_ASSERT(a_slot_wait_used, (slot_wait_q & ~slot_used_q) == '0)
+  `DDB_ASSERT(a_slot_step, step_live && (step_kind_q != STEP_FETCH) |-> slot_used_q[step_slot_q])
   `DDB_ASSERT(a_step_pending_sum, (step_kind_q != STEP_NONE) && step_q.pending |-> sum_valid)
   `DDB_ASSERT(a_spill_sum, flight2_q.member || flight2_q.top |-> sum_valid)
+  `DDB_ASSERT(a_sum_slot_idle, sum_back |-> !slot_wait_q[flight2_slot_q])
   `DDB_ASSERT(a_fetch_tag, fetch_done |-> row_data.tag.group == step_q.item.tag.group)
   // a release or an abort clears the row of a member at the latest when it is counted again
   `DDB_ASSERT(
       a_arrival_row_free,
       job_item_valid |-> !row_valid[job_i.member] || (clear_valid_i && clear_members_i[job_i.member]))
   `DDB_ASSERT(a_claim_free_row, claim_set |-> !row_valid[claim_row] || row_clear[claim_row])
+  `DDB_ASSERT(
+      a_done_at_open,
+      job_valid_i && job_i.complete && pick_slot && !pick_fetch && pick_done |-> pick.tag != {job_i.group, job_i.epoch, job_i.sense})
   `DDB_COVER(c_fetch_refused, fetch_read && !fold_rd_ready_i)
   `DDB_ASSERT_KNOWN(a_known_ports, {fold_rd_valid_o, fold_wr_valid_o, up_valid_o, dj_valid_o})
 

@@ -32,7 +32,6 @@ module ddb_fold_top
     output logic            add_valid_o,
     output logic [FP_W-1:0] add_a_o,
     output logic [FP_W-1:0] add_b_o,
-    input  logic            add_take_i,
     output logic            add_right_o,
     input  logic            sum_valid_i,
     input  logic            sum_right_i,
@@ -83,19 +82,15 @@ module ddb_fold_top
     logic last_add;
     logic left_busy;
     logic right_busy;
-    logic left_any;
-    logic last_any;
-    logic result_left;
-    logic result_c3;
   } plan_t;
 
-  // the left value holds C0, then L + C0, the join and the result; the right value C1 + C2
+  // The left value holds C0 or -0, then L + C0, the join and the result. The right value holds
+  // C1 + C2, or the one of them present.
   logic              valid_q;
   entry_t            entry_q;
   plan_t             plan_q;
   logic   [FP_W-1:0] left_q;
   logic   [FP_W-1:0] right_q;
-  logic   [FP_W-1:0] c2_q;
   logic   [FP_W-1:0] c3_q;
 
   // a lone NaN passes up without an add, so the result is made canonical here
@@ -122,15 +117,12 @@ module ddb_fold_top
     member_any = |alloc_job_i.member_mask;
     alloc_plan = '0;
     alloc_plan.local_wait = member_any;
-    alloc_plan.fetch = member_any;
+    // a completion that counts a member finishes its local sum later, so its row holds no sum yet
+    alloc_plan.fetch = member_any && !alloc_job_i.count;
     alloc_plan.left_add = member_any && child[0];
     alloc_plan.right_add = child[1] && child[2];
-    alloc_plan.left_any = member_any || child[0];
-    alloc_plan.join_add = alloc_plan.left_any && (child[1] || child[2]);
-    alloc_plan.last_any = alloc_plan.left_any || child[1] || child[2];
-    alloc_plan.last_add = alloc_plan.last_any && child[3];
-    alloc_plan.result_left = alloc_plan.left_any || alloc_plan.last_add;
-    alloc_plan.result_c3 = !alloc_plan.last_any && child[3];
+    alloc_plan.join_add = child[1] || child[2];
+    alloc_plan.last_add = child[3];
   end
 
   // entry as it stands this cycle, with a new entry and a returning sum
@@ -157,8 +149,9 @@ module ddb_fold_top
   assign left = (sum_valid_i && !sum_right_i) ? sum_i : left_q;
   assign right = (sum_valid_i && sum_right_i) ? sum_i : right_q;
 
-  assign lookup_hit_o = valid_q ? (entry_q.tag == lookup_tag_i) :
-      (alloc_valid_i && (alloc_entry.tag == lookup_tag_i));
+  // No node of an episode can finish its local sum in the cycle its completion arrives, because
+  // the fetch then takes the decision, or the completion counts the last member itself.
+  assign lookup_hit_o = valid_q && (entry_q.tag == lookup_tag_i);
   assign fetch_valid_o = valid && plan.fetch;
   assign fetch_tag_o = valid_q ? entry_q.tag : alloc_entry.tag;
   assign fetch_home_o = valid_q ? entry_q.home : alloc_entry.home;
@@ -169,7 +162,8 @@ module ddb_fold_top
   assign cancel_hit   = cancel_valid_i && valid_q && (entry_q.tag.group == cancel_group_i);
   assign cancel_hit_o = cancel_hit;
 
-  // next add in tree order; the local sum meets C0 in the cycle it comes, when the adder is free
+  // Next add in tree order. C1 + C2 is issued from the job in the cycle the entry opens, and
+  // L + C0 in the cycle the local sum comes. A top add always takes the adder.
   typedef enum logic [1:0] {
     ADD_LEFT  = 2'd0,
     ADD_RIGHT = 2'd1,
@@ -185,13 +179,6 @@ module ddb_fold_top
   assign left_done  = !plan.local_wait && !plan.left_busy;
   assign right_done = !plan.right_add && !plan.right_busy;
 
-  // C1 + C2 can start in the cycle the entry opens, from the job itself
-  logic [FP_W-1:0] right_now;
-  logic [FP_W-1:0] c2_now;
-
-  assign right_now = valid_q ? right : alloc_job_i.acc[DATA_W-1-:FP_W];
-  assign c2_now = valid_q ? c2_q : alloc_job_i.park[FP_W-1:0];
-
   always_comb begin
     add_valid_o = valid_q ? !cancel_hit : (alloc_valid_i && plan.right_add);
     add_kind = ADD_LEFT;
@@ -201,7 +188,7 @@ module ddb_fold_top
       add_kind = ADD_RIGHT;
     end else if (plan.join_add && left_done && right_done) begin
       add_kind = ADD_JOIN;
-    end else if (plan.last_add && !plan.join_add && (plan.left_any ? left_done : right_done)) begin
+    end else if (plan.last_add && !plan.join_add && left_done) begin
       add_kind = ADD_LAST;
     end else begin
       add_valid_o = 1'b0;
@@ -209,14 +196,14 @@ module ddb_fold_top
     add_right_o = add_kind == ADD_RIGHT;
 
     // the adds are commutative, so one operand comes from the left or the right value
-    if ((add_kind == ADD_RIGHT) || ((add_kind == ADD_LAST) && !plan.left_any)) begin
-      add_a_o = right_now;
+    if (add_kind == ADD_RIGHT) begin
+      add_a_o = alloc_job_i.acc[DATA_W-1-:FP_W];
     end else begin
       add_a_o = left;
     end
     unique case (add_kind)
       ADD_LEFT:  add_b_o = local_value_i;
-      ADD_RIGHT: add_b_o = c2_now;
+      ADD_RIGHT: add_b_o = alloc_job_i.park[FP_W-1:0];
       ADD_JOIN:  add_b_o = right;
       default:   add_b_o = c3_q;
     endcase
@@ -229,20 +216,8 @@ module ddb_fold_top
   logic            out_fire;
   logic            free_now;
 
-  assign finished = valid_q && left_done && right_done && !plan.join_add && !plan.last_add;
-
-  always_comb begin
-    if (plan_q.result_left) begin
-      result = left;
-    end else if (plan_q.last_any) begin
-      result = right;
-    end else if (plan_q.result_c3) begin
-      result = c3_q;
-    end else begin
-      result = FP_NEG_ZERO;
-    end
-    result = canonical(result);
-  end
+  assign finished = valid_q && left_done && !plan.join_add && !plan.last_add;
+  assign result = canonical(left);
 
   // an ARRIVE whose parent link was down at completion is dropped, as the engine drops its own
   assign out_valid = finished && !cancel_hit;
@@ -262,7 +237,7 @@ module ddb_fold_top
 
   // entry state
   logic take;
-  assign take = add_valid_o && add_take_i;
+  assign take = add_valid_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -337,13 +312,12 @@ module ddb_fold_top
 
   always_ff @(posedge open_clk) begin
     entry_q <= alloc_entry;
-    c2_q <= alloc_job_i.park[FP_W-1:0];
     c3_q <= alloc_job_i.park[DATA_W-1-:FP_W];
   end
 
   always_ff @(posedge left_clk) begin
     if (!valid_q) begin
-      left_q <= alloc_job_i.acc[FP_W-1:0];
+      left_q <= child[0] ? alloc_job_i.acc[FP_W-1:0] : FP_NEG_ZERO;
     end else if (local_valid_i) begin
       left_q <= local_value_i;
     end else begin
@@ -371,7 +345,8 @@ module ddb_fold_top
   `DDB_ASSERT(a_alloc_room, alloc_valid_i |-> !valid_q)
   `DDB_ASSERT(a_alloc_no_cancel, !(alloc_valid_i && cancel_valid_i))
   `DDB_ASSERT(a_local_once, local_valid_i |-> valid_q && plan_q.local_wait)
-  `DDB_ASSERT(a_local_add, local_valid_i && plan_q.left_add |-> add_valid_o && add_take_i)
+  `DDB_ASSERT(a_local_add, local_valid_i && plan_q.left_add |-> add_valid_o)
+  `DDB_ASSERT(a_right_at_open, !(valid_q && plan_q.right_add))
   `DDB_ASSERT(a_sum_busy,
               sum_valid_i |-> valid_q && (sum_right_i ? plan_q.right_busy : plan_q.left_busy))
   `DDB_ASSERT(a_sum_no_local, !(sum_valid_i && !sum_right_i && local_valid_i))
