@@ -5,10 +5,11 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it. Each row is a failing case that they showed, the fix that was made, and
 the test or run that covers it. DR-18 to DR-23 come from a second review of
-the fixed plan, DR-24 to DR-29 from the review of the storage revision, and
-DR-30 onwards from the review of the second area pass (flat cell count,
+the fixed plan, DR-24 to DR-29 from the review of the storage revision,
+DR-30 to DR-33 from the review of the second area pass (flat cell count,
 compact engine event, scheduler holds without operator state, member and
-fold budgets, timing margin). Tests are top-level tests unless a make target
+fold budgets, timing margin), and DR-34 onwards from the review of the third
+area pass and the worst-case latency. Tests are top-level tests unless a make target
 or a unit testbench is named. The status column says whether the covering
 test is in the suite yet.
 
@@ -341,4 +342,19 @@ test is in the suite yet.
      - Waiting and outcome stay in the per-member flops that a release
        writes in parallel.
      - arrival testbench release_status, release_status_early
+     - passes
+   * - DR-35
+     - A hold that waits only for the engine's report that the previous
+       event of the group completed it leaves DR-30's case open, because
+       the report reaches the scheduler after the next grant slot. An
+       arrival that finds a down port two cycles after the root's completing
+       event aborts the group ahead of the fold's release.
+     - serious
+     - The hold stays the default and is released only when the engine's
+       count report shows that the earlier event read two or more sources
+       missing, or when that event cannot count. The same report decides
+       whether an FADD arrival or ARRIVE reserves the completion entry.
+       Four lockstep child ARRIVEs take 8 cycles at a hub instead of 12, or
+       6 when the hub's latest table write was to their group.
+     - engine testbench fadd_hold, fadd_lockstep, fadd_reserve
      - passes

@@ -306,6 +306,13 @@ fields and the command fields are otherwise free. The operand that the engine
 takes for an early message in its decision cycle is the free operand of that
 port's head in the same cycle.
 
+The proofs run on one clock, so ``ddb_formal_engine_gate`` is read in place
+of ``ddb_clock_gate`` and passes the clock through. The only gated flops in
+the harness are the rows of the scheduler's FADD array, which load in every
+cycle there. No group is FADD, so every row holds zero, and every run
+asserts that it does (p_fadd_rows_clear). A row therefore loads the value it
+already holds, and the model without the gate behaves as the design does.
+
 ``ddb_formal_engine_shadow`` follows the engine from its outputs alone. It
 delays each event by the three cycles from the engine input to the write
 stage, where every output of the event appears, and keeps per group the

@@ -2150,8 +2150,9 @@ register or port.
      - Route lost. The route stays at port 4 and REG_FAULT bit 11 is set.
    * - Local FADD arrival while the fold's completion entry or its work
        items are taken
-     - The arrival waits at the head of the arrival queue until they are
-       free, and is never refused for it.
+     - The arrival waits at the head of the arrival queue until a work item
+       is free, and until the completion entry is free unless it cannot
+       complete the episode. It is never refused for it.
    * - Configuration write and read of one register in the same cycle
      - The read returns the value before the write.
    * - Clearing write to REG_FAULT or a counter and a new event in the same
@@ -2194,30 +2195,30 @@ the engine, which takes an event every second cycle.
      - 8
      - 12, or 14 at a leaf of more than 32 members
      - 11 with one member, 34 in the worst burst of 64 members
-     - 17 with one member, 51 in the worst burst
+     - 15 with one member, 49 in the worst burst
    * - B, mid hub, last received beat of the last child ARRIVE to the
        first transmitted beat of the ARRIVE
      - 5
      - 14
      - 12
-     - 31
+     - 25
    * - B, root, last received beat of the last child ARRIVE to the first
        transmitted beat of a RELEASE
      - 5
      - 14
      - 12
-     - 31
+     - 25
    * - B, mid hub, last received beat of the RELEASE to the first
        transmitted beat of a RELEASE to a child
      - 5
-     - 10
+     - 8
      - 5
-     - 10
+     - 8
    * - C, leaf, last received beat of the RELEASE to the wake line
      - 4
-     - 10
+     - 8
      - 4
-     - 10
+     - 8
 
 The worst cases are the sums of the causes below, each at its largest.
 
@@ -2240,11 +2241,8 @@ The worst cases are the sums of the causes below, each at its largest.
        other child ARRIVEs when every leaf completes in the same cycle (at
        most three on the path of the target)
      - B, ARRIVE
-     - 2 each, FADD 4 each
-   * - A timeout check of the group granted in the slot before, which holds
-       a RELEASE, an ABORT and every FADD event of that group for one slot
-     - A for FADD, B, C
-     - 2
+     - 2 each, and for FADD 2 more when the hub's latest group table write
+       was to another group (8 for three)
    * - A forced timeout check, which takes a slot only after 64 cycles
        without a free one, so only at a leaf of more than 32 members
        arriving together
@@ -2266,6 +2264,19 @@ The worst cases are the sums of the causes below, each at its largest.
        (TABLE_WAIT_MAX)
      - C
      - up to 4
+
+The events of one FADD group are spaced by one rule. An event that can abort
+or release an FADD episode, an FADD arrival or child ARRIVE included, waits
+one engine slot behind an arrival or child ARRIVE of its group granted in the
+slot before, unless the count that the earlier one read had two or more
+sources missing, so that it cannot have completed the episode. The hub learns
+that count from its latest group table write, four cycles after a grant.
+Four child ARRIVEs of one FADD group that arrive together are therefore
+granted at *t*, *t* + 4, *t* + 6 and *t* + 8 when the latest write was to
+another group, and at *t*, *t* + 2, *t* + 4 and *t* + 6 when it was to their
+own group, for example the previous episode's release at a mid hub. The
+same count decides whether an FADD arrival or ARRIVE takes the fold's
+completion entry, which only one that may complete the episode needs.
 
 In the worst burst the W beats of 64 arrivals are issued back to back, and
 each of the last eight completes a block of eight member slots. The last

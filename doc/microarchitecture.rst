@@ -260,6 +260,43 @@ current route (none for a root group), the child ports and whether the map
 uses a port whose fault sweep is still running. The engine aborts an ACTIVE
 group with cause LINK when the map reports such a port.
 
+Count report and NULL holds
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Port
+     - Width
+     - Use
+   * - ``report_group_o``
+     - GROUP_W
+     - Group of the latest event that wrote the table, loaded at the end of
+       its S2
+   * - ``report_missing_o``
+     - MISSING_W (2)
+     - That event's count of missing sources after it, clamped to 3, for the
+       scheduler's predictions (see `Event scheduler`_)
+   * - ``parent_hold_o``
+     - 1
+     - An event in S0 to S3 may still send a message to the parent route
+   * - ``child_hold_o``
+     - NUM_CHILDREN
+     - An event in S0 to S3 may still send a message on the child port
+
+A killed early message writes nothing and leaves the report as it was. The
+engine asserts that every write at S3 is the reported event.
+
+The hold bits keep the links from starting a NULL flit ahead of a message
+that the engine is about to hand on. The parent bit is high for an event
+with an up reservation in S0 to S2, and in S3 while its up job or its
+completion with an up slot leaves. The child bits are all high for an event
+in S0, because the entry has not been read yet. In S1 and S2 they are the
+group's child mask and a child sender's port, and in S3 the ports of the
+down job, or the child mask of a root completion handed to the fold. From
+the next cycle the fold or the fan-out holds the port.
+
 Reservations
 ============
 
@@ -279,16 +316,21 @@ everything it can produce, so the units after the engine never stall it.
      - One free replay entry of the parent route link and one fan-out job
        slot
    * - Local arrivals with the FADD bit of their group set
-     - One fold work item and one completion entry as well
+     - One fold work item as well, and the completion entry unless the
+       count report shows that the arrival cannot complete the episode
    * - Child ARRIVEs whose flit carries OP_FADD
-     - One completion entry as well
+     - The completion entry as well, unless the count report shows that the
+       ARRIVE cannot complete the episode
 
 An up job is written straight into the replay buffer of the current parent
 route, which is also that link's transmit queue. A link that is not ACTIVE
 takes and drops whatever it is given, so the up reservation must not hold an
 event back while the parent route is down. The fold reservations last from
 the grant until the job reaches the fold sequencer at S3. In S3 a job that
-does not complete its episode gives its completion entry back at once. When
+does not complete its episode gives its completion entry back at once. How
+the scheduler tells that a source cannot complete its episode is given under
+`Event scheduler`_, and the scheduler asserts that every completing job
+reserved its entry. When
 an FADD episode completes,
 its up or down reservation stays taken until the fold sequencer hands its
 output on, and is then returned. A killed early message holds the
@@ -333,31 +375,67 @@ waiting one, so an eligible round-robin source is granted within 63 grants,
 not counting forced checks (at most one in 33 slots).
 
 The scheduler keeps one bit per group that is set when the group's operator
-is OP_FADD, written from the engine's command responses in grant order. It
-has a single read port, at the group of the arrival at the head of the
-arrival queue, and the value read at the grant travels in the event. A
-CMD_WRITE can still be refused by the engine, so while a CMD_WRITE to the
-same group is between its grant and its response the arrival is not granted.
-The bit it then reads is exact, which the engine checks. A child ARRIVE's
-FADD bit comes from its own flit. With FP32_EN set, the scheduler holds an
-event in these cases:
+is OP_FADD. The bits are stored in rows of 16, and each row is written
+through its own clock gate (16 rows at full size). The array has a single
+read port, at the group of the arrival at the head of the arrival queue, and
+the value read at the grant travels in the event. An accepted CMD_WRITE is
+written into the array in the cycle after its response, which is never a
+grant slot, through the same read port: the row is read, its bit replaced
+and the row written back. A CMD_WRITE can still be refused by the engine, so
+while a CMD_WRITE to the same group is between its grant and its response
+the arrival is not granted. The bit it then reads is exact, which the engine
+checks. A child ARRIVE's FADD bit comes from its own flit.
+
+The engine reports the group and the count of the latest event that wrote
+the table, clamped to 3 (``report_group_o`` and ``report_missing_o``). The
+report is registered from S2, so in a grant slot it covers every event
+granted four or more cycles earlier. Only a write changes a count, so the
+report stays exact for its group until the next write, whichever events pass
+in between. The scheduler compares the report with the group of its latest
+grant, which gives two predictions.
+
+* The latest grant cannot have completed its group when it is not an arrival
+  or a child ARRIVE, or when it was granted two cycles earlier and the report
+  is of its group with a count of 2 or more.
+* A source cannot complete its group when the latest grant is of the same
+  group and the report is too, with a count of 2 or more when the latest
+  grant is four or more cycles old, or 3 when it is a counting grant two
+  cycles earlier. Such a source reserves no completion entry.
+
+The report covers the event that reads the count only from the fourth cycle
+after its grant, which is too late for the next slot. A second event on the
+group right after one whose count is not known waits one slot, and the
+events after it take adjacent slots. Four child ARRIVEs of one FADD group
+that arrive together are therefore granted at *t*, *t* + 4, *t* + 6 and
+*t* + 8 when the engine's latest write was to another group, and at *t*,
+*t* + 2, *t* + 4 and *t* + 6 when it was to their own group, as after the
+group's release. Only the last of them reserves the completion entry, and
+the first as well in the first case.
+
+With FP32_EN set, the scheduler holds an event in these cases:
 
 * its group has a completion in the fold sequencer, or a completing fold job
   at S3, so that nothing overtakes the fold's output. Completion entries and
-  completing jobs exist only for FADD groups, so no operator is looked up,
+  completing jobs exist only for FADD groups, so no operator is looked up.
+  A completing job always finds an entry free, so each entry's group is
+  matched, with the job's group in place of a free entry's,
 * the event is behind an event on its own group granted two cycles earlier,
   which may complete an FADD episode before the sequencer shows the
   completion, and the event can abort or release such an episode. That
   covers parent messages, checks, sweep visits, group commands and child
   ABORTs on any group, and local arrivals and child ARRIVEs with the FADD
   bit set. A local arrival that finds a port of its group down aborts at
-  once, and an FADD child ARRIVE can complete the episode,
+  once, and an FADD child ARRIVE can complete the episode. The hold is the
+  default and is released only when the first prediction above shows that
+  the earlier event cannot have completed the group (DR-35),
 * the event is a local arrival and a CMD_WRITE to its group is in flight.
 
 Work items never hold a group. Because of the second hold, arrivals of one
-FADD group are granted at most in every second slot. An integer ARRIVE that
-reaches an FADD group is aborted by the engine for its operator (see
-`Events`_) and is not held.
+FADD group whose count is not known are granted at most in every second
+slot. An integer ARRIVE that reaches an FADD group is aborted by the engine
+for its operator (see `Events`_) and is not held. A timeout check, a sweep
+visit, a command or a message from the parent never completes a group, so
+nothing waits behind it.
 
 Because of the hold behind an earlier event a forced check can wait one
 more slot, so
@@ -1018,9 +1096,9 @@ the fold's worst burst.
      - 8
      - 12
      - 11
-     - 17
+     - 15
      - 34
-     - 51
+     - 49
    * - Four hops
      - 44
      - 44
@@ -1032,60 +1110,64 @@ the fold's worst burst.
      - 5
      - 14
      - 12
-     - 31
+     - 25
      - 12
-     - 31
+     - 25
    * - Root
      - 5
      - 14
      - 12
-     - 31
+     - 25
      - 12
-     - 31
+     - 25
    * - Mid hub, RELEASE
      - 5
-     - 10
+     - 8
      - 5
-     - 10
+     - 8
      - 5
-     - 10
+     - 8
    * - Leaf, C
      - 4
-     - 10
+     - 8
      - 4
-     - 10
+     - 8
      - 4
-     - 10
+     - 8
    * - Path, against 120
      - 71
-     - 104
+     - 100
      - 88
-     - 143
+     - 125
      - 111
-     - 177
+     - 159
 
-For NONE and ADD the worst case is within the bound, with 16 cycles to spare
-(14 at a leaf of more than 32 members, whose arrivals can meet a forced
+For NONE and ADD the worst case is within the bound, with 20 cycles to spare
+(18 at a leaf of more than 32 members, whose arrivals can meet a forced
 timeout check). When every leaf completes in the same cycle, the last of the
 four child ARRIVEs at the mid hub and at the root waits three slots, which
 gives 83 cycles with nothing else in the way.
 
 For FADD the sum of the worst cases exceeds 120, and no test has run such a
-path. The events of one FADD group are granted at most every second slot, so
-when every leaf completes in the same cycle the last child ARRIVE waits 12
-cycles at the mid hub and 12 at the root, and the path takes 112 cycles
-undisturbed. Nine more cycles exceed the bound, for example NULL flits
-holding the ARRIVE at the leaf, the ARRIVE at the mid hub and the RELEASE at
-the root. A leaf of 64 members in the fold's worst burst exceeds it with
-nothing else in the way when its ARRIVE meets those of the three other
-children of its mid hub, and that hub's ARRIVE meets the other three at the
-root: 111 + 24 = 135 cycles. The 21-hub latency test runs the
-burst and the leaves that complete together as separate cases, and on this
-release measured 83 cycles for NONE and ADD and 110 for FADD with every leaf
-together, and 110 for the burst (``make latency``, seed 1). The burst
-columns count 21 cycles for the fold after the last member, which is the
-least for its adds. The fold unit testbench has measured 23 (see `Fold
-sequencer`_), so they are at least 2 cycles short of a true worst case.
+path. When every leaf completes in the same cycle, the four child ARRIVEs at
+the mid hub and at the root are granted at *t*, *t* + 4, *t* + 6 and *t* + 8
+(see `Event scheduler`_), so the last waits 8 cycles at each, and the path
+takes 104 cycles undisturbed. When the engine's latest write at those hubs
+was to the group itself, as after the previous episode's release, the last
+waits 6 cycles and the path takes 100. NULL flits holding the ARRIVE at the
+leaf, the ARRIVE at the mid hub and the RELEASE at the root add 9 cycles,
+which is 113. A leaf of 64 members in the fold's worst burst exceeds the
+bound with nothing else in the way when its ARRIVE meets those of the three
+other children of its mid hub, and that hub's ARRIVE meets the other three
+at the root: 111 + 16 = 127 cycles, or 123 when both hubs know the group's
+count. The 21-hub latency test runs the burst and the leaves that complete
+together as separate cases. On the release before the count report it
+measured 83 cycles for NONE and ADD and 110 for FADD with every leaf
+together, and 110 for the burst (``make latency``, seed 1), and it has not
+been run again since. The burst columns count 21 cycles for the fold after
+the last member, which is the least for its adds. The fold unit testbench
+has measured 23 (see `Fold sequencer`_), so they are at least 2 cycles short
+of a true worst case.
 
 Measured per hub
 ~~~~~~~~~~~~~~~~
@@ -1239,9 +1321,11 @@ About half of the root's episodes take a cycle or two more than the
 undisturbed figure. In each of them the NULL that acknowledges the last
 child ARRIVE had started on that child's port before the RELEASE was ready,
 and no other port of the group sent the RELEASE earlier.
-A timeout check of the group in the slot before the event holds a RELEASE
-and every FADD event for one slot, which gave the 7 at a mid hub on the way
-down and the 6 to the wake line.
+On that release a timeout check of the group in the slot before the event
+held a RELEASE and every FADD event for one slot, which gave the 7 at a mid
+hub on the way down and the 6 to the wake line. A check now holds nothing
+(see `Event scheduler`_). The allowance tests have not been run since that
+change, and they still count the check as a cause.
 
 Throughput
 ----------

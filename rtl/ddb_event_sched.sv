@@ -55,6 +55,10 @@ module ddb_event_sched
     input logic                                     fold_retire_up_i,
     input logic                                     fold_retire_dj_i,
 
+    // engine's count after the latest event past its combine stage
+    input logic [  GROUP_W-1:0] report_group_i,
+    input logic [MISSING_W-1:0] report_missing_i,
+
     // engine
     output logic   ev_valid_o,
     output event_t ev_o,
@@ -78,85 +82,103 @@ module ddb_event_sched
   localparam int unsigned SRC_CHECK = SRC_PARENT + NUM_PARENTS;
   localparam int unsigned NUM_GROUPED = SRC_CHECK + 1;
   localparam int unsigned FOLD_RESV_W = $clog2(FOLD_LAG + 1);
+  // FADD bits in rows of 16, each row written through its own clock gate
+  localparam int unsigned FADD_ROW_W = (NUM_GROUPS < 16) ? NUM_GROUPS : 16;
+  localparam int unsigned FADD_ROWS = NUM_GROUPS / FADD_ROW_W;
+  localparam int unsigned FADD_BIT_W = $clog2(FADD_ROW_W);
+  localparam int unsigned FADD_ROW_IDX_W = (FADD_ROWS > 1) ? $clog2(FADD_ROWS) : 1;
+  localparam logic [MISSING_W-1:0] MISSING_MAX = '1;
 
   typedef struct packed {
-    logic               valid;
-    logic [GROUP_W-1:0] group;
-    logic               write;
+    logic valid;
+    logic write;
   } cmd_track_t;
 
-  logic                                      slot_q;
-  logic       [    BURST_W-1:0]              burst_q;
-  logic       [    BURST_W-1:0]              burst_d;
-  logic       [   STARVE_W-1:0]              starve_q;
-  logic       [   STARVE_W-1:0]              starve_d;
-  logic       [   SOURCE_W-1:0]              next_q;
-  logic       [   SOURCE_W-1:0]              next_d;
-  logic                                      parent_next_q;
-  logic                                      parent_next_d;
-  logic       [     SLOT_W-1:0]              up_resv_q;
-  logic       [     SLOT_W-1:0]              up_resv_d;
-  logic       [  DJ_FREE_W-1:0]              dj_resv_q;
-  logic       [  DJ_FREE_W-1:0]              dj_resv_d;
-  logic                                      ev_valid_q;
-  event_t                                    ev_q;
-  event_t                                    ev_d;
-  logic                                      ev_up_q;
-  logic                                      ev_up_d;
-  logic                                      ev_dj_q;
+  logic                                          slot_q;
+  logic        [     BURST_W-1:0]                burst_q;
+  logic        [     BURST_W-1:0]                burst_d;
+  logic        [    STARVE_W-1:0]                starve_q;
+  logic        [    STARVE_W-1:0]                starve_d;
+  logic        [    SOURCE_W-1:0]                next_q;
+  logic        [    SOURCE_W-1:0]                next_d;
+  logic                                          parent_next_q;
+  logic                                          parent_next_d;
+  logic        [      SLOT_W-1:0]                up_resv_q;
+  logic        [      SLOT_W-1:0]                up_resv_d;
+  logic        [   DJ_FREE_W-1:0]                dj_resv_q;
+  logic        [   DJ_FREE_W-1:0]                dj_resv_d;
+  logic                                          ev_valid_q;
+  event_t                                        ev_q;
+  event_t                                        ev_d;
+  logic                                          ev_up_q;
+  logic                                          ev_up_d;
+  logic                                          ev_dj_q;
 
-  logic                                      route_active;
-  logic                                      up_room;
-  logic                                      dj_room;
-  logic                                      full_room;
-  logic                                      slot;
-  logic                                      force_check;
+  logic                                          route_active;
+  logic                                          up_room;
+  logic                                          dj_room;
+  logic                                          full_room;
+  logic                                          slot;
+  logic                                          force_check;
 
-  logic       [NUM_SOURCES-1:0]              other_request;
-  logic       [NUM_SOURCES-1:0]              other_ready;
-  logic       [NUM_SOURCES-1:0]              other_above;
-  logic       [NUM_SOURCES-1:0]              other_candidates;
-  logic       [NUM_SOURCES-1:0]              other_pick;
-  logic       [NUM_PARENTS-1:0]              parent_ready;
-  logic       [NUM_PARENTS-1:0]              parent_pick;
-  logic                                      check_ready;
+  logic        [ NUM_SOURCES-1:0]                other_request;
+  logic        [ NUM_SOURCES-1:0]                other_ready;
+  logic        [ NUM_SOURCES-1:0]                other_above;
+  logic        [ NUM_SOURCES-1:0]                other_candidates;
+  logic        [ NUM_SOURCES-1:0]                other_pick;
+  logic        [ NUM_PARENTS-1:0]                parent_ready;
+  logic        [ NUM_PARENTS-1:0]                parent_pick;
+  logic                                          check_ready;
 
   // fold work
-  logic       [NUM_GROUPED-1:0][GROUP_W-1:0] source_group;
-  logic       [NUM_GROUPED-1:0]              source_held;
-  logic       [   FOLD_LAG-1:0]              item_resv_q;
-  logic       [   FOLD_LAG-1:0]              done_resv_q;
-  logic       [            1:0]              granted_q;
-  logic       [FOLD_RESV_W-1:0]              item_resv;
-  logic       [FOLD_RESV_W-1:0]              done_resv;
-  logic                                      item_room;
-  logic                                      done_room;
-  logic                                      item_need;
-  logic                                      done_need;
+  logic        [ NUM_GROUPED-1:0][  GROUP_W-1:0] source_group;
+  logic        [ NUM_GROUPED-1:0]                source_held;
+  logic        [    FOLD_LAG-1:0]                item_resv_q;
+  logic        [    FOLD_LAG-1:0]                done_resv_q;
+  logic        [             1:0]                granted_q;
+  logic        [ FOLD_RESV_W-1:0]                item_resv;
+  logic        [ FOLD_RESV_W-1:0]                done_resv;
+  logic                                          item_room;
+  logic                                          done_room;
+  logic                                          item_need;
+  logic                                          done_need;
+
+  // latest grant and the engine's count before it
+  ev_msg_t                                       prev_msg;
+  ev_cmd_t                                       prev_cmd;
+  logic                                          prev_counts;
+  logic                                          prev_write;
+  logic                                          report_prev;
+  logic                                          prev_open;
+  logic        [ NUM_GROUPED-1:0]                after_prev;
+  logic        [ NUM_SOURCES-1:0]                source_open;
+  logic        [   FOLD_DONE-1:0]                done_pending;
+  logic        [   FOLD_DONE-1:0][  GROUP_W-1:0] done_group;
 
   // FADD bit of every group, read only for the arrival at the head of the queue
-  logic       [ NUM_GROUPS-1:0]              fadd_q;
-  cmd_track_t [   FOLD_LAG-1:0]              cmd_track_q;
-  cmd_track_t                                cmd_track_d;
-  logic                                      arr_fadd;
-  logic                                      arr_behind_write;
-  ev_arrival_t                               arr_fields;
-  ev_cmd_t                                   cmd_fields;
-  logic       [NUM_SOURCES-1:0]              source_fadd;
-  logic       [NUM_GROUPED-1:0]              source_behind;
-  logic       [NUM_SOURCES-1:0]              source_item;
-  logic       [NUM_SOURCES-1:0]              source_done;
+  cmd_track_t  [    FOLD_LAG-1:0]                cmd_track_q;
+  cmd_track_t                                    cmd_track_d;
+  logic                                          fadd_write_q;
+  logic                                          arr_fadd;
+  logic                                          arr_behind_write;
+  ev_arrival_t                                   arr_fields;
+  ev_cmd_t                                       cmd_fields;
+  logic        [ NUM_SOURCES-1:0]                source_fadd;
+  logic        [ NUM_GROUPED-1:0]                source_behind;
+  logic        [ NUM_SOURCES-1:0]                source_item;
+  logic        [ NUM_SOURCES-1:0]                source_done;
 
-  logic                                      grant_check;
-  logic                                      grant_parent;
-  logic                                      grant_other;
-  logic                                      grant;
+  logic        [   NUM_PORTS-1:0]                port_pick;
+  logic                                          grant_check;
+  logic                                          grant_parent;
+  logic                                          grant_other;
+  logic                                          grant;
 
   // early heads claimed and not yet decided
-  logic [RX_EARLY_LAG-1:0][NUM_PORTS-1:0] claim_q;
-  logic [NUM_PORTS-1:0] claimed;
-  logic [NUM_PORTS-1:0] undecided;
-  logic [NUM_PORTS-1:0] rx_offered;
+  logic        [RX_EARLY_LAG-1:0][NUM_PORTS-1:0] claim_q;
+  logic        [   NUM_PORTS-1:0]                claimed;
+  logic        [   NUM_PORTS-1:0]                undecided;
+  logic        [   NUM_PORTS-1:0]                rx_offered;
 
   // A port whose early head was popped is not offered again until its decision cycle is over.
   // The link holds the head back as well, and the decision cycle is never a grant slot.
@@ -202,20 +224,111 @@ module ddb_event_sched
     source_group[SRC_CHECK] = check_group_i;
   end
 
-  // The arrival's FADD bit is exact only once every WRITE granted before it has its response in
-  // the array. A WRITE may yet be refused, so the arrival waits for the response instead of
-  // guessing the outcome.
+  // latest grant
+  assign prev_msg = ev_msg_t'(ev_q.ctrl[EV_MSG_W-1:0]);
+  assign prev_counts = (ev_q.kind == EV_ARRIVE) ||
+      ((ev_q.kind == EV_MSG) && (prev_msg.ftype == FLIT_ARRIVE));
+  assign prev_cmd = ev_cmd_t'(ev_q.ctrl[EV_CMD_W-1:0]);
+  assign prev_write = (ev_q.kind == EV_CMD) && (prev_cmd.cmd == CMD_WRITE);
+
   always_comb begin
-    arr_behind_write = 1'b0;
-    for (int stage = 1; stage < FOLD_LAG; stage += 2) begin
-      if (cmd_track_q[stage].valid && cmd_track_q[stage].write &&
-          (cmd_track_q[stage].group == arr_event_i.group)) begin
-        arr_behind_write = 1'b1;
-      end
+    for (int source = 0; source < NUM_GROUPED; source++) begin
+      after_prev[source] = ev_q.group == source_group[source];
     end
   end
 
-  assign arr_fadd = FP32_EN && fadd_q[arr_event_i.group];
+  // The engine reports the group and count of the latest event that wrote the table, from its
+  // combine stage, so in a grant slot the report covers the events granted four or more cycles
+  // earlier. When it is of the group of the latest grant, it is the count that grant read, and a
+  // grant that read two or more missing sources cannot have completed its group. Only arrivals and
+  // child ARRIVEs complete a group.
+  assign report_prev = report_group_i == ev_q.group;
+  assign prev_open   = !prev_counts || (report_prev && (report_missing_i >= MISSING_W'(2)));
+
+  // A source cannot complete its group when the count it will read is two or more. That count is
+  // the report when the latest grant is four or more cycles old, and one less after a counting
+  // grant two cycles earlier.
+  always_comb begin
+    source_open = '0;
+    for (int source = 0; source < NUM_SOURCES; source++) begin
+      source_open[source] = after_prev[source] && report_prev &&
+          (granted_q[1] ? (prev_counts && (report_missing_i == MISSING_MAX)) :
+                          (report_missing_i >= MISSING_W'(2)));
+    end
+  end
+
+  // The arrival's FADD bit is exact only once every WRITE granted before it has its response in
+  // the array. A WRITE may yet be refused, so the arrival waits for the response instead of
+  // guessing the outcome. A WRITE at s3 that was accepted is the reported event, and one that was
+  // refused changes no bit.
+  assign arr_behind_write =
+      (granted_q[1] && prev_write && after_prev[SRC_ARRIVE]) ||
+      (cmd_track_q[FOLD_LAG-1].write && (report_group_i == arr_event_i.group));
+
+  // The response of a WRITE is written into the array in the cycle after it, which is never a
+  // grant slot, through the read port of the arrival. A row is read, has its bit replaced and is
+  // written back whole.
+  // The row gates also open during reset, because simulation applies an asynchronous reset only on
+  // its falling edge, which never comes when reset starts low.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fadd_write_q <= 1'b0;
+    end else begin
+      fadd_write_q <= FP32_EN && cmd_resp_valid_i && cmd_resp_i.ok && cmd_track_q[FOLD_LAG-1].write;
+    end
+  end
+
+  if (FP32_EN) begin : g_fadd
+    logic [       GROUP_W-1:0] write_group_q;
+    logic                      write_bit_q;
+    logic [       GROUP_W-1:0] address;
+    logic [FADD_ROW_IDX_W-1:0] row_index;
+    logic [    FADD_BIT_W-1:0] bit_index;
+    logic [    FADD_ROW_W-1:0] rows          [FADD_ROWS];
+    logic [    FADD_ROW_W-1:0] row_read;
+    logic [    FADD_ROW_W-1:0] row_write;
+
+    always_ff @(posedge clk_i) begin
+      write_group_q <= report_group_i;
+      write_bit_q   <= cmd_resp_i.entry.op == OP_FADD;
+    end
+
+    assign address   = fadd_write_q ? write_group_q : arr_event_i.group;
+    assign row_index = FADD_ROW_IDX_W'(address >> FADD_BIT_W);
+    assign bit_index = FADD_BIT_W'(address);
+    assign row_read  = rows[row_index];
+
+    always_comb begin
+      row_write = row_read;
+      row_write[bit_index] = write_bit_q;
+    end
+
+    for (genvar row = 0; row < FADD_ROWS; row++) begin : g_row
+      logic                  row_clk;
+      logic [FADD_ROW_W-1:0] row_q;
+
+      ddb_clock_gate u_gate (
+          .clk_i    (clk_i),
+          .en_i     ((fadd_write_q && (row_index == FADD_ROW_IDX_W'(row))) || !rst_ni),
+          .test_en_i(1'b0),
+          .clk_o    (row_clk)
+      );
+
+      always_ff @(posedge row_clk or negedge rst_ni) begin
+        if (!rst_ni) begin
+          row_q <= '0;
+        end else begin
+          row_q <= row_write;
+        end
+      end
+
+      assign rows[row] = row_q;
+    end
+
+    assign arr_fadd = row_read[bit_index];
+  end else begin : g_no_fadd
+    assign arr_fadd = 1'b0;
+  end
 
   // a child ARRIVE brings its own FADD bit
   always_comb begin
@@ -235,7 +348,7 @@ module ddb_event_sched
           ((rx_msg_i[child].ftype == FLIT_ARRIVE) && source_fadd[SRC_CHILD+child]);
     end
     source_behind[SRC_SWEEP] = 1'b1;
-    source_behind[SRC_CMD] = 1'b1;
+    source_behind[SRC_CMD]   = 1'b1;
     for (int parent = 0; parent < NUM_PARENTS; parent++) begin
       source_behind[SRC_PARENT+parent] = 1'b1;
     end
@@ -248,26 +361,33 @@ module ddb_event_sched
   // completing job itself is matched too. An event that can abort or release an FADD group also
   // waits behind the event granted two cycles earlier on its group, which the engine may have
   // found complete without the sequencer knowing yet. Work items never hold a group.
+  // A completing job at s3 always has an entry free for it, so it is matched in place of a free one.
+  always_comb begin
+    for (int e = 0; e < FOLD_DONE; e++) begin
+      done_pending[e] = fold_done_busy_i[e] || (fold_job_valid_i && fold_job_complete_i);
+      done_group[e]   = fold_done_busy_i[e] ? fold_done_group_i[e] : fold_job_group_i;
+    end
+  end
+
   always_comb begin
     source_held = '0;
     for (int source = 0; source < NUM_GROUPED; source++) begin
       logic complete_hit;
       logic behind;
-      complete_hit = fold_job_valid_i && fold_job_complete_i &&
-          (fold_job_group_i == source_group[source]);
+      complete_hit = 1'b0;
       for (int e = 0; e < FOLD_DONE; e++) begin
-        if (fold_done_busy_i[e] && (fold_done_group_i[e] == source_group[source])) begin
+        if (done_pending[e] && (done_group[e] == source_group[source])) begin
           complete_hit = 1'b1;
         end
       end
-      behind = granted_q[1] && (ev_q.group == source_group[source]) && source_behind[source];
+      behind = granted_q[1] && after_prev[source] && source_behind[source] && !prev_open;
       source_held[source] = FP32_EN && (complete_hit || behind);
     end
     source_held[SRC_ARRIVE] = source_held[SRC_ARRIVE] || (FP32_EN && arr_behind_write);
   end
 
-  // A counted FADD member needs a work item, and a counted FADD source may complete the episode
-  // and need a completion entry. Both are reserved from the grant until the job reaches the
+  // A counted FADD member needs a work item, and a counted FADD source that may complete the
+  // episode needs a completion entry. Both are reserved from the grant until the job reaches the
   // sequencer at s3.
   // In the last stage the job is at the sequencer, and only a completing job keeps its entry.
   always_comb begin
@@ -289,10 +409,10 @@ module ddb_event_sched
     source_item = '0;
     source_done = '0;
     source_item[SRC_ARRIVE] = arr_fadd;
-    source_done[SRC_ARRIVE] = arr_fadd;
+    source_done[SRC_ARRIVE] = arr_fadd && !source_open[SRC_ARRIVE];
     for (int child = 0; child < NUM_CHILDREN; child++) begin
       source_done[SRC_CHILD+child] = source_fadd[SRC_CHILD+child] &&
-          (rx_msg_i[child].ftype == FLIT_ARRIVE);
+          (rx_msg_i[child].ftype == FLIT_ARRIVE) && !source_open[SRC_CHILD+child];
     end
   end
 
@@ -342,48 +462,48 @@ module ddb_event_sched
   assign cmd_pop_o = grant_other && other_pick[SRC_CMD];
   assign check_pop_o = grant_check;
 
-  always_comb begin
-    rx_pop_o = '0;
-    for (int child = 0; child < NUM_CHILDREN; child++) begin
-      rx_pop_o[child] = grant_other && other_pick[SRC_CHILD+child];
-    end
-    rx_pop_o[PORT_PARENT] = grant_parent && parent_pick[0];
-    rx_pop_o[PORT_BACKUP] = grant_parent && parent_pick[1];
-  end
+  assign rx_pop_o = port_pick;
 
   always_comb begin
     arr_fields = ev_arrival_t'(arr_event_i.ctrl[EV_ARRIVAL_W-1:0]);
     arr_fields.fadd = arr_fadd;
   end
 
-  // granted event
+  // granted event, an and-or over one-hot selects because ev_q loads only in a grant
   always_comb begin
-    ev_d = '0;
-    if (grant_check) begin
-      ev_d.kind  = EV_CHECK;
-      ev_d.group = check_group_i;
-    end else if (grant_parent) begin
-      ev_d = parent_pick[1] ?
-          msg_event(PORT_W'(PORT_BACKUP), rx_early_i[PORT_BACKUP], rx_msg_i[PORT_BACKUP]) :
-          msg_event(PORT_W'(PORT_PARENT), rx_early_i[PORT_PARENT], rx_msg_i[PORT_PARENT]);
-    end else if (other_pick[SRC_ARRIVE]) begin
-      ev_d = arr_event_i;
-      ev_d.ctrl = EV_CTRL_W'(arr_fields);
-    end else if (other_pick[SRC_SWEEP]) begin
-      ev_d.kind  = EV_SWEEP;
-      ev_d.group = sweep_group_i;
-    end else if (other_pick[SRC_CMD]) begin
-      ev_d = cmd_event_i;
-    end else begin
-      for (int child = 0; child < NUM_CHILDREN; child++) begin
-        if (other_pick[SRC_CHILD+child]) begin
-          ev_d = msg_event(PORT_W'(child), rx_early_i[child], rx_msg_i[child]);
-        end
-      end
+    port_pick = '0;
+    for (int child = 0; child < NUM_CHILDREN; child++) begin
+      port_pick[child] = grant_other && other_pick[SRC_CHILD+child];
+    end
+    port_pick[PORT_PARENT] = grant_parent && parent_pick[0];
+    port_pick[PORT_BACKUP] = grant_parent && parent_pick[1];
+  end
+
+  always_comb begin
+    event_t check_event;
+    event_t sweep_event;
+    event_t queued_arrival;
+
+    check_event = '0;
+    check_event.kind = EV_CHECK;
+    check_event.group = check_group_i;
+    sweep_event = '0;
+    sweep_event.kind = EV_SWEEP;
+    sweep_event.group = sweep_group_i;
+    queued_arrival = arr_event_i;
+    queued_arrival.ctrl = EV_CTRL_W'(arr_fields);
+
+    ev_d = ({$bits(event_t) {grant_check}} & check_event) |
+        ({$bits(event_t) {grant_other && other_pick[SRC_ARRIVE]}} & queued_arrival) |
+        ({$bits(event_t) {grant_other && other_pick[SRC_SWEEP]}} & sweep_event) |
+        ({$bits(event_t) {grant_other && other_pick[SRC_CMD]}} & cmd_event_i);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      ev_d = ev_d | ({$bits(event_t) {port_pick[port]}} &
+                     msg_event(PORT_W'(port), rx_early_i[port], rx_msg_i[port]));
     end
   end
 
-  assign ev_up_d   = !grant_parent && route_active;
+  assign ev_up_d = !grant_parent && route_active;
   assign item_need = grant_other && (|(other_pick & source_item));
   assign done_need = grant_other && (|(other_pick & source_done));
 
@@ -393,8 +513,7 @@ module ddb_event_sched
   always_comb begin
     cmd_track_d = '0;
     cmd_track_d.valid = grant_other && other_pick[SRC_CMD];
-    cmd_track_d.group = cmd_event_i.group;
-    cmd_track_d.write = cmd_fields.cmd == CMD_WRITE;
+    cmd_track_d.write = cmd_track_d.valid && (cmd_fields.cmd == CMD_WRITE);
   end
 
   // arbitration state
@@ -462,7 +581,6 @@ module ddb_event_sched
       item_resv_q <= '0;
       done_resv_q <= '0;
       granted_q <= '0;
-      fadd_q <= '0;
       cmd_track_q <= '0;
       claim_q <= '0;
     end else begin
@@ -470,9 +588,6 @@ module ddb_event_sched
       item_resv_q <= {item_resv_q[FOLD_LAG-2:0], item_need};
       done_resv_q <= {done_resv_q[FOLD_LAG-2:0], done_need};
       cmd_track_q <= {cmd_track_q[FOLD_LAG-2:0], cmd_track_d};
-      if (cmd_resp_valid_i) begin
-        fadd_q[cmd_track_q[FOLD_LAG-1].group] <= FP32_EN && (cmd_resp_i.entry.op == OP_FADD);
-      end
       granted_q <= {granted_q[0], grant};
       slot_q <= !slot_q;
       burst_q <= burst_d;
@@ -497,7 +612,7 @@ module ddb_event_sched
   assign ev_dj_o = ev_dj_q;
 
   logic unused_cmd_resp;
-  assign unused_cmd_resp = ^{cmd_resp_i, cmd_fields};
+  assign unused_cmd_resp = ^{cmd_resp_i, cmd_fields, prev_msg, prev_cmd};
 
   // checks
   `DDB_ASSERT(a_one_grant_per_two_cycles, ev_valid_o |=> !ev_valid_o)
@@ -522,6 +637,12 @@ module ddb_event_sched
   `DDB_ASSERT(a_fold_only_fadd, done_need |-> (|(other_pick & source_fadd)))
   `DDB_ASSERT(a_fold_no_grant_held, grant_other |-> !(|(other_pick & source_held[NUM_SOURCES-1:0])))
   `DDB_ASSERT(a_arrival_not_behind_write, arr_pop_o |-> !(FP32_EN && arr_behind_write))
+  `DDB_ASSERT(a_fadd_write_off_slot, fadd_write_q |-> !slot_q)
+  // the prediction never lets a completing source go without its entry
+  `DDB_ASSERT(a_completion_reserved,
+              (fold_job_valid_i && fold_job_complete_i) |-> done_resv_q[FOLD_LAG-1])
+  `DDB_ASSERT(a_completion_has_entry,
+              (fold_job_valid_i && fold_job_complete_i) |-> !(&fold_done_busy_i))
   `DDB_ASSERT(a_up_resv_bounded, up_resv_q <= SLOT_W'(REPLAY_DEPTH))
   `DDB_ASSERT(a_dj_resv_bounded, dj_resv_q <= DJ_FREE_W'(DJ_DEPTH))
   `DDB_ASSERT(a_grant_has_dj_room, grant |-> (dj_free_i > dj_resv_q))
@@ -537,7 +658,11 @@ module ddb_event_sched
   `DDB_COVER(c_integer_without_room,
              grant_other && other_pick[SRC_ARRIVE] && !item_room && !arr_fadd)
   `DDB_COVER(c_arrival_behind_write, slot && arr_valid_i && arr_behind_write)
-  `DDB_COVER(c_child_abort_behind, slot && rx_offered[0] && (rx_msg_i[0].ftype == FLIT_ABORT) &&
-             source_held[SRC_CHILD])
+  `DDB_COVER(
+      c_behind_released,
+      slot && granted_q[1] && prev_counts && prev_open && (|(other_request & after_prev[NUM_SOURCES-1:0] & source_behind[NUM_SOURCES-1:0])))
+  `DDB_COVER(c_completion_not_reserved, grant_other && (|(other_pick & source_fadd & source_open)))
+  `DDB_COVER(c_child_abort_behind,
+             slot && rx_offered[0] && (rx_msg_i[0].ftype == FLIT_ABORT) && source_held[SRC_CHILD])
 
 endmodule

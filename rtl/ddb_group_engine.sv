@@ -17,6 +17,10 @@ module ddb_group_engine
     output logic   retire_up_o,
     output logic   retire_dj_o,
 
+    // count after the latest event past the combine stage, for the scheduler's holds
+    output logic [  GROUP_W-1:0] report_group_o,
+    output logic [MISSING_W-1:0] report_missing_o,
+
     // link heads, for the operand and decision of an early message
     input logic [NUM_PORTS-1:0][DATA_W-1:0] rx_operand_i,
     input logic [NUM_PORTS-1:0]             rx_commit_i,
@@ -44,11 +48,16 @@ module ddb_group_engine
     output cmd_resp_t                   cmd_resp_o,
     output logic                        stale_o,
     output logic                        proto_err_o,
-    output logic                        timeout_abort_o
+    output logic                        timeout_abort_o,
+
+    // ports that an event in the pipeline may still send a message on
+    output logic                    parent_hold_o,
+    output logic [NUM_CHILDREN-1:0] child_hold_o
 );
 
   localparam int unsigned MEMBER_LEVELS = $clog2(NUM_MEMBERS);
   localparam int unsigned MEMBER_COUNT_W = MEMBER_LEVELS + 1;
+  localparam logic [MISSING_W-1:0] MISSING_MAX = '1;
 
   // init sweep
   logic                               init_busy_q;
@@ -149,6 +158,11 @@ module ddb_group_engine
   logic                               s3_cmd_ok_q;
   logic          [       EPOCH_W-1:0] s3_epoch_q;
   logic                               s3_sense_q;
+
+  // count report
+  logic          [       GROUP_W-1:0] report_group_q;
+  logic          [     MISSING_W-1:0] report_missing_q;
+  logic          [     MISSING_W-1:0] next_missing;
 
   // init sweep, every entry DISABLED before the first event
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -366,6 +380,25 @@ module ddb_group_engine
     s3_fold_operand_q <= s2_operand[FP_W-1:0];
   end
 
+  // count report, kept from the latest event that wrote the table
+  // Only a write changes a count, so the report stays exact for its group until the next write,
+  // whatever other events pass in between.
+  assign next_missing = (next_entry.counter > COUNT_W'(MISSING_MAX)) ? MISSING_MAX :
+      MISSING_W'(next_entry.counter);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_group_q   <= '0;
+      report_missing_q <= '0;
+    end else if (s2_live && next_write) begin
+      report_group_q   <= s2_event_q.group;
+      report_missing_q <= next_missing;
+    end
+  end
+
+  assign report_group_o   = report_group_q;
+  assign report_missing_o = report_missing_q;
+
   // s3 outputs
   // the fold sequencer keeps the slot of a completion it is going to send and retires it itself
   logic fold_keeps_up;
@@ -433,12 +466,29 @@ module ddb_group_engine
   assign proto_err_o = s3_proto_q;
   assign timeout_abort_o = s3_timeout_q;
 
+  // NULL holds, from s0 until the up job, the down job or the completion leaves at s3
+  // The entry is not read before s1, so an event at s0 holds every child port.
+  logic [NUM_CHILDREN-1:0] s1_sender;
+  logic [NUM_CHILDREN-1:0] s2_sender;
+
+  assign s1_sender = ((ev_i.kind == EV_MSG) && (ev_i.port < PORT_W'(NUM_CHILDREN))) ?
+      NUM_CHILDREN'(1) << ev_i.port : '0;
+  assign s2_sender = ((s2_event_q.kind == EV_MSG) && (s2_event_q.port < PORT_W'(NUM_CHILDREN))) ?
+      NUM_CHILDREN'(1) << s2_event_q.port : '0;
+
+  assign parent_hold_o = (ev_valid_i && ev_up_i) || (s1_valid_q && ev_up_i) ||
+      (s2_valid_q && s2_up_q) || up_valid_o || fold_keeps_up;
+  assign child_hold_o = {NUM_CHILDREN{ev_valid_i}} |
+      ({NUM_CHILDREN{s1_valid_q}} & (s1_children | s1_sender)) |
+      ({NUM_CHILDREN{s2_valid_q}} & (s2_entry_q.child_mask | s2_sender)) |
+      ({NUM_CHILDREN{dj_valid_o}} & dj_o.child_ports) |
+      ({NUM_CHILDREN{fold_keeps_dj}} & s3_entry_q.child_mask);
+
   ev_arrival_t s2_arrival;
   assign s2_arrival = ev_arrival_t'(s2_event_q.ctrl[EV_ARRIVAL_W-1:0]);
 
   logic unused_engine;
-  assign unused_engine = ^{sram_rdata[SRAM_W-1:ENTRY_W], s1_parent_valid, s1_children, s1_arrival,
-                           s2_arrival};
+  assign unused_engine = ^{sram_rdata[SRAM_W-1:ENTRY_W], s1_parent_valid, s1_arrival, s2_arrival};
 
   // pipeline checks
   logic s3_output;
@@ -458,8 +508,9 @@ module ddb_group_engine
   `DDB_ASSERT(a_early_only_msg, (ev_valid_i && ev_i.early) |-> (ev_i.kind == EV_MSG))
   `DDB_ASSERT(a_early_port_onehot, $onehot0(s2_early_port_q))
   // the scheduler reads an arrival's FADD bit after every earlier WRITE has its response
-  `DDB_ASSERT(a_arrival_fadd_agrees, (s2_valid_q && (s2_event_q.kind == EV_ARRIVE)) |->
-              (s2_arrival.fadd == (FP32_EN && (s2_entry_q.op == OP_FADD))))
+  `DDB_ASSERT(
+      a_arrival_fadd_agrees,
+      (s2_valid_q && (s2_event_q.kind == EV_ARRIVE)) |-> (s2_arrival.fadd == (FP32_EN && (s2_entry_q.op == OP_FADD))))
   `DDB_ASSERT(a_killed_writes_nothing, s3_kill_q |-> !s3_write_q && !s1_forward)
   `DDB_ASSERT(a_killed_emits_nothing, s3_kill_q |-> !s3_output)
   `DDB_ASSERT(a_killed_returns_slots,
@@ -484,6 +535,9 @@ module ddb_group_engine
   `DDB_ASSERT(
       a_armed_only_open,
       (s2_valid_q && s2_entry_q.armed) |-> ((s2_entry_q.state == GS_ACTIVE) && (s2_entry_q.counter != '0)))
+  `DDB_ASSERT(a_write_reported, s3_write_q |-> (report_group_q == s3_group_q))
+  `DDB_ASSERT(a_up_held, up_valid_o |-> parent_hold_o)
+  `DDB_ASSERT(a_dj_held, dj_valid_o |-> ((dj_o.child_ports & ~child_hold_o) == '0))
   `DDB_COVER(c_forward, s1_valid_q && s1_forward)
   `DDB_COVER(c_early_commit, s2_valid_q && s2_early && !s2_kill)
   `DDB_COVER(c_early_kill, s2_valid_q && s2_kill)

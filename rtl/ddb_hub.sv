@@ -356,12 +356,20 @@ module ddb_hub
     assign route_lost = 1'b0;
   end
 
-  logic   ev_valid;
-  event_t ev;
-  logic   ev_up;
-  logic   ev_dj;
-  logic   retire_up;
-  logic   retire_dj;
+  logic                      ev_valid;
+  event_t                    ev;
+  logic                      ev_up;
+  logic                      ev_dj;
+  logic                      retire_up;
+  logic                      retire_dj;
+  logic   [     GROUP_W-1:0] report_group;
+  logic   [   MISSING_W-1:0] report_missing;
+  logic                      engine_parent_hold;
+  logic   [NUM_CHILDREN-1:0] engine_child_hold;
+
+  // NULL holds of the engine, for the links
+  logic                      unused_engine_hold;
+  assign unused_engine_hold = ^{engine_parent_hold, engine_child_hold};
 
   ddb_event_sched u_sched (
       .clk_i              (clk_i),
@@ -400,6 +408,8 @@ module ddb_hub
       .fold_job_group_i   (fold_job.group),
       .fold_retire_up_i   (fold_retire_up),
       .fold_retire_dj_i   (fold_retire_dj),
+      .report_group_i     (report_group),
+      .report_missing_i   (report_missing),
       .ev_valid_o         (ev_valid),
       .ev_o               (ev),
       .ev_up_o            (ev_up),
@@ -415,6 +425,8 @@ module ddb_hub
       .ev_dj_i         (ev_dj),
       .retire_up_o     (retire_up),
       .retire_dj_o     (retire_dj),
+      .report_group_o  (report_group),
+      .report_missing_o(report_missing),
       .rx_operand_i    (rx_operand),
       .rx_commit_i     (rx_commit),
       .tick_i          (tick),
@@ -437,7 +449,9 @@ module ddb_hub
       .cmd_resp_o      (cmd_resp),
       .stale_o         (stale),
       .proto_err_o     (proto_err),
-      .timeout_abort_o (timeout_abort)
+      .timeout_abort_o (timeout_abort),
+      .parent_hold_o   (engine_parent_hold),
+      .child_hold_o    (engine_child_hold)
   );
 
   // FADD sums, which leave only in cycles the engine leaves free

@@ -87,6 +87,9 @@ package ddb_pkg;
   // low bits of the sibling representative at every level, j bits at level j
   localparam int unsigned FOLD_REPS_W = (FOLD_LEVELS > 1) ? FOLD_LEVELS * (FOLD_LEVELS - 1) / 2 : 1;
 
+  // sources still missing after an engine event, as the scheduler sees them (0 to 3, or more)
+  localparam int unsigned MISSING_W = 2;
+
   // timeout scan
   localparam int unsigned SCAN_FORCE_CYCLES = 64;
   // a forced check can wait one more slot behind an event on its own group

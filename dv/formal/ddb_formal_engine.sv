@@ -51,34 +51,38 @@ module ddb_formal_engine
   end
 
   // scheduler and engine
-  logic                          route;
-  logic                          init_done;
-  logic                          arr_pop;
-  logic          [NUM_PORTS-1:0] rx_pop;
-  logic                          check_pop;
-  logic                          sweep_pop;
-  logic                          cmd_pop;
-  logic                          retire_up;
-  logic                          retire_dj;
-  logic                          ev_valid;
-  event_t                        ev;
-  logic                          ev_up;
-  logic                          ev_dj;
-  logic                          arr_dec_valid;
-  arr_decision_t                 arr_dec;
-  logic                          mark_valid;
-  logic          [  GROUP_W-1:0] mark_group;
-  logic                          up_valid;
-  msg_t                          up_msg;
-  logic                          dj_valid;
-  down_job_t                     dj;
-  logic                          cmd_resp_valid;
-  cmd_resp_t                     cmd_resp;
-  logic                          stale;
-  logic                          proto_err;
-  logic                          timeout_abort;
-  logic                          fold_valid;
-  fold_job_t                     fold;
+  logic                             route;
+  logic                             init_done;
+  logic                             arr_pop;
+  logic          [   NUM_PORTS-1:0] rx_pop;
+  logic                             check_pop;
+  logic                             sweep_pop;
+  logic                             cmd_pop;
+  logic                             retire_up;
+  logic                             retire_dj;
+  logic                             ev_valid;
+  event_t                           ev;
+  logic                             ev_up;
+  logic                             ev_dj;
+  logic                             arr_dec_valid;
+  arr_decision_t                    arr_dec;
+  logic                             mark_valid;
+  logic          [     GROUP_W-1:0] mark_group;
+  logic                             up_valid;
+  msg_t                             up_msg;
+  logic                             dj_valid;
+  down_job_t                        dj;
+  logic                             cmd_resp_valid;
+  cmd_resp_t                        cmd_resp;
+  logic                             stale;
+  logic                             proto_err;
+  logic                             timeout_abort;
+  logic          [     GROUP_W-1:0] report_group;
+  logic          [   MISSING_W-1:0] report_missing;
+  logic                             parent_hold;
+  logic          [NUM_CHILDREN-1:0] child_hold;
+  logic                             fold_valid;
+  fold_job_t                        fold;
 
   assign route = 1'b0;
 
@@ -135,9 +139,12 @@ module ddb_formal_engine
     end
   end
 
-  assign boot_event = ddb_pkg::cmd_event(GROUP_W'(boot_command_q >> 1),
-                                boot_command_q[0] ? CMD_ENABLE : CMD_WRITE,
-                                boot_cfg(32'(boot_command_q >> 1)));
+  assign boot_event = ddb_pkg::cmd_event(
+      GROUP_W'(boot_command_q >> 1),
+      boot_command_q[0] ? CMD_ENABLE : CMD_WRITE,
+      boot_cfg(
+          32'(boot_command_q >> 1))
+  );
 
   // sources as the scheduler sees them
   logic                               arr_valid;
@@ -211,6 +218,8 @@ module ddb_formal_engine
       .fold_job_group_i   ('0),
       .fold_retire_up_i   (1'b0),
       .fold_retire_dj_i   (1'b0),
+      .report_group_i     (report_group),
+      .report_missing_i   (report_missing),
       .ev_valid_o         (ev_valid),
       .ev_o               (ev),
       .ev_up_o            (ev_up),
@@ -226,6 +235,8 @@ module ddb_formal_engine
       .ev_dj_i         (ev_dj),
       .retire_up_o     (retire_up),
       .retire_dj_o     (retire_dj),
+      .report_group_o  (report_group),
+      .report_missing_o(report_missing),
       .rx_operand_i    (rx_operand),
       .rx_commit_i     (rx_commit_i),
       .tick_i          (tick_q),
@@ -248,7 +259,9 @@ module ddb_formal_engine
       .cmd_resp_o      (cmd_resp),
       .stale_o         (stale),
       .proto_err_o     (proto_err),
-      .timeout_abort_o (timeout_abort)
+      .timeout_abort_o (timeout_abort),
+      .parent_hold_o   (parent_hold),
+      .child_hold_o    (child_hold)
   );
 
   // shadow state
@@ -312,24 +325,24 @@ module ddb_formal_engine
   );
 
   // member registers of the arrival port: one arrival pending per member
-  logic [NUM_MEMBERS-1:0]              pending_q;
-  logic [NUM_MEMBERS-1:0]              counted_q;
-  logic [NUM_MEMBERS-1:0][GROUP_W-1:0] counted_group_q;
-  logic [NUM_MEMBERS-1:0][EPOCH_W-1:0] counted_epoch_q;
-  logic [NUM_MEMBERS-1:0]              counted_sense_q;
-  logic [   MEMBER_W-1:0]              arrival_member;
-  logic [   MEMBER_W-1:0]              decision_member;
+  logic        [NUM_MEMBERS-1:0]              pending_q;
+  logic        [NUM_MEMBERS-1:0]              counted_q;
+  logic        [NUM_MEMBERS-1:0][GROUP_W-1:0] counted_group_q;
+  logic        [NUM_MEMBERS-1:0][EPOCH_W-1:0] counted_epoch_q;
+  logic        [NUM_MEMBERS-1:0]              counted_sense_q;
+  logic        [   MEMBER_W-1:0]              arrival_member;
+  logic        [   MEMBER_W-1:0]              decision_member;
 
-  ev_arrival_t arrival_fields;
-  ev_cmd_t     command_fields;
-  ev_arrival_t s3_arrival;
-  ev_msg_t     s3_msg;
+  ev_arrival_t                                arrival_fields;
+  ev_cmd_t                                    command_fields;
+  ev_arrival_t                                s3_arrival;
+  ev_msg_t                                    s3_msg;
 
   assign arrival_fields = ev_arrival_t'(arr_event_i.ctrl[EV_ARRIVAL_W-1:0]);
   assign command_fields = ev_cmd_t'(cmd_event_i.ctrl[EV_CMD_W-1:0]);
   assign s3_arrival = ev_arrival_t'(s3_event.ctrl[EV_ARRIVAL_W-1:0]);
   assign s3_msg = ev_msg_t'(s3_event.ctrl[EV_MSG_W-1:0]);
-  assign arrival_member  = arrival_fields.member[MEMBER_W-1:0];
+  assign arrival_member = arrival_fields.member[MEMBER_W-1:0];
   assign decision_member = arr_dec.member[MEMBER_W-1:0];
 
   always_ff @(posedge clk_i) begin
@@ -489,6 +502,14 @@ module ddb_formal_engine
     end
   end
 `endif
+
+  // The FADD rows of the scheduler hold zero, so their clock gate can be left out (see
+  // ddb_formal_engine_gate.sv). The formal size keeps every group in one row.
+  always_comb begin
+    if (started_q) begin
+      p_fadd_rows_clear : assert (u_sched.g_fadd.rows[0] == '0);
+    end
+  end
 
   logic unused_harness;
   assign unused_harness = ^{rx_pop, check_pop, sweep_pop, cmd_pop, mark_group, timeout_abort,

@@ -116,3 +116,127 @@ task automatic test_fold_contexts();
   expect_true(max_other_wait <= 2 * 63 + 2, "integer arrival held at the head of the queue");
   finish_test();
 endtask
+
+// grants of the watched group that reserved a completion entry
+int done_grants[$];
+
+always @(negedge clk_i) begin
+  if (rst_ni && ev_valid && int'(ev.group) == watch_group)
+    done_grants.push_back(u_sched.done_resv_q[0]);
+end
+
+// s0 of every event on the watched group after the first, counted from the first
+function automatic string grant_offsets();
+  string text = "";
+  foreach (group_s0[i]) text = {text, $sformatf(" %0d", group_s0[i] - group_s0[0])};
+  return text;
+endfunction
+
+// four child ARRIVEs of one FADD group offered in the same cycle
+task automatic lockstep_arrivals(int group, bit sense, int first_port = 0);
+  watch(group);
+  done_grants.delete();
+  for (int p = 0; p < NUM_CHILDREN; p++)
+    send_msg((first_port + p) % NUM_CHILDREN, FLIT_ARRIVE, group, model.get(group).epoch, sense,
+             64'h3F80_0000 + 64'(p << 20));
+endtask
+
+// When the latest write of the engine was to another group, the second ARRIVE waits one slot,
+// because the count read by the first is reported too late for it. Each later one knows from the
+// report that the one before it cannot have completed the group, and only the first and the last
+// reserve the completion entry. When the group's own write is the latest, as after its release,
+// the ARRIVEs take adjacent slots and only the last reserves.
+task automatic test_fadd_lockstep();
+  int root = 20;
+  int mid = 21;
+  int other = 22;
+  entry_t e;
+  test_name = "fadd_lockstep";
+  reset_dut();
+  wait_init();
+  configure(root, '0, 4'b1111, 1, OP_FADD);
+  configure(mid, '0, 4'b1111, 0, OP_FADD);
+  configure(other, 64'h1, 4'b0000, 1, OP_ADD);
+  wait_idle();
+
+  // the latest write before the burst is to another group, so the group's count is not known
+  for (int pass = 0; pass < 2; pass++) begin
+    int group = pass == 0 ? root : mid;
+    string where = pass == 0 ? "root" : "mid hub";
+    clear_seen();
+    arrive(other, 0, 64'd1);
+    wait_idle();
+    clear_seen();
+    lockstep_arrivals(group, model.get(group).sense, pass);
+    wait_idle();
+    $display("  %s: grants at%s, entries reserved %p", where, grant_offsets(), done_grants);
+    expect_true(group_s0.size() == NUM_CHILDREN, "ARRIVEs missing");
+    expect_true(
+        group_s0[1] - group_s0[0] == 4 && group_s0[2] - group_s0[1] == 2 &&
+                    group_s0[3] - group_s0[2] == 2,
+        "lockstep ARRIVEs not at t, t+4, t+6, t+8");
+    expect_true(done_grants[0] && !done_grants[1] && !done_grants[2] && done_grants[3],
+                "completion entry reserved by an ARRIVE that cannot complete");
+    expect_true(completions_of(group) == 1 && fold_outputs == 1, "episode not completed once");
+    if (pass == 1) begin
+      e = model.get(mid);
+      send_msg(PORT_PARENT, FLIT_RELEASE, mid, e.epoch, e.sense, 64'h4000_0000);
+      wait_idle();
+    end
+  end
+
+  // after the mid hub's own release the count is known, so the ARRIVEs take adjacent slots
+  clear_seen();
+  lockstep_arrivals(mid, model.get(mid).sense, 2);
+  wait_idle();
+  $display("  mid hub after its release: grants at%s, entries reserved %p", grant_offsets(),
+           done_grants);
+  expect_true(group_s0.size() == NUM_CHILDREN, "ARRIVEs missing");
+  for (int i = 1; i < NUM_CHILDREN; i++)
+    expect_true(group_s0[i] - group_s0[i-1] == 2, "ARRIVEs after a release not in adjacent slots");
+  expect_true(!done_grants[0] && !done_grants[1] && !done_grants[2] && done_grants[3],
+              "completion entry reserved by an ARRIVE that cannot complete");
+  watch(-1);
+  finish_test();
+endtask
+
+// With the completion entry taken by another group, the ARRIVEs that cannot complete go ahead and
+// the last one waits for the entry.
+task automatic test_fadd_reserve();
+  int group = 24;
+  int first = 41;
+  int second = 42;
+  longint freed;
+  test_name = "fadd_reserve";
+  reset_dut();
+  wait_init();
+  configure(group, '0, 4'b1111, 1, OP_FADD);
+  configure(first, 64'h1, 4'b0000, 1, OP_FADD);
+  configure(second, 64'h2, 4'b0000, 1, OP_FADD);
+  wait_idle();
+  clear_seen();
+
+  // every entry taken for a long while, then an abort and a re-arm of the group, which write its
+  // count last
+  fill_fold(first, second);
+  send_msg(0, FLIT_ABORT, group, model.get(group).epoch, 0);
+  send_cmd(group, CMD_REARM);
+  while (cmd_q.size() != 0 || !cmd_resp_valid) @(negedge clk_i);
+  expect_true(fold_done_free == '0, "completion entry freed before the ARRIVEs");
+  lockstep_arrivals(group, model.get(group).sense);
+  wait_idle();
+  freed = fold_free_cycle[first];
+  $display("  grants at%s, entry free at +%0d, entries reserved %p", grant_offsets(),
+           freed - group_s0[0], done_grants);
+  expect_true(group_s0.size() == NUM_CHILDREN, "ARRIVEs missing");
+  for (int i = 1; i < NUM_CHILDREN - 1; i++)
+    expect_true(group_s0[i] - group_s0[i-1] == 2 && group_s0[i] < freed,
+                "ARRIVE that cannot complete waited for the completion entry");
+  expect_true(group_s0[NUM_CHILDREN-1] > freed, "completing ARRIVE granted without an entry");
+  expect_true(!done_grants[0] && !done_grants[1] && !done_grants[2] && done_grants[3],
+              "completion entry reserved by an ARRIVE that cannot complete");
+  expect_true(completions_of(group) == 1, "episode not completed once");
+  fold_delay = 6;
+  watch(-1);
+  finish_test();
+endtask

@@ -693,12 +693,12 @@ task automatic test_throughput();
 endtask
 
 // random traffic on a mix of root and non-root groups
-task automatic test_random(int cycles);
+task automatic test_random(int cycles, bit with_fadd = 0);
   int group_ids[$];
   int releases = 0;
   int counted = 0;
   int owner[NUM_MEMBERS];
-  test_name = "random";
+  test_name = with_fadd ? "random_fadd" : "random";
   reset_dut();
   wait_init();
   auto_parent = 1;
@@ -723,6 +723,7 @@ task automatic test_random(int cycles);
     children = NUM_CHILDREN'($urandom);
     op = op_e'($urandom_range(int'(OP_XOR)));
     if (FP32_EN && $urandom_range(4) == 0) op = OP_FMAX;
+    if (FP32_EN && with_fadd && $urandom_range(1) == 0) op = OP_FADD;
     begin
       gcfg_t epoch_cfg = '0;
       epoch_cfg.epoch = EPOCH_W'($urandom);
@@ -810,6 +811,13 @@ task automatic test_random(int cycles);
               "random run missed a case");
   expect_true(early_commits > 0 && early_kills > 0 && replays == early_kills,
               "random run missed an early case");
+  if (with_fadd) begin
+    int completions = 0;
+    foreach (seen_fold[i]) completions += seen_fold[i].complete;
+    $display("  %0d fold jobs, %0d completions, %0d sums handed on", seen_fold.size(), completions,
+             fold_outputs);
+    expect_true(completions > 0, "random run completed no FADD episode");
+  end
 endtask
 
 // FADD: fold jobs for members and the completion, parked child partials, holds and cancels
@@ -1063,7 +1071,7 @@ initial begin
   if (!(which inside {"all", "init", "commands", "back_to_back", "next_episode", "timeout_race",
                       "child_errors", "parent", "sweep_fault", "starvation", "throughput", "fadd",
                       "fold_contexts", "quiesce", "early_commit", "early_kill", "fadd_bit",
-                      "op_mismatch", "fadd_hold", "random"}))
+                      "op_mismatch", "fadd_hold", "fadd_lockstep", "fadd_reserve", "random", "random_fadd"}))
     $fatal(1, "unknown test %s", which);
   if (which inside {"all", "init"}) test_init();
   if (which inside {"all", "commands"}) test_commands();
@@ -1083,7 +1091,10 @@ initial begin
   if (which inside {"all", "fadd_bit"}) test_fadd_bit();
   if (which inside {"all", "op_mismatch"}) test_op_mismatch();
   if (which inside {"all", "fadd_hold"} && FP32_EN) test_fadd_hold();
+  if (which inside {"all", "fadd_lockstep"} && FP32_EN) test_fadd_lockstep();
+  if (which inside {"all", "fadd_reserve"} && FP32_EN) test_fadd_reserve();
   if (which inside {"all", "random"}) test_random(40000);
+  if (which inside {"all", "random_fadd"} && FP32_EN) test_random(40000, 1);
   $display("PASS tb_engine %s", which);
   $finish;
 end

@@ -2,6 +2,7 @@
 rtl/ddb_pkg.sv
 rtl/ddb_reset_sync.sv
 rtl/ddb_sram_sp.sv
+rtl/ddb_clock_gate.sv
 rtl/ddb_combine_alu.sv
 rtl/ddb_port_map.sv
 rtl/ddb_engine_update.sv

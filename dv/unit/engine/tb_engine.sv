@@ -27,12 +27,12 @@ module tb_engine;
 
   typedef struct {
     tb_event_t ev;
-    bit     fadd;
-    bit     up;
-    longint s0;
-    bit     early;
-    bit     kill;
-    msg_t   msg;
+    bit        fadd;
+    bit        up;
+    longint    s0;
+    bit        early;
+    bit        kill;
+    msg_t      msg;
   } pending_t;
 
   typedef struct {
@@ -55,65 +55,69 @@ module tb_engine;
   );
 
   // sources
-  logic                                          arr_valid;
-  event_t                                        arr_event;
-  logic                                          arr_pop;
-  logic          [   NUM_PORTS-1:0]              rx_valid;
-  logic          [   NUM_PORTS-1:0]              rx_early;
-  msg_t          [   NUM_PORTS-1:0]              rx_msg;
-  logic          [   NUM_PORTS-1:0]              rx_pop;
-  logic          [   NUM_PORTS-1:0]              rx_commit;
-  logic          [   NUM_PORTS-1:0][DATA_W-1:0]  rx_operand;
-  logic                                          check_valid;
-  logic          [     GROUP_W-1:0]              check_group;
-  logic                                          check_pop;
-  logic                                          sweep_valid;
-  logic          [     GROUP_W-1:0]              sweep_group;
-  logic                                          sweep_pop;
-  logic                                          cmd_valid;
-  event_t                                        cmd_event;
-  logic                                          cmd_pop;
-  logic          [      SLOT_W-1:0]              up_free;
-  logic          [   DJ_FREE_W-1:0]              dj_free;
-  logic                                          route;
-  logic          [   NUM_PORTS-1:0]              link_active;
-  logic          [   NUM_PORTS-1:0]              port_fault;
-  logic          [      TICK_W-1:0]              tick;
-  logic          [NUM_TIMEOUTS-1:0][ TICK_W-1:0] timeouts;
+  logic                                              arr_valid;
+  event_t                                            arr_event;
+  logic                                              arr_pop;
+  logic          [       NUM_PORTS-1:0]              rx_valid;
+  logic          [       NUM_PORTS-1:0]              rx_early;
+  msg_t          [       NUM_PORTS-1:0]              rx_msg;
+  logic          [       NUM_PORTS-1:0]              rx_pop;
+  logic          [       NUM_PORTS-1:0]              rx_commit;
+  logic          [       NUM_PORTS-1:0][ DATA_W-1:0] rx_operand;
+  logic                                              check_valid;
+  logic          [         GROUP_W-1:0]              check_group;
+  logic                                              check_pop;
+  logic                                              sweep_valid;
+  logic          [         GROUP_W-1:0]              sweep_group;
+  logic                                              sweep_pop;
+  logic                                              cmd_valid;
+  event_t                                            cmd_event;
+  logic                                              cmd_pop;
+  logic          [          SLOT_W-1:0]              up_free;
+  logic          [       DJ_FREE_W-1:0]              dj_free;
+  logic                                              route;
+  logic          [       NUM_PORTS-1:0]              link_active;
+  logic          [       NUM_PORTS-1:0]              port_fault;
+  logic          [          TICK_W-1:0]              tick;
+  logic          [    NUM_TIMEOUTS-1:0][ TICK_W-1:0] timeouts;
 
   // scheduler to engine
-  logic                                          ev_valid;
-  event_t                                        ev;
-  logic                                          ev_up;
-  logic                                          ev_dj;
-  logic                                          retire_up;
-  logic                                          retire_dj;
+  logic                                              ev_valid;
+  event_t                                            ev;
+  logic                                              ev_up;
+  logic                                              ev_dj;
+  logic                                              retire_up;
+  logic                                              retire_dj;
 
   // fold sequencer, emulated by the bench
-  logic                                          fold_job_valid;
-  fold_job_t                                     fold_job;
+  logic                                              fold_job_valid;
+  fold_job_t                                         fold_job;
   logic          [FOLD_ITEM_FREE_W-1:0]              fold_item_free;
   logic          [FOLD_DONE_FREE_W-1:0]              fold_done_free;
   logic          [       FOLD_DONE-1:0]              fold_done_busy;
   logic          [       FOLD_DONE-1:0][GROUP_W-1:0] fold_done_group;
-  logic                                          fold_retire_up;
-  logic                                          fold_retire_dj;
+  logic                                              fold_retire_up;
+  logic                                              fold_retire_dj;
 
   // engine results
-  logic                                          init_done;
-  logic                                          arr_dec_valid;
-  arr_decision_t                                 arr_dec;
-  logic                                          mark_valid;
-  logic          [     GROUP_W-1:0]              mark_group;
-  logic                                          up_valid;
-  msg_t                                          up_msg;
-  logic                                          dj_valid;
-  down_job_t                                     dj;
-  logic                                          cmd_resp_valid;
-  cmd_resp_t                                     cmd_resp;
-  logic                                          stale;
-  logic                                          proto_err;
-  logic                                          timeout_abort;
+  logic                                              init_done;
+  logic                                              arr_dec_valid;
+  arr_decision_t                                     arr_dec;
+  logic                                              mark_valid;
+  logic          [         GROUP_W-1:0]              mark_group;
+  logic                                              up_valid;
+  msg_t                                              up_msg;
+  logic                                              dj_valid;
+  down_job_t                                         dj;
+  logic                                              cmd_resp_valid;
+  cmd_resp_t                                         cmd_resp;
+  logic                                              stale;
+  logic                                              proto_err;
+  logic                                              timeout_abort;
+  logic          [         GROUP_W-1:0]              report_group;
+  logic          [       MISSING_W-1:0]              report_missing;
+  logic                                              parent_hold;
+  logic          [    NUM_CHILDREN-1:0]              child_hold;
 
   ddb_event_sched u_sched (
       .clk_i              (clk_i),
@@ -152,6 +156,8 @@ module tb_engine;
       .fold_job_group_i   (fold_job.group),
       .fold_retire_up_i   (fold_retire_up),
       .fold_retire_dj_i   (fold_retire_dj),
+      .report_group_i     (report_group),
+      .report_missing_i   (report_missing),
       .ev_valid_o         (ev_valid),
       .ev_o               (ev),
       .ev_up_o            (ev_up),
@@ -167,6 +173,8 @@ module tb_engine;
       .ev_dj_i         (ev_dj),
       .retire_up_o     (retire_up),
       .retire_dj_o     (retire_dj),
+      .report_group_o  (report_group),
+      .report_missing_o(report_missing),
       .rx_operand_i    (rx_operand),
       .rx_commit_i     (rx_commit),
       .tick_i          (tick),
@@ -189,7 +197,9 @@ module tb_engine;
       .cmd_resp_o      (cmd_resp),
       .stale_o         (stale),
       .proto_err_o     (proto_err),
-      .timeout_abort_o (timeout_abort)
+      .timeout_abort_o (timeout_abort),
+      .parent_hold_o   (parent_hold),
+      .child_hold_o    (child_hold)
   );
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_rx_operand
@@ -478,8 +488,8 @@ module tb_engine;
   task automatic run_model();
     while (pend_q.size() != 0 && pend_q[0].s0 + 2 == cycle) begin
       pending_t p = pend_q.pop_front();
-      expect_t x;
-      longint at = cycle + 1;
+      expect_t  x;
+      longint   at = cycle + 1;
       if (p.kill) begin
         early_kills++;
         continue;
@@ -490,13 +500,13 @@ module tb_engine;
         early_commits++;
       end
       // the group's operator after every earlier event, against the bit that came with the arrival
-      if (p.ev.kind == EV_ARRIVE &&
-          p.fadd != (FP32_EN && model.get(int'(p.ev.group)).op == OP_FADD))
-        $fatal(1, "%s: arrival on group %0d granted with FADD bit %0d", test_name, p.ev.group,
-               p.fadd);
-      x = model.step(
-          p.ev, tick, timeouts, route, port_fault, p.up && link_active[route_port()]
-      );
+      if (p.ev.kind == EV_ARRIVE && p.fadd != (FP32_EN && model.get(
+              int'(p.ev.group)
+          ).op == OP_FADD))
+        $fatal(
+            1, "%s: arrival on group %0d granted with FADD bit %0d", test_name, p.ev.group, p.fadd
+        );
+      x = model.step(p.ev, tick, timeouts, route, port_fault, p.up && link_active[route_port()]);
       if (x.has_dec) begin
         exp_dec.push_back(x.dec);
         exp_dec_at.push_back(at);
@@ -637,8 +647,13 @@ module tb_engine;
         int hit = -1;
         foreach (ctx[c]) if (!ctx[c].valid && hit < 0) hit = c;
         if (hit < 0) $fatal(1, "%s: completion without a free entry", test_name);
-        ctx[hit] = '{valid: 1, group: fold_job.group, root: fold_job.root, send: fold_job.send,
-                     left: fold_delay};
+        ctx[hit] = '{
+            valid: 1,
+            group: fold_job.group,
+            root: fold_job.root,
+            send: fold_job.send,
+            left: fold_delay
+        };
       end
     end else if (!up_valid && !dj_valid && !up_out && !dj_out) begin
       // one output per cycle, and only when the engine leaves the outputs free
@@ -673,7 +688,7 @@ module tb_engine;
     fold_done_free <= FOLD_DONE_FREE_W'(free);
     fold_item_free <= FOLD_ITEM_FREE_W'(FOLD_ITEMS - items.size());
     for (int c = 0; c < FOLD_DONE; c++) begin
-      fold_done_busy[c] <= ctx[c].valid;
+      fold_done_busy[c]  <= ctx[c].valid;
       fold_done_group[c] <= ctx[c].group;
     end
     fold_retire_up <= up_out;
@@ -745,8 +760,8 @@ module tb_engine;
         if (rx_q[p][0].plan == RX_EARLY_COMMIT) begin
           void'(rx_q[p].pop_front());
         end else begin
-          rx_hold_until[p] = cycle + ((rx_q[p][0].plan == RX_EARLY_LATE) ?
-              longint'($urandom_range(1, 3)) : longint'($urandom_range(10, 40)));
+          rx_hold_until[p] = cycle + ((rx_q[p][0].plan == RX_EARLY_LATE) ? longint
+                                      '($urandom_range(1, 3)) : longint'($urandom_range(10, 40)));
           rx_q[p][0].plan = RX_WHOLE;
           rx_q[p][0].header = rx_q[p][0].msg;
           replays++;
@@ -766,7 +781,7 @@ module tb_engine;
       if (grant_q.size() != 1) $fatal(1, "%s: grant without exactly one pop", test_name);
       // the arrival's FADD bit is the scheduler's own and is checked against the model at s2
       arrival_fields = ev_arrival_t'(ev.ctrl[EV_ARRIVAL_W-1:0]);
-      granted_fadd = (ev.kind == EV_ARRIVE) && arrival_fields.fadd;
+      granted_fadd   = (ev.kind == EV_ARRIVE) && arrival_fields.fadd;
       if (ev !== to_event(grant_q[0], granted_fadd))
         $fatal(1, "%s: granted %p, popped %p", test_name, ev, grant_q[0]);
       parent = grant_parent_q.pop_front();
@@ -781,15 +796,15 @@ module tb_engine;
             test_name,
             grant_q[0].group
         );
-      p.ev = grant_q.pop_front();
+      p.ev   = grant_q.pop_front();
       p.fadd = granted_fadd;
-      p.up = ev_up;
-      p.s0 = cycle;
+      p.up   = ev_up;
+      p.s0   = cycle;
       begin
         rx_item_t item = grant_item_q.pop_front();
         p.early = p.ev.early;
-        p.kill = p.early && item.plan != RX_EARLY_COMMIT;
-        p.msg = item.msg;
+        p.kill  = p.early && item.plan != RX_EARLY_COMMIT;
+        p.msg   = item.msg;
       end
       pend_q.push_back(p);
       grants++;
@@ -821,9 +836,9 @@ module tb_engine;
       emulate();
     end
     if (!rst_ni) begin
-      fold_item_free <= FOLD_ITEM_FREE_W'(FOLD_ITEMS);
-      fold_done_free <= FOLD_DONE_FREE_W'(FOLD_DONE);
-      fold_done_busy <= '0;
+      fold_item_free  <= FOLD_ITEM_FREE_W'(FOLD_ITEMS);
+      fold_done_free  <= FOLD_DONE_FREE_W'(FOLD_DONE);
+      fold_done_busy  <= '0;
       fold_done_group <= '0;
       items.delete();
       fold_retire_up <= 1'b0;
