@@ -2268,9 +2268,10 @@ The worst cases are the sums of the causes below, each at its largest.
 The events of one FADD group are spaced by one rule. An event that can abort
 or release an FADD episode, an FADD arrival or child ARRIVE included, waits
 one engine slot behind an arrival or child ARRIVE of its group granted in the
-slot before, unless the count that the earlier one read had two or more
-sources missing, so that it cannot have completed the episode. The hub learns
-that count from its latest group table write, four cycles after a grant.
+slot before, unless the hub knows that the count the earlier one read had two
+or more sources missing, so that it cannot have completed the episode. The
+hub knows a group's count from its latest group table write when that write
+was to the group, and a write is known four cycles after its grant.
 Four child ARRIVEs of one FADD group that arrive together are therefore
 granted at *t*, *t* + 4, *t* + 6 and *t* + 8 when the latest write was to
 another group, and at *t*, *t* + 2, *t* + 4 and *t* + 6 when it was to their
