@@ -55,7 +55,7 @@ module ddb_event_sched
     input logic                                     fold_retire_up_i,
     input logic                                     fold_retire_dj_i,
 
-    // engine's count after the latest event past its combine stage
+    // group and count of the engine's latest table write
     input logic [  GROUP_W-1:0] report_group_i,
     input logic [MISSING_W-1:0] report_missing_i,
 

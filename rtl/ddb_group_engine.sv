@@ -17,7 +17,7 @@ module ddb_group_engine
     output logic   retire_up_o,
     output logic   retire_dj_o,
 
-    // count after the latest event past the combine stage, for the scheduler's holds
+    // group and count of the latest event that wrote the table, for the scheduler's holds
     output logic [  GROUP_W-1:0] report_group_o,
     output logic [MISSING_W-1:0] report_missing_o,
 
