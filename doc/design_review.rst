@@ -10,8 +10,8 @@ DR-30 to DR-33 from the review of the second area pass (flat cell count,
 compact engine event, scheduler holds without operator state, member and
 fold budgets, timing margin), and DR-34 onwards from the review of the
 third area pass and the worst-case latency bound. Tests are top-level
-tests unless a make target or a unit testbench is named. The status column says whether the covering
-test is in the suite yet.
+tests unless a make target or a unit testbench is named. The status column
+says whether the covering test is in the suite yet.
 
 .. list-table::
    :header-rows: 1
@@ -356,6 +356,24 @@ test is in the suite yet.
        late_abort
      - passes. In the FADD variant B's fold work has finished when the
        abort reaches the head, so a wait for fold work is not forced.
+   * - DR-35
+     - A hold that waits only for the engine's report that the previous
+       event of the group completed it leaves DR-30's case open, because
+       the report reaches the scheduler after the next grant slot. An
+       arrival that finds a down port two cycles after the root's completing
+       event aborts the group ahead of the fold's release.
+     - serious
+     - The hold stays the default and is released only when the engine's
+       count report shows that the earlier event read two or more sources
+       missing, or when that event cannot count. The same report decides
+       whether an FADD arrival or ARRIVE reserves the completion entry.
+       Four lockstep child ARRIVEs take 8 cycles at a hub instead of 12, or
+       6 when the hub's latest table write was to their group.
+     - engine testbench fadd_hold, fadd_lockstep, fadd_reserve,
+       fadd_abort_race_child, fadd_abort_race_down_port,
+       four_children_together
+     - passes. fadd_abort_race_down_port_window, which requires a trial
+       in the window, fails and is listed as known.
    * - DR-36
      - NULL flits held back while a message waits to be sent starve credits
        and keep-alive. A mid hub's parent link is replaying, so the mid hub

@@ -2166,8 +2166,9 @@ register or port.
      - Route lost. The route stays at port 4 and REG_FAULT bit 11 is set.
    * - Local FADD arrival while the fold's completion entry or its work
        items are taken
-     - The arrival waits at the head of the arrival queue until they are
-       free, and is never refused for it.
+     - The arrival waits at the head of the arrival queue until a work item
+       is free, and until the completion entry is free unless it cannot
+       complete the episode. It is never refused for it.
    * - Configuration write and read of one register in the same cycle
      - The read returns the value before the write.
    * - Clearing write to REG_FAULT or a counter and a new event in the same
@@ -2256,7 +2257,7 @@ of the last one costs (see the causes below).
      - 18
      - A, FADD burst
    * - Spacing of the FADD events of one group in the engine, per event
-     - 4
+     - 2 or 4
      - A, B, FADD
    * - NULL hold: a NULL flit already started on a port holds the first
        beat of a message
@@ -2266,9 +2267,20 @@ of the last one costs (see the causes below).
 The fold's burst figure is the bound of `FADD latency`_, which the fold unit
 testbench meets with members polling their results during the burst (test
 burst, ``make unit``).
-The spacing comes from the scheduler, which holds an FADD event behind any
-event of its group granted in the slot before, so that the events of one
-FADD group take every second slot.
+
+The events of one FADD group are spaced by one rule. An event that can abort
+or release an FADD episode, an FADD arrival or child ARRIVE included, waits
+one engine slot behind an arrival or child ARRIVE of its group granted in the
+slot before, unless the hub knows that the count the earlier one read had two
+or more sources missing, so that it cannot have completed the episode. The
+hub knows a group's count from its latest group table write when that write
+was to the group, and a write is known four cycles after its grant.
+Four child ARRIVEs of one FADD group that arrive together are therefore
+granted at *t*, *t* + 4, *t* + 6 and *t* + 8 when the latest write was to
+another group, and at *t*, *t* + 2, *t* + 4 and *t* + 6 when it was to their
+own group, for example the previous episode's release at a mid hub. The
+same count decides whether an FADD arrival or ARRIVE takes the fold's
+completion entry, which only one that may complete the episode needs.
 
 Latency path
 ------------

@@ -366,12 +366,14 @@ module ddb_hub
     assign route_lost = 1'b0;
   end
 
-  logic   ev_valid;
-  event_t ev;
-  logic   ev_up;
-  logic   ev_dj;
-  logic   retire_up;
-  logic   retire_dj;
+  logic                      ev_valid;
+  event_t                    ev;
+  logic                      ev_up;
+  logic                      ev_dj;
+  logic                      retire_up;
+  logic                      retire_dj;
+  logic   [     GROUP_W-1:0] report_group;
+  logic   [   MISSING_W-1:0] report_missing;
 
   ddb_event_sched u_sched (
       .clk_i              (clk_i),
@@ -410,6 +412,8 @@ module ddb_hub
       .fold_job_group_i   (fold_job.group),
       .fold_retire_up_i   (fold_retire_up),
       .fold_retire_dj_i   (fold_retire_dj),
+      .report_group_i     (report_group),
+      .report_missing_i   (report_missing),
       .ev_valid_o         (ev_valid),
       .ev_o               (ev),
       .ev_up_o            (ev_up),
@@ -425,6 +429,8 @@ module ddb_hub
       .ev_dj_i         (ev_dj),
       .retire_up_o     (retire_up),
       .retire_dj_o     (retire_dj),
+      .report_group_o  (report_group),
+      .report_missing_o(report_missing),
       .rx_operand_i    (rx_operand),
       .rx_commit_i     (rx_commit),
       .tick_i          (tick),
