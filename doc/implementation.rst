@@ -36,10 +36,10 @@ Cells per unit
 --------------
 
 The table gives the cells of each unit in the hierarchical run of the
-default build, from ``make synth`` on the previous release, which came to
-70,366 cells against the flat run's 61,730. The two macros are left out of
-both counts. The failover unit is below the size at which the hierarchical
-run keeps a module, so its cells are counted in the top level.
+default build, from ``make synth`` on this release, which came to 65,897
+cells against the flat run's 59,254. The two macros are left out of both
+counts. The failover unit is below the size at which the hierarchical run
+keeps a module, so its cells are counted in the top level.
 
 .. list-table::
    :header-rows: 1
@@ -48,39 +48,54 @@ run keeps a module, so its cells are counted in the top level.
    * - Unit
      - Cells
      - Budget
-   * - Child links 0 to 3
-     - 5,304, 5,392, 5,392, 5,392
+   * - Child link 0
+     - 5,370
+     - 5,300
+   * - Child link 1
+     - 5,351
+     - 5,300
+   * - Child link 2
+     - 5,351
+     - 5,300
+   * - Child link 3
+     - 5,351
      - 5,300
    * - Parent and backup pair
-     - 8,643
+     - 8,581
      - 8,500
    * - Arrival port with the member state and the table's arbitration
-     - 14,765
-     - 9,000
+     - 13,608
+     - 9,500
+   * - The member state alone
+     - 9,708
+     - 5,500
    * - Fold sequencer with the FP32 adder
-     - 7,660
+     - 5,818
      - 6,000
    * - The FP32 adder alone
-     - 2,372
+     - 1,751
      - 2,300
    * - Engine with ALU, update and port map
-     - 6,425
+     - 6,471
      - 7,000
    * - Event scheduler
-     - 3,887
+     - 2,502
      - 3,000
    * - Configuration registers
-     - 3,574
+     - 3,571
      - 3,800
    * - Release fan-out
-     - 1,644
+     - 1,674
      - 1,700
    * - Timeout, failover and reconfiguration
-     - 1,918
+     - 1,874
      - 2,100
    * - Top level
-     - 370
+     - 375
      - 500
+   * - Total
+     - 65,897
+     -
 
 The timing of the synthesized netlist leaves out the paths from the reset
 synchronizer, because that net is unbuffered until placement.

@@ -1375,7 +1375,9 @@ its own module and so comes out higher than the flat run.
    * - Parent and backup pair
      - 8,500
    * - Arrival port with the member state and the table's arbitration
-     - 9,000
+     - 9,500
+   * - The member state alone
+     - 5,500
    * - Fold sequencer with the FP32 adder (the adder alone 2,300)
      - 6,000
    * - Engine with the ALU, the update logic and the port map
@@ -1391,7 +1393,8 @@ its own module and so comes out higher than the flat run.
    * - Top level
      - 500
    * - Total
-     - 62,800
+     - 63,300
 
-The budgets sum to 62,800 cells in the hierarchical run, which flattens to
-about 55,000. The README gives the measured figures of each unit.
+The budgets sum to 63,300 cells in the hierarchical run, and the member
+state's budget is part of the arrival port's. The measured cells of each unit
+are given in the implementation document (Cells per unit).

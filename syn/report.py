@@ -15,7 +15,8 @@ MACRO = r"fakeram7_\w+|fakeregfile_\w+"
 BUDGETS = [
     ("child link {}", 5300, r"g_child_link\[(\d+)\]\.u_link"),
     ("parent and backup pair", 8500, r"g_parent_pair\.u_links|g_parent_link\.u_link"),
-    ("arrival port, member state, table arbitration", 9000, r"u_arrival|u_result_table"),
+    ("arrival port, member state, table arbitration", 9500, r"u_arrival|u_result_table"),
+    ("  of which the member state", 5500, r"u_arrival\.u_members"),
     ("fold sequencer with FP32 adder", 6000, r"g_fold\.u_fold"),
     ("  of which the FP32 adder", 2300, r"g_fold\.u_fold\.u_add"),
     ("engine, ALU, update, port map", 7000, r"u_engine"),
