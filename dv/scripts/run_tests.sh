@@ -2,7 +2,7 @@
 # Builds and runs the runs of dv/tests.txt in the set named by $1 (ci, full or unit), or every run of
 # the tests named by the arguments.
 # A run passes when it exits 0, prints a line starting with PASS and reports no %Error. Runs in the known set
-# are run and reported but do not fail the suite.
+# (run with ci) and the known-full set (run with full) are run and reported but do not fail the suite.
 # COVERAGE=1 builds with line and user coverage in a separate folder and has every run write its coverage
 # data there, listed in runs.txt for dv/coverage/report.py.
 # The benches are built side by side and each run starts as soon as its bench is built. One make shares
@@ -149,7 +149,7 @@ for run in "${runs[@]}"; do
   if [[ $result == pass ]]; then
     passed=$((passed + 1))
     echo "pass $topology $test $seed"
-  elif [[ $set == known ]]; then
+  elif [[ $set == known || $set == known-full ]]; then
     known_failed=$((known_failed + 1))
     echo "known-issue fail $topology $test $seed"
   else
