@@ -2531,32 +2531,31 @@ release write waits up to 4 cycles behind fold writes, and a release that
 finds another job in the fan-out queue is sent from the head of the queue
 after that job.
 
-Figures the current designs aim at
-----------------------------------
+The path of this release
+------------------------
 
-The table below gives the same path sums with three changes at the figures
-their designs aim at. They are not measured and not derived from RTL, and
-each is to be replaced by the figure measured when its design lands.
+The tables above are derived for the scheduler, fold and links of the
+previous release. Three changes of this release alter the figures, and the
+sums below apply them. They are derived from the figures of the changed
+designs, and the measured figures that follow check them.
 
-* The fold serves the node nearest the root first and prefetches the
-  sibling's row, aiming at 18 cycles after the last member in the burst,
-  result reads of polling members included.
+* The fold serves the lowest level first and finishes the worst burst 18
+  cycles after the last member without result reads, or 21 with members
+  polling their results (`FADD latency`_).
 * The scheduler holds an FADD event behind the previous event of its group
-  only when that event may have completed the group. Four lockstep child
-  ARRIVEs of one FADD group are then granted at *t*, *t* + 4, *t* + 6 and
-  *t* + 8, and at a 64-member leaf the last arrival is granted 2 cycles
-  after the one ahead of it, which is granted 4 after its predecessor. A
-  timeout check cannot complete a group, so it holds nothing.
-* A port starts no NULL flit from the grant of the event that will send a
-  message on it until the message's first beat, unless the message is
-  credit-blocked or an acknowledgment, credit or keep-alive is overdue. A
-  NULL started before that grant ends before the message is ready at every
-  hub of the path, so NULLs add nothing.
+  only when that event may have completed the group, by the spacing rule
+  given before `Latency path`_. Four lockstep child ARRIVEs of one FADD group are granted at *t*,
+  *t* + 4, *t* + 6 and *t* + 8. A timeout check, a sweep, a command and a
+  parent message hold no event, so the timeout-check rows of the causes add
+  nothing.
+* A port holds back a NULL flit for an owed acknowledgment or credit while a
+  message is on its way to it, for at most 8 cycles (`Transmit rules`_). A
+  keep-alive NULL is never held.
 
 With these changes the arrivals of one FADD group can take consecutive slots,
 so a forced check can meet the last arrival at a 64-member FADD leaf.
 
-.. list-table:: Latency path at the figures the designs aim at
+.. list-table:: Latency path of this release, without NULL flits
    :header-rows: 1
    :widths: 20 20 20 20 20
 
@@ -2601,16 +2600,21 @@ so a forced check can meet the last arrival at a 64-member FADD leaf.
      - 102
      - 122
 
-At these figures the 64-member FADD case exceeds the bound by the forced
-check, and meets it exactly without one. The work-item wait of the burst's
-last arrival is not in this column either.
+The 64-member FADD case exceeds the bound by the forced check and meets it
+exactly without one. The work-item wait of the burst's last arrival, which
+has no derived bound, is not in this column. A keep-alive NULL can add up to
+3 cycles at each of the four transmissions, and an acknowledgment held for
+its full 8 cycles can start just before the RELEASE at the root and add up
+to 3 more, so with NULL flits the bound is not shown for FADD.
 
 Measured figures
 ----------------
 
-``make latency`` measured the 21-hub tree on this release (seed 1). Its
-leaves have one to four members, and one leaf has sixteen (ADD) or 64 (FADD)
-for the burst cases. No figure exceeds the analysis.
+``make latency`` measured the 21-hub tree on this release (seed 1 of the
+short runs of ``make test``). Its leaves have one to four members, one leaf
+has sixteen (ADD) or 64 (FADD) in the burst cases, and every leaf has 64 in
+the lockstep bursts. Under NULL load every hub's keep-alive is set to 1 to 4
+cycles, so the path's ports send NULL flits whenever they are idle.
 
 .. list-table::
    :header-rows: 1
@@ -2620,23 +2624,37 @@ for the burst cases. No figure exceeds the analysis.
      - Measured
      - Analysis
    * - NONE and ADD, random arrivals
-     - 75, 77
-     - at most 99, or 102 with 64 members
+     - 73, 73
+     - at most 83, or 86 with 64 members, without NULL flits
    * - ADD, sixteen members of one leaf together
      - 74
-     - at most 102
+     - at most 86 without NULL flits
    * - NONE and ADD, every leaf together
-     - 83
-     - 83 with nothing else in the way
+     - 85
+     - 83 without NULL flits
+   * - NONE and ADD, every 64-member leaf in lockstep
+     - 86
+     - 86 without NULL flits
    * - FADD, random arrivals
-     - 99
-     - at most 132
+     - 94
+     - at most 102 with one-member leaves, without NULL flits
    * - FADD, every leaf together
-     - 110
-     - 110 with nothing else in the way
-   * - FADD, burst at one 64-member leaf, the other leaves long complete
-     - 110
-     - 111 with nothing else in the way, 36 + 44 + 11 + 11 + 5 + 4
+     - 102
+     - 102 without NULL flits
+   * - FADD, one-member leaves in lockstep, and under NULL load
+     - 98, 103
+     - 102 without NULL flits
+   * - FADD, burst at one 64-member leaf
+     - 112
+     - 31 + 44 + 11 + 11 + 5 + 4 = 106, without NULL flits and without the
+       wait for work items
+   * - FADD, every 64-member leaf in the burst in lockstep, and under NULL
+       load
+     - LOCKSTEP_DOC
+     - 122 without NULL flits and without the wait for work items
 
-No case of the bench is built to meet a timeout check or a keep-alive NULL
-on the path, and none runs every 64-member leaf in the burst.
+Every leaf together for NONE and ADD measured 2 cycles above the analysis,
+because the root's acknowledgment of the last ARRIVE, held for its 8 cycles,
+started just before the RELEASE. The burst at one 64-member leaf measured 6
+cycles above it, which is the wait of the burst's arrivals for fold work
+items that the analysis leaves out.

@@ -83,32 +83,33 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
-| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 75 (NONE) and 77 (ADD) cycles over random episodes, 74 for a burst of sixteen members of one leaf, 83 when every leaf completes in the same cycle | at most 120 | `make latency` |
-| The same for FADD | worst 99 cycles over random episodes, 110 for the adder's worst burst at a 64-member leaf, 110 when every leaf completes in the same cycle | at most 120 | `make latency` |
-| Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.1 % over 251 episodes each way (mean 73.1 against 72.3 cycles) in the short run of `make test`. The full run was not repeated on this release's RTL (0.9 % over 2,418 episodes on the previous one). | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
-| Standard cells of the default build, flat synthesis, macros excluded | 61,730 | at most 60,000 | `make synth` |
-| Worst path at the slow corner after flat synthesis, with setup, without wires | 2,253.5 ps (slack 746.5 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
-| RTL line and branch coverage over the `ci` runs, every exclusion with its reason in dv/coverage/exclusions.txt | 99.6 % of lines (2,194 of 2,202), 99.3 % of branches (928 of 935), every cover property of the test plan hit | at least 90 % | `make coverage` |
-| Gate-level test of the pnr build's flat netlist from X in Icarus | passed, on this release's RTL (56,684 standard cells and fakeram7_64x256 after flat synthesis) | passes | `make gatesim` |
+| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 73 cycles over random episodes, 74 for a burst of sixteen members of one leaf, 85 when every leaf completes in the same cycle, 86 with every 64-member leaf bursting together, 87 with one-member leaves together under NULL load | at most 120 | `make latency` |
+| The same for FADD | worst 94 cycles over random episodes, 102 when every leaf completes in the same cycle, 98 for one-member leaves in lockstep (103 under NULL load), 112 for the adder's worst burst at one 64-member leaf, 104 with that leaf last, LOCKSTEP | at most 120 | `make latency` |
+| Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.3 % over 262 episodes each way (mean 73.4 against 72.5 cycles) in the short run of `make test`. The full run was not repeated on this release's RTL (0.9 % over 2,418 episodes on an earlier one). | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
+| Standard cells of the default build, flat synthesis, macros excluded | 59,254 | at most 60,000 | `make synth` |
+| Worst path at the slow corner after flat synthesis, with setup, without wires | 2,047.4 ps (slack 952.6 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
+| RTL line and branch coverage over the `ci` runs, every exclusion with its reason in dv/coverage/exclusions.txt | COVERAGE | at least 90 % | `make coverage` |
+| Gate-level test of the pnr build's flat netlist from X in Icarus | GATESIM | passes | `make gatesim` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
-| Result read behind continuous FP32 fold traffic, AR accepted to R valid | worst 4 cycles | at most 7 cycles (specification) | `make test` (result_read_fold_traffic) |
+| FP32 fold after the last member in the worst burst at a 64-member hub, members polling their results | 21 cycles (18 without result reads) | at most 21 (specification) | `make unit` (fold burst) |
 
-The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` and the layout runs are in doc/implementation.rst. `make pnr` has not yet completed on the whole hub (see the known issues). `make mutants` tries 31 deliberate test bugs drawn across the units, half in control logic: 25 are caught by the test named for them, 4 are proved equivalent to the design by eqy and 2 are waived with their reasons in dv/mutants/mutants.tsv.
+The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, the child links and the parent pair) and the layout runs are in doc/implementation.rst. `make mutants` tries 31 deliberate test bugs drawn across the units, half in control logic, each caught by the test named for it, proved equivalent to the design by eqy, or waived with its reason in dv/mutants/mutants.tsv (MUTANTS).
 
 ## Known issues
 
 Each line is a missed target, a feature not yet built, a failing test or a weakness found, with its reason.
 
-- Area: the default build synthesizes flat to 61,730 standard cells against a target of 60,000 (`make synth`, which fails on it), down from 76,855 before this release's area pass (compact engine event, scheduler holds without operator state, leaner member state, rebuilt fold sequencer with one completion entry and three work items, link stores written directly). In the hierarchical run the arrival port with the member state is 5,765 cells over its budget, the fold sequencer 1,660, the scheduler 887, the parent pair 143 and each child link up to 92. In the member state, the per-member flops and clock gates come to about 2,370 cells, the release match and the row-drop compare of every member to about 1,130 and the status and result read selection to about 1,400. A second round of cuts in the fold sequencer, the member state and the scheduler (347, 232 and 252 cells in the hierarchical run) gave flat totals of 62,518, 61,640 and 61,763, within the variation of the flow's mapping from one small change to the next, so it was not taken.
-- FADD worst case against the tree bound: the path analysis of doc/interface.rst (Performance) comes to 132 cycles for FADD with one-member leaves and 171 with 64-member leaves in the fold's worst burst, against 120. With nothing else in the way, every leaf completing in the same cycle takes 110 cycles with one-member leaves, because the last child ARRIVE waits 12 cycles at the mid hub and 12 at the root, and 135 with 64-member leaves in the burst. The timeout checks, keep-alive NULL flits and table refusals that can meet on the path add the rest. The burst figure also leaves out the last arrival's wait for a fold work item, which has no derived bound. `make latency` runs the burst at one leaf and the every-leaf case separately (110 worst), and no test has run a path with every 64-member leaf in the burst. For NONE and ADD the analysis gives 99 cycles (102 with 64-member leaves).
-- Timeout checks hold releases: in a build with FP32_EN the scheduler holds a RELEASE of any operator, an ABORT and every FADD event for one slot behind any event of its group granted in the slot before, a timeout check included, although a check never completes an episode and an integer group has no fold output to wait for. On the tree path this costs 2 cycles at the mid hub on the way down and at the leaf for every operator, and 2 more at each of the first leaf, the mid hub and the root for FADD (doc/interface.rst, Latency path; measured 7 and 6 against 5 and 4 by hub1_latency).
-- FADD fold latency: in the worst burst at a 64-member hub (the last eight arrivals each the last of its block of eight) the fold finishes up to 23 cycles after the last member, against the 21 that one adder allows (fold testbench, test burst, listed as known). A hub with five top-tree inputs takes 7 cycles after a last child. The fold has one completion entry, so an FADD arrival that may complete its episode waits while another group's completion is in the fold, and FADD arrivals to one group are granted at most every second engine slot.
+- FADD with every 64-member leaf in the fold's worst burst at once: LOCKSTEP_ISSUE
+- allowance_a (known): at a 64-member leaf in the fold's worst burst, A measures up to 38 cycles against the 34 that the test checks (33 before this release). Each fold work item now stays in one of the three slots for its whole life, which took the fold sequencer from 7,660 to 5,818 cells, and the burst's arrivals wait longer for a free slot. The specification derives no bound for that wait. The tree figures above include it.
+- link_loss_event_abort and fadd_abort_race_down_port_window (known): the specification says that any event on a group that uses a down port aborts the group at once, but an arrival from a non-member is refused with OUT_REF_MEMBER without aborting, and the group is aborted when the link-fault sweep reaches it. The top-level race of DR-30 and DR-35 at a down port therefore cannot be reached, and that case rests on the engine testbench's fadd_hold.
+- Area of the member state: 9,708 cells in the hierarchical run against its budget of 5,500, and the arrival port with it 13,608 against 9,500. The 64 release compares of group, epoch and sense, the row-drop compare and the 64-way read selection with the 2,048 flops and 320 clock gates come to about 5,750 cells before any other logic. Dropping the per-member tenant from the status word was tried and gave 9,747 cells for the unit alone against 9,095, so it was not taken. The flat total is within its target. The child links (5,351 to 5,370 against 5,300) and the parent pair (8,581 against 8,500) are also over their budgets.
+- NULL hold: a message on its way holds back NULL flits for an owed acknowledgment or credit for at most 8 cycles. At the root the held acknowledgment of the last ARRIVE can then start just before the RELEASE, which took every leaf completing together from 83 to 85 cycles for NONE and ADD. A keep-alive NULL is never held and can still delay a message by up to 3 cycles.
+- The fold has one completion entry, so an FADD arrival that may complete its episode waits while another group's completion is in the fold. No completion waited for it in the latency cases, and a second entry was not added.
 - An integer ARRIVE (FADD bit clear) reaching an FADD group is not held behind the group's completing event, so in a tree whose hubs disagree on the operator its abort can leave before the fold's release of the episode that has just completed.
-- DR-30 at a down port: the five-hub test fadd_abort_race_down_port sweeps the timing but was not seen to put the abort between the root's count and its release. That case rests on the engine testbench's fadd_hold.
 - An early header is not covered by the CRC when the scheduler acts on it, so a corrupted first beat can take an engine slot and its reservations, and hold its group for a slot, before the link kills it. Nothing of it reaches the table or an output.
-- The parent pair keeps two CRC units. The unrouted port's TRAIN flits carry alignment flags and a session bit, so its content is not fixed and the units are not shared. A clock gate on the CRC state register, tried for area, made the transmit CRC miss the first word of the first TRAIN flit in simulation, and the cause in the clock gate's latch model was not found. The register keeps its enable multiplexer.
+- The parent pair keeps two CRC units. The unrouted port's TRAIN flits carry alignment flags and a session bit, so its content is not fixed and the units are not shared. A clock gate on the CRC state register, tried for area, made the transmit CRC miss the first word of the first TRAIN flit in simulation, and the cause in the clock gate's latch model was not found.
 - The link replay model (`make model`, model link) runs at a bounded size: one fault before faults stop and three messages per session, without sequence-number wrap within a session. The pair model allows one flit per wire and one route change. doc/models.rst says what each leaves out.
-- The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The same properties run as bound SVA in the engine and link testbenches. The engine proofs leave out FADD commands, so the DR-30 and DR-31 holds are checked in simulation only.
+- The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The engine proofs keep every group integer, so the FADD holds are checked in simulation only.
 - The allowance tests of hub1_latency read four signals inside the hub (the scheduler's check grant, the table's fold ready signals and the release ready) to tell the cause of each episode's figure.
-- CI time on 2 cores: `.ci/run` took 23 minutes on 8 cores (table above), within the 25 it should take there. Its processor time, about 123 minutes, needs at least an hour on a 2-core machine, within the 120 minutes at which CI is stopped but well over the half hour that CI aims at.
-- Layout: the whole pnr build did not complete `make pnr` on this machine, because detailed routing ran out of memory at 17.8 GB (above), and it has not been laid out on this release's RTL. Of the units laid out alone, only ddb_csr, ddb_timeout and ddb_failover have been routed. The full build has not been laid out. The gate-level test (`make gatesim`) has been run on the synthesized netlist of the pnr build, not on a routed one.
+- CI time on 2 cores: `.ci/run` takes CITIME on 8 cores (doc/testplan.rst, Run time). Its processor time needs at least an hour on a 2-core machine, within the 120 minutes at which CI is stopped but over the half hour that CI aims at.
+- Layout: `make pnr` has not completed on the whole hub. On this release's RTL (56,685 cells at the pnr size) placement, clock-tree synthesis (worst setup slack +44.8 ps at the slow corner) and global routing (no overflow, 52 % utilization) completed, and detailed routing was stopped 50 % into its first iteration after 31 minutes, at 17.2 GB with three threads, to free the machine. doc/implementation.rst gives the layout runs. The full build has not been laid out, and the gate-level test has been run on the synthesized netlist of the pnr build, not on a routed one.
