@@ -128,6 +128,17 @@ Layout runs
    * - Design
      - Cells after synthesis
      - Result
+   * - Whole hub, pnr size, this release's RTL before its area and latency
+       changes
+     - 56,685
+     - Floorplan at 52 % utilization after global routing, placement, and
+       clock-tree synthesis with a worst setup slack of +44.8 ps at the slow
+       corner. Global routing completed in 56 minutes with no overflow, and
+       repair during it ended with +2.1 ps. The worst paths at that point
+       end in the parent pair's receive CRC registers. Detailed routing ran
+       with three threads and was stopped 50 % into its first iteration,
+       after 31 minutes, at 17.2 GB and with 4,181 violations open, to free
+       the machine for other work. The run had taken 2 hours 32 minutes.
    * - Whole hub, pnr size, RTL before the third area pass
      - 65,031
      - Floorplan, placement and clock-tree synthesis completed, with a worst
