@@ -128,8 +128,7 @@ Layout runs
    * - Design
      - Cells after synthesis
      - Result
-   * - Whole hub, pnr size, this release's RTL before its area and latency
-       changes
+   * - Whole hub, pnr size, RTL of the previous release
      - 56,685
      - Floorplan at 52 % utilization after global routing, placement, and
        clock-tree synthesis with a worst setup slack of +44.8 ps at the slow

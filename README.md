@@ -112,4 +112,4 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The engine proofs keep every group integer, so the FADD holds are checked in simulation only.
 - The allowance tests of hub1_latency read four signals inside the hub (the scheduler's check grant, the table's fold ready signals and the release ready) to tell the cause of each episode's figure.
 - CI time on 2 cores: `.ci/run` takes CITIME on 8 cores (doc/testplan.rst, Run time). Its processor time needs at least an hour on a 2-core machine, within the 120 minutes at which CI is stopped but over the half hour that CI aims at.
-- Layout: `make pnr` has not completed on the whole hub. On this release's RTL (56,685 cells at the pnr size) placement, clock-tree synthesis (worst setup slack +44.8 ps at the slow corner) and global routing (no overflow, 52 % utilization) completed, and detailed routing was stopped 50 % into its first iteration after 31 minutes, at 17.2 GB with three threads, to free the machine. doc/implementation.rst gives the layout runs. The full build has not been laid out, and the gate-level test has been run on the synthesized netlist of the pnr build, not on a routed one.
+- Layout: `make pnr` has not completed on the whole hub. On the previous release's RTL (56,685 cells at the pnr size) placement, clock-tree synthesis (worst setup slack +44.8 ps at the slow corner) and global routing (no overflow, 52 % utilization) completed, and detailed routing was stopped 50 % into its first iteration after 31 minutes, at 17.2 GB with three threads, to free the machine. This release's RTL has not been laid out. doc/implementation.rst gives the layout runs. The full build has not been laid out, and the gate-level test has been run on the synthesized netlist of the pnr build, not on a routed one.
