@@ -255,10 +255,11 @@ says whether the covering test is in the suite yet.
        sequencer serves the lowest level first instead, because the nodes
        near the root then fill the adder cycles between the adds of the last
        block.
-     - fold testbench burst (make unit), latency_fadd
-     - burst fails, up to 20 cycles after the last member (16 without table
-       refusals) and 7 after a last child with five top-tree leaves. The
-       tree stays within 120 cycles with FADD (latency_fadd).
+     - fold testbench burst (make unit), latency_fadd,
+       latency_burst_last
+     - passes, 21 cycles after the last member with members polling their
+       results (18 without result reads) and 7 after a last child with five
+       top-tree leaves.
    * - DR-26
      - An abort overtook fold work in flight, whose late write landed in a
        row that another episode was using.

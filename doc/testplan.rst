@@ -1530,18 +1530,11 @@ an hour.
 Known issues
 ============
 
-* latency_burst_lockstep and latency_burst_null fail against the 120-cycle
-  tree bound. With every 64-member leaf running the worst burst in the same
-  cycles, FADD episodes take 128 to 132 cycles, and 130 to 138 with the
-  ports busy with NULL flits. On the path of the last leaf the leaf sends
-  its ARRIVE about 35 cycles after its last arrival, and the mid hub and
-  the root, each with four FADD child ARRIVEs arriving in the same cycle,
-  take about 21 and 23 cycles from the last received beat to the first
-  beat sent. ADD stays at 86 and 88 cycles.
-
-* The fold unit testbench's burst test fails: the worst burst at a 64-member
-  hub finishes up to 23 cycles after the last member against the stated 21.
-  The FADD cases of latency_fadd still meet the 120-cycle tree bound.
+* latency_burst_lockstep and latency_burst_null (short runs in ``ci`` as
+  known, long runs in ``full`` as known-full) fail. LOCKSTEP_TP
+* allowance_a fails. At a 64-member leaf in the fold's worst burst, A
+  measures up to 38 cycles against the 34 that the test checks, because the
+  burst's arrivals wait longer for a free fold work item.
 * link_loss_event_abort fails. An arrival of a member at the root 40
   cycles after the loss of its port to hub 3 aborts the group, and the
   ABORT to hub 1 leaves 12 cycles after the arrival's W beat. An arrival of
