@@ -1232,6 +1232,12 @@ Design-review findings
      - credit_block_idle, link_both_credit_blocked
      - tb_hub5
      - passing
+   * - DR-37
+     - latency_burst_lockstep, latency_burst_null, latency_leaves_lockstep,
+       latency_leaves_null, latency_burst_last
+     - tb_hub21
+     - latency_burst_lockstep and latency_burst_null
+       failing (listed as known), the others passing
    * - DR-38
      - result_read_row_reuse
      - tb_hub1

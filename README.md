@@ -89,7 +89,7 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Standard cells of the default build, flat synthesis, macros excluded | 59,254 | at most 60,000 | `make synth` |
 | Worst path at the slow corner after flat synthesis, with setup, without wires | 2,047.4 ps (slack 952.6 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
 | RTL line and branch coverage over the `ci` runs, every exclusion with its reason in dv/coverage/exclusions.txt | COVERAGE | at least 90 % | `make coverage` |
-| Gate-level test of the pnr build's flat netlist from X in Icarus | GATESIM | passes | `make gatesim` |
+| Gate-level test of the pnr build's flat netlist from X in Icarus | passed, on this release's RTL (54,933 standard cells and fakeram7_64x256 after flat synthesis) | passes | `make gatesim` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | FP32 fold after the last member in the worst burst at a 64-member hub, members polling their results | 21 cycles (18 without result reads) | at most 21 (specification) | `make unit` (fold burst) |
 
