@@ -17,6 +17,9 @@ longint leaf_last[NUM_HUBS];
 longint episode_start;
 int     burst_span = 100;
 
+// cycles to wait for the burst hubs to accept all but their last write
+localparam int HOLD_WAIT_MAX = 2000;
+
 // cycle in which the last beat of the latest sequenced flit of each link direction was sent
 longint seq_down_end[NUM_LINKS];
 longint seq_up_end[NUM_LINKS];
@@ -103,10 +106,16 @@ endfunction
 
 // every member of g at the hubs of burst_hubs arrives with its writes issued back to back in burst order,
 // and every other member of g after its own delay; all writes are issued at one cycle at every hub
-task automatic worst_episode(int g, logic [NUM_HUBS-1:0] burst_hubs, output int latency);
+// With hold_last the last write of every burst hub is issued only once every burst hub has accepted the rest
+// of its burst, and then at every such hub in one cycle. The hub can hold W while arrivals wait for the
+// engine, so the same stimulus alone does not make the last acceptances coincide.
+task automatic worst_episode(int g, logic [NUM_HUBS-1:0] burst_hubs, output int latency, input bit hold_last = 0);
   int closing[$];
   ddb_axi_req reqs[$];
   int owners[$];
+  ddb_axi_req issued[$];
+  ddb_axi_req held[$];
+  int held_hubs[$];
   longint last_accept = 0;
   longint last_wake = 0;
   int unsigned nulls_before;
@@ -130,10 +139,31 @@ task automatic worst_episode(int g, logic [NUM_HUBS-1:0] burst_hubs, output int 
     foreach (order[i]) begin
       ddb_axi_req req = env.make_write(order[i], ADDR_WAIT + 16'(8 * g), worst_operand(g, h, order[i]),
                                        env.model.grp[h][g].tenant);
-      env.axi[h].submit(req);
+      if (hold_last && i == order.size() - 1) begin
+        held.push_back(req);
+        held_hubs.push_back(h);
+      end else begin
+        env.axi[h].submit(req);
+        issued.push_back(req);
+      end
       reqs.push_back(req);
       owners.push_back(h * NUM_MEMBERS + order[i]);
     end
+  end
+
+  // last write of every burst hub in one cycle
+  if (held.size() > 0) begin
+    int waited = 0;
+    bit all_accepted = 0;
+    while (!all_accepted && waited < HOLD_WAIT_MAX) begin
+      @(posedge clk);
+      waited++;
+      all_accepted = 1;
+      foreach (issued[i]) if (issued[i].accept_cycle == 0) all_accepted = 0;
+    end
+    env.check(all_accepted, $sformatf("burst hubs still hold writes %0d cycles after the start of the episode",
+                                      waited));
+    foreach (held[i]) env.axi[held_hubs[i]].submit(held[i]);
   end
   foreach (reqs[i]) spawn_outcome(owners[i] / NUM_MEMBERS, owners[i] % NUM_MEMBERS, reqs[i]);
   wait_workers();
@@ -229,7 +259,7 @@ task automatic burst_lockstep_cases(op_e op);
     if (op == OP_FADD) fadd_episode(g, FADD_FULL, e % fadd_count[FADD_FULL]);
     if (null_load) set_null_load(1'b1);
     env.wait_cycles($urandom_range(40, 1));
-    worst_episode(g, LEAF_HUBS, latency);
+    worst_episode(g, LEAF_HUBS, latency, 1'b1);
     check_worst(what, e, latency);
     env.check(worst_spread == 0, $sformatf("%s episode %0d: the leaves closed their bursts %0d cycles apart", what, e,
                                            worst_spread));
