@@ -915,13 +915,27 @@ in hub1_latency.
        latency_fadd not rerun
    * - latency_burst_lockstep
      - FADD and ADD over a group with all 64 members at every leaf and no
-       member elsewhere. In each episode every leaf gets its 64
+       member elsewhere. In each episode every leaf gets its first 63
        arrive-and-wait writes in the same cycle, issued back to back. The
        56 other members go first in a random order, then slots 7, 15, ...,
        63 in an order drawn for the episode, so that each of the last eight
        arrivals closes its block of eight slots (the worst burst of FADD
-       latency). The leaves run the burst in the same cycles, so three
-       sibling ARRIVEs meet the last one at each mid hub and at the root.
+       latency). The last write of every leaf is held back until every leaf
+       has accepted the W beats of the other 63, and is then issued at
+       every leaf in the same cycle. The hold is needed because the port
+       holds W while two accepted arrivals wait for an engine grant, and
+       FADD arrivals also wait for the fold, so the same writes issued in
+       the same cycle were accepted 10 to 18 cycles apart across the
+       leaves. With all 16 last arrivals accepted together, three sibling
+       ARRIVEs meet the last one at each mid hub and at the root. For ADD the
+       last arrival is still accepted 2 cycles after the seventh closing
+       one. For FADD the bench sees an acceptance only after the fact, so
+       the last closing arrival follows the one before it by 12 to 18
+       cycles and not by 2 (printed as the closing gap), and the fold may
+       have finished more of the earlier blocks than in the worst burst.
+       Nor can the bench make a leaf accept W while its engine still has two
+       arrivals waiting, so the FADD leaves can still accept their last
+       arrivals up to 12 cycles apart (printed as the leaf spread).
        Every episode must take at most 120 cycles from the last accepted
        leaf arrival to the last wake line, every leaf must accept its last
        arrival in the same cycle, each closing arrival must be accepted
@@ -933,8 +947,10 @@ in hub1_latency.
        RELEASE left the root and the mid hub. The FADD operands and sums
        are group full of fadd_tree_episodes.txt. 8 episodes of each
        operator, and 2 in latency_burst_lockstep_short.
-     - failing, listed as known (FADD 128 to 132 cycles in every episode
-       of seeds 1 and 2, mean 130, against 120. ADD worst 86)
+     - failing, listed as known. FADD worst 116 cycles, within the bound,
+       but in 15 of the 16 episodes of seeds 1 and 2 the leaves accept
+       their last arrivals 2 to 12 cycles apart. ADD worst 86, with the 16
+       leaves in the same cycle
    * - latency_leaves_lockstep
      - As latency_burst_lockstep, over the members of group single of
        fadd_tree_episodes.txt (one member at every leaf), whose writes are
@@ -958,8 +974,10 @@ in hub1_latency.
        of a few cycles such a NULL would only take the place of a keep-alive
        one. Each episode prints the NULL flits that the PHY models saw. The
        short runs have 2 and 3 episodes of each operator.
-     - latency_burst_null failing, listed as known (FADD 130 to 138
-       cycles in every episode of seeds 1 and 2, ADD worst 88).
+     - latency_burst_null failing, listed as known (FADD worst 122
+       cycles in three episodes of seed 1, in each with the 16 last
+       arrivals in the same cycle or 2 cycles apart, and 120 in seed 2.
+       The leaf spread is as in latency_burst_lockstep. ADD worst 88).
        latency_leaves_null passing (worst 114 cycles for FADD
        and 87 for ADD, seeds 1 and 2)
    * - latency_burst_last
@@ -1530,14 +1548,19 @@ an hour.
 Known issues
 ============
 
-* latency_burst_lockstep and latency_burst_null fail against the 120-cycle
-  tree bound. With every 64-member leaf running the worst burst in the same
-  cycles, FADD episodes take 128 to 132 cycles, and 130 to 138 with the
-  ports busy with NULL flits. On the path of the last leaf the leaf sends
-  its ARRIVE about 35 cycles after its last arrival, and the mid hub and
-  the root, each with four FADD child ARRIVEs arriving in the same cycle,
-  take about 21 and 23 cycles from the last received beat to the first
-  beat sent. ADD stays at 86 and 88 cycles.
+* latency_burst_lockstep and latency_burst_null fail. The FADD leaves do
+  not accept their last arrivals in the same cycle, although the last
+  write of every leaf is issued in one cycle after every leaf has accepted
+  the rest of its burst. The leaf spread is 0 to 12 cycles over seeds 1
+  and 2, and is 0 in only 4 of the 32 FADD episodes. A leaf may hold W
+  while two accepted arrivals wait for an engine grant, and the bench
+  cannot see or avoid that state before it issues the write. With the ports busy
+  with NULL flits the FADD episodes take up to 122 cycles, against the
+  120-cycle tree bound, and two of the three 122-cycle episodes have every
+  leaf in the same cycle. Without the NULL load the worst is 116. ADD
+  stays at 86 and 88 cycles with every leaf in the same cycle. Before the
+  hold was added the last arrivals were 10 to 18 cycles apart and FADD
+  took 128 to 138 cycles.
 
 * The fold unit testbench's burst test fails: the worst burst at a 64-member
   hub finishes up to 23 cycles after the last member against the stated 21.
