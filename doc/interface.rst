@@ -2650,11 +2650,14 @@ cycles, so the path's ports send NULL flits whenever they are idle.
        wait for work items
    * - FADD, every 64-member leaf in the burst in lockstep, and under NULL
        load
-     - LOCKSTEP_DOC
+     - 116, 122
      - 122 without NULL flits and without the wait for work items
 
 Every leaf together for NONE and ADD measured 2 cycles above the analysis,
 because the root's acknowledgment of the last ARRIVE, held for its 8 cycles,
 started just before the RELEASE. The burst at one 64-member leaf measured 6
 cycles above it, which is the wait of the burst's arrivals for fold work
-items that the analysis leaves out.
+items that the analysis leaves out. Under NULL load the lockstep bursts
+exceed the bound by 2 cycles, in episodes in which every leaf accepted its
+last arrival in the same cycle, so the requirement is not met for FADD in
+that case.
