@@ -1517,9 +1517,9 @@ rows, the proofs on up to three cores and the mutants on the rest. The tests
 run once, in the coverage builds, because the builds take most of the time
 and coverage adds about 70 % to a bench's build.
 
-The parts below are from one ``.ci/run`` on a clean clone of the previous
-release, with an empty HOME, on an 8-core machine with little other load.
-The whole run took 23 minutes 9 seconds, with 116 minutes of user time.
+The parts below are from one ``.ci/run`` on a clean clone of this release,
+with an empty HOME, on an 8-core machine with little other load. The whole
+run took 29 minutes 37 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -1529,22 +1529,22 @@ The whole run took 23 minutes 9 seconds, with 116 minutes of user time.
      - Wall time
      - Result
    * - ``make lint elab``, side by side
-     - 21 s
+     - 27 s
      - passed
    * - ``make test COVERAGE=1``
-     - 1,115 s
-     - 125 runs passed, the known burst run failed as listed
+     - 1,366 s
+     - 140 runs passed, the 5 known runs failed as listed
    * - eqy rows of ``make mutants``, beside the tests
-     - 666 s, most of it the proof of M24
+     - 836 s
      - 4 proved equivalent
    * - ``make coverage-report``
-     - 3 s
-     - 99.6 % of lines, 99.3 % of branches
+     - 5 s
+     - 99.6 % of lines, 99.2 % of branches
    * - ``make formal``, beside the other mutants
-     - 156 s
+     - 237 s
      - every run passed
    * - other rows of ``make mutants``, beside the proofs
-     - 243 s
+     - 367 s
      - 25 killed, 2 waived
 
 The proofs together use at most 0.45 GB, so memory does not limit

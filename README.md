@@ -88,12 +88,12 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.3 % over 262 episodes each way (mean 73.4 against 72.5 cycles) in the short run of `make test`. The full run was not repeated on this release's RTL (0.9 % over 2,418 episodes on an earlier one). | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
 | Standard cells of the default build, flat synthesis, macros excluded | 59,254 | at most 60,000 | `make synth` |
 | Worst path at the slow corner after flat synthesis, with setup, without wires | 2,047.4 ps (slack 952.6 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
-| RTL line and branch coverage over the `ci` runs, every exclusion with its reason in dv/coverage/exclusions.txt | COVERAGE | at least 90 % | `make coverage` |
+| RTL line and branch coverage over the `ci` runs, every exclusion with its reason in dv/coverage/exclusions.txt | 99.6 % of lines (2,192 of 2,200), 99.2 % of branches (918 of 925), every cover property of the test plan hit | at least 90 % | `make coverage` |
 | Gate-level test of the pnr build's flat netlist from X in Icarus | passed, on this release's RTL (54,933 standard cells and fakeram7_64x256 after flat synthesis) | passes | `make gatesim` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | FP32 fold after the last member in the worst burst at a 64-member hub, members polling their results | 21 cycles (18 without result reads) | at most 21 (specification) | `make unit` (fold burst) |
 
-The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, the child links and the parent pair) and the layout runs are in doc/implementation.rst. `make mutants` tries 31 deliberate test bugs drawn across the units, half in control logic, each caught by the test named for it, proved equivalent to the design by eqy, or waived with its reason in dv/mutants/mutants.tsv (MUTANTS).
+The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, the child links and the parent pair) and the layout runs are in doc/implementation.rst. `make mutants` tries 31 deliberate test bugs drawn across the units, half in control logic, each caught by the test named for it, proved equivalent to the design by eqy, or waived with its reason in dv/mutants/mutants.tsv: 25 killed, 4 proved equivalent, 2 waived.
 
 ## Known issues
 
@@ -111,5 +111,5 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - The link replay model (`make model`, model link) runs at a bounded size: one fault before faults stop and three messages per session, without sequence-number wrap within a session. The pair model allows one flit per wire and one route change. doc/models.rst says what each leaves out.
 - The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The engine proofs keep every group integer, so the FADD holds are checked in simulation only.
 - The allowance tests of hub1_latency read four signals inside the hub (the scheduler's check grant, the table's fold ready signals and the release ready) to tell the cause of each episode's figure.
-- CI time on 2 cores: `.ci/run` takes CITIME on 8 cores (doc/testplan.rst, Run time). Its processor time needs at least an hour on a 2-core machine, within the 120 minutes at which CI is stopped but over the half hour that CI aims at.
+- CI time: `.ci/run` took 29 minutes 37 seconds on a clean clone on 8 cores (doc/testplan.rst, Run time), over the 25 minutes it should take there, because this release's new benches and runs took `make test COVERAGE=1` from 1,115 to 1,366 s. Its processor time needs at least an hour on a 2-core machine, within the 120 minutes at which CI is stopped but over the half hour that CI aims at.
 - Layout: `make pnr` has not completed on the whole hub. On the previous release's RTL (56,685 cells at the pnr size) placement, clock-tree synthesis (worst setup slack +44.8 ps at the slow corner) and global routing (no overflow, 52 % utilization) completed, and detailed routing was stopped 50 % into its first iteration after 31 minutes, at 17.2 GB with three threads, to free the machine. This release's RTL has not been laid out. doc/implementation.rst gives the layout runs. The full build has not been laid out, and the gate-level test has been run on the synthesized netlist of the pnr build, not on a routed one.
