@@ -83,8 +83,8 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
-| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 73 cycles over random episodes, 74 for a burst of sixteen members of one leaf, 85 when every leaf completes in the same cycle, 86 with every 64-member leaf bursting together, 87 with one-member leaves together under NULL load | at most 120 | `make latency` |
-| The same for FADD | worst 94 cycles over random episodes, 102 when every leaf completes in the same cycle, 98 for one-member leaves in lockstep (103 under NULL load), 112 for the adder's worst burst at one 64-member leaf, 104 with that leaf last, 116 with every 64-member leaf in the burst together and 122 (over the bound) with that under NULL load | at most 120 | `make latency` |
+| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 73 cycles over random episodes, 74 for a burst of sixteen members of one leaf, 85 when every leaf completes in the same cycle, 86 with every 64-member leaf bursting together, 87 with one-member leaves together under NULL load | at most 120 | `make test` (the short latency runs), `make latency` |
+| The same for FADD | worst 94 cycles over random episodes, 102 when every leaf completes in the same cycle, 98 for one-member leaves in lockstep (103 under NULL load), 112 for the adder's worst burst at one 64-member leaf, 104 with that leaf last, 116 with every 64-member leaf in the burst together and 122 (over the bound) with that under NULL load | at most 120 | `make test` (the short latency runs), `make latency` |
 | Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.3 % over 262 episodes each way (mean 73.4 against 72.5 cycles) in the short run of `make test`. The full run was not repeated on this release's RTL (0.9 % over 2,418 episodes on an earlier one). | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
 | Standard cells of the default build, flat synthesis, macros excluded | 59,254 | at most 60,000 | `make synth` |
 | Worst path at the slow corner after flat synthesis, with setup, without wires | 2,047.4 ps (slack 952.6 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
@@ -93,7 +93,7 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | FP32 fold after the last member in the worst burst at a 64-member hub, members polling their results | 21 cycles (18 without result reads) | at most 21 (specification) | `make unit` (fold burst) |
 
-The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, the child links and the parent pair) and the layout runs are in doc/implementation.rst. `make mutants` tries 31 deliberate test bugs drawn across the units, half in control logic, each caught by the test named for it, proved equivalent to the design by eqy, or waived with its reason in dv/mutants/mutants.tsv: 25 killed, 4 proved equivalent, 2 waived.
+The latency figures come from the short runs of `make test` and from the runs of `make latency` run by name at seeds 1 and 2. `make latency` itself was not run as one command on this release. The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, the child links and the parent pair) and the layout runs are in doc/implementation.rst. `make mutants` tries 31 deliberate test bugs drawn across the units, half in control logic, each caught by the test named for it, proved equivalent to the design by eqy, or waived with its reason in dv/mutants/mutants.tsv: 25 killed, 4 proved equivalent, 2 waived.
 
 ## Known issues
 
