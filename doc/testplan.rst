@@ -199,9 +199,10 @@ unit testbench run in each other build that changes the unit's RTL
 (``unit/alu@nofp32``, ``unit/engine@minimal``, ``unit/csr@nobackup`` and the
 pnr size of the engine, arrival port, table, configuration registers and
 member registers). These unit builds take a small part of the time of one
-hub build. Further seeds, long random runs and the top-level repeats in the
-other builds run in ``full``. The runs below were in ``ci`` before and are
-now in ``full`` only.
+hub build. Further seeds, long random runs, the top-level repeats in the
+other builds and single unit tests that an ``all`` run of the same build
+already contains run in ``full``. The runs below were in ``ci`` before and
+are now in ``full`` only.
 
 .. list-table::
    :header-rows: 1
@@ -217,6 +218,13 @@ now in ``full`` only.
      - A second seed of the long random test, whose seed 1 runs inside
        unit/engine all 1
    * - unit/engine@minimal early_kill 2
+     - Runs inside unit/engine@minimal all 3, which stays in ``ci``
+   * - unit/engine random_fadd 1, fadd_bit 1, op_mismatch 1, fadd_hold 1,
+       fadd_lockstep 1 and fadd_reserve 1
+     - Each runs inside unit/engine all 1, which stays in ``ci``. They
+       add no line, branch or cover property to the merged coverage of
+       the other ``ci`` runs.
+   * - unit/engine@minimal op_mismatch 1
      - Runs inside unit/engine@minimal all 3, which stays in ``ci``
    * - hub1@nofp32 arrive_back_to_back 1
      - The build without FP32 is simulated in ``ci`` by unit/alu@nofp32 and
