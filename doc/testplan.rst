@@ -185,11 +185,22 @@ listed known issue without failing CI. A bench is built from the repository
 root with ``-f rtl/ddb_hub.f -f dv/tb/<bench>.f`` and ``+incdir+dv/tb``.
 
 ``dv/scripts/run_tests.sh`` builds the benches of the selected runs side by
-side and starts each run as soon as its bench is built. One make shares
-``JOBS`` slots (the number of cores by default) among the Verilator passes,
-the C++ compiles of all benches and the runs, so a 2-core machine never runs
-more than two of them at once. The 21-hub bench is started first, because
-its build is the longest step.
+side. One make shares ``JOBS`` slots (the number of cores by default) among
+the Verilator passes, the C++ compiles of all benches and the runs, so a
+2-core machine never runs more than two of them at once. The 21-hub bench is
+started first, because its build is the longest step, and the runs of the
+other benches wait until it is built. Its C++ compile then shares the slots
+only with what is left of the other builds, which run beside its Verilator
+pass, instead of losing them to the runs.
+
+The runs then start longest first, by their seconds in ``dv/run_times.txt``,
+and a run that is not listed there starts before the listed ones. The table
+holds the seconds of each run in the coverage builds of one ``.ci/run``.
+Every invocation writes the same table for its own runs to
+``run_times.txt`` in its build folder, from which the list can be renewed.
+The Verilator run-time library is compiled once for all benches of an
+invocation and copied into each of them, and ``dv/scripts/run_mutants.sh``
+likewise builds it once for all mutant rows.
 
 CI set
 ------

@@ -7,7 +7,8 @@
 # "# known survivor" line of the table is reported as a known issue and does not fail the run.
 # Arguments select rows by id (bash dv/scripts/run_mutants.sh M01 M40), and no argument runs every row.
 # The eqy rows run first, one at a time on JOBS cores, because one of them has thousands of partitions. The other
-# rows then run JOBS at a time, each built with one job.
+# rows then run JOBS at a time, each built with one job and with the Verilator run-time library that is built
+# once for all of them.
 set -u
 root=$PWD
 work=${BUILD:-build}/mutants
@@ -68,7 +69,7 @@ mutant_one() {
   local topology name seed
   read -r topology name seed <<<"$test"
   printf '%s %s %s ci\n' "$topology" "$name" "$seed" >"$copy/dv/tests.txt"
-  if (cd "$copy" && JOBS=1 BUILD=build bash dv/scripts/run_tests.sh ci >run.log 2>&1); then
+  if (cd "$copy" && JOBS=1 BUILD=build RUNTIME=$runtime bash dv/scripts/run_tests.sh ci >run.log 2>&1); then
     if [[ $known_ids == *" $id "* ]]; then
       echo "known $id survived ($file:$line) by $test, a known issue listed in the table and the README" >"$verdict"
     else
@@ -84,7 +85,8 @@ mutant_one() {
   rm -rf "$copy/build/sim"
 }
 export -f mutant_one
-export root work jobs known_ids apply_mutant
+runtime=$(cd "$work" && pwd)/runtime/sim/runtime
+export root work jobs known_ids apply_mutant runtime
 
 ids=("$@")
 if [[ ${#ids[@]} -eq 0 ]]; then
@@ -104,6 +106,10 @@ done
 for id in "${eqy_ids[@]}"; do
   mutant_one "$id"
 done
+if [[ ${#other_ids[@]} -gt 0 ]]; then
+  BUILD=$work/runtime JOBS=$jobs bash dv/scripts/run_tests.sh --runtime >"$work/runtime.log" 2>&1 ||
+    echo "run-time library not built, see $work/runtime.log; every row builds its own"
+fi
 [[ ${#other_ids[@]} -gt 0 ]] && printf '%s\n' "${other_ids[@]}" | xargs -P "$jobs" -I '{}' bash -c 'mutant_one "$1"' mutant_one '{}'
 
 declare -A count=([killed]=0 [equivalent]=0 [survived]=0 [known]=0 [broken]=0 [waived]=0)

@@ -5,9 +5,11 @@
 # (run with ci) and the known-full set (run with full) are run and reported but do not fail the suite.
 # COVERAGE=1 builds with line and user coverage in a separate folder and has every run write its coverage
 # data there, listed in runs.txt for dv/coverage/report.py.
-# The benches are built side by side and each run starts as soon as its bench is built. One make shares
-# JOBS slots between the Verilator passes, the C++ compiles of every bench and the runs, so that no more
-# than JOBS processes run at once.
+# The benches are built side by side and each run starts as soon as its bench is built, the longest first by
+# the seconds of dv/run_times.txt. One make shares JOBS slots between the Verilator passes, the C++ compiles
+# of every bench and the runs, so that no more than JOBS processes run at once.
+# The Verilator run-time library is compiled once into <build>/runtime and copied into every bench, or taken
+# from $RUNTIME when that folder holds one built with the same options. --runtime builds only the library.
 set -u
 selection=${*:-ci}
 build=${BUILD:-build}/sim
@@ -75,10 +77,21 @@ while read -r topology test seed set; do
   runs+=("$topology $test $seed $set $name")
 done <dv/tests.txt
 
-if [[ ${#runs[@]} -eq 0 ]]; then
+if [[ ${#runs[@]} -eq 0 && $selection != --runtime ]]; then
   echo "no run selected by $selection"
   exit 1
 fi
+
+# expected seconds of each run, unlisted runs first
+declare -A expected
+while read -r topology test seed seconds; do
+  [[ -z ${topology:-} || $topology == \#* ]] && continue
+  expected["$topology $test $seed"]=$seconds
+done < <(cat dv/run_times.txt 2>/dev/null)
+mapfile -t order < <(for index in "${!runs[@]}"; do
+  read -r topology test seed _ <<<"${runs[$index]}"
+  printf '%s %s\n' "${expected["$topology $test $seed"]:-1000000}" "$index"
+done | sort -k1,1nr -k2,2n | cut -d' ' -f2)
 
 # The test tasks of a bench top compile to functions of several megabytes, which gcc takes many minutes to
 # optimize, and they do little work per cycle. They are compiled at -O0, without the precompiled header of
@@ -88,6 +101,33 @@ $(VM_PREFIX)_$(patsubst V%,%,$(VM_PREFIX))__%.o: private OPT_FAST := -O0
 $(VM_PREFIX)_$(patsubst V%,%,$(VM_PREFIX))__%.o: private VK_PCH_I_FAST :=
 MAKE
 bench_top=$(cd "$build" && pwd)/bench_top.mk
+verilate="verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique"
+verilate+=" --x-initial unique +incdir+rtl +incdir+dv/tb -CFLAGS \"-I$PWD/include\" $coverage_flags"
+
+# The library objects depend only on these options, which every bench of one invocation shares, so one
+# model without logic builds them. A bench copies them after its own Verilator pass, so that they are newer
+# than its makefile. The tree's include folder is left out of the comparison with $RUNTIME, because the
+# library includes none of its headers.
+runtime=$build/runtime
+mkdir -p "$runtime"
+printf '%s\n' "${verilate//$PWD/.}" >"$runtime/options.new"
+if [[ -n ${RUNTIME:-} ]] && cmp -s "$runtime/options.new" "$RUNTIME/options" &&
+  [[ $(cat "$RUNTIME/runtime.built" 2>/dev/null) == ok ]]; then
+  runtime=$RUNTIME
+fi
+cat >"$build/runtime/objects.mk" <<'MAKE'
+runtime_objects: $(VK_GLOBAL_OBJS)
+MAKE
+printf 'module ddb_runtime;\n  initial #1 $finish;\nendmodule\n' >"$build/runtime/ddb_runtime.sv"
+
+# The runs of the other benches wait for the 21-hub build, which would otherwise get one or two of the slots
+# for its C++ compile while the runs hold the rest, and whose longest run is the longest of all. The other
+# benches build beside its Verilator pass.
+first_bench=""
+for rule in "${bench_rule[@]}"; do
+  read -r rank name _ <<<"$rule"
+  [[ $rank == 0 ]] && first_bench=$name
+done
 
 # one make rule per bench build and per run
 rules=$build/runs.mk
@@ -98,20 +138,30 @@ rules=$build/runs.mk
   for name in $(for rule in "${bench_rule[@]}"; do echo "$rule"; done | sort -k1,1n -k2,2 | cut -d' ' -f2); do
     printf ' %s' "$build/$name.built"
   done
-  for run in "${runs[@]}"; do
-    read -r topology test seed set name <<<"$run"
+  for index in "${order[@]}"; do
+    read -r topology test seed set name <<<"${runs[$index]}"
     printf ' %s' "$build/$name.$test.$seed.status"
   done
   echo
+  echo "$build/runtime/runtime.built:"
+  printf '\t@if %s --top-module ddb_runtime -Mdir %s -o Vddb_runtime %s >%s 2>&1' \
+    "$verilate" "$build/runtime" "$build/runtime/ddb_runtime.sv" "$build/runtime/build.log"
+  printf ' && $(MAKE) -s -C %s -f Vddb_runtime.mk -f objects.mk runtime_objects >>%s 2>&1;' \
+    "$build/runtime" "$build/runtime/build.log"
+  printf ' then mv %s %s; echo ok >$@; else echo failed >$@; fi\n' "$build/runtime/options.new" "$build/runtime/options"
   for rule in "${bench_rule[@]}"; do
     read -r _ name top flags <<<"$rule"
     log=$build/$name.build.log
-    echo "$build/$name.built:"
-    printf '\t@echo "build %s"; if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style' "$name"
-    printf ' --x-assign unique --x-initial unique +incdir+rtl +incdir+dv/tb -CFLAGS "-I%s/include" %s %s' "$PWD" "$coverage_flags" "$flags"
-    printf ' --top-module %s -Mdir %s -o V%s >%s 2>&1' "$top" "$build/$name" "$top" "$log"
-    printf ' && $(MAKE) -s -C %s -f V%s.mk -f %s OPT_SLOW=-O0 >>%s 2>&1; then echo ok >$@;' "$build/$name" "$top" "$bench_top" "$log"
-    printf ' else echo failed >$@; echo "  build failed, see %s"; fi\n' "$log"
+    echo "$build/$name.verilated:"
+    printf '\t@echo "build %s"; start=$$EPOCHREALTIME; if %s %s --top-module %s -Mdir %s -o V%s >%s 2>&1;' \
+      "$name" "$verilate" "$flags" "$top" "$build/$name" "$top" "$log"
+    printf ' then echo "ok $$start" >$@; else echo "failed $$start" >$@; fi\n'
+    echo "$build/$name.built: $build/$name.verilated $runtime/runtime.built"
+    printf '\t@read -r verdict start <%s; if [[ $$verdict == ok ]]; then' "$build/$name.verilated"
+    printf ' if [[ $$(<%s) == ok ]]; then cp %s/*.o %s/; fi;' "$runtime/runtime.built" "$runtime" "$build/$name"
+    printf ' $(MAKE) -s -C %s -f V%s.mk -f %s OPT_SLOW=-O0 >>%s 2>&1; else false; fi;' "$build/$name" "$top" "$bench_top" "$log"
+    printf ' status=$$?; echo "$$start $$EPOCHREALTIME" >%s.build.time;' "$build/$name"
+    printf ' if [[ $$status == 0 ]]; then echo ok >$@; else echo failed >$@; echo "  build failed, see %s"; fi\n' "$log"
   done
   for run in "${runs[@]}"; do
     read -r topology test seed set name <<<"$run"
@@ -119,15 +169,26 @@ rules=$build/runs.mk
     stem=$build/$name.$test.$seed
     coverage_arg=""
     [[ -n $coverage_flags ]] && coverage_arg="+verilator+coverage+file+$build/data/$name.$test.$seed.dat"
-    echo "$stem.status: $build/$name.built"
-    printf '\t@if [[ $$(<$<) == ok ]]; then timeout 600 %s +TEST=%s +SEED=%s +verilator+seed+%s' \
+    if [[ -n $first_bench && $name != "$first_bench" ]]; then
+      echo "$stem.status: $build/$name.built | $build/$first_bench.built"
+    else
+      echo "$stem.status: $build/$name.built"
+    fi
+    printf '\t@start=$$EPOCHREALTIME; if [[ $$(<$<) == ok ]]; then timeout 600 %s +TEST=%s +SEED=%s +verilator+seed+%s' \
       "$build/$name/V$top" "$test" "$seed" "$seed"
-    printf ' +verilator+rand+reset+2 %s >%s.log 2>&1; echo $$? >$@; else echo unbuilt >$@; fi\n' \
-      "$coverage_arg" "$stem"
+    printf ' +verilator+rand+reset+2 %s >%s.log 2>&1; status=$$?; echo "$$start $$EPOCHREALTIME" >%s.time;' \
+      "$coverage_arg" "$stem" "$stem"
+    printf ' echo $$status >$@; else echo unbuilt >$@; fi\n'
   done
 } >"$rules"
 
-rm -f "$build"/*.built "$build"/*.status
+rm -f "$build"/*.verilated "$build"/*.built "$build"/*.status "$build"/*.time
+[[ $runtime == "$build/runtime" ]] && rm -f "$build/runtime/runtime.built" "$build/runtime"/*.o
+if [[ $selection == --runtime ]]; then
+  make --no-print-directory -j "$jobs" -f "$rules" "$build/runtime/runtime.built"
+  [[ $(<"$build/runtime/runtime.built") == ok ]]
+  exit
+fi
 make --no-print-directory -k -j "$jobs" -f "$rules" all
 
 # verdicts in the order of dv/tests.txt
@@ -159,6 +220,14 @@ for run in "${runs[@]}"; do
   fi
   [[ -n $coverage_flags ]] && echo "$name.$test.$seed $set $result" >>"$build/data/runs.txt"
 done
+
+# seconds of each run, in the form of dv/run_times.txt
+for run in "${runs[@]}"; do
+  read -r topology test seed set name <<<"$run"
+  [[ -f $build/$name.$test.$seed.time ]] || continue
+  read -r start end <"$build/$name.$test.$seed.time"
+  awk -v run="$topology $test $seed" -v start="$start" -v end="$end" 'BEGIN { printf "%s %.0f\n", run, end - start }'
+done >"$build/run_times.txt"
 
 for failure in "${failures[@]}"; do echo "failed: $failure"; done
 [[ $known_failed -gt 0 ]] && echo "$known_failed known-issue runs failed (listed in the README)"
