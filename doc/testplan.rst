@@ -1529,12 +1529,19 @@ under its file. They were not read one by one for this release.
 Run time
 --------
 
-CI runs ``make lint elab`` with the two side by side, then
-``make test COVERAGE=1`` and ``make coverage-report`` with the eqy rows of the
-mutant table beside them, and then ``make formal`` beside the other mutant
-rows, the proofs on up to three cores and the mutants on the rest. The tests
-run once, in the coverage builds, because the builds take most of the time
-and coverage adds about 70 % to a bench's build.
+CI runs ``make lint elab`` with the two side by side, and then
+``make test COVERAGE=1`` and ``make coverage-report``. The proofs of
+``make formal`` and every row of the mutant table are started first and run
+beside lint, elab and the tests at a lower priority (``nice``), so that they
+take the cores that the others leave idle, above all while the longest
+21-hub runs finish, without lengthening the tests. The proofs are favoured
+over the mutants, because link_order_any alone takes about four minutes of
+one core. The tests run once, in the coverage builds, because the builds
+take most of the time and coverage adds about 70 % to a bench's build.
+
+A mutant row's run, like every run, is stopped after 600 s of wall time. The
+tests that the rows name take at most a few seconds of processor time, so
+they end well inside that limit even while the tests leave them little of it.
 
 The parts below are from one ``.ci/run`` on a clean clone of this release,
 with an empty HOME, on an 8-core machine with little other load. The whole
