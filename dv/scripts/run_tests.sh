@@ -118,7 +118,17 @@ fi
 cat >"$build/runtime/objects.mk" <<'MAKE'
 runtime_objects: $(VK_GLOBAL_OBJS)
 MAKE
-printf 'module ddb_runtime;\n  initial #1 $finish;\nendmodule\n' >"$build/runtime/ddb_runtime.sv"
+
+# the call of std::randomize adds the randomization library, which the hub benches use
+cat >"$build/runtime/ddb_runtime.sv" <<'SV'
+module ddb_runtime;
+  int value;
+  initial begin
+    void'(std::randomize(value));
+    #1 $finish;
+  end
+endmodule
+SV
 
 # The runs of the other benches wait for the 21-hub build, which would otherwise get one or two of the slots
 # for its C++ compile while the runs hold the rest, and whose longest run is the longest of all. The other
