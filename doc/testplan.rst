@@ -185,11 +185,22 @@ listed known issue without failing CI. A bench is built from the repository
 root with ``-f rtl/ddb_hub.f -f dv/tb/<bench>.f`` and ``+incdir+dv/tb``.
 
 ``dv/scripts/run_tests.sh`` builds the benches of the selected runs side by
-side and starts each run as soon as its bench is built. One make shares
-``JOBS`` slots (the number of cores by default) among the Verilator passes,
-the C++ compiles of all benches and the runs, so a 2-core machine never runs
-more than two of them at once. The 21-hub bench is started first, because
-its build is the longest step.
+side. One make shares ``JOBS`` slots (the number of cores by default) among
+the Verilator passes, the C++ compiles of all benches and the runs, so a
+2-core machine never runs more than two of them at once. The 21-hub bench is
+started first, because its build is the longest step, and the runs of the
+other benches wait until it is built. Its C++ compile then shares the slots
+only with what is left of the other builds, which run beside its Verilator
+pass, instead of losing them to the runs.
+
+The runs then start longest first, by their seconds in ``dv/run_times.txt``,
+and a run that is not listed there starts before the listed ones. The table
+holds the seconds of each run in the coverage builds of one ``.ci/run``.
+Every invocation writes the same table for its own runs to
+``run_times.txt`` in its build folder, from which the list can be renewed.
+The Verilator run-time library is compiled once for all benches of an
+invocation and copied into each of them, and ``dv/scripts/run_mutants.sh``
+likewise builds it once for all mutant rows.
 
 CI set
 ------
@@ -199,9 +210,10 @@ unit testbench run in each other build that changes the unit's RTL
 (``unit/alu@nofp32``, ``unit/engine@minimal``, ``unit/csr@nobackup`` and the
 pnr size of the engine, arrival port, table, configuration registers and
 member registers). These unit builds take a small part of the time of one
-hub build. Further seeds, long random runs and the top-level repeats in the
-other builds run in ``full``. The runs below were in ``ci`` before and are
-now in ``full`` only.
+hub build. Further seeds, long random runs, the top-level repeats in the
+other builds and single unit tests that an ``all`` run of the same build
+already contains run in ``full``. The runs below were in ``ci`` before and
+are now in ``full`` only.
 
 .. list-table::
    :header-rows: 1
@@ -217,6 +229,13 @@ now in ``full`` only.
      - A second seed of the long random test, whose seed 1 runs inside
        unit/engine all 1
    * - unit/engine@minimal early_kill 2
+     - Runs inside unit/engine@minimal all 3, which stays in ``ci``
+   * - unit/engine random_fadd 1, fadd_bit 1, op_mismatch 1, fadd_hold 1,
+       fadd_lockstep 1 and fadd_reserve 1
+     - Each runs inside unit/engine all 1, which stays in ``ci``. They
+       add no line, branch or cover property to the merged coverage of
+       the other ``ci`` runs.
+   * - unit/engine@minimal op_mismatch 1
      - Runs inside unit/engine@minimal all 3, which stays in ``ci``
    * - hub1@nofp32 arrive_back_to_back 1
      - The build without FP32 is simulated in ``ci`` by unit/alu@nofp32 and
@@ -1510,12 +1529,19 @@ under its file. They were not read one by one for this release.
 Run time
 --------
 
-CI runs ``make lint elab`` with the two side by side, then
-``make test COVERAGE=1`` and ``make coverage-report`` with the eqy rows of the
-mutant table beside them, and then ``make formal`` beside the other mutant
-rows, the proofs on up to three cores and the mutants on the rest. The tests
-run once, in the coverage builds, because the builds take most of the time
-and coverage adds about 70 % to a bench's build.
+CI runs ``make lint elab`` with the two side by side, and then
+``make test COVERAGE=1`` and ``make coverage-report``. The proofs of
+``make formal`` and every row of the mutant table are started first and run
+beside lint, elab and the tests at a lower priority (``nice``), so that they
+take the cores that the others leave idle, above all while the longest
+21-hub runs finish, without lengthening the tests. The proofs are favoured
+over the mutants, because link_order_any alone takes about four minutes of
+one core. The tests run once, in the coverage builds, because the builds
+take most of the time and coverage adds about 70 % to a bench's build.
+
+A mutant row's run, like every run, is stopped after 600 s of wall time. The
+tests that the rows name take at most a few seconds of processor time, so
+they end well inside that limit even while the tests leave them little of it.
 
 The parts below are from one ``.ci/run`` on a clean clone of this release,
 with an empty HOME, on an 8-core machine with little other load. The whole
