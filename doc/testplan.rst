@@ -39,11 +39,11 @@ test is chosen at run time with ``+TEST=<name>`` and ``+SEED=<n>``.
      - dv/tb/hub21.f
      - Root hub 0, mid hubs 1 to 4 on its ports 0 to 3, and leaves 5 to 20,
        four below each mid hub on ports 0 to 3.
-   * - tb_hub1_far
-     - dv/tb/hub1_far.f
+   * - tb_hub1_latency
+     - dv/tb/hub1_latency.f
      - One hub with a far-end link on child ports 0 to 3 and on the parent
-       port, each through a PHY model of 8 cycles whose corruption the
-       tests set (see `One hub with far ends`_)
+       port, each through a PHY model of 1 cycle, or of 8 cycles with its
+       corruption set by the test (see `One hub with far ends`_)
 
 Every link between two hubs passes through a PHY model (``ddb_phy_model``).
 
@@ -55,6 +55,7 @@ Every link between two hubs passes through a PHY model (``ddb_phy_model``).
      - Effect
    * - DELAY (parameter)
      - Fixed delay of every beat in each direction, 8 cycles in every bench
+       except in the allowance tests of tb_hub1_latency, where it is 1 cycle
    * - link_en
      - Link-up of both ends. Clearing it drops the link at both ends at once,
        and beats in flight are lost.
@@ -790,11 +791,17 @@ One hub with far ends
 ---------------------
 
 The hub1_latency bench joins a ddb_link, driven by the testbench, to child
-ports 0 to 3 and to the parent port through PHY models of 1 cycle. The model
-holds a parent of the hub, so that the far ends send and check the tree's
-messages. Each test runs NONE, ADD and FADD, and prints the worst, the mean
-and the count of every figure of each case (see the microarchitecture's
-per-hub latency figures).
+ports 0 to 3 and to the parent port. Each far end has two PHY models, one of
+1 cycle and one of 8 cycles, and a test chooses one of them before reset is
+released. The other is held with its link disabled. The model holds a parent
+of the hub, so that the far ends send and check the tree's messages.
+
+The allowance tests use the PHY models of 1 cycle. Each runs NONE, ADD and
+FADD, and prints the worst, the mean and the count of every figure of each
+case (see the microarchitecture's per-hub latency figures). The stated
+figures that the tests check are constants at the head of
+tb_hub1_latency_tests.svh, with the fold's own figures (FOLD_LONE,
+FOLD_CHILD_LAST and FOLD_MEMBER_LAST) apart from the others.
 
 .. list-table::
    :header-rows: 1
@@ -809,7 +816,9 @@ per-hub latency figures).
        specification states for its cause (Performance), for NONE, ADD,
        FADD with one member and 10 episodes of a 64-member leaf whose last
        eight arrivals each complete a block of eight slots.
-     - passing
+     - failing (listed as known): the
+       64-member burst measures up to 38
+       cycles against 34
    * - allowance_b
      - Mid hub and root episodes whose last input is a child ARRIVE. From
        its last received beat to the first transmitted beat of the ARRIVE
@@ -824,11 +833,10 @@ per-hub latency figures).
        its cause.
      - passing
 
-The tb_hub1_far bench has the same far ends behind PHY models of 8 cycles,
-with the corruption of each direction driven by the tests. The idle-down
-time and retry limit of a far end are set so that it never takes its link
-down, and the hub's retry limit is 255. The model holds the same parent as
-in hub1_latency.
+The tests below use the PHY models of 8 cycles, with the corruption of each
+direction driven by the test. The idle-down time and retry limit of a far
+end are set so that it never takes its link down, and the hub's retry limit
+is 255.
 
 .. list-table::
    :header-rows: 1
@@ -873,8 +881,8 @@ in hub1_latency.
        ARRIVEs ahead and 3 for a NULL seen on the parent port, because a
        timeout check and table refusals cannot be seen at the pins. Forty
        episodes, alternating FADD and ADD (DR-35).
-     - passing (worst 26 cycles for FADD and
-       11 for ADD, last beats in one cycle,
+     - passing (worst 20 cycles for FADD and
+       13 for ADD, last beats in one cycle,
        none above the figure of the causes
        seen at the pins)
 
@@ -1237,12 +1245,12 @@ Design-review findings
        pending before the release)
    * - DR-34
      - abort_fanout_rearm, abort_fanout_rearm_fadd
-     - tb_hub1_far
+     - tb_hub1_latency
      - passing
    * - DR-35
      - fadd_abort_race_child, fadd_abort_race_down_port,
        four_children_together
-     - tb_hub5, tb_hub1_far
+     - tb_hub5, tb_hub1_latency
      - fadd_abort_race_down_port_window
        failing (listed as known), the others
        passing

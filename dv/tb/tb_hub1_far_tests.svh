@@ -3,135 +3,6 @@
 localparam int MID_UP_WORST = 14;
 localparam int MID_UP_WORST_FADD = 31;
 
-// the undisturbed figure, what each event of the group ahead adds, and a NULL already started
-localparam int MID_UP_UNDISTURBED = 5;
-localparam int MID_UP_UNDISTURBED_FADD = 12;
-localparam int EVENT_AHEAD = 2;
-localparam int EVENT_AHEAD_FADD = 4;
-localparam int NULL_HOLD = 3;
-
-bit used_groups[NUM_GROUPS];
-
-// setup
-
-task automatic boot();
-  repeat (8) @(posedge clk);
-  @(negedge clk);
-  rst_n = 1'b1;
-  env.monitors_on[0] = 1;
-  env.wait_init(0);
-  env.reg_write(0, REG_RETRY_LIMIT, 255);
-  for (int p = 0; p < FAR_PORTS; p++) env.reg_write(0, env.link_reg(p, REG_LINK_CTRL), 32'd1);
-  for (int p = 0; p < FAR_PORTS; p++) begin
-    int waited = 0;
-    env.wait_link(0, p, LINK_ACTIVE);
-    while (far_status[p].state != LINK_ACTIVE && waited < 5000) begin
-      @(posedge clk);
-      waited++;
-    end
-    env.check(far_status[p].state == LINK_ACTIVE, $sformatf("far end of port %0d not ACTIVE", p));
-  end
-  // the parent exists in the model only, with this hub on its port 0
-  env.model.connect(1, 0, 0);
-  foreach (used_groups[g]) used_groups[g] = 0;
-endtask
-
-function automatic int pick_group();
-  int g;
-  do g = $urandom_range(NUM_GROUPS - 1, 0); while (used_groups[g]);
-  used_groups[g] = 1;
-  return g;
-endfunction
-
-function automatic gcfg_t group_cfg(logic [NUM_MEMBERS-1:0] members, logic [NUM_CHILDREN-1:0] children, bit root,
-                                    op_e op, logic [TENANT_W-1:0] tenant);
-  gcfg_t cfg = '0;
-  cfg.member_mask = members;
-  cfg.child_mask = children;
-  cfg.root = root;
-  cfg.op = op;
-  cfg.tenant = tenant;
-  return cfg;
-endfunction
-
-// a mid-hub group; the model's parent holds its release back on a second port until the test sends RELEASE
-task automatic setup_mid_group(int g, op_e op, logic [NUM_MEMBERS-1:0] members, logic [NUM_CHILDREN-1:0] children,
-                               logic [TENANT_W-1:0] tenant);
-  gcfg_t parent = '0;
-  bit ok;
-  env.configure(0, g, group_cfg(members, children, 1'b0, op, tenant));
-  parent.child_mask = 4'b0011;
-  parent.root = 1'b1;
-  parent.op = op;
-  ok = env.model.command(1, g, CMD_WRITE, parent);
-  ok &= env.model.command(1, g, CMD_ENABLE, parent);
-  env.check(ok, $sformatf("model parent of group %0d not enabled", g));
-endtask
-
-// far-end messages
-
-task automatic send_arrive(int p, int g, logic [DATA_W-1:0] operand);
-  msg_t msg = '0;
-  msg.ftype = FLIT_ARRIVE;
-  msg.group = FLIT_GROUP_W'(g);
-  msg.sense = env.model.grp[0][g].sense;
-  msg.epoch = env.model.grp[0][g].epoch;
-  msg.op = env.model.grp[0][g].op;
-  msg.operand = operand;
-  env.model.child_arrive(0, p, g, msg.epoch, msg.sense, operand, msg.op == OP_FADD, env.cycle);
-  far_outbox[p].push_back(msg);
-endtask
-
-// RELEASE from the parent, with the result that the model's parent computes from the hub's ARRIVE and a
-// whole number of its own
-task automatic send_release(int g, int member, output logic [DATA_W-1:0] result);
-  msg_t msg = '0;
-  int unsigned whole = $urandom_range(1000, 1);
-  logic [DATA_W-1:0] extra = (env.model.grp[0][g].op == OP_FADD) ? {32'h0, ddb_model::fp32_whole(whole)} :
-                                                                    {$urandom, $urandom};
-  env.model.fadd_expected[1][g] = ddb_model::fp32_whole(whole + fp32_to_whole(env.model.fadd_expected[0][g]));
-  msg.ftype = FLIT_RELEASE;
-  msg.group = FLIT_GROUP_W'(g);
-  msg.sense = env.model.grp[0][g].sense;
-  msg.epoch = env.model.grp[0][g].epoch;
-  env.model.child_arrive(1, 1, g, env.model.grp[1][g].epoch, env.model.grp[1][g].sense, extra,
-                         env.model.grp[1][g].op == OP_FADD, env.cycle);
-  env.check(env.model.mem[0][member].outcome == OUT_RELEASED, $sformatf("group %0d: model did not release", g));
-  result = env.model.mem[0][member].result;
-  msg.operand = result;
-  far_outbox[PORT_PARENT].push_back(msg);
-endtask
-
-// the whole number that fp32_whole encoded
-function automatic int unsigned fp32_to_whole(logic [31:0] value);
-  int exponent = int'(value[30:23]) - 127;
-  if (value == 0) return 0;
-  return (32'h80_0000 | 32'(value[22:0])) >> (23 - exponent);
-endfunction
-
-task automatic wait_inbox(int p, int count, int limit = 20000);
-  int waited = 0;
-  while (far_inbox[p].size() < count && waited < limit) begin
-    @(posedge clk);
-    waited++;
-  end
-  env.check(far_inbox[p].size() >= count, $sformatf("port %0d: %0d messages after %0d cycles, expected %0d", p,
-                                                    far_inbox[p].size(), limit, count));
-endtask
-
-task automatic expect_message(int p, flit_type_e ftype, int g, logic [EPOCH_W-1:0] epoch, logic sense,
-                              logic [DATA_W-1:0] operand);
-  msg_t msg;
-  wait_inbox(p, 1, 2000);
-  if (far_inbox[p].size() == 0) return;
-  msg = far_inbox[p].pop_front();
-  env.check(msg.ftype == ftype && int'(msg.group) == g && msg.epoch == epoch && msg.sense == sense, $sformatf(
-            "port %0d: %s group %0d epoch %0d sense %0b, expected %s group %0d epoch %0d sense %0b", p,
-            msg.ftype.name(), msg.group, msg.epoch, msg.sense, ftype.name(), g, epoch, sense));
-  env.check(msg.operand == operand, $sformatf("port %0d: %s of group %0d carries %h, expected %h", p, ftype.name(), g,
-                                              msg.operand, operand));
-endtask
-
 // the hub's view of a group's state, without the model
 task automatic peek_group(int g, output gstate_e state, output logic [EPOCH_W-1:0] epoch);
   logic [1:0] resp;
@@ -172,7 +43,7 @@ task automatic test_abort_fanout_rearm(op_e op);
   int trials = 6;
   logic [TENANT_W-1:0] tenant = 4'h9;
   gcfg_t cfg;
-  boot();
+  boot(1'b1);
   env.lag_window = 20000;
   env.reg_write(0, REG_PRESCALE, PRESCALE_MIN);
   g = pick_group();
@@ -298,11 +169,11 @@ task automatic test_four_children_together();
   int over_causes[2] = '{0, 0};
   int episodes = 40;
   int local_members[2][2] = '{'{5, 6}, '{7, 8}};
-  boot();
+  boot(1'b1);
   foreach (groups[i]) begin
     groups[i] = pick_group();
-    setup_mid_group(groups[i], ops[i], (64'(1) << local_members[i][0]) | (64'(1) << local_members[i][1]), 4'hf,
-                    4'(3 + i));
+    setup_group(groups[i], ops[i], (64'(1) << local_members[i][0]) | (64'(1) << local_members[i][1]), 4'hf, 1'b0,
+                4'(3 + i));
   end
 
   for (int e = 0; e < episodes; e++) begin
@@ -322,7 +193,7 @@ task automatic test_four_children_together();
     int bound = (op == OP_FADD) ? MID_UP_WORST_FADD : MID_UP_WORST;
 
     up_tx_start[g] = -1;
-    for (int p = 0; p < NUM_CHILDREN; p++) child_rx_end[p][g] = -1;
+    clear_child_rx(g);
     for (int k = 0; k < 2; k++) begin
       int unsigned part = $urandom_range(1000, 1);
       logic [DATA_W-1:0] operand = (op == OP_FADD) ? {$urandom, ddb_model::fp32_whole(part)} : {$urandom, $urandom};
@@ -354,8 +225,7 @@ task automatic test_four_children_together();
     if (int'(last_rx - first_rx) > skew_worst) skew_worst = int'(last_rx - first_rx);
     // the causes that the pins show: three events of the group ahead, and a NULL on the parent port
     begin
-      int composed = (op == OP_FADD) ? MID_UP_UNDISTURBED_FADD + 3 * EVENT_AHEAD_FADD :
-                                       MID_UP_UNDISTURBED + 3 * EVENT_AHEAD;
+      int composed = up_bound(op) + 3 * SLOT_CYCLES * ((op == OP_FADD) ? 2 : 1);
       if (null_end[PORT_PARENT] == up_tx_start[g] - 1) composed += NULL_HOLD;
       if (latency > composed) begin
         over_causes[i]++;
@@ -379,13 +249,4 @@ task automatic test_four_children_together();
   foreach (groups[i]) env.check_group(0, groups[i]);
   expect_links_up();
   env.check_wakes(0);
-endtask
-
-task automatic run_test(string name);
-  case (name)
-    "abort_fanout_rearm": test_abort_fanout_rearm(OP_ADD);
-    "abort_fanout_rearm_fadd": test_abort_fanout_rearm(OP_FADD);
-    "four_children_together": test_four_children_together();
-    default: $fatal(1, "FAIL %s: no such test in tb_hub1_far", name);
-  endcase
 endtask

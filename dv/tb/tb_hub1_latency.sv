@@ -1,9 +1,10 @@
-// hub 0 with a far-end link on child ports 0 to 3 and on the parent port
+// hub 0 with a far-end link on child ports 0 to 3 and on the parent port, each through a PHY model
 module tb_hub1_latency;
   import ddb_pkg::*;
   import ddb_tb_pkg::*;
 
-  localparam int unsigned PHY_DELAY = 1;
+  localparam int unsigned PHY_DELAY_SHORT = 1;
+  localparam int unsigned PHY_DELAY_LONG = 8;
   localparam int unsigned FAR_PORTS = PORT_PARENT + 1;
   localparam link_cfg_t FAR_CFG = '{enable: 1'b1, hold_down: 1'b0};
   localparam link_timing_t FAR_TIMING = '{
@@ -11,6 +12,12 @@ module tb_hub1_latency;
       retry_limit: RETRY_LIMIT_RESET,
       keepalive: KEEPALIVE_RESET,
       idle_down: IDLE_DOWN_RESET
+  };
+  localparam link_timing_t FAR_TIMING_FAULTS = '{
+      replay_timer: REPLAY_TIMER_RESET,
+      retry_limit: 8'd255,
+      keepalive: KEEPALIVE_RESET,
+      idle_down: 16'hffff
   };
 
   localparam int unsigned HEADER_BEAT = FLIT_HEADER_BEAT;
@@ -29,12 +36,12 @@ module tb_hub1_latency;
   logic [NUM_PORTS-1:0]       link_up;
 
   // far-end pins
-  logic [31:0] far_tx_data   [FAR_PORTS];
-  logic        far_tx_valid  [FAR_PORTS];
-  logic        far_tx_ready  [FAR_PORTS];
-  logic [31:0] far_rx_data   [FAR_PORTS];
-  logic        far_rx_valid  [FAR_PORTS];
-  logic        far_link_up   [FAR_PORTS];
+  logic [31:0] far_tx_data [FAR_PORTS];
+  logic        far_tx_valid[FAR_PORTS];
+  logic        far_tx_ready[FAR_PORTS];
+  logic [31:0] far_rx_data [FAR_PORTS];
+  logic        far_rx_valid[FAR_PORTS];
+  logic        far_link_up [FAR_PORTS];
 
   // far-end messages, driven by the tests
   logic         far_send_valid[FAR_PORTS];
@@ -44,6 +51,15 @@ module tb_hub1_latency;
   msg_t         far_recv_msg  [FAR_PORTS];
   logic         far_recv_pop  [FAR_PORTS];
   link_status_t far_status    [FAR_PORTS];
+
+  // A test chooses its far ends in boot, while reset is asserted. The fault tests take the 8-cycle PHY
+  // models, whose corruption they drive, and far ends that never give up their link. The allowance tests
+  // take the 1-cycle PHY models.
+  bit faults;
+
+  // PHY faults, hub to far end (ab) and back (ba)
+  int unsigned corrupt_ab[FAR_PORTS];
+  int unsigned corrupt_ba[FAR_PORTS];
 
   ddb_tb_hub u_hub0 (
     .clk_i         (clk),
@@ -58,51 +74,89 @@ module tb_hub1_latency;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     if (p < FAR_PORTS) begin : g_far
-      ddb_phy_model #(
-        .DELAY(PHY_DELAY)
-      ) u_phy (
-        .clk_i         (clk),
-        .rst_ni        (rst_n),
-        .a_tx_data_i   (tx_data[p]),
-        .a_tx_valid_i  (tx_valid[p]),
-        .a_tx_ready_o  (tx_ready[p]),
-        .a_rx_data_o   (rx_data[p]),
-        .a_rx_valid_o  (rx_valid[p]),
-        .a_link_up_o   (link_up[p]),
-        .b_tx_data_i   (far_tx_data[p]),
-        .b_tx_valid_i  (far_tx_valid[p]),
-        .b_tx_ready_o  (far_tx_ready[p]),
-        .b_rx_data_o   (far_rx_data[p]),
-        .b_rx_valid_o  (far_rx_valid[p]),
-        .b_link_up_o   (far_link_up[p]),
-        .link_en_i     (1'b1),
-        .skew_a_i      (0),
-        .skew_b_i      (0),
-        .corrupt_ab_i  (0),
-        .corrupt_ba_i  (0),
-        .toggle_ready_i(1'b0),
-        .drop_ack_ab_i (-1),
-        .drop_ack_ba_i (-1),
-        .beats_ab_o    (),
-        .beats_ba_o    (),
-        .corrupted_ab_o(),
-        .corrupted_ba_o(),
-        .flits_ab_o    (),
-        .flits_ba_o    (),
-        .dropped_ab_o  (),
-        .dropped_ba_o  (),
-        .drop_missed_o (),
-        .last_seq_ab_o (),
-        .last_seq_ba_o (),
-        .copies_ab_o   (),
-        .copies_ba_o   ()
-      );
+      logic        a_tx_ready[2];
+      logic [31:0] a_rx_data [2];
+      logic        a_rx_valid[2];
+      logic        a_link_up [2];
+      logic        b_tx_ready[2];
+      logic [31:0] b_rx_data [2];
+      logic        b_rx_valid[2];
+      logic        b_link_up [2];
+
+      // The PHY model that the test did not choose has its link disabled and no corruption, so that it
+      // carries nothing and draws no random numbers.
+      for (genvar k = 0; k < 2; k++) begin : g_phy
+        localparam bit LONG = (k == 1);
+
+        ddb_phy_model #(
+          .DELAY(LONG ? PHY_DELAY_LONG : PHY_DELAY_SHORT)
+        ) u_phy (
+          .clk_i             (clk),
+          .rst_ni            (rst_n),
+          .a_tx_data_i       (tx_data[p]),
+          .a_tx_valid_i      (tx_valid[p]),
+          .a_tx_ready_o      (a_tx_ready[k]),
+          .a_rx_data_o       (a_rx_data[k]),
+          .a_rx_valid_o      (a_rx_valid[k]),
+          .a_link_up_o       (a_link_up[k]),
+          .b_tx_data_i       (far_tx_data[p]),
+          .b_tx_valid_i      (far_tx_valid[p]),
+          .b_tx_ready_o      (b_tx_ready[k]),
+          .b_rx_data_o       (b_rx_data[k]),
+          .b_rx_valid_o      (b_rx_valid[k]),
+          .b_link_up_o       (b_link_up[k]),
+          .link_en_i         (faults == LONG),
+          .skew_a_i          (0),
+          .skew_b_i          (0),
+          .corrupt_ab_i      ((faults == LONG) ? corrupt_ab[p] : 0),
+          .corrupt_ba_i      ((faults == LONG) ? corrupt_ba[p] : 0),
+          .toggle_ready_i    (1'b0),
+          .drop_ack_ab_i     (-1),
+          .drop_ack_ba_i     (-1),
+          .beats_ab_o        (),
+          .beats_ba_o        (),
+          .corrupted_ab_o    (),
+          .corrupted_ba_o    (),
+          .flits_ab_o        (),
+          .flits_ba_o        (),
+          .dropped_ab_o      (),
+          .dropped_ba_o      (),
+          .drop_missed_o     (),
+          .last_seq_ab_o     (),
+          .last_seq_ba_o     (),
+          .copies_ab_o       (),
+          .copies_ba_o       (),
+          .nulls_ab_o        (),
+          .nulls_ba_o        (),
+          .strike_ab_i       (1'b0),
+          .strike_ba_i       (1'b0),
+          .strike_beat_ab_i  (0),
+          .strike_beat_ba_i  (0),
+          .strike_mask_ab_i  ('0),
+          .strike_mask_ba_i  ('0),
+          .struck_ab_o       (),
+          .struck_ba_o       (),
+          .struck_header_ab_o(),
+          .struck_header_ba_o(),
+          .strike_missed_ab_o(),
+          .strike_missed_ba_o()
+        );
+      end
+
+      assign tx_ready[p] = a_tx_ready[faults];
+      assign rx_data[p] = a_rx_data[faults];
+      assign rx_valid[p] = a_rx_valid[faults];
+      assign link_up[p] = a_link_up[faults];
+      assign far_tx_ready[p] = b_tx_ready[faults];
+      assign far_rx_data[p] = b_rx_data[faults];
+      assign far_rx_valid[p] = b_rx_valid[faults];
+      assign far_link_up[p] = b_link_up[faults];
 
       ddb_link u_far (
         .clk_i         (clk),
         .rst_ni        (rst_n),
         .cfg_i         (FAR_CFG),
-        .timing_i      (FAR_TIMING),
+        .timing_i      (faults ? FAR_TIMING_FAULTS : FAR_TIMING),
         .retrain_i     (1'b0),
         .tx_valid_i    (far_send_valid[p]),
         .tx_msg_i      (far_send_msg[p]),
@@ -128,7 +182,11 @@ module tb_hub1_latency;
     end
   end
 
-  // flits on the pins
+  function automatic int unsigned phy_delay();
+    return faults ? PHY_DELAY_LONG : PHY_DELAY_SHORT;
+  endfunction
+
+  // flits on the hub's pins
 
   typedef struct {
     logic [31:0] beat[FLIT_BEATS];
@@ -154,18 +212,21 @@ module tb_hub1_latency;
   endfunction
 
   function automatic flit_type_e flit_type(window_t window);
-    return flit_type_e'(window.beat[HEADER_BEAT][31:28]);
+    flit_beat0_t header = window.beat[HEADER_BEAT];
+    return header.ftype;
   endfunction
 
   function automatic int flit_group(window_t window);
-    return int'(window.beat[HEADER_BEAT][27:20]);
+    flit_beat0_t header = window.beat[HEADER_BEAT];
+    return int'(header.group);
   endfunction
 
   function automatic int flit_seq(window_t window);
-    return int'(window.beat[HEADER_BEAT][11:8]);
+    flit_beat0_t header = window.beat[HEADER_BEAT];
+    return int'(header.seq);
   endfunction
 
-  // event log, every time the clock edge that samples it
+  // event log, each event at the clock edge that samples it
   longint now;
   longint last_w_accept;
   longint previous_w_accept;
@@ -173,7 +234,7 @@ module tb_hub1_latency;
   int     fold_refused;
   longint check_grant  [NUM_GROUPS];
   int     release_held;
-  longint up_rx_end    [NUM_GROUPS];
+  longint child_rx_end [NUM_CHILDREN][NUM_GROUPS];
   longint down_rx_end  [NUM_GROUPS];
   longint up_tx_start  [NUM_GROUPS];
   longint down_tx_start[NUM_CHILDREN][NUM_GROUPS];
@@ -211,7 +272,7 @@ module tb_hub1_latency;
       if (rx_valid[p] && take_beat(hub_rx_window[p], rx_data[p], now)) begin
         g = flit_group(hub_rx_window[p]);
         if (g < NUM_GROUPS) begin
-          if (p < NUM_CHILDREN && flit_type(hub_rx_window[p]) == FLIT_ARRIVE) up_rx_end[g] = now;
+          if (p < NUM_CHILDREN && flit_type(hub_rx_window[p]) == FLIT_ARRIVE) child_rx_end[p][g] = now;
           if (p == PORT_PARENT && flit_type(hub_rx_window[p]) == FLIT_RELEASE) down_rx_end[g] = now;
         end
       end
@@ -235,10 +296,21 @@ module tb_hub1_latency;
     wake_q = u_hub0.axi.wake;
   end
 
+  // last received beat of the latest child ARRIVE of group g, or -1
+  function automatic longint last_child_rx(int g);
+    longint last = -1;
+    for (int p = 0; p < NUM_CHILDREN; p++) if (child_rx_end[p][g] > last) last = child_rx_end[p][g];
+    return last;
+  endfunction
+
+  function automatic void clear_child_rx(int g);
+    for (int p = 0; p < NUM_CHILDREN; p++) child_rx_end[p][g] = -1;
+  endfunction
+
   // far-end message queues
 
-  msg_t   far_outbox[FAR_PORTS][$];
-  msg_t   far_inbox [FAR_PORTS][$];
+  msg_t far_outbox[FAR_PORTS][$];
+  msg_t far_inbox [FAR_PORTS][$];
 
   task automatic far_sender(int p);
     forever begin
@@ -271,15 +343,32 @@ module tb_hub1_latency;
   string  test_name;
   int     seed;
 
+  `include "tb_hub1_latency_steps.svh"
   `include "tb_hub1_latency_tests.svh"
+  `include "tb_hub1_far_tests.svh"
+
+  task automatic run_test(string name);
+    case (name)
+      "allowance_a": run_allowances(1'b1, 1'b0, 1'b0);
+      "allowance_b": run_allowances(1'b0, 1'b1, 1'b0);
+      "allowance_c": run_allowances(1'b0, 1'b0, 1'b1);
+      "abort_fanout_rearm": test_abort_fanout_rearm(OP_ADD);
+      "abort_fanout_rearm_fadd": test_abort_fanout_rearm(OP_FADD);
+      "four_children_together": test_four_children_together();
+      default: $fatal(1, "FAIL %s: no such test in tb_hub1_latency", name);
+    endcase
+  endtask
 
   initial begin
+    faults = 1'b0;
     for (int p = 0; p < FAR_PORTS; p++) begin
       far_send_valid[p] = 1'b0;
       far_send_msg[p] = '0;
       far_recv_pop[p] = 1'b0;
       far_next_seq[p] = 0;
       null_end[p] = -1;
+      corrupt_ab[p] = 0;
+      corrupt_ba[p] = 0;
     end
     wake_q = '0;
     now = 0;

@@ -7,10 +7,12 @@ localparam int ADJACENT_WAIT = 1;
 localparam int ADJACENT_WAIT_FADD = 5;
 localparam int SLOT_CYCLES = 2;
 localparam int GROUP_CHECK_WAIT = 2;
+localparam int TABLE_WAIT = TABLE_WAIT_MAX;
+
+// the fold's figures, which change with its design
 localparam int FOLD_LONE = 3;
 localparam int FOLD_CHILD_LAST = 7;
 localparam int FOLD_MEMBER_LAST = 21;
-localparam int TABLE_WAIT = TABLE_WAIT_MAX;
 
 typedef enum int {
   KIND_LEAF,
@@ -22,7 +24,6 @@ typedef enum int {
 int episodes = 100;
 int burst_episodes = 10;
 int free_members[$];
-bit used_groups[NUM_GROUPS];
 
 // measured cases in the order of their first sample
 string case_names[$];
@@ -99,92 +100,36 @@ function automatic void report_cases();
                 case_bound[case_names[i]]));
 endfunction
 
+// bounds of the undisturbed cases; a B RELEASE down is bounded by HUB_CYCLES and C by WAKE_CYCLES
+function automatic int leaf_bound(op_e op, bit burst);
+  if (burst) return LEAF_CYCLES + ADJACENT_WAIT_FADD + FOLD_MEMBER_LAST;
+  return LEAF_CYCLES + ((op == OP_FADD) ? FOLD_LONE : 0);
+endfunction
+
+function automatic int up_bound(op_e op);
+  return HUB_CYCLES + ((op == OP_FADD) ? FOLD_CHILD_LAST : 0);
+endfunction
+
 function automatic string label(op_e op);
   string name = op.name();
   return name.substr(3, name.len() - 1);
 endfunction
 
-// operands and expected values; FADD takes small whole numbers, whose sums are exact in any order
-
-function automatic logic [31:0] fp32_of(int unsigned whole);
-  int top = 0;
-  if (whole == 0) return 32'h0;
-  for (int b = 0; b < 24; b++) if (whole[b]) top = b;
-  return {1'b0, 8'(top + 127), 23'((whole << (23 - top)) & 32'h007F_FFFF)};
-endfunction
-
-function automatic logic [DATA_W-1:0] pick_operand(op_e op, output int unsigned whole);
-  whole = $urandom_range(1000, 1);
-  if (op == OP_FADD) return {32'h0, fp32_of(whole)};
-  return {$urandom, $urandom};
-endfunction
+// expected values
 
 function automatic logic [DATA_W-1:0] expected_value(op_e op, logic [DATA_W-1:0] sum, int unsigned whole);
   case (op)
     OP_ADD: return sum;
-    OP_FADD: return {32'h0, fp32_of(whole)};
+    OP_FADD: return {32'h0, ddb_model::fp32_whole(whole)};
     default: return '0;
   endcase
 endfunction
-
-// setup
-
-task automatic boot();
-  repeat (8) @(posedge clk);
-  @(negedge clk);
-  rst_n = 1'b1;
-  env.monitors_on[0] = 1;
-  env.wait_init(0);
-  for (int p = 0; p < FAR_PORTS; p++) env.reg_write(0, env.link_reg(p, REG_LINK_CTRL), 32'd1);
-  for (int p = 0; p < FAR_PORTS; p++) begin
-    int waited = 0;
-    env.wait_link(0, p, LINK_ACTIVE);
-    while (far_status[p].state != LINK_ACTIVE && waited < 5000) begin
-      @(posedge clk);
-      waited++;
-    end
-    env.check(far_status[p].state == LINK_ACTIVE, $sformatf("far end of port %0d not ACTIVE", p));
-  end
-  // the parent exists in the model only, with this hub on its port 0
-  env.model.connect(1, 0, 0);
-  for (int m = 0; m < NUM_MEMBERS; m++) free_members.push_back(m);
-  free_members.shuffle();
-endtask
 
 function automatic logic [NUM_MEMBERS-1:0] take_members(int count);
   logic [NUM_MEMBERS-1:0] mask = '0;
   repeat (count) mask[free_members.pop_front()] = 1'b1;
   return mask;
 endfunction
-
-function automatic int pick_group();
-  int g;
-  do g = $urandom_range(NUM_GROUPS - 1, 0); while (used_groups[g]);
-  used_groups[g] = 1;
-  return g;
-endfunction
-
-// the model's parent holds its release back on a second port, which the test fills when it sends RELEASE
-task automatic setup_group(int g, kind_e kind, op_e op, logic [NUM_MEMBERS-1:0] members,
-                           logic [NUM_CHILDREN-1:0] children);
-  gcfg_t cfg = '0;
-  cfg.member_mask = members;
-  cfg.child_mask = children;
-  cfg.root = (kind == KIND_ROOT);
-  cfg.op = op;
-  cfg.tenant = TENANT_W'($urandom);
-  env.configure(0, g, cfg);
-  if (kind != KIND_ROOT) begin
-    gcfg_t parent = '0;
-    bit ok;
-    parent.child_mask = 4'b0011;
-    parent.root = 1'b1;
-    parent.op = op;
-    ok = env.model.command(1, g, CMD_WRITE, parent);
-    ok &= env.model.command(1, g, CMD_ENABLE, parent);
-    env.check(ok, $sformatf("model parent of group %0d not enabled", g));
-  end
-endtask
 
 // steps of an episode
 
@@ -214,57 +159,6 @@ task automatic wait_counted(logic [NUM_MEMBERS-1:0] members);
     waited++;
   end while (!done && waited < 5000);
   env.check(done, "local arrivals not accepted");
-endtask
-
-task automatic send_arrive(int p, int g, logic [DATA_W-1:0] operand);
-  msg_t msg = '0;
-  msg.ftype = FLIT_ARRIVE;
-  msg.group = FLIT_GROUP_W'(g);
-  msg.sense = env.model.grp[0][g].sense;
-  msg.epoch = env.model.grp[0][g].epoch;
-  msg.op = env.model.grp[0][g].op;
-  msg.operand = operand;
-  env.model.child_arrive(0, p, g, msg.epoch, msg.sense, operand, msg.op == OP_FADD, env.cycle);
-  far_outbox[p].push_back(msg);
-endtask
-
-// RELEASE from the parent, with the result the model's parent computes
-task automatic send_release(int g, int member, output logic [DATA_W-1:0] result);
-  msg_t msg = '0;
-  int unsigned whole;
-  logic [DATA_W-1:0] extra = pick_operand(env.model.grp[0][g].op, whole);
-  env.model.fadd_expected[1][g] = fp32_of(whole);
-  msg.ftype = FLIT_RELEASE;
-  msg.group = FLIT_GROUP_W'(g);
-  msg.sense = env.model.grp[0][g].sense;
-  msg.epoch = env.model.grp[0][g].epoch;
-  msg.op = OP_NONE;
-  env.model.child_arrive(1, 1, g, env.model.grp[1][g].epoch, env.model.grp[1][g].sense, extra,
-                         env.model.grp[1][g].op == OP_FADD, env.cycle);
-  env.check(env.model.mem[0][member].outcome == OUT_RELEASED, $sformatf("group %0d: model did not release", g));
-  result = env.model.mem[0][member].result;
-  msg.operand = result;
-  far_outbox[PORT_PARENT].push_back(msg);
-endtask
-
-task automatic expect_message(int p, flit_type_e ftype, int g, logic [EPOCH_W-1:0] epoch, logic sense,
-                              logic [DATA_W-1:0] operand);
-  msg_t msg;
-  int waited = 0;
-  while (far_inbox[p].size() == 0 && waited < 2000) begin
-    @(posedge clk);
-    waited++;
-  end
-  if (far_inbox[p].size() == 0) begin
-    env.fail($sformatf("port %0d: no %s for group %0d", p, ftype.name(), g));
-    return;
-  end
-  msg = far_inbox[p].pop_front();
-  env.check(msg.ftype == ftype && int'(msg.group) == g && msg.epoch == epoch && msg.sense == sense, $sformatf(
-            "port %0d: %s group %0d epoch %0d sense %0b, expected %s group %0d epoch %0d sense %0b", p,
-            msg.ftype.name(), msg.group, msg.epoch, msg.sense, ftype.name(), g, epoch, sense));
-  env.check(msg.operand == operand, $sformatf("port %0d: %s of group %0d carries %h, expected %h", p, ftype.name(), g,
-                                              msg.operand, operand));
 endtask
 
 function automatic longint first_release_out(int g, logic [NUM_CHILDREN-1:0] children);
@@ -303,7 +197,7 @@ task automatic leaf_episode(int g, logic [NUM_MEMBERS-1:0] members, bit burst = 
     wake_rise[m] = -1;
   end
   if (burst) burst_order(members, delay);
-  env.model.fadd_expected[0][g] = fp32_of(whole);
+  env.model.fadd_expected[0][g] = ddb_model::fp32_whole(whole);
   for (int m = 0; m < NUM_MEMBERS; m++) if (members[m]) spawn_local(m, g, operand[m], delay[m], waiting[m]);
 
   fold_refused = 0;
@@ -312,7 +206,7 @@ task automatic leaf_episode(int g, logic [NUM_MEMBERS-1:0] members, bit burst = 
   if (measure_a) begin
     string name = burst ? "A leaf FADD burst" : $sformatf("A leaf %s", label(op));
     string causes = "";
-    int bound = LEAF_CYCLES + (burst ? ADJACENT_WAIT_FADD + FOLD_MEMBER_LAST : ((op == OP_FADD) ? FOLD_LONE : 0));
+    int bound = leaf_bound(op, burst);
     // an FADD arrival can still wait four cycles after its W beat, behind the previous one of its group;
     // in a burst the last arrival always has one ahead, so its figure already counts that wait
     if (!burst && previous_w_accept >= 0 && last_w_accept - previous_w_accept <= ((op == OP_FADD) ? 4 : 2)) begin
@@ -387,11 +281,12 @@ task automatic hub_episode(int g, logic [NUM_MEMBERS-1:0] members, logic [NUM_CH
   bit together = ($urandom_range(2, 0) == 0);
   int out_port;
   longint out;
+  longint child_in;
   string causes;
   int queued;
 
   up_tx_start[g] = -1;
-  up_rx_end[g] = -1;
+  clear_child_rx(g);
   down_rx_end[g] = -1;
   for (int p = 0; p < NUM_CHILDREN; p++) down_tx_start[p][g] = -1;
   for (int m = 0; m < NUM_MEMBERS; m++) begin
@@ -413,7 +308,7 @@ task automatic hub_episode(int g, logic [NUM_MEMBERS-1:0] members, logic [NUM_CH
     order.push_back(p);
   end
   order.shuffle();
-  env.model.fadd_expected[0][g] = fp32_of(whole);
+  env.model.fadd_expected[0][g] = ddb_model::fp32_whole(whole);
 
   wait_counted(members);
   repeat ($urandom_range(30, 12)) @(posedge clk);
@@ -428,16 +323,17 @@ task automatic hub_episode(int g, logic [NUM_MEMBERS-1:0] members, logic [NUM_CH
 
   if (!root) begin
     expect_message(PORT_PARENT, FLIT_ARRIVE, g, epoch, sense, expected_value(op, sum, whole));
-    env.check(up_rx_end[g] >= 0 && up_tx_start[g] > up_rx_end[g], $sformatf(
+    child_in = last_child_rx(g);
+    env.check(child_in >= 0 && up_tx_start[g] > child_in, $sformatf(
               "group %0d: ARRIVE sent before the last child ARRIVE was received", g));
     if (measure_b) begin
       string up_causes = causes;
-      int bound = HUB_CYCLES + ((op == OP_FADD) ? FOLD_CHILD_LAST : 0) + SLOT_CYCLES * queued;
+      int bound = up_bound(op) + SLOT_CYCLES * queued;
       if (null_ahead(PORT_PARENT, up_tx_start[g])) begin
         up_causes = {up_causes, " NULL"};
         bound += NULL_HOLD;
       end
-      if (op == OP_FADD && check_ahead(g, up_rx_end[g] - 3, up_tx_start[g])) begin
+      if (op == OP_FADD && check_ahead(g, child_in - 3, up_tx_start[g])) begin
         up_causes = {up_causes, " check"};
         bound += GROUP_CHECK_WAIT;
       end
@@ -445,7 +341,7 @@ task automatic hub_episode(int g, logic [NUM_MEMBERS-1:0] members, logic [NUM_CH
         up_causes = {up_causes, " refused"};
         bound += fold_refused;
       end
-      record_cause($sformatf("B mid up %s", label(op)), bound, up_causes, int'(up_tx_start[g] - up_rx_end[g]));
+      record_cause($sformatf("B mid up %s", label(op)), bound, up_causes, int'(up_tx_start[g] - child_in));
     end
     repeat ($urandom_range(40, 0)) @(posedge clk);
     send_release(g, first, result);
@@ -461,14 +357,15 @@ task automatic hub_episode(int g, logic [NUM_MEMBERS-1:0] members, logic [NUM_CH
   out_port = -1;
   for (int p = 0; p < NUM_CHILDREN; p++) if (children[p] && down_tx_start[p][g] == out) out_port = p;
   if (root) begin
-    env.check(up_rx_end[g] >= 0 && out > up_rx_end[g], $sformatf("group %0d: RELEASE before the last ARRIVE", g));
+    child_in = last_child_rx(g);
+    env.check(child_in >= 0 && out > child_in, $sformatf("group %0d: RELEASE before the last ARRIVE", g));
     if (measure_b) begin
-      int bound = HUB_CYCLES + ((op == OP_FADD) ? FOLD_CHILD_LAST : 0) + SLOT_CYCLES * queued;
+      int bound = up_bound(op) + SLOT_CYCLES * queued;
       if (out_port >= 0 && null_ahead(out_port, out)) begin
         causes = {causes, " NULL"};
         bound += NULL_HOLD;
       end
-      if (op == OP_FADD && check_ahead(g, up_rx_end[g] - 3, out)) begin
+      if (op == OP_FADD && check_ahead(g, child_in - 3, out)) begin
         causes = {causes, " check"};
         bound += GROUP_CHECK_WAIT;
       end
@@ -476,7 +373,7 @@ task automatic hub_episode(int g, logic [NUM_MEMBERS-1:0] members, logic [NUM_CH
         causes = {causes, " refused"};
         bound += fold_refused;
       end
-      record_cause($sformatf("B root %s", label(op)), bound, causes, int'(out - up_rx_end[g]));
+      record_cause($sformatf("B root %s", label(op)), bound, causes, int'(out - child_in));
     end
   end else begin
     env.check(down_rx_end[g] >= 0 && out > down_rx_end[g], $sformatf("group %0d: RELEASE out before in", g));
@@ -518,12 +415,13 @@ task automatic run_operator(op_e op, bit leaves, bit hubs);
       members.push_back(take_members($urandom_range(2, 1)));
       children.push_back((k % 2 == 0) ? 4'b1111 : NUM_CHILDREN'($urandom_range(15, 1)));
     end
-  foreach (groups[i]) setup_group(groups[i], kinds[i], op, members[i], children[i]);
-  if (measure_a) declare_case($sformatf("A leaf %s", label(op)), LEAF_CYCLES + ((op == OP_FADD) ? FOLD_LONE : 0));
+  foreach (groups[i])
+    setup_group(groups[i], op, members[i], children[i], kinds[i] == KIND_ROOT, TENANT_W'($urandom));
+  if (measure_a) declare_case($sformatf("A leaf %s", label(op)), leaf_bound(op, 1'b0));
   if (measure_b) begin
-    declare_case($sformatf("B mid up %s", label(op)), HUB_CYCLES + ((op == OP_FADD) ? FOLD_CHILD_LAST : 0));
+    declare_case($sformatf("B mid up %s", label(op)), up_bound(op));
     declare_case($sformatf("B mid down %s", label(op)), HUB_CYCLES);
-    declare_case($sformatf("B root %s", label(op)), HUB_CYCLES + ((op == OP_FADD) ? FOLD_CHILD_LAST : 0));
+    declare_case($sformatf("B root %s", label(op)), up_bound(op));
   end
   if (measure_c) declare_case($sformatf("C leaf %s", label(op)), WAKE_CYCLES);
 
@@ -544,8 +442,8 @@ endtask
 task automatic run_burst();
   int g = pick_group();
   logic [NUM_MEMBERS-1:0] members = take_members(NUM_MEMBERS);
-  setup_group(g, KIND_LEAF, OP_FADD, members, '0);
-  declare_case("A leaf FADD burst", LEAF_CYCLES + ADJACENT_WAIT_FADD + FOLD_MEMBER_LAST);
+  setup_group(g, OP_FADD, members, '0, 1'b0, TENANT_W'($urandom));
+  declare_case("A leaf FADD burst", leaf_bound(OP_FADD, 1'b1));
   env.axi[0].quiet_timing();
   for (int e = 0; e < burst_episodes; e++) begin
     repeat ($urandom_range(60, 0)) @(posedge clk);
@@ -563,7 +461,9 @@ task automatic run_allowances(bit a, bit b, bit c);
   measure_a = a;
   measure_b = b;
   measure_c = c;
-  boot();
+  boot(1'b0);
+  for (int m = 0; m < NUM_MEMBERS; m++) free_members.push_back(m);
+  free_members.shuffle();
   foreach (ops[i]) run_operator(ops[i], a || c, b);
   if (a && FP32_EN) run_burst();
   env.check_wakes(0);
@@ -573,15 +473,6 @@ task automatic run_allowances(bit a, bit b, bit c);
     env.reg_expect(0, env.link_reg(p, REG_LINK_STATUS), LINK_ACTIVE, 32'h3);
     env.check(far_inbox[p].size() == 0, $sformatf("port %0d: %0d messages left over", p, far_inbox[p].size()));
   end
-  $display("PHY delay %0d, header in beat %0d", PHY_DELAY, HEADER_BEAT);
+  $display("PHY delay %0d, header in beat %0d", phy_delay(), HEADER_BEAT);
   report_cases();
-endtask
-
-task automatic run_test(string name);
-  case (name)
-    "allowance_a": run_allowances(1'b1, 1'b0, 1'b0);
-    "allowance_b": run_allowances(1'b0, 1'b1, 1'b0);
-    "allowance_c": run_allowances(1'b0, 1'b0, 1'b1);
-    default: $fatal(1, "FAIL %s: no such test in tb_hub1_latency", name);
-  endcase
 endtask
