@@ -833,8 +833,8 @@ FOLD_CHILD_LAST and FOLD_MEMBER_LAST) apart from the others.
        its cause.
      - passing
 
-The tests below use the PHY models of 8 cycles, with the corruption of each
-direction driven by the test. The idle-down time and retry limit of a far
+The fault tests below use the PHY models of 8 cycles, with the corruption of
+each direction driven by the test. The idle-down time and retry limit of a far
 end are set so that it never takes its link down, and the hub's retry limit
 is 255.
 
@@ -882,7 +882,7 @@ is 255.
        timeout check and table refusals cannot be seen at the pins. Forty
        episodes, alternating FADD and ADD (DR-35).
      - passing (worst 20 cycles for FADD and
-       13 for ADD, last beats in one cycle,
+       14 for ADD, last beats in one cycle,
        none above the figure of the causes
        seen at the pins)
 
