@@ -143,6 +143,12 @@ module ddb_engine_update
     unique case (event_i.kind)
       EV_ARRIVE: begin
         arr_o = 1'b1;
+        // a port under fault aborts the group ahead of every refusal, so the outcome below is the
+        // aborted group's
+        if ((entry_i.state == GS_ACTIVE) && fault_i) begin
+          abort = 1'b1;
+          abort_cause = CAUSE_LINK;
+        end
         if (arrival.marked) begin
           dec_o.outcome = OUT_REF_MARKED;
         end else if (arrival.tenant != entry_i.tenant) begin
@@ -151,14 +157,10 @@ module ddb_engine_update
           dec_o.outcome = OUT_REF_MEMBER;
         end else if (entry_i.state == GS_DISABLED) begin
           dec_o.outcome = OUT_REF_DISABLED;
-        end else if (entry_i.state == GS_ABORTED) begin
+        end else if ((entry_i.state == GS_ABORTED) || abort) begin
           dec_o.outcome = OUT_REF_ABORTED;
         end else if (entry_i.state != GS_ACTIVE) begin
           dec_o.outcome = OUT_REF_QUIESCED;
-        end else if (fault_i) begin
-          dec_o.outcome = OUT_REF_ABORTED;
-          abort = 1'b1;
-          abort_cause = CAUSE_LINK;
         end else begin
           dec_o.counted = 1'b1;
           count = 1'b1;

@@ -285,6 +285,8 @@ package engine_tb_pkg;
           x.dec.group = ev.group;
           x.dec.epoch = e.epoch;
           x.dec.sense = e.sense;
+          // a group on a faulted port is aborted first, whatever the arrival
+          if (e.state == GS_ACTIVE && faulted) do_abort(e, group, CAUSE_LINK, -1, up_ok, x);
           if (ev.arrival.marked) x.dec.outcome = OUT_REF_MARKED;
           else if (ev.arrival.tenant != e.tenant) x.dec.outcome = OUT_REF_TENANT;
           else if (ev.arrival.member >= NUM_MEMBERS || !e.member_mask[ev.arrival.member])
@@ -292,10 +294,7 @@ package engine_tb_pkg;
           else if (e.state == GS_DISABLED) x.dec.outcome = OUT_REF_DISABLED;
           else if (e.state == GS_ABORTED) x.dec.outcome = OUT_REF_ABORTED;
           else if (e.state != GS_ACTIVE) x.dec.outcome = OUT_REF_QUIESCED;
-          else if (faulted) begin
-            x.dec.outcome = OUT_REF_ABORTED;
-            do_abort(e, group, CAUSE_LINK, -1, up_ok, x);
-          end else begin
+          else begin
             if (counted[group][ev.arrival.member])
               $fatal(1, "model: member %0d counted twice", ev.arrival.member);
             x.dec.counted = 1;

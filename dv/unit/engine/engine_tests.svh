@@ -618,6 +618,110 @@ task automatic test_sweep_fault();
   finish_test();
 endtask
 
+// any arrival to an ACTIVE group on a faulted port aborts the group before it is refused or counted
+task automatic test_fault_arrival();
+  int fadd = 50;
+  test_name = "fault_arrival";
+  reset_dut();
+  wait_init();
+  configure(30, 64'h3, 4'b0010, 1, OP_ADD);
+  configure(31, 64'h3, 4'b0000, 0, OP_ADD);
+  configure(32, 64'h3, 4'b0010, 1, OP_ADD);
+  configure(33, 64'h3, 4'b0100, 1, OP_ADD);
+  configure(34, 64'h3, 4'b0010, 1, OP_ADD);
+  wait_idle();
+  clear_seen();
+
+  // refused for its member or tenant, and the group still aborts
+  port_fault[1] = 1'b1;
+  arrive(30, 5, 64'd1);
+  wait_idle();
+  expect_true(
+      seen_dec.size() == 1 && seen_dec[0].outcome == OUT_REF_MEMBER && seen_dj.size() == 1 &&
+                seen_dj[0].group == 30 && seen_dj[0].kind == DJ_ABORT &&
+                seen_dj[0].outcome == OUT_ABORT_LINK && seen_mark == 1 &&
+                model.get(30).state == GS_ABORTED && model.get(30).cause == CAUSE_LINK,
+      "non-member arrival to a group on a faulted child");
+  port_fault[PORT_PARENT] = 1'b1;
+  arrive(31, 0, 64'd1, 4'd7);
+  wait_idle();
+  expect_true(
+      seen_dec.size() == 2 && seen_dec[1].outcome == OUT_REF_TENANT && seen_dj.size() == 2 &&
+                seen_dj[1].group == 31 && seen_dj[1].outcome == OUT_ABORT_LINK &&
+                seen_up.size() == 1 && seen_up[0].ftype == FLIT_ABORT && seen_mark == 2,
+      "arrival of another tenant to a group on a faulted parent");
+
+  // a member is refused as aborted
+  arrive(32, 1, 64'd1);
+  wait_idle();
+  expect_true(
+      seen_dec.size() == 3 && seen_dec[2].outcome == OUT_REF_ABORTED && seen_dj.size() == 3 &&
+                seen_dj[2].group == 32 && seen_dj[2].outcome == OUT_ABORT_LINK && seen_mark == 3,
+      "member arrival to a group on a faulted child");
+
+  // off the faulted ports, or already aborted, nothing more happens
+  arrive(33, 5, 64'd1);
+  arrive(30, 5, 64'd1);
+  wait_idle();
+  expect_true(
+      seen_dec.size() == 5 && seen_dec[3].outcome == OUT_REF_MEMBER &&
+                seen_dec[4].outcome == OUT_REF_MEMBER && seen_dj.size() == 3 && seen_mark == 3 &&
+                model.get(33).state == GS_ACTIVE,
+      "non-member arrival to a group off the faulted ports or already aborted");
+  port_fault = '0;
+
+  // an integer group is not held, so the abort follows its release in the next slot
+  clear_seen();
+  arrive(34, 0, 64'd1);
+  send_msg(1, FLIT_ARRIVE, 34, 0, 0, 64'd2);
+  wait_idle();
+  watch(34);
+  arrive(34, 1, 64'd3);
+  arrive(34, 5, 64'd4);
+  while (group_s0.size() == 0) @(negedge clk_i);
+  while (cycle < group_s0[0] + 3) @(negedge clk_i);
+  port_fault[1] = 1'b1;
+  wait_idle();
+  port_fault = '0;
+  expect_true(group_s0.size() == 2 && group_s0[1] - group_s0[0] == 2,
+              "integer non-member arrival not granted in the next slot");
+  expect_true(
+      seen_dj.size() == 2 && seen_dj[0].kind == DJ_RELEASE && seen_dj[0].result == 64'd6 &&
+                seen_dj[1].kind == DJ_ABORT && seen_dj[1].outcome == OUT_ABORT_LINK &&
+                seen_dj[1].epoch == 0 && seen_dj[1].sense == 1,
+      "integer release and the abort by the non-member");
+  watch(-1);
+
+  // An FADD non-member arrival right behind the completing arrival waits for the sum, and aborts
+  // the next episode. The fault comes after the completing arrival has read its port map.
+  if (FP32_EN) begin
+    configure(fadd, 64'h3, 4'b0001, 1, OP_FADD);
+    wait_idle();
+    clear_seen();
+    send_msg(0, FLIT_ARRIVE, fadd, 0, 0, 64'h3F80_0000);
+    arrive(fadd, 0, 64'h3F80_0000);
+    wait_idle();
+    watch(fadd);
+    arrive(fadd, 1, 64'h4000_0000);
+    arrive(fadd, 5, 64'h4040_0000);
+    while (group_s0.size() == 0) @(negedge clk_i);
+    while (cycle < group_s0[0] + 3) @(negedge clk_i);
+    port_fault[0] = 1'b1;
+    wait_idle();
+    port_fault = '0;
+    expect_true(group_s0.size() == 2 && group_s0[1] > fold_free_cycle[fadd],
+                "FADD non-member arrival granted before the sum left");
+    expect_true(
+        fold_outputs == 1 && fold_cancels == 0 && seen_mark == 1 && seen_dec.size() == 3 &&
+                    seen_dec[2].outcome == OUT_REF_MEMBER && seen_dj.size() == 1 &&
+                    seen_dj[0].kind == DJ_ABORT && seen_dj[0].outcome == OUT_ABORT_LINK &&
+                    seen_dj[0].sense == 1 && model.get(fadd).state == GS_ABORTED,
+        "FADD release and the abort by the non-member");
+    watch(-1);
+  end
+  finish_test();
+endtask
+
 // parent traffic saturated: every other source still gets slots
 task automatic test_starvation();
   longint bound;
@@ -1069,9 +1173,10 @@ initial begin
   model = new();
   $display("tb_engine: test %s seed %0d", which, seed);
   if (!(which inside {"all", "init", "commands", "back_to_back", "next_episode", "timeout_race",
-                      "child_errors", "parent", "sweep_fault", "starvation", "throughput", "fadd",
-                      "fold_contexts", "quiesce", "early_commit", "early_kill", "fadd_bit",
-                      "op_mismatch", "fadd_hold", "fadd_lockstep", "fadd_reserve", "random", "random_fadd"}))
+                      "child_errors", "parent", "sweep_fault", "fault_arrival", "starvation",
+                      "throughput", "fadd", "fold_contexts", "quiesce", "early_commit", "early_kill",
+                      "fadd_bit", "op_mismatch", "fadd_hold", "fadd_lockstep", "fadd_reserve", "random",
+                      "random_fadd"}))
     $fatal(1, "unknown test %s", which);
   if (which inside {"all", "init"}) test_init();
   if (which inside {"all", "commands"}) test_commands();
@@ -1081,6 +1186,7 @@ initial begin
   if (which inside {"all", "child_errors"}) test_child_errors();
   if (which inside {"all", "parent"}) test_parent();
   if (which inside {"all", "sweep_fault"}) test_sweep_fault();
+  if (which inside {"all", "fault_arrival"}) test_fault_arrival();
   if (which inside {"all", "starvation"}) test_starvation();
   if (which inside {"all", "throughput"}) test_throughput();
   if (which inside {"all", "fadd"} && FP32_EN) test_fadd();
