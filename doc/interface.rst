@@ -513,7 +513,11 @@ pending, the arrival is accepted and the member registers change as follows.
 
 The engine then decides the arrival in grant order. It refuses the arrival
 for the first reason that applies, in the order of the table below. An
-arrival that is not refused is counted in the group's open episode.
+arrival that is not refused is counted in the group's open episode. An
+arrival to an ACTIVE group that uses a port held down after its loss
+first aborts the group with cause LINK (see `Link retrain`_), whether or
+not it is then refused for its mark, tenant or member, and is decided
+against the aborted group.
 
 .. list-table::
    :header-rows: 1
