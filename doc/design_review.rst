@@ -309,10 +309,12 @@ says whether the covering test is in the suite yet.
      - The two-cycle hold behind the last event on the same group also
        covers child ABORTs on any group and local arrivals and child
        ARRIVEs that carry the FADD bit.
-     - engine testbench fadd_hold, fadd_abort_race_child,
-       fadd_abort_race_down_port
-     - passes. The top-level down-port case sweeps the timing but was not
-       seen to land in the window, so that case rests on fadd_hold.
+     - engine testbench fadd_hold and fault_arrival,
+       fadd_abort_race_child, fadd_abort_race_down_port,
+       fadd_abort_race_down_port_window
+     - passes. A local arrival aborts the group at once even when it is
+       refused for its member, so the top-level down-port case lands in
+       the window (9 of 42 trials).
    * - DR-31
      - A local arrival's FADD bit is stale when a WRITE that makes its group
        FADD is granted just before it, so a completion reaches the fold
@@ -372,9 +374,8 @@ says whether the covering test is in the suite yet.
        6 when the hub's latest table write was to their group.
      - engine testbench fadd_hold, fadd_lockstep, fadd_reserve,
        fadd_abort_race_child, fadd_abort_race_down_port,
-       four_children_together
-     - passes. fadd_abort_race_down_port_window, which requires a trial
-       in the window, fails and is listed as known.
+       fadd_abort_race_down_port_window, four_children_together
+     - passes
    * - DR-36
      - NULL flits held back while a message waits to be sent starve credits
        and keep-alive. A mid hub's parent link is replaying, so the mid hub

@@ -766,14 +766,15 @@ Five hubs
        that still send such an ABORT with the outsider at most 3 cycles
        behind the last member, which are the trials in the window.
      - passing (release first in 18 trials,
-       abort first in 8), but no trial lands
-       in the window
+       abort first in 8, 9 trials in the
+       window)
    * - fadd_abort_race_down_port_window
      - As fadd_abort_race_down_port with 40 trials of outsiders 1 to 10
        cycles behind, and at least one trial must land in the window
        (DR-30, DR-35)
-     - failing (listed as known): the
-       outsider's event never aborts at once
+     - passing (release first in 30 trials,
+       abort first in 12, 9 trials in the
+       window)
    * - link_loss_event_abort
      - An ADD group over hubs 0 to 3. The root's link to hub 3 is dropped
        and, 40 cycles later, a member of the group or a member outside it
@@ -781,10 +782,9 @@ Five hubs
        sweep reaches it hundreds of cycles after the drop, and the root's
        ABORT to hub 1 must follow the arrival's W beat within 40 cycles.
        Two trials of each.
-     - failing (listed as known): a member's
-       arrival aborts 12 cycles after its W
-       beat, a non-member's not until the
-       sweep
+     - passing (the ABORT leaves 12 cycles
+       after a member's W beat and 13 after a
+       non-member's)
 
 One hub with far ends
 ---------------------
@@ -1215,12 +1215,11 @@ Design-review findings
      - none
      - passing
    * - DR-30
-     - fadd_hold (engine unit testbench), fadd_abort_race_child,
-       fadd_abort_race_down_port
+     - fadd_hold and fault_arrival (engine unit testbench),
+       fadd_abort_race_child, fadd_abort_race_down_port,
+       fadd_abort_race_down_port_window
      - tb_hub5
-     - fadd_abort_race_down_port_window
-       failing (listed as known), the others
-       passing
+     - passing
    * - DR-31
      - fadd_bit (engine unit testbench), fadd_op_change_race
      - tb_hub1
@@ -1241,11 +1240,9 @@ Design-review findings
      - passing
    * - DR-35
      - fadd_abort_race_child, fadd_abort_race_down_port,
-       four_children_together
+       fadd_abort_race_down_port_window, four_children_together
      - tb_hub5, tb_hub1_far
-     - fadd_abort_race_down_port_window
-       failing (listed as known), the others
-       passing
+     - passing
    * - DR-36
      - credit_block_idle, link_both_credit_blocked
      - tb_hub5
@@ -1571,21 +1568,6 @@ Known issues
 * allowance_a fails. At a 64-member leaf in the fold's worst burst, A
   measures up to 38 cycles against the 34 that the test checks, because the
   burst's arrivals wait longer for a free fold work item.
-* link_loss_event_abort fails. An arrival of a member at the root 40
-  cycles after the loss of its port to hub 3 aborts the group, and the
-  ABORT to hub 1 leaves 12 cycles after the arrival's W beat. An arrival of
-  a member outside the group, refused with OUT_REF_MEMBER, does not abort
-  it, and the group is aborted only when the link-fault sweep reaches it.
-  The specification (Requests that meet, link loss and an event on a group
-  that uses the port) makes no exception for a refused arrival.
-* fadd_abort_race_down_port_window fails. In every trial the root either
-  sees the port down on its last member's own event, and then sends ABORT
-  to hub 1 at once, or releases first and sends ABORT to hub 1 only when
-  the link-fault sweep reaches the group, even with the outsider's arrival
-  10 cycles behind the last member. The outsider's refused arrival does not
-  abort the group at once, so no trial puts that abort between the count
-  and the release, and the top-level case of DR-30 and DR-35 rests on the
-  engine testbench's fadd_hold.
 * A result read is checked against any value that the model held during the
   lag window before its AR beat up to its R beat, because a read is sampled
   when the table grants it. The exact cycle of a read against a release or
