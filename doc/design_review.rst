@@ -306,13 +306,16 @@ says whether the covering test is in the suite yet.
        leave in either order, and the root can report the episode released
        while the other hubs report it aborted.
      - serious
-     - The two-cycle hold behind the last event on the same group also
-       covers child ABORTs on any group and local arrivals and child
-       ARRIVEs that carry the FADD bit.
+     - Every event waits two cycles behind an FADD arrival or ARRIVE on
+       its group that may have completed it, whatever its own FADD bit, so
+       the hold also covers an integer ARRIVE that aborts the group for its
+       operator and an arrival from a member outside the group.
      - engine testbench fadd_hold, fadd_abort_race_child,
        fadd_abort_race_down_port
      - passes. The top-level down-port case sweeps the timing but was not
-       seen to land in the window, so that case rests on fadd_hold.
+       seen to land in the window, so that case rests on fadd_hold, which
+       also times the integer ARRIVE and the outsider's arrival into the
+       slot after the completing event.
    * - DR-31
      - A local arrival's FADD bit is stale when a WRITE that makes its group
        FADD is granted just before it, so a completion reaches the fold

@@ -2300,13 +2300,14 @@ hub.
 
 * An event of the same group granted ahead of the path's event costs its
   slot, 2 cycles, or one FADD spacing, 4 cycles, when both are FADD events.
-* In a build with FP32_EN the scheduler holds a RELEASE, an ABORT and every
-  FADD event for one slot behind any event of its group granted in the slot
-  before, a timeout check included, which adds 2 cycles. An integer ARRIVE
-  and an integer local arrival are not held. Timeout checks take slots that
-  no other source wants, and the checker visits the group once in a pass
-  over every group index, so at most one check of the group meets the path
-  at each hub.
+* In a build with FP32_EN the scheduler holds every event for one slot
+  behind an FADD arrival or ARRIVE of its group granted in the slot before,
+  unless the engine's count shows that the earlier event cannot have
+  completed the group, which adds 2 cycles. Nothing is held behind an
+  integer event or a timeout check. Timeout checks take slots that no other
+  source wants, and the checker visits the group once in a pass over every
+  group index, so at most one check of the group meets the path at each
+  hub.
 * A forced timeout check takes a slot from every other source, 2 cycles,
   after 64 cycles in which no check was granted.
 * A NULL flit already started on the port holds the first beat of the

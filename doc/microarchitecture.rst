@@ -419,23 +419,25 @@ With FP32_EN set, the scheduler holds an event in these cases:
   completing jobs exist only for FADD groups, so no operator is looked up.
   A completing job always finds an entry free, so each entry's group is
   matched, with the job's group in place of a free entry's,
-* the event is behind an event on its own group granted two cycles earlier,
-  which may complete an FADD episode before the sequencer shows the
-  completion, and the event can abort or release such an episode. That
-  covers parent messages, checks, sweep visits, group commands and child
-  ABORTs on any group, and local arrivals and child ARRIVEs with the FADD
-  bit set. A local arrival that finds a port of its group down aborts at
-  once, and an FADD child ARRIVE can complete the episode. The hold is the
-  default and is released only when the first prediction above shows that
-  the earlier event cannot have completed the group (DR-35),
+* the event is behind a local arrival or child ARRIVE with the FADD bit set,
+  granted two cycles earlier on the same group, which may complete an FADD
+  episode before the sequencer shows the completion. Every kind of event
+  waits, whatever its own FADD bit. Only an event with the FADD bit can
+  complete an FADD group, because a local arrival carries the group's own
+  bit and a child ARRIVE without it aborts the group for its operator, so
+  the bit of the earlier event tells whether the group may be FADD. The
+  hold therefore also covers an integer child ARRIVE, which aborts an FADD
+  group for its operator, and an arrival from a member outside the group.
+  The hold is the default and is released only when the first prediction
+  above shows that the earlier event cannot have completed the group
+  (DR-35),
 * the event is a local arrival and a CMD_WRITE to its group is in flight.
 
 Work items never hold a group. Because of the second hold, arrivals of one
 FADD group whose count is not known are granted at most in every second
-slot. An integer ARRIVE that reaches an FADD group is aborted by the engine
-for its operator (see `Events`_) and is not held. A timeout check, a sweep
+slot. Nothing waits behind an integer event, and a timeout check, a sweep
 visit, a command or a message from the parent never completes a group, so
-nothing waits behind it.
+nothing waits behind it either.
 
 Because of the hold behind an earlier event a forced check can wait one
 more slot, so

@@ -145,6 +145,7 @@ module ddb_event_sched
 
   // latest grant and the engine's count before it
   ev_msg_t                                       prev_msg;
+  ev_arrival_t                                   prev_arrival;
   ev_cmd_t                                       prev_cmd;
   logic                                          prev_counts;
   logic                                          prev_write;
@@ -164,7 +165,7 @@ module ddb_event_sched
   ev_arrival_t                                   arr_fields;
   ev_cmd_t                                       cmd_fields;
   logic        [ NUM_SOURCES-1:0]                source_fadd;
-  logic        [ NUM_GROUPED-1:0]                source_behind;
+  logic                                          prev_fadd;
   logic        [ NUM_SOURCES-1:0]                source_item;
   logic        [ NUM_SOURCES-1:0]                source_done;
 
@@ -339,28 +340,19 @@ module ddb_event_sched
     end
   end
 
-  // sources that can abort or release an FADD group
-  always_comb begin
-    source_behind = '0;
-    source_behind[SRC_ARRIVE] = arr_fadd;
-    for (int child = 0; child < NUM_CHILDREN; child++) begin
-      source_behind[SRC_CHILD+child] = (rx_msg_i[child].ftype == FLIT_ABORT) ||
-          ((rx_msg_i[child].ftype == FLIT_ARRIVE) && source_fadd[SRC_CHILD+child]);
-    end
-    source_behind[SRC_SWEEP] = 1'b1;
-    source_behind[SRC_CMD]   = 1'b1;
-    for (int parent = 0; parent < NUM_PARENTS; parent++) begin
-      source_behind[SRC_PARENT+parent] = 1'b1;
-    end
-    source_behind[SRC_CHECK] = 1'b1;
-  end
+  // An event can complete an FADD group only when it carries the FADD bit itself, because the
+  // local arrival's bit is the group's own and a child ARRIVE without it aborts the group. The bit
+  // of the latest grant therefore tells whether its group may be FADD.
+  assign prev_arrival = ev_arrival_t'(ev_q.ctrl[EV_ARRIVAL_W-1:0]);
+  assign prev_fadd = (ev_q.kind == EV_ARRIVE) ? prev_arrival.fadd : prev_msg.fadd;
 
   // An event waits while its group has a completion in the fold sequencer, so that nothing
   // overtakes the fold's output. Completion entries exist only for FADD groups, so the match needs
   // no operator. The completion becomes visible in the sequencer only a cycle after s3, so the
-  // completing job itself is matched too. An event that can abort or release an FADD group also
-  // waits behind the event granted two cycles earlier on its group, which the engine may have
-  // found complete without the sequencer knowing yet. Work items never hold a group.
+  // completing job itself is matched too. Every event also waits behind an FADD event granted two
+  // cycles earlier on its group, which the engine may have found complete without the sequencer
+  // knowing yet. That covers an integer ARRIVE, which aborts an FADD group for its operator, and
+  // an arrival from outside the group. Work items never hold a group.
   // A completing job at s3 always has an entry free for it, so it is matched in place of a free one.
   always_comb begin
     for (int e = 0; e < FOLD_DONE; e++) begin
@@ -380,7 +372,7 @@ module ddb_event_sched
           complete_hit = 1'b1;
         end
       end
-      behind = granted_q[1] && after_prev[source] && source_behind[source] && !prev_open;
+      behind = granted_q[1] && after_prev[source] && prev_fadd && !prev_open;
       source_held[source] = FP32_EN && (complete_hit || behind);
     end
     source_held[SRC_ARRIVE] = source_held[SRC_ARRIVE] || (FP32_EN && arr_behind_write);
@@ -612,7 +604,7 @@ module ddb_event_sched
   assign ev_dj_o = ev_dj_q;
 
   logic unused_cmd_resp;
-  assign unused_cmd_resp = ^{cmd_resp_i, cmd_fields, prev_msg, prev_cmd};
+  assign unused_cmd_resp = ^{cmd_resp_i, cmd_fields, prev_msg, prev_cmd, prev_arrival};
 
   // checks
   `DDB_ASSERT(a_one_grant_per_two_cycles, ev_valid_o |=> !ev_valid_o)
@@ -660,9 +652,12 @@ module ddb_event_sched
   `DDB_COVER(c_arrival_behind_write, slot && arr_valid_i && arr_behind_write)
   `DDB_COVER(
       c_behind_released,
-      slot && granted_q[1] && prev_counts && prev_open && (|(other_request & after_prev[NUM_SOURCES-1:0] & source_behind[NUM_SOURCES-1:0])))
+      slot && granted_q[1] && prev_counts && prev_fadd && prev_open && (|(other_request & after_prev[NUM_SOURCES-1:0])))
   `DDB_COVER(c_completion_not_reserved, grant_other && (|(other_pick & source_fadd & source_open)))
   `DDB_COVER(c_child_abort_behind,
              slot && rx_offered[0] && (rx_msg_i[0].ftype == FLIT_ABORT) && source_held[SRC_CHILD])
+  `DDB_COVER(
+      c_integer_arrive_behind,
+      slot && rx_offered[0] && (rx_msg_i[0].ftype == FLIT_ARRIVE) && !source_fadd[SRC_CHILD] && source_held[SRC_CHILD])
 
 endmodule

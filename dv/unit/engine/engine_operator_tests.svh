@@ -203,6 +203,39 @@ task automatic test_fadd_hold();
   expect_true(fold_outputs == 1 && fold_cancels == 0 && seen_mark == 1 &&
                   seen_dec.size() == 3 && seen_dec[2].outcome == OUT_REF_ABORTED,
               "arrival on a faulted port did not abort the next episode");
+
+  // an integer ARRIVE of the current epoch queued with the completing arrival, which the FADD group
+  // aborts for its operator once the episode is out
+  send_cmd(group, CMD_REARM);
+  wait_idle();
+  clear_seen();
+  send_msg(0, FLIT_ARRIVE, group, 2, 0, 64'h3F80_0000);
+  arrive(group, 0, 64'h3F80_0000);
+  wait_idle();
+  watch(group);
+  arrive(group, 1, 64'h4000_0000);
+  send_msg(0, FLIT_ARRIVE, group, 2, 1, 64'd5, OP_ADD);
+  wait_idle();
+  expect_true(group_ev.size() == 2 && group_ev[1].kind == EV_MSG && group_s0[1] > fold_free_cycle[group],
+              "integer ARRIVE granted before the sum left");
+  expect_true(fold_outputs == 1 && fold_cancels == 0 && seen_mark == 1 && seen_proto == 1 &&
+                  model.get(group).state == GS_ABORTED, "completed episode not released before the abort");
+
+  // an arrival from a member outside the group, queued right behind the completing one
+  send_cmd(group, CMD_REARM);
+  wait_idle();
+  clear_seen();
+  send_msg(0, FLIT_ARRIVE, group, 3, 0, 64'h3F80_0000);
+  arrive(group, 0, 64'h3F80_0000);
+  wait_idle();
+  watch(group);
+  arrive(group, 1, 64'h4000_0000);
+  arrive(group, 2, 64'h4040_0000);
+  wait_idle();
+  expect_true(group_s0.size() == 2 && group_s0[1] - group_s0[0] > 2 && group_s0[1] > fold_free_cycle[group],
+              "arrival of a non-member granted before the sum left");
+  expect_true(fold_outputs == 1 && fold_cancels == 0 && seen_dec.size() == 3 && !seen_dec[2].counted,
+              "completed episode around the non-member's arrival");
   watch(-1);
   finish_test();
 endtask

@@ -105,7 +105,6 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - Area of the member state: 9,708 cells in the hierarchical run against its budget of 5,500, and the arrival port with it 13,608 against 9,500. The 64 release compares of group, epoch and sense, the row-drop compare and the 64-way read selection with the 2,048 flops and 320 clock gates come to about 5,750 cells before any other logic. Dropping the per-member tenant from the status word was tried and gave 9,747 cells for the unit alone against 9,095, so it was not taken. The flat total is within its target. The child links (5,351 to 5,370 against 5,300) and the parent pair (8,581 against 8,500) are also over their budgets.
 - NULL hold: a message on its way holds back NULL flits for an owed acknowledgment or credit for at most 8 cycles. At the root the held acknowledgment of the last ARRIVE can then start just before the RELEASE, which took every leaf completing together from 83 to 85 cycles for NONE and ADD. A keep-alive NULL is never held and can still delay a message by up to 3 cycles.
 - The fold has one completion entry, so an FADD arrival that may complete its episode waits while another group's completion is in the fold. No completion waited for it in the latency cases, and a second entry was not added.
-- An integer ARRIVE (FADD bit clear) reaching an FADD group is not held behind the group's completing event, so in a tree whose hubs disagree on the operator its abort can leave before the fold's release of the episode that has just completed.
 - An early header is not covered by the CRC when the scheduler acts on it, so a corrupted first beat can take an engine slot and its reservations, and hold its group for a slot, before the link kills it. Nothing of it reaches the table or an output.
 - The parent pair keeps two CRC units. The unrouted port's TRAIN flits carry alignment flags and a session bit, so its content is not fixed and the units are not shared. A clock gate on the CRC state register, tried for area, made the transmit CRC miss the first word of the first TRAIN flit in simulation, and the cause in the clock gate's latch model was not found.
 - The link replay model (`make model`, model link) runs at a bounded size: one fault before faults stop and three messages per session, without sequence-number wrap within a session. The pair model allows one flit per wire and one route change. doc/models.rst says what each leaves out.
