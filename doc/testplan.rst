@@ -1559,9 +1559,12 @@ Known issues
   not accept their last arrivals in the same cycle, although the last
   write of every leaf is issued in one cycle after every leaf has accepted
   the rest of its burst. The leaf spread is 0 to 12 cycles over seeds 1
-  and 2, and is 0 in only 4 of the 32 FADD episodes. A leaf may hold W
-  while two accepted arrivals wait for an engine grant, and the bench
-  cannot see or avoid that state before it issues the write. With the
+  and 2, and is 0 in only 4 of the 32 FADD episodes. A leaf holds W while
+  two accepted arrivals wait for an engine grant, and an FADD arrival is
+  granted only when one of the fold's three work items is free. The bench
+  does not wait for that state to end before it issues the write. The
+  leaf has room once its write two before the last has been granted, and
+  that write's B response, about 6 cycles after the grant, shows it. With the
   ports busy with NULL flits the FADD episodes take up to 122 cycles, against the
   120-cycle tree bound, and two of the three 122-cycle episodes have every
   leaf in the same cycle. Without the NULL load the worst is 116. ADD

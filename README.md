@@ -99,7 +99,7 @@ The latency figures come from the short runs of `make test` and from the runs of
 
 Each line is a missed target, a feature not yet built, a failing test or a weakness found, with its reason.
 
-- FADD with every 64-member leaf in the fold's worst burst at once (latency_burst_lockstep and latency_burst_null, known): under NULL load, with every hub's keep-alive at 1 to 4 cycles, episodes take up to 122 cycles against the bound of 120, and two of the three such episodes had every leaf accept its last arrival in the same cycle. Without the NULL load the worst is 116 cycles, down from 132 on the previous release. A keep-alive NULL is never held for a message, so it can still delay each of the four transmissions by up to 3 cycles. Both tests also fail their own check that the leaves accept their last arrivals in the same cycle: the FADD leaves accept them 0 to 12 cycles apart, because a leaf may hold W while two accepted arrivals wait for the engine.
+- FADD with every 64-member leaf in the fold's worst burst at once (latency_burst_lockstep and latency_burst_null, known): under NULL load, with every hub's keep-alive at 1 to 4 cycles, episodes take up to 122 cycles against the bound of 120, and two of the three such episodes had every leaf accept its last arrival in the same cycle. Without the NULL load the worst is 116 cycles, down from 132 on the previous release. A keep-alive NULL is never held for a message, so it can still delay each of the four transmissions by up to 3 cycles. Both tests also fail their own check that the leaves accept their last arrivals in the same cycle: the FADD leaves accept them 0 to 12 cycles apart, because a leaf holds W while two accepted arrivals wait for the engine, which grants an FADD arrival only when one of the fold's three work items is free. The leaf has room for the last W once its write two before the last has been granted, which the bench can see as that write's B response.
 - allowance_a (known): at a 64-member leaf in the fold's worst burst, A measures up to 38 cycles against the 34 that the test checks (33 before this release). Each fold work item now stays in one of the three slots for its whole life, which took the fold sequencer from 7,660 to 5,818 cells, and the burst's arrivals wait longer for a free slot. The specification derives no bound for that wait. The tree figures above include it.
 - link_loss_event_abort and fadd_abort_race_down_port_window (known): the specification says that any event on a group that uses a down port aborts the group at once, but an arrival from a non-member is refused with OUT_REF_MEMBER without aborting, and the group is aborted when the link-fault sweep reaches it. The top-level race of DR-30 and DR-35 at a down port therefore cannot be reached, and that case rests on the engine testbench's fadd_hold.
 - Area of the member state: 9,708 cells in the hierarchical run against its budget of 5,500, and the arrival port with it 13,608 against 9,500. The 64 release compares of group, epoch and sense, the row-drop compare and the 64-way read selection with the 2,048 flops and 320 clock gates come to about 5,750 cells before any other logic. Dropping the per-member tenant from the status word was tried and gave 9,747 cells for the unit alone against 9,095, so it was not taken. The flat total is within its target. The child links (5,351 to 5,370 against 5,300) and the parent pair (8,581 against 8,500) are also over their budgets.
