@@ -306,15 +306,18 @@ says whether the covering test is in the suite yet.
        leave in either order, and the root can report the episode released
        while the other hubs report it aborted.
      - serious
-     - The two-cycle hold behind the last event on the same group also
-       covers child ABORTs on any group and local arrivals and child
-       ARRIVEs that carry the FADD bit.
+     - Every event waits two cycles behind an FADD arrival or ARRIVE on
+       its group that may have completed it, whatever its own FADD bit, so
+       the hold also covers an integer ARRIVE that aborts the group for its
+       operator and an arrival from outside the group.
      - engine testbench fadd_hold and fault_arrival,
        fadd_abort_race_child, fadd_abort_race_down_port,
        fadd_abort_race_down_port_window
      - passes. A local arrival aborts the group at once even when it is
        refused for its member, so the top-level down-port case lands in
-       the window (9 of 42 trials).
+       the window (9 of 42 trials). fadd_hold also times the integer
+       ARRIVE and the outsider's arrival into the slot after the
+       completing event.
    * - DR-31
      - A local arrival's FADD bit is stale when a WRITE that makes its group
        FADD is granted just before it, so a completion reaches the fold
