@@ -138,6 +138,7 @@ module ddb_link_tx
   kind_e start_kind;
   logic keepalive_due;
   logic owed;
+  logic null_due;
   logic overdue;
   logic null_owed;
   logic [BEAT_W-1:0] next_index;
@@ -152,8 +153,9 @@ module ddb_link_tx
 
   assign keepalive_due = (timing_i.keepalive != '0) && (keepalive_q >= timing_i.keepalive);
   assign owed = (ack_sent_q != local_ack_i) || (credit_sent_q != local_credit_i) || again_q;
+  assign null_due = owed || keepalive_due;
   assign overdue = owed_age_q == OWED_W'(NULL_HOLD_MAX);
-  assign null_owed = keepalive_due || (owed && !null_hold_q);
+  assign null_owed = null_due && !null_hold_q;
 
   always_comb begin
     start_flit = 1'b0;
@@ -328,16 +330,17 @@ module ddb_link_tx
   assign nak_owed_d = nak_request_i || (nak_owed_q && !(start_flit && (start_kind == KIND_NAK)));
 
   // A message on its way holds back NULLs only while it can be sent when it arrives, and never
-  // past NULL_HOLD_MAX cycles of an owed acknowledgment or credit, so both loops keep running.
-  // The hold is registered to keep it off the beat path. Taking null_hold_i a cycle late costs
-  // nothing, because a NULL started in the grant cycle ends before the message can start.
+  // past NULL_HOLD_MAX cycles of an owed acknowledgment, credit or keep-alive, so both loops keep
+  // running and the far end never idles down. The hold is registered to keep it off the beat
+  // path. Taking null_hold_i a cycle late costs nothing, because a NULL started in the grant cycle
+  // ends before the message can start.
   assign null_hold_d = null_hold_i && carry && peer_up_i && !blocked && !full &&
       (owed_age_d != OWED_W'(NULL_HOLD_MAX));
 
-  // age of the oldest acknowledgment or credit change not yet sent
+  // cycles a NULL has been owed since the last flit took ack and credit
   always_comb begin
     owed_age_d = owed_age_q;
-    if (!owed || tail_load) begin
+    if (!null_due || tail_load) begin
       owed_age_d = '0;
     end else if (!overdue) begin
       owed_age_d = owed_age_q + OWED_W'(1);
@@ -471,12 +474,14 @@ module ddb_link_tx
                                  ) |-> (used == '0) && (outstanding == '0))
 
   // null hold
-  `DDB_ASSERT(tx_null_held, (start_flit && (start_kind == KIND_NULL) && !overdue && $past
+  `DDB_ASSERT(tx_null_held, (start_flit && (start_kind == KIND_NULL) && $past
                             (null_hold_i && carry && peer_up_i && !blocked && !full)
-                            ) |-> keepalive_due)
-  `DDB_ASSERT(
-      tx_overdue_null_sent,
-      (active_i && slot_free && !in_flit && overdue && !nak_owed_q && !seq_eligible) |-> start_flit && (start_kind == KIND_NULL))
+                            ) |-> overdue)
+  `DDB_ASSERT(tx_overdue_null_sent,
+              (active_i && slot_free && !in_flit && overdue && null_due && !nak_owed_q &&
+              !seq_eligible) |-> start_flit && (start_kind == KIND_NULL))
+  `DDB_ASSERT(tx_overdue_keepalive_sent,
+              (active_i && slot_free && !in_flit && overdue && keepalive_due) |-> start_flit)
   `DDB_ASSERT(tx_owed_age_bound, owed_age_q <= OWED_W'(NULL_HOLD_MAX))
 
   // phy handshake

@@ -365,6 +365,12 @@ module tb_link;
   int unsigned worst_blocked_age[2];
   bit tx_owed[2];
   bit tx_blocked[2];
+  bit keepalive_due[2];
+  // spacing of flit starts while ACTIVE
+  longint unsigned last_start[2];
+  bit start_seen[2];
+  int unsigned widest_gap[2];
+  int unsigned narrowest_gap[2];
 
   for (genvar e = 0; e < 2; e++) begin : g_hold_probe
     logic held;
@@ -379,6 +385,7 @@ module tb_link;
         !g_end[e].g_single.u_link.u_tx.nak_owed_q && (status[e].state == LINK_ACTIVE);
     assign tx_owed[e] = g_end[e].g_single.u_link.u_tx.owed;
     assign tx_blocked[e] = g_end[e].g_single.u_link.u_tx.blocked;
+    assign keepalive_due[e] = g_end[e].g_single.u_link.u_tx.keepalive_due;
 
     always @(posedge clk) begin
       if (held) begin
@@ -390,6 +397,18 @@ module tb_link;
       if (null_hold[e] && tx_blocked[e] &&
           g_end[e].g_single.u_link.u_tx.owed_age_q > OWED_AGE_W'(worst_blocked_age[e])) begin
         worst_blocked_age[e] = 32'(g_end[e].g_single.u_link.u_tx.owed_age_q);
+      end
+      if (g_end[e].g_single.u_link.u_tx.start_flit && (status[e].state == LINK_ACTIVE)) begin
+        if (start_seen[e]) begin
+          if (32'(cycle - last_start[e]) > widest_gap[e]) begin
+            widest_gap[e] = 32'(cycle - last_start[e]);
+          end
+          if (32'(cycle - last_start[e]) < narrowest_gap[e]) begin
+            narrowest_gap[e] = 32'(cycle - last_start[e]);
+          end
+        end
+        start_seen[e] = 1'b1;
+        last_start[e] = cycle;
       end
     end
   end
@@ -414,6 +433,9 @@ module tb_link;
       held_nulls[e] = 0;
       nulls_under_hold[e] = 0;
       worst_blocked_age[e] = 0;
+      start_seen[e] = 1'b0;
+      widest_gap[e] = 0;
+      narrowest_gap[e] = '1;
     end
   endtask
 
@@ -1015,6 +1037,128 @@ module tb_link;
     end
     drain(500);
     expect_no_downs();
+    report_traffic();
+  endtask
+
+  // keep-alive interval of end A in the keep-alive hold tests
+  localparam int unsigned HOLD_KEEPALIVE = 40;
+
+  task automatic wait_keepalive_due();
+    while (keepalive_due[END_A]) begin
+      @(posedge clk);
+      #1;
+    end
+    while (!keepalive_due[END_A]) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  // An idle end under the hold sends its keep-alive exactly NULL_HOLD_MAX cycles late, and the
+  // far end stays up with the least idle-down time that allows. A message offered while the
+  // keep-alive is held goes first, and no NULL is sent.
+  task automatic test_hold_keepalive();
+    int unsigned free_gap;
+    int unsigned first_beat;
+    int unsigned early;
+    int unsigned arrival;
+    int unsigned nulls;
+    start_test("link_hold_keepalive", 20000);
+    timing[END_A].keepalive = 16'(HOLD_KEEPALIVE);
+    timing[END_B].idle_down = 16'(HOLD_KEEPALIVE + NULL_HOLD_MAX + 1);
+    bring_up();
+    wait_cycles(100);
+
+    clear_hold_counts();
+    wait_cycles(10 * HOLD_KEEPALIVE);
+    free_gap = widest_gap[END_A];
+    if (free_gap != HOLD_KEEPALIVE + 1 || narrowest_gap[END_A] != free_gap) begin
+      $fatal(1, "%s: keep-alive flits %0d to %0d cycles apart without the hold", test_name,
+             narrowest_gap[END_A], free_gap);
+    end
+
+    // held for ten idle-down times
+    null_hold[END_A] = 1'b1;
+    wait_cycles(2 * HOLD_KEEPALIVE);
+    clear_hold_counts();
+    wait_cycles(10 * (HOLD_KEEPALIVE + NULL_HOLD_MAX + 1));
+    $display("  keep-alive every %0d cycles free, every %0d to %0d held", free_gap,
+             narrowest_gap[END_A], widest_gap[END_A]);
+    if (narrowest_gap[END_A] != free_gap + NULL_HOLD_MAX ||
+        widest_gap[END_A] != free_gap + NULL_HOLD_MAX) begin
+      $fatal(1, "%s: held keep-alive flits %0d to %0d cycles apart", test_name,
+             narrowest_gap[END_A], widest_gap[END_A]);
+    end
+    expect_no_downs();
+
+    // offered from the cycle the keep-alive falls due to the last cycle it can be held
+    for (int unsigned offset = 0; offset + 2 <= NULL_HOLD_MAX; offset++) begin
+      wait_keepalive_due();
+      wait_cycles(offset);
+      #1;
+      nulls = g_end[END_A].u_phy.null_flits;
+      time_message(first_beat, early, arrival);
+      if (first_beat != 2 || g_end[END_A].u_phy.null_flits != nulls) begin
+        $fatal(1, "%s: offered %0d cycles after the keep-alive fell due: first beat after %0d cycles, %0d nulls",
+               test_name, offset, first_beat, g_end[END_A].u_phy.null_flits - nulls);
+      end
+    end
+    null_hold[END_A] = 1'b0;
+    drain(500);
+    expect_no_downs();
+    report_traffic();
+  endtask
+
+  // DR-36: A's messages wait for credit behind a receiver that never pops while both ends hold
+  // NULLs. The blocked message must not hold the keep-alive, so the far end stays up for ten
+  // idle-down times that are shorter than a held keep-alive would need.
+  task automatic test_hold_keepalive_blocked();
+    longint unsigned start;
+    msg_t msg;
+    start_test("link_hold_keepalive_blocked", 20000);
+    timing[END_A].keepalive = 16'(HOLD_KEEPALIVE);
+    timing[END_B].idle_down = 16'(HOLD_KEEPALIVE + 2);
+    bring_up();
+    null_hold[END_A] = 1'b1;
+    null_hold[END_B] = 1'b1;
+    sink_percent[END_B] = 0;
+    for (int count = 0; count <= RX_DEPTH; count++) begin
+      while (!tx_ready[END_A]) begin
+        @(posedge clk);
+        #1;
+      end
+      send_one(END_A, msg);
+    end
+    start = cycle;
+    while (!tx_blocked[END_A]) begin
+      @(posedge clk);
+      if (cycle - start > 200) begin
+        $fatal(1, "%s: end A never ran out of credit", test_name);
+      end
+    end
+
+    wait_cycles(2 * HOLD_KEEPALIVE);
+    clear_hold_counts();
+    wait_cycles(10 * (HOLD_KEEPALIVE + 2));
+    $display("  blocked end A: keep-alive every %0d to %0d cycles", narrowest_gap[END_A],
+             widest_gap[END_A]);
+    expect_no_downs();
+    if (!both_active() || !tx_blocked[END_A] || board[END_A].delivered != 0) begin
+      $fatal(1, "%s: end A not held for credit throughout", test_name);
+    end
+    if (narrowest_gap[END_A] != HOLD_KEEPALIVE + 1 || widest_gap[END_A] != HOLD_KEEPALIVE + 1)
+    begin
+      $fatal(1, "%s: blocked keep-alive flits %0d to %0d cycles apart", test_name,
+             narrowest_gap[END_A], widest_gap[END_A]);
+    end
+
+    sink_percent[END_B] = 100;
+    drain(2000);
+    expect_no_downs();
+    if (board[END_A].delivered != RX_DEPTH + 1) begin
+      $fatal(1, "%s: %0d messages from end A, %0d accepted", test_name, board[END_A].delivered,
+             accepted[END_A]);
+    end
     report_traffic();
   endtask
 
@@ -1850,6 +1994,8 @@ module tb_link;
           "link_both_saturated_hold",
           "link_hold_credit_blocked",
           "link_hold_overdue",
+          "link_hold_keepalive",
+          "link_hold_keepalive_blocked",
           "link_streaming",
           "link_one_way_down",
           "link_retrain",
@@ -1880,6 +2026,8 @@ module tb_link;
         "link_both_saturated_hold": test_both_saturated(1'b1);
         "link_hold_credit_blocked": test_hold_credit_blocked();
         "link_hold_overdue": test_hold_overdue();
+        "link_hold_keepalive": test_hold_keepalive();
+        "link_hold_keepalive_blocked": test_hold_keepalive_blocked();
         "link_streaming": test_streaming();
         "link_one_way_down": test_one_way_down();
         "link_retrain": test_retrain();
