@@ -383,12 +383,12 @@ says whether the covering test is in the suite yet.
        included, and after the idle-down time the mid hub takes the healthy
        link down and aborts its groups.
      - serious
-     - A message on its way holds back only NULL flits for an owed ack or
-       credit, and only while the port has a credit and a free replay entry
-       for it. A keep-alive is never held, and an ack or credit owed for
-       NULL_HOLD_MAX (8) cycles is sent regardless.
+     - A message on its way holds back NULL flits only while the port has a
+       credit and a free replay entry for it. An ack, credit or keep-alive
+       owed for NULL_HOLD_MAX (12) cycles is overdue and sent regardless.
      - link testbench link_both_saturated_hold, link_hold_credit_blocked,
-       link_hold_overdue, credit_block_idle, link_both_credit_blocked
+       link_hold_overdue, link_hold_keepalive, link_hold_keepalive_blocked,
+       credit_block_idle, link_both_credit_blocked
      - passes
    * - DR-37
      - With the plan's own figures, FADD with every 64-member leaf in the

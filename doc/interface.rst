@@ -1131,11 +1131,12 @@ Link registers
 A write to REG_LINK_CTRL sets enable from bit 0 and, when bit 1 is 1, also
 retrains the link. Enable and the hold-down are the only per-port settings.
 REG_REPLAY_TIMER, REG_RETRY_LIMIT, REG_KEEPALIVE and REG_IDLE_DOWN are one
-set for the hub, apply to every port and accept every value. Note that
-REG_KEEPALIVE must be well below the far end's REG_IDLE_DOWN, and
-REG_REPLAY_TIMER above the acknowledgment loop of 40 cycles (32 cycles and
-up to NULL_HOLD_MAX cycles of NULL hold, see `Transmit rules`_), or healthy
-links will go down or replay.
+set for the hub, apply to every port and accept every value. Note that the
+far end's REG_IDLE_DOWN must be at least REG_KEEPALIVE + NULL_HOLD_MAX + 2,
+and well above it on a link that can lose flits (see `Credits and NULL`_),
+and REG_REPLAY_TIMER above the acknowledgment loop of 44 cycles (32 cycles
+and up to NULL_HOLD_MAX cycles of NULL hold, see `Transmit rules`_), or
+healthy links will go down or replay.
 
 Groups
 ======
@@ -1751,15 +1752,20 @@ Transmit rules
 * Every flit carries the current ack and credit, a replayed one included.
 * While the hub holds an event that may send an ARRIVE, RELEASE or ABORT on
   an ACTIVE port, from the second cycle after the event's grant until the
-  message is queued for the port, the port starts no NULL for an owed ack or
-  credit. The message carries them instead of a NULL that could hold up its
-  first beat. The time the message spends in the engine, the fold sequencer
-  and the release fan-out counts. The hold does not apply while the port has
-  no credit or no free replay entry for a new flit, or has not yet received
-  a good non-TRAIN flit since it came up on a TRAIN, and it never delays a
-  keep-alive NULL. A NULL owed for NULL_HOLD_MAX (8) cycles is started
-  regardless, so an event that in the end sends nothing on the port delays
-  its ack and credit by at most 8 cycles.
+  message is queued for the port, the port starts no NULL that is not
+  overdue, whether it is owed for an ack, a credit or a keep-alive. The
+  message carries the ack and credit and restarts the keep-alive count, in
+  place of a NULL that could hold up its first beat. The time the message
+  spends in the engine, the fold sequencer and the release fan-out counts.
+  The hold does not apply while the port has no credit or no free replay
+  entry for a new flit, or has not yet received a good non-TRAIN flit since
+  it came up on a TRAIN.
+* A NULL is overdue once it has been owed for NULL_HOLD_MAX (12) cycles in a
+  row with no flit taking the ack and credit. The count restarts in every
+  cycle in which a flit takes them (as its beat 2 is formed) and in every
+  cycle in which no NULL is owed. An overdue NULL is started as soon as the
+  port is free, so an event that in the end sends nothing on the port delays
+  its ack, credit and keep-alive by at most 12 cycles.
 
 Bring-up
 --------
@@ -1867,9 +1873,16 @@ flit loses no credit.
 
 A NULL is owed when no sequenced flit can be sent and the ack or credit value
 has changed since the last flit sent or a duplicate must be acknowledged,
-credit-blocked included, unless a message on its way holds it back as
-`Transmit rules`_ allow. A NULL is also sent when no flit has been sent for
-REG_KEEPALIVE cycles.
+credit-blocked included. A NULL is also owed as a keep-alive once
+REG_KEEPALIVE cycles have passed since the last flit started (0 disables the
+keep-alive). A message on its way can hold an owed NULL back until it is
+overdue, as `Transmit rules`_ allow.
+
+The hold delays a keep-alive by at most NULL_HOLD_MAX cycles. While its PHY
+is ready, a port therefore starts a flit at least every REG_KEEPALIVE +
+NULL_HOLD_MAX + 2 cycles, and the far end's idle-down is never reached while
+its REG_IDLE_DOWN is at least that. A port that waits for credit is not held,
+and its keep-alive goes out on time.
 
 Link down
 ---------

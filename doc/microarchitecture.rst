@@ -908,22 +908,45 @@ register costs no latency. The registered hold is cleared whenever the port
 holds no credit or no free replay entry for a new flit, is not on the route,
 or has not received a good non-TRAIN flit since it came up on a TRAIN,
 because the message then cannot go when it arrives and the NULL must not
-wait for it. A 4-bit counter (owed_age_q) gives the age of the oldest ack or
-credit change not yet sent, and the hold is cleared in the cycle it reaches
-NULL_HOLD_MAX. A keep-alive NULL is never held. The credits of DR-10's case
-therefore flow as before, and in DR-36's case the leaf, whose ARRIVE waits
-for credit at a replaying mid hub, still sends its keep-alive, so the mid
-hub keeps the link up.
+wait for it. A 4-bit counter (owed_age_q) counts the cycles in which a NULL
+has been owed, for an ack, a credit or a keep-alive, since the last tail beat
+was loaded, and the hold is cleared in the cycle it reaches NULL_HOLD_MAX.
+One counter serves all three because the message that ends the hold carries
+the ack and credit and restarts the keep-alive count. The credits of DR-10's
+case therefore flow as before, and in DR-36's case the leaf, whose ARRIVE
+waits for credit at a replaying mid hub, is not held and sends its
+keep-alive on time, so the mid hub keeps the link up.
 
-ddb_link_tx asserts that a held NULL starts only for a keep-alive, and that
-an overdue NULL starts as soon as the port is free. ddb_hub asserts that
-every up message and every child flit is offered under a hold that was set
-in the cycle before. The link testbench covers the hold with
-link_both_saturated_hold (DR-10's case with both ends holding throughout),
-link_hold_credit_blocked (a message blocked for credit with both ends
-holding for three idle-down times) and link_hold_overdue (a message after an
-owed acknowledgment leaves first, and an acknowledgment that no message
-takes is sent exactly NULL_HOLD_MAX cycles late).
+ddb_link_tx asserts that a NULL starts under the hold only when it is
+overdue, and that an overdue NULL or keep-alive starts as soon as the port
+is free. ddb_hub asserts that every up message and every child flit is
+offered under a hold that was set in the cycle before. The link testbench
+covers the hold with these tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Case
+   * - link_both_saturated_hold
+     - DR-10's case with both ends holding throughout
+   * - link_hold_credit_blocked
+     - A message blocked for credit with both ends holding for three
+       idle-down times
+   * - link_hold_overdue
+     - A message after an owed acknowledgment leaves first, and an
+       acknowledgment that no message takes is sent exactly NULL_HOLD_MAX
+       cycles late
+   * - link_hold_keepalive
+     - An idle end under the hold sends its keep-alive exactly
+       NULL_HOLD_MAX cycles late, with the far end's REG_IDLE_DOWN at
+       REG_KEEPALIVE + NULL_HOLD_MAX + 1, and a message offered while the
+       keep-alive is held leaves with no NULL ahead of it
+   * - link_hold_keepalive_blocked
+     - DR-36's case: a message blocked for credit under the hold, with the
+       keep-alive sent every REG_KEEPALIVE + 1 cycles for ten idle-down
+       times of REG_KEEPALIVE + 2
 
 Link stores
 ===========

@@ -1247,8 +1247,9 @@ Design-review findings
        failing (listed as known), the others
        passing
    * - DR-36
-     - credit_block_idle, link_both_credit_blocked
-     - tb_hub5
+     - link_hold_credit_blocked, link_hold_keepalive_blocked,
+       credit_block_idle, link_both_credit_blocked
+     - link unit testbench, tb_hub5
      - passing
    * - DR-37
      - latency_burst_lockstep, latency_burst_null, latency_leaves_lockstep,

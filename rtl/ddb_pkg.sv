@@ -60,8 +60,8 @@ package ddb_pkg;
   localparam int unsigned LINK_TIMER_W = 16;
   localparam int unsigned LINK_COUNT_W = 16;
   localparam int unsigned RETRY_LIMIT_W = 8;
-  // cycles an acknowledgment or credit may wait behind a NULL hold
-  localparam int unsigned NULL_HOLD_MAX = 8;
+  // cycles an owed NULL may wait behind a NULL hold
+  localparam int unsigned NULL_HOLD_MAX = 12;
   // the type field of the marker reads FLIT_TRAIN
   localparam logic [PHY_W-1:0] TRAIN_MARKER = 32'h1DB5_7A1E;
 
