@@ -155,7 +155,7 @@ module ddb_link_tx
   assign owed = (ack_sent_q != local_ack_i) || (credit_sent_q != local_credit_i) || again_q;
   assign null_due = owed || keepalive_due;
   assign overdue = owed_age_q == OWED_W'(NULL_HOLD_MAX);
-  assign null_owed = null_due && !null_hold_q;
+  assign null_owed = (keepalive_due && !null_hold_q) || (owed && !null_hold_q);
 
   always_comb begin
     start_flit = 1'b0;
@@ -475,11 +475,10 @@ module ddb_link_tx
 
   // null hold
   `DDB_ASSERT(tx_null_held, (start_flit && (start_kind == KIND_NULL) && $past
-                            (null_hold_i && carry && peer_up_i && !blocked && !full)
-                            ) |-> overdue)
-  `DDB_ASSERT(tx_overdue_null_sent,
-              (active_i && slot_free && !in_flit && overdue && null_due && !nak_owed_q &&
-              !seq_eligible) |-> start_flit && (start_kind == KIND_NULL))
+                            (null_hold_i && carry && peer_up_i && !blocked && !full)) |-> overdue)
+  `DDB_ASSERT(
+      tx_overdue_null_sent,
+      (active_i && slot_free && !in_flit && overdue && null_due && !nak_owed_q && !seq_eligible) |-> start_flit && (start_kind == KIND_NULL))
   `DDB_ASSERT(tx_overdue_keepalive_sent,
               (active_i && slot_free && !in_flit && overdue && keepalive_due) |-> start_flit)
   `DDB_ASSERT(tx_owed_age_bound, owed_age_q <= OWED_W'(NULL_HOLD_MAX))

@@ -1099,7 +1099,7 @@ module tb_link;
       nulls = g_end[END_A].u_phy.null_flits;
       time_message(first_beat, early, arrival);
       if (first_beat != 2 || g_end[END_A].u_phy.null_flits != nulls) begin
-        $fatal(1, "%s: offered %0d cycles after the keep-alive fell due: first beat after %0d cycles, %0d nulls",
+        $fatal(1, "%s: offered %0d cycles into the hold: first beat after %0d, %0d nulls",
                test_name, offset, first_beat, g_end[END_A].u_phy.null_flits - nulls);
       end
     end
@@ -1146,8 +1146,7 @@ module tb_link;
     if (!both_active() || !tx_blocked[END_A] || board[END_A].delivered != 0) begin
       $fatal(1, "%s: end A not held for credit throughout", test_name);
     end
-    if (narrowest_gap[END_A] != HOLD_KEEPALIVE + 1 || widest_gap[END_A] != HOLD_KEEPALIVE + 1)
-    begin
+    if (narrowest_gap[END_A] != HOLD_KEEPALIVE + 1 || widest_gap[END_A] != HOLD_KEEPALIVE + 1) begin
       $fatal(1, "%s: blocked keep-alive flits %0d to %0d cycles apart", test_name,
              narrowest_gap[END_A], widest_gap[END_A]);
     end
