@@ -2561,9 +2561,9 @@ designs, and the measured figures that follow check them.
   *t* + 4, *t* + 6 and *t* + 8. A timeout check, a sweep, a command and a
   parent message hold no event, so the timeout-check rows of the causes add
   nothing.
-* A port holds back a NULL flit for an owed acknowledgment or credit while a
-  message is on its way to it, for at most 8 cycles (`Transmit rules`_). A
-  keep-alive NULL is never held.
+* A port holds back every NULL flit, keep-alive included, while a message is
+  on its way to it, until the NULL is overdue after NULL_HOLD_MAX (12)
+  cycles (`Transmit rules`_).
 
 With these changes the arrivals of one FADD group can take consecutive slots,
 so a forced check can meet the last arrival at a 64-member FADD leaf.
@@ -2615,10 +2615,12 @@ so a forced check can meet the last arrival at a 64-member FADD leaf.
 
 The 64-member FADD case exceeds the bound by the forced check and meets it
 exactly without one. The work-item wait of the burst's last arrival, which
-has no derived bound, is not in this column. A keep-alive NULL can add up to
-3 cycles at each of the four transmissions, and an acknowledgment held for
-its full 8 cycles can start just before the RELEASE at the root and add up
-to 3 more, so with NULL flits the bound is not shown for FADD.
+has no derived bound, is not in this column. A NULL can still hold a
+message for up to 3 cycles when it falls overdue while the message is on its
+way, which needs a hold on the port of about NULL_HOLD_MAX cycles or more.
+The FADD path has such holds at the first leaf (the fold), the mid hub and
+the root (the spacing of the FADD events), so with NULL flits the bound is
+not shown for FADD.
 
 Measured figures
 ----------------
@@ -2628,6 +2630,13 @@ short runs of ``make test``). Its leaves have one to four members, one leaf
 has sixteen (ADD) or 64 (FADD) in the burst cases, and every leaf has 64 in
 the lockstep bursts. Under NULL load every hub's keep-alive is set to 1 to 4
 cycles, so the path's ports send NULL flits whenever they are idle.
+
+With the keep-alive hold, seed 1 of latency_short, latency_fadd_short,
+latency_burst_lockstep_short, latency_burst_null_short and
+latency_leaves_null_short was run again, and the table gives those figures.
+latency_leaves_lockstep_short and the long runs were not run again, and the
+figures that come from them (98 for FADD one-member leaves in lockstep and
+116 for the FADD lockstep burst) are from before the hold.
 
 .. list-table::
    :header-rows: 1
@@ -2640,37 +2649,43 @@ cycles, so the path's ports send NULL flits whenever they are idle.
      - 73, 73
      - at most 83, or 86 with 64 members, without NULL flits
    * - ADD, sixteen members of one leaf together
-     - 74
+     - 72
      - at most 86 without NULL flits
    * - NONE and ADD, every leaf together
-     - 85
+     - 83
      - 83 without NULL flits
-   * - NONE and ADD, every 64-member leaf in lockstep
-     - 86
+   * - ADD, one-member leaves in lockstep under NULL load
+     - 83
+     - 83 without NULL flits
+   * - NONE and ADD, every 64-member leaf in lockstep, and under NULL load
+     - 84, 84
      - 86 without NULL flits
    * - FADD, random arrivals
      - 94
      - at most 102 with one-member leaves, without NULL flits
    * - FADD, every leaf together
-     - 102
+     - 100
      - 102 without NULL flits
    * - FADD, one-member leaves in lockstep, and under NULL load
-     - 98, 103
+     - 98, 99
      - 102 without NULL flits
    * - FADD, burst at one 64-member leaf
-     - 112
+     - 110
      - 31 + 44 + 11 + 11 + 5 + 4 = 106, without NULL flits and without the
        wait for work items
    * - FADD, every 64-member leaf in the burst in lockstep, and under NULL
        load
-     - 116, 122
+     - 116, 118
      - 122 without NULL flits and without the wait for work items
 
-Every leaf together for NONE and ADD measured 2 cycles above the analysis,
-because the root's acknowledgment of the last ARRIVE, held for its 8 cycles,
-started just before the RELEASE. The burst at one 64-member leaf measured 6
-cycles above it, which is the wait of the burst's arrivals for fold work
-items that the analysis leaves out. Under NULL load the lockstep bursts
-exceed the bound by 2 cycles, in episodes in which every leaf accepted its
-last arrival in the same cycle, so the requirement is not met for FADD in
+Every leaf together for NONE and ADD meets the analysis. With a hold of 8
+cycles the root's acknowledgment of the last ARRIVE fell overdue and
+started just before the RELEASE, which gave 85 cycles, and with 12 it goes
+with the RELEASE. A limit of 16 was not measured. The burst at one 64-member
+leaf measured 4 cycles above the analysis, which is the wait of the burst's
+arrivals for fold work items that the analysis leaves out. Under NULL load
+the FADD lockstep bursts took 114 and 118 cycles in episodes in which every
+leaf accepted its last arrival in the same cycle, where they took 122 before
+the keep-alive was held. The long runs, which also took up to 122 cycles
+before, were not run again, so the requirement is not shown met for FADD in
 that case.

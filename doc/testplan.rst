@@ -974,10 +974,13 @@ in hub1_latency.
        of a few cycles such a NULL would only take the place of a keep-alive
        one. Each episode prints the NULL flits that the PHY models saw. The
        short runs have 2 and 3 episodes of each operator.
-     - latency_burst_null failing, listed as known (FADD worst 122
+     - latency_burst_null failing, listed as known-full (FADD worst 122
        cycles in three episodes of seed 1, in each with the 16 last
        arrivals in the same cycle or 2 cycles apart, and 120 in seed 2.
-       The leaf spread is as in latency_burst_lockstep. ADD worst 88).
+       The leaf spread is as in latency_burst_lockstep. ADD worst 88),
+       before the keep-alive hold and not run since.
+       latency_burst_null_short passing with the hold (FADD 114 and 118
+       cycles, ADD 84, leaf spread 0).
        latency_leaves_null passing (worst 114 cycles for FADD
        and 87 for ADD, seeds 1 and 2)
    * - latency_burst_last
@@ -1255,8 +1258,8 @@ Design-review findings
      - latency_burst_lockstep, latency_burst_null, latency_leaves_lockstep,
        latency_leaves_null, latency_burst_last
      - tb_hub21
-     - latency_burst_lockstep and latency_burst_null
-       failing (listed as known), the others passing
+     - latency_burst_lockstep and the long runs of
+       latency_burst_null failing (listed as known), the others passing
    * - DR-38
      - result_read_row_reuse
      - tb_hub1
@@ -1555,17 +1558,20 @@ an hour.
 Known issues
 ============
 
-* latency_burst_lockstep and latency_burst_null (short runs in ``ci`` as
-  known, long runs in ``full`` as known-full) fail. The FADD leaves do
-  not accept their last arrivals in the same cycle, although the last
-  write of every leaf is issued in one cycle after every leaf has accepted
+* latency_burst_lockstep (short run in ``ci`` as known, long runs in
+  ``full`` as known-full) and the long runs of latency_burst_null
+  (known-full) fail. The FADD leaves do not accept their last arrivals in
+  the same cycle, although the last write of every leaf is issued in one
+  cycle after every leaf has accepted
   the rest of its burst. The leaf spread is 0 to 12 cycles over seeds 1
   and 2, and is 0 in only 4 of the 32 FADD episodes. A leaf may hold W
   while two accepted arrivals wait for an engine grant, and the bench
   cannot see or avoid that state before it issues the write. With the
-  ports busy with NULL flits the FADD episodes take up to 122 cycles, against the
-  120-cycle tree bound, and two of the three 122-cycle episodes have every
-  leaf in the same cycle. Without the NULL load the worst is 116. ADD
+  ports busy with NULL flits the FADD episodes took up to 122 cycles, against
+  the 120-cycle tree bound, before keep-alive NULLs were held for a message,
+  and two of the three 122-cycle episodes had every leaf in the same cycle.
+  With the hold, the short run takes 114 and 118 cycles with every leaf in
+  the same cycle and passes. Without the NULL load the worst is 116. ADD
   stays at 86 and 88 cycles with every leaf in the same cycle. On the
   previous release's RTL FADD took 128 to 138 cycles.
 

@@ -83,8 +83,8 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
-| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 73 cycles over random episodes, 74 for a burst of sixteen members of one leaf, 85 when every leaf completes in the same cycle, 86 with every 64-member leaf bursting together, 87 with one-member leaves together under NULL load | at most 120 | `make test` (the short latency runs), `make latency` |
-| The same for FADD | worst 94 cycles over random episodes, 102 when every leaf completes in the same cycle, 98 for one-member leaves in lockstep (103 under NULL load), 112 for the adder's worst burst at one 64-member leaf, 104 with that leaf last, 116 with every 64-member leaf in the burst together and 122 (over the bound) with that under NULL load | at most 120 | `make test` (the short latency runs), `make latency` |
+| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 73 cycles over random episodes, 72 for a burst of sixteen members of one leaf, 83 when every leaf completes in the same cycle, 84 with every 64-member leaf bursting together, 83 with one-member leaves together under NULL load | at most 120 | `make test` (the short latency runs), `make latency` |
+| The same for FADD | worst 94 cycles over random episodes, 100 when every leaf completes in the same cycle, 98 for one-member leaves in lockstep (99 under NULL load), 110 for the adder's worst burst at one 64-member leaf, 104 with that leaf last, 116 with every 64-member leaf in the burst together and 118 with that under NULL load in the short run (122, over the bound, before the keep-alive hold) | at most 120 | `make test` (the short latency runs), `make latency` |
 | Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.3 % over 262 episodes each way (mean 73.4 against 72.5 cycles) in the short run of `make test`. The full run was not repeated on this release's RTL (0.9 % over 2,418 episodes on an earlier one). | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
 | Standard cells of the default build, flat synthesis, macros excluded | 59,254 | at most 60,000 | `make synth` |
 | Worst path at the slow corner after flat synthesis, with setup, without wires | 2,047.4 ps (slack 952.6 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
@@ -93,17 +93,17 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | FP32 fold after the last member in the worst burst at a 64-member hub, members polling their results | 21 cycles (18 without result reads) | at most 21 (specification) | `make unit` (fold burst) |
 
-The latency figures come from the short runs of `make test` and from the runs of `make latency` run by name at seeds 1 and 2. `make latency` itself was not run as one command on this release. The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, the child links and the parent pair) and the layout runs are in doc/implementation.rst. `make mutants` tries 31 deliberate test bugs drawn across the units, half in control logic, each caught by the test named for it, proved equivalent to the design by eqy, or waived with its reason in dv/mutants/mutants.tsv: 25 killed, 4 proved equivalent, 2 waived.
+The latency figures come from the short runs of `make test` and from the runs of `make latency` run by name at seeds 1 and 2. `make latency` itself was not run as one command on this release. After the keep-alive hold only latency_short, latency_fadd_short, latency_burst_lockstep_short, latency_burst_null_short and latency_leaves_null_short were run again (seed 1), and the figures of the other runs (98, 104 and 116 cycles for FADD) are from before it. The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, the child links and the parent pair) and the layout runs are in doc/implementation.rst. `make mutants` tries 31 deliberate test bugs drawn across the units, half in control logic, each caught by the test named for it, proved equivalent to the design by eqy, or waived with its reason in dv/mutants/mutants.tsv: 25 killed, 4 proved equivalent, 2 waived.
 
 ## Known issues
 
 Each line is a missed target, a feature not yet built, a failing test or a weakness found, with its reason.
 
-- FADD with every 64-member leaf in the fold's worst burst at once (latency_burst_lockstep and latency_burst_null, known): under NULL load, with every hub's keep-alive at 1 to 4 cycles, episodes take up to 122 cycles against the bound of 120, and two of the three such episodes had every leaf accept its last arrival in the same cycle. Without the NULL load the worst is 116 cycles, down from 132 on the previous release. A keep-alive NULL is never held for a message, so it can still delay each of the four transmissions by up to 3 cycles. Both tests also fail their own check that the leaves accept their last arrivals in the same cycle: the FADD leaves accept them 0 to 12 cycles apart, because a leaf may hold W while two accepted arrivals wait for the engine.
+- FADD with every 64-member leaf in the fold's worst burst at once (latency_burst_lockstep, known, and the long runs of latency_burst_null, known-full): both fail their own check that the leaves accept their last arrivals in the same cycle. The FADD leaves accept them 0 to 12 cycles apart, because a leaf may hold W while two accepted arrivals wait for the engine. Under NULL load, with every hub's keep-alive at 1 to 4 cycles, the episodes took up to 122 cycles against the bound of 120 before keep-alive NULLs were held for a message. The short run of latency_burst_null now takes 114 and 118 cycles with every leaf in the same cycle and passes, so it is in `ci`, and the long runs were not run again. Without the NULL load the worst is 116 cycles, down from 132 on the previous release.
 - allowance_a (known): at a 64-member leaf in the fold's worst burst, A measures up to 38 cycles against the 34 that the test checks (33 before this release). Each fold work item now stays in one of the three slots for its whole life, which took the fold sequencer from 7,660 to 5,818 cells, and the burst's arrivals wait longer for a free slot. The specification derives no bound for that wait. The tree figures above include it.
 - link_loss_event_abort and fadd_abort_race_down_port_window (known): the specification says that any event on a group that uses a down port aborts the group at once, but an arrival from a non-member is refused with OUT_REF_MEMBER without aborting, and the group is aborted when the link-fault sweep reaches it. The top-level race of DR-30 and DR-35 at a down port therefore cannot be reached, and that case rests on the engine testbench's fadd_hold.
 - Area of the member state: 9,708 cells in the hierarchical run against its budget of 5,500, and the arrival port with it 13,608 against 9,500. The 64 release compares of group, epoch and sense, the row-drop compare and the 64-way read selection with the 2,048 flops and 320 clock gates come to about 5,750 cells before any other logic. Dropping the per-member tenant from the status word was tried and gave 9,747 cells for the unit alone against 9,095, so it was not taken. The flat total is within its target. The child links (5,351 to 5,370 against 5,300) and the parent pair (8,581 against 8,500) are also over their budgets.
-- NULL hold: a message on its way holds back NULL flits for an owed acknowledgment or credit for at most 8 cycles. At the root the held acknowledgment of the last ARRIVE can then start just before the RELEASE, which took every leaf completing together from 83 to 85 cycles for NONE and ADD. A keep-alive NULL is never held and can still delay a message by up to 3 cycles.
+- NULL hold: a message on its way holds back every NULL flit, keep-alive included, for at most NULL_HOLD_MAX (12) cycles. A NULL that falls overdue under a longer hold, as at an FADD leaf while the fold runs, can still delay the message by up to 3 cycles.
 - The fold has one completion entry, so an FADD arrival that may complete its episode waits while another group's completion is in the fold. No completion waited for it in the latency cases, and a second entry was not added.
 - An integer ARRIVE (FADD bit clear) reaching an FADD group is not held behind the group's completing event, so in a tree whose hubs disagree on the operator its abort can leave before the fold's release of the episode that has just completed.
 - An early header is not covered by the CRC when the scheduler acts on it, so a corrupted first beat can take an engine slot and its reservations, and hold its group for a slot, before the link kills it. Nothing of it reaches the table or an output.
