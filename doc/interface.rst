@@ -2681,7 +2681,10 @@ figures that come from them (98 for FADD one-member leaves in lockstep and
 Every leaf together for NONE and ADD meets the analysis. With a hold of 8
 cycles the root's acknowledgment of the last ARRIVE fell overdue and
 started just before the RELEASE, which gave 85 cycles, and with 12 it goes
-with the RELEASE. A limit of 16 was not measured. The burst at one 64-member
+with the RELEASE. A limit of 16 measured the same 83 cycles and the same
+worst cases under NULL load (118 for FADD, 84 for ADD), and 101 against 99
+for FADD one-member leaves under NULL load, so the limit is 12, which keeps
+the age counter at 4 bits. The burst at one 64-member
 leaf measured 4 cycles above the analysis, which is the wait of the burst's
 arrivals for fold work items that the analysis leaves out. Under NULL load
 the FADD lockstep bursts took 114 and 118 cycles in episodes in which every
