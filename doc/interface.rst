@@ -1135,11 +1135,12 @@ Link registers
 A write to REG_LINK_CTRL sets enable from bit 0 and, when bit 1 is 1, also
 retrains the link. Enable and the hold-down are the only per-port settings.
 REG_REPLAY_TIMER, REG_RETRY_LIMIT, REG_KEEPALIVE and REG_IDLE_DOWN are one
-set for the hub, apply to every port and accept every value. Note that
-REG_KEEPALIVE must be well below the far end's REG_IDLE_DOWN, and
-REG_REPLAY_TIMER above the acknowledgment loop of 40 cycles (32 cycles and
-up to NULL_HOLD_MAX cycles of NULL hold, see `Transmit rules`_), or healthy
-links will go down or replay.
+set for the hub, apply to every port and accept every value. Note that the
+far end's REG_IDLE_DOWN must be at least REG_KEEPALIVE + NULL_HOLD_MAX + 2,
+and well above it on a link that can lose flits (see `Credits and NULL`_),
+and REG_REPLAY_TIMER above the acknowledgment loop of 44 cycles (32 cycles
+and up to NULL_HOLD_MAX cycles of NULL hold, see `Transmit rules`_), or
+healthy links will go down or replay.
 
 Groups
 ======
@@ -1755,15 +1756,20 @@ Transmit rules
 * Every flit carries the current ack and credit, a replayed one included.
 * While the hub holds an event that may send an ARRIVE, RELEASE or ABORT on
   an ACTIVE port, from the second cycle after the event's grant until the
-  message is queued for the port, the port starts no NULL for an owed ack or
-  credit. The message carries them instead of a NULL that could hold up its
-  first beat. The time the message spends in the engine, the fold sequencer
-  and the release fan-out counts. The hold does not apply while the port has
-  no credit or no free replay entry for a new flit, or has not yet received
-  a good non-TRAIN flit since it came up on a TRAIN, and it never delays a
-  keep-alive NULL. A NULL owed for NULL_HOLD_MAX (8) cycles is started
-  regardless, so an event that in the end sends nothing on the port delays
-  its ack and credit by at most 8 cycles.
+  message is queued for the port, the port starts no NULL that is not
+  overdue, whether it is owed for an ack, a credit or a keep-alive. The
+  message carries the ack and credit and restarts the keep-alive count, in
+  place of a NULL that could hold up its first beat. The time the message
+  spends in the engine, the fold sequencer and the release fan-out counts.
+  The hold does not apply while the port has no credit or no free replay
+  entry for a new flit, or has not yet received a good non-TRAIN flit since
+  it came up on a TRAIN.
+* A NULL is overdue once it has been owed for NULL_HOLD_MAX (12) cycles in a
+  row with no flit taking the ack and credit. The count restarts in every
+  cycle in which a flit takes them (as its beat 2 is formed) and in every
+  cycle in which no NULL is owed. An overdue NULL is started as soon as the
+  port is free, so an event that in the end sends nothing on the port delays
+  its ack, credit and keep-alive by at most 12 cycles.
 
 Bring-up
 --------
@@ -1871,9 +1877,16 @@ flit loses no credit.
 
 A NULL is owed when no sequenced flit can be sent and the ack or credit value
 has changed since the last flit sent or a duplicate must be acknowledged,
-credit-blocked included, unless a message on its way holds it back as
-`Transmit rules`_ allow. A NULL is also sent when no flit has been sent for
-REG_KEEPALIVE cycles.
+credit-blocked included. A NULL is also owed as a keep-alive once
+REG_KEEPALIVE cycles have passed since the last flit started (0 disables the
+keep-alive). A message on its way can hold an owed NULL back until it is
+overdue, as `Transmit rules`_ allow.
+
+The hold delays a keep-alive by at most NULL_HOLD_MAX cycles. While its PHY
+is ready, a port therefore starts a flit at least every REG_KEEPALIVE +
+NULL_HOLD_MAX + 2 cycles, and the far end's idle-down is never reached while
+its REG_IDLE_DOWN is at least that. A port that waits for credit is not held,
+and its keep-alive goes out on time.
 
 Link down
 ---------
@@ -2553,9 +2566,9 @@ designs, and the measured figures that follow check them.
   *t* + 4, *t* + 6 and *t* + 8. A timeout check, a sweep, a command and a
   parent message hold no event, so the timeout-check rows of the causes add
   nothing.
-* A port holds back a NULL flit for an owed acknowledgment or credit while a
-  message is on its way to it, for at most 8 cycles (`Transmit rules`_). A
-  keep-alive NULL is never held.
+* A port holds back every NULL flit, keep-alive included, while a message is
+  on its way to it, until the NULL is overdue after NULL_HOLD_MAX (12)
+  cycles (`Transmit rules`_).
 
 With these changes the arrivals of one FADD group can take consecutive slots,
 so a forced check can meet the last arrival at a 64-member FADD leaf.
@@ -2607,10 +2620,12 @@ so a forced check can meet the last arrival at a 64-member FADD leaf.
 
 The 64-member FADD case exceeds the bound by the forced check and meets it
 exactly without one. The work-item wait of the burst's last arrival, which
-has no derived bound, is not in this column. A keep-alive NULL can add up to
-3 cycles at each of the four transmissions, and an acknowledgment held for
-its full 8 cycles can start just before the RELEASE at the root and add up
-to 3 more, so with NULL flits the bound is not shown for FADD.
+has no derived bound, is not in this column. A NULL can still hold a
+message for up to 3 cycles when it falls overdue while the message is on its
+way, which needs a hold on the port of about NULL_HOLD_MAX cycles or more.
+The FADD path has such holds at the first leaf (the fold), the mid hub and
+the root (the spacing of the FADD events), so with NULL flits the bound is
+not shown for FADD.
 
 Measured figures
 ----------------
@@ -2620,6 +2635,13 @@ short runs of ``make test``). Its leaves have one to four members, one leaf
 has sixteen (ADD) or 64 (FADD) in the burst cases, and every leaf has 64 in
 the lockstep bursts. Under NULL load every hub's keep-alive is set to 1 to 4
 cycles, so the path's ports send NULL flits whenever they are idle.
+
+With the keep-alive hold, seed 1 of latency_short, latency_fadd_short,
+latency_burst_lockstep_short, latency_burst_null_short and
+latency_leaves_null_short was run again, and the table gives those figures.
+latency_leaves_lockstep_short and the long runs were not run again, and the
+figures that come from them (98 for FADD one-member leaves in lockstep and
+116 for the FADD lockstep burst) are from before the hold.
 
 .. list-table::
    :header-rows: 1
@@ -2632,37 +2654,46 @@ cycles, so the path's ports send NULL flits whenever they are idle.
      - 73, 73
      - at most 83, or 86 with 64 members, without NULL flits
    * - ADD, sixteen members of one leaf together
-     - 74
+     - 72
      - at most 86 without NULL flits
    * - NONE and ADD, every leaf together
-     - 85
+     - 83
      - 83 without NULL flits
-   * - NONE and ADD, every 64-member leaf in lockstep
-     - 86
+   * - ADD, one-member leaves in lockstep under NULL load
+     - 83
+     - 83 without NULL flits
+   * - NONE and ADD, every 64-member leaf in lockstep, and under NULL load
+     - 84, 84
      - 86 without NULL flits
    * - FADD, random arrivals
      - 94
      - at most 102 with one-member leaves, without NULL flits
    * - FADD, every leaf together
-     - 102
+     - 100
      - 102 without NULL flits
    * - FADD, one-member leaves in lockstep, and under NULL load
-     - 98, 103
+     - 98, 99
      - 102 without NULL flits
    * - FADD, burst at one 64-member leaf
-     - 112
+     - 110
      - 31 + 44 + 11 + 11 + 5 + 4 = 106, without NULL flits and without the
        wait for work items
    * - FADD, every 64-member leaf in the burst in lockstep, and under NULL
        load
-     - 116, 122
+     - 116, 118
      - 122 without NULL flits and without the wait for work items
 
-Every leaf together for NONE and ADD measured 2 cycles above the analysis,
-because the root's acknowledgment of the last ARRIVE, held for its 8 cycles,
-started just before the RELEASE. The burst at one 64-member leaf measured 6
-cycles above it, which is the wait of the burst's arrivals for fold work
-items that the analysis leaves out. Under NULL load the lockstep bursts
-exceed the bound by 2 cycles, in episodes in which every leaf accepted its
-last arrival in the same cycle, so the requirement is not met for FADD in
+Every leaf together for NONE and ADD meets the analysis. With a hold of 8
+cycles the root's acknowledgment of the last ARRIVE fell overdue and
+started just before the RELEASE, which gave 85 cycles, and with 12 it goes
+with the RELEASE. A limit of 16 measured the same 83 cycles and the same
+worst cases under NULL load (118 for FADD, 84 for ADD), and 101 against 99
+for FADD one-member leaves under NULL load, so the limit is 12, which keeps
+the age counter at 4 bits. The burst at one 64-member
+leaf measured 4 cycles above the analysis, which is the wait of the burst's
+arrivals for fold work items that the analysis leaves out. Under NULL load
+the FADD lockstep bursts took 114 and 118 cycles in episodes in which every
+leaf accepted its last arrival in the same cycle, where they took 122 before
+the keep-alive was held. The long runs, which also took up to 122 cycles
+before, were not run again, so the requirement is not shown met for FADD in
 that case.
