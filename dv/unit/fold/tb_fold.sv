@@ -5,10 +5,14 @@ module tb_fold;
   localparam int unsigned MAX_ERRORS_SHOWN = 10;
   localparam int unsigned IDLE_WAIT = 60;
   localparam int unsigned TURN_WAIT_MAX = 200;
-  // bounds of the specification after the engine's decision on the last input, with the result
-  // reads of polling members, and each refused fold write adds a cycle
-  localparam int unsigned MEMBER_LAST_BOUND = 21;
+  // figures of the specification, the first after the engine's decision on the last input and
+  // each refused fold write adding a cycle, the second from the grant of the third last arrival
+  // of the worst member burst and each refused fold read or write adding two
   localparam int unsigned CHILD_LAST_BOUND = 7;
+  localparam int unsigned BURST_SPAN_BOUND = 38;
+  localparam int unsigned REFUSAL_CYCLES = 2;
+  // a grant reaches the sequencer at s3, four cycles later, and reserves its work from the grant
+  localparam int unsigned ENGINE_LAG = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -95,11 +99,23 @@ module tb_fold;
     longint unsigned last_cycle;
     bit last_child;
     int latency;
-    int mark;
-    longint unsigned mark_cycle;
     int turn_wait;
     int entry_wait;
+    longint unsigned grants[$];
+    int refusals[$];
+    int refusals_out;
   endclass
+
+  // a job between its grant and the sequencer
+  typedef struct {
+    longint unsigned due;
+    fold_job_t job;
+    episode_c episode;
+  } in_flight_t;
+
+  in_flight_t in_flight[$];
+  bit delivered_item;
+  bit delivered_entry;
 
   episode_c open_episodes[$];
   episode_c all_episodes[$];
@@ -116,6 +132,8 @@ module tb_fold;
   bit table_writes_off = 1'b0;
   int unsigned ready_percent = 100;
   int unsigned job_gap = 2;
+  // cycles from a grant to its job at the sequencer, 0 for a job at once
+  int unsigned engine_lag = 0;
   logic [EPOCH_W-1:0] group_epoch[NUM_GROUPS];
   logic group_sense[NUM_GROUPS];
   logic [NUM_MEMBERS-1:0] members_taken = '0;
@@ -329,6 +347,7 @@ module tb_fold;
           end
         end
         e.latency = int'(cycle - e.last_cycle);
+        e.refusals_out = rd_refused + wr_refused;
         if (e.last_child) begin
           worst_child_last = e.latency > worst_child_last ? e.latency : worst_child_last;
         end else begin
@@ -392,7 +411,6 @@ module tb_fold;
     e.next = 0;
     e.cancel_at = -1;
     e.hold_at = -1;
-    e.mark = -1;
     e.turn_wait = -1;
     e.entry_wait = 0;
     open_episodes.push_back(e);
@@ -418,8 +436,8 @@ module tb_fold;
   function automatic bit can_issue(episode_c e);
     if (e.cancelled || e.next >= e.inputs.size()) return 1'b0;
     if (e.hold_at >= 0 && e.next >= e.hold_at) return 1'b0;
-    if (e.inputs[e.next] >= 0 && item_free == '0) return 1'b0;
-    if (e.next == e.inputs.size() - 1 && done_free == '0) begin
+    if (e.inputs[e.next] >= 0 && int'(item_free) <= reserved(1'b0)) return 1'b0;
+    if (e.next == e.inputs.size() - 1 && int'(done_free) <= reserved(1'b1)) begin
       if (e.entry_wait++ == 0) entry_waits++;
       if (e.entry_wait > entry_wait_worst) entry_wait_worst = e.entry_wait;
       return 1'b0;
@@ -439,35 +457,62 @@ module tb_fold;
     case_t vector;
     int source;
     bit last;
+    fold_job_t grant_job;
     vector = cases[e.case_index];
     source = e.inputs[e.next];
     last = e.next == e.inputs.size() - 1;
-    if (e.next == e.mark) e.mark_cycle = cycle;
+    e.grants.push_back(cycle);
+    e.refusals.push_back(rd_refused + wr_refused);
     e.next++;
     if (source < 0 && !last) begin
       return;
     end
-    job_valid <= 1'b1;
-    job.group <= e.group;
-    job.epoch <= e.epoch;
-    job.sense <= e.sense;
-    job.member_mask <= vector.mask;
-    job.count <= source >= 0;
-    job.member <= source >= 0 ? MEMBER_W'(source) : MEMBER_W'($urandom);
-    job.operand <= source >= 0 ? vector.operand[source] : FP_W'($urandom);
-    job.complete <= last;
-    job.root <= vector.root;
-    job.send <= 1'b1;
-    job.child_mask <= vector.children;
-    job.acc <= {vector.partial[1], vector.partial[0]};
-    job.park <= {vector.partial[3], vector.partial[2]};
+    grant_job = noise_job();
+    grant_job.group = e.group;
+    grant_job.epoch = e.epoch;
+    grant_job.sense = e.sense;
+    grant_job.member_mask = vector.mask;
+    grant_job.count = source >= 0;
+    if (source >= 0) begin
+      grant_job.member = MEMBER_W'(source);
+      grant_job.operand = vector.operand[source];
+    end
+    grant_job.complete = last;
+    grant_job.root = vector.root;
+    grant_job.send = 1'b1;
+    grant_job.child_mask = vector.children;
+    grant_job.acc = {vector.partial[1], vector.partial[0]};
+    grant_job.park = {vector.partial[3], vector.partial[2]};
     if (last) begin
       e.completed = 1'b1;
-      e.last_cycle = cycle;
       e.last_child = source < 0;
       retires_expected++;
     end
+    in_flight.push_back('{due: cycle + engine_lag, job: grant_job, episode: e});
+    if (engine_lag == 0) deliver();
   endtask
+
+  // a granted job reaches the sequencer engine_lag cycles after its grant
+  task automatic deliver();
+    if (in_flight.size() == 0 || in_flight[0].due != cycle) return;
+    job_valid <= 1'b1;
+    job <= in_flight[0].job;
+    delivered_item = in_flight[0].job.count;
+    delivered_entry = in_flight[0].job.complete;
+    if (in_flight[0].job.complete) in_flight[0].episode.last_cycle = cycle;
+    void'(in_flight.pop_front());
+  endtask
+
+  // work items and completion entries reserved by grants whose jobs have not reached the
+  // sequencer, the job delivered in this cycle included
+  function automatic int reserved(bit entry);
+    int count;
+    count = int'(entry ? delivered_entry : delivered_item);
+    foreach (in_flight[i]) begin
+      if (entry ? in_flight[i].job.complete : in_flight[i].job.count) count++;
+    end
+    return count;
+  endfunction
 
   // cancel of a group, then the members once the sequencer holds none of its work
   episode_c closing;
@@ -488,6 +533,9 @@ module tb_fold;
   task automatic step();
     @(negedge clk);
     idle_inputs();
+    delivered_item = 1'b0;
+    delivered_entry = 1'b0;
+    if (engine_lag > 0) deliver();
     if (clear_next != '0) begin
       clear_valid <= 1'b1;
       clear_members <= clear_next;
@@ -519,7 +567,8 @@ module tb_fold;
     end
 
     gap++;
-    if (gap >= job_gap) begin
+    // with the engine's lag modelled, grants fall on the engine's slots, every second cycle
+    if ((engine_lag == 0) ? (gap >= job_gap) : (cycle % 2 == 0)) begin
       episode_c ready[$];
       foreach (open_episodes[i]) begin
         if (can_issue(open_episodes[i])) ready.push_back(open_episodes[i]);
@@ -732,14 +781,17 @@ module tb_fold;
     table_pressure = 0;
   endtask
 
-  // The worst burst: the last eight arrivals each the last of its block of eight. A third of the
+  // The worst burst: the last eight arrivals each the last of its block of eight, on the engine's
+  // slots and reservations. Half of the rounds let the sequencer settle before the last eight, and
+  // the other half feed the 64 arrivals back to back as a full arrival queue does. A third of the
   // rounds run quiet, a third with members polling their results on the table's read port
-  // throughout, and a third with release writes as well. The bound holds with the polling reads,
-  // and each refused fold write adds a cycle.
+  // throughout, and a third with release writes as well. Each fold read or write that the table
+  // refuses between the grant of the third last arrival and the sum adds up to two cycles.
   task automatic test_burst();
     int quiet_worst;
     int poll_worst;
     int held_worst;
+    int tail_worst;
     int span_worst;
     int rd_before;
     int wr_before;
@@ -748,13 +800,22 @@ module tb_fold;
     quiet_worst = 0;
     poll_worst = 0;
     held_worst = 0;
+    tail_worst = 0;
     span_worst = 0;
     read_refusals = 0;
-    for (int round = 0; round < 18; round++) begin
+    engine_lag = ENGINE_LAG;
+    for (int round = 0; round < 24; round++) begin
       int order[$];
       int last[$];
       episode_c e;
       int index;
+      int count;
+      int held;
+      int tail;
+      int span;
+      int span_refused;
+      bit settled;
+      int traffic;
       index = pick_case(2);
       order.delete();
       last.delete();
@@ -768,43 +829,50 @@ module tb_fold;
       order.shuffle();
       last.shuffle();
       foreach (last[k]) order.push_back(last[k]);
+      settled = round % 2 == 0;
+      traffic = (round / 2) % 3;
       table_pressure = 0;
       e = open_episode(index, free_group(), order);
-      e.hold_at = order.size() - 8;
-      e.mark = order.size() - 8;
-      job_gap = 2;
-      settle(e);
-      table_pressure = (round % 3 == 0) ? 0 : 100;
-      table_writes_off = round % 3 != 2;
+      if (settled) begin
+        e.hold_at = order.size() - 8;
+        settle(e);
+      end
+      table_pressure = (traffic == 0) ? 0 : 100;
+      table_writes_off = traffic != 2;
       rd_before = rd_refused;
-      wr_before = wr_refused;
       e.hold_at = -1;
       while (!e.done) step();
       table_pressure = 0;
       table_writes_off = 1'b0;
       run_until_idle();
-      // cycles the work-item reservation held the engine during the eight arrivals
-      if (int'(e.last_cycle - e.mark_cycle) - 14 > held_worst) begin
-        held_worst = int'(e.last_cycle - e.mark_cycle) - 14;
-      end
-      if (int'(e.last_cycle - e.mark_cycle) + e.latency > span_worst) begin
-        span_worst = int'(e.last_cycle - e.mark_cycle) + e.latency;
-      end
       read_refusals += rd_refused - rd_before;
-      if (e.latency > MEMBER_LAST_BOUND + wr_refused - wr_before) begin
-        fail($sformatf("burst finished %0d cycles after the last member, bound %0d with %0d refused writes",
-                       e.latency, MEMBER_LAST_BOUND + wr_refused - wr_before,
-                       wr_refused - wr_before));
+
+      // grants of the last eight arrivals, at best one every engine slot
+      count = e.grants.size();
+      held = int'(e.grants[count-1] - e.grants[count-8]) - 14;
+      tail = int'(e.grants[count-1] - e.grants[count-3]) - 4;
+      span = int'(e.last_cycle - e.grants[count-3]) + e.latency;
+      held_worst = (held > held_worst) ? held : held_worst;
+      tail_worst = (tail > tail_worst) ? tail : tail_worst;
+      span_worst = (span > span_worst) ? span : span_worst;
+      span_refused = e.refusals_out - e.refusals[count-3];
+      if (span > BURST_SPAN_BOUND + REFUSAL_CYCLES * span_refused) begin
+        fail($sformatf("burst took %0d cycles from the third last grant, bound %0d with %0d refusals",
+                       span, BURST_SPAN_BOUND + REFUSAL_CYCLES * span_refused, span_refused));
       end
-      if (round % 3 == 0 && e.latency > quiet_worst) quiet_worst = e.latency;
-      if (round % 3 == 1 && e.latency > poll_worst) poll_worst = e.latency;
+      if (traffic == 0 && e.latency > quiet_worst) quiet_worst = e.latency;
+      if (traffic == 1 && e.latency > poll_worst) poll_worst = e.latency;
+      $display("burst %0d %s traffic %0d: %0d after the last member, last two held %0d, %0d %s",
+               round, settled ? "settled" : "fed", traffic, e.latency, tail, span,
+               $sformatf("from the third last grant with %0d refusals", span_refused));
     end
+    engine_lag = 0;
     $display("worst burst without table traffic: %0d cycles after the last member", quiet_worst);
     $display("worst burst with polling reads: %0d cycles after the last member, %0d fold reads refused",
              poll_worst, read_refusals);
-    $display("engine held up to %0d cycles by the work-item reservation during the burst",
-             held_worst);
-    $display("worst burst: %0d cycles after the first of the eight arrivals", span_worst);
+    $display("last two arrivals held up to %0d cycles by the work-item reservation", tail_worst);
+    $display("last eight arrivals held up to %0d cycles by the work-item reservation", held_worst);
+    $display("worst burst: %0d cycles from the grant of the third last arrival", span_worst);
     if (read_refusals == 0) fail("burst: the polling reads refused no fold read");
 
     // last input a child, with four and with five top-tree leaves
@@ -847,6 +915,80 @@ module tb_fold;
     $display("worst after a last child: %0d with four leaves, %0d with five", child_worst[0],
              child_worst[1]);
     $display("worst wait of a result read: %0d cycles", read_wait_worst);
+  endtask
+
+  // The worst burst settled, for every order of the last eight arrivals up to the symmetry of the
+  // tree: at every node above the blocks, the left subtree's first arrival comes first. The
+  // sequencer starts every round in the same state, so these 315 rounds cover every quiet burst.
+  task automatic test_burst_orders();
+    int worst_span;
+    int worst_code;
+    int rounds;
+    engine_lag = ENGINE_LAG;
+    worst_span = 0;
+    worst_code = -1;
+    rounds = 0;
+    for (int code = 0; code < 40320; code++) begin
+      int blocks[$];
+      int pool[$];
+      int first[15];
+      int rest;
+      bit canonical;
+      int order[$];
+      int index;
+      int count;
+      int span;
+      int tail;
+      episode_c e;
+      pool = '{0, 1, 2, 3, 4, 5, 6, 7};
+      blocks.delete();
+      rest = code;
+      for (int k = 8; k > 0; k--) begin
+        blocks.push_back(pool[rest % k]);
+        pool.delete(rest % k);
+        rest /= k;
+      end
+      // first position of each subtree, blocks at 7 to 14 and their parents below them
+      foreach (blocks[k]) first[7+blocks[k]] = k;
+      for (int n = 6; n >= 0; n--) begin
+        first[n] = (first[2*n+1] < first[2*n+2]) ? first[2*n+1] : first[2*n+2];
+      end
+      canonical = 1'b1;
+      for (int n = 0; n < 7; n++) begin
+        if (first[2*n+1] > first[2*n+2]) canonical = 1'b0;
+      end
+      if (!canonical) continue;
+      rounds++;
+      index = pick_case(2);
+      order.delete();
+      for (int b = 0; b < 8; b++) begin
+        for (int k = 0; k < 7; k++) order.push_back(8 * b + k);
+      end
+      order.shuffle();
+      foreach (blocks[k]) order.push_back(8 * blocks[k] + 7);
+      e = open_episode(index, free_group(), order);
+      e.hold_at = order.size() - 8;
+      settle(e);
+      e.hold_at = -1;
+      while (!e.done) step();
+      count = e.grants.size();
+      span = int'(e.last_cycle - e.grants[count-3]) + e.latency;
+      tail = int'(e.grants[count-1] - e.grants[count-3]) - 4;
+      if (span > worst_span) begin
+        worst_span = span;
+        worst_code = code;
+        $display("burst order %p: last member %0d, last two held %0d, %0d from the third last grant",
+                 blocks, e.latency, tail, span);
+      end
+      if (span > BURST_SPAN_BOUND) begin
+        fail($sformatf("burst order %p took %0d cycles from the third last grant, bound %0d",
+                       blocks, span, BURST_SPAN_BOUND));
+      end
+    end
+    engine_lag = 0;
+    run_until_idle();
+    $display("%0d burst orders, worst %0d cycles from the third last grant", rounds, worst_span);
+    if (rounds != 315) fail($sformatf("%0d burst orders, expected 315", rounds));
   endtask
 
   // a group cancelled in mid-chain, and DR-26: its member arrives at once in another group
@@ -942,6 +1084,10 @@ module tb_fold;
     if (test_name inside {"all", "burst"}) begin
       $display("test burst at cycle %0d", cycle);
       test_burst();
+    end
+    if (test_name inside {"all", "burst_orders"}) begin
+      $display("test burst_orders at cycle %0d", cycle);
+      test_burst_orders();
     end
     if (test_name inside {"all", "random"}) begin
       $display("test random at cycle %0d", cycle);
