@@ -252,9 +252,9 @@ module ddb_fold_seq
     end
   end
 
-  // Decision: the local sum read first, then the node in the adder or the waiting node of the
-  // lowest level. The lowest level has the longest chain of adds ahead of it. A node in the
-  // adder that is passed over waits in its slot once its sum is back.
+  // Decision: the local sum read first, then the node in the adder, then the waiting node nearest
+  // the root. Both finish work items and free their slots for the arrivals, which in a burst wait
+  // for a slot longer than any node waits for the decision.
   logic                         job_item_valid;
   logic                         chain_valid;
   logic       [ITEM_SLOT_W-1:0] slot_pick;
@@ -273,7 +273,7 @@ module ddb_fold_seq
   assign job_item_valid = job_valid_i && job_i.count;
   assign chain_valid = flight1_q.member && !cancelled(slot_q[flight1_slot_q].tag.group);
 
-  // lowest level among the waiting slots
+  // highest level among the waiting slots
   logic [ITEM_SLOT_W-1:0] wait_pick;
   logic wait_found;
   logic wait_first;
@@ -284,17 +284,14 @@ module ddb_fold_seq
     for (int i = FOLD_ITEMS - 1; i >= 0; i--) begin
       if (slot_wait_q[i] && !cancelled(
               slot_q[i].tag.group
-          ) && (!wait_found || (slot_q[i].level <= slot_q[wait_pick].level))) begin
+          ) && (!wait_found || (slot_q[i].level >= slot_q[wait_pick].level))) begin
         wait_found = 1'b1;
         wait_pick  = ITEM_SLOT_W'(i);
       end
     end
   end
 
-  // A waiting node goes ahead of the node in the adder only from two levels below it, so that
-  // chains finish and free their slots while a new arrival still starts its chain early.
-  assign wait_first = wait_found &&
-      (!chain_valid || ((slot_q[wait_pick].level + 1'b1) < slot_q[flight1_slot_q].level));
+  assign wait_first = wait_found && !chain_valid;
   assign slot_pick = wait_first ? wait_pick : flight1_slot_q;
   assign pick_slot = wait_found || chain_valid;
 
