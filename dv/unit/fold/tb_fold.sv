@@ -6,10 +6,12 @@ module tb_fold;
   localparam int unsigned IDLE_WAIT = 60;
   localparam int unsigned TURN_WAIT_MAX = 200;
   // figures of the specification, the first after the engine's decision on the last input and
-  // each refused fold write adding a cycle, the second from the grant of the third last arrival
-  // of the worst member burst and each refused fold read or write adding two
+  // each refused fold write adding a cycle, the others from the grant of the third last arrival
+  // of the worst member burst, for an idle sequencer at its start, for work of earlier arrivals
+  // still in the sequencer, and for each fold read or write that the table refuses
   localparam int unsigned CHILD_LAST_BOUND = 7;
-  localparam int unsigned BURST_SPAN_BOUND = 38;
+  localparam int unsigned BURST_SPAN_BOUND = 34;
+  localparam int unsigned FED_START_CYCLES = 2;
   localparam int unsigned REFUSAL_CYCLES = 2;
   // a grant reaches the sequencer at s3, four cycles later, and reserves its work from the grant
   localparam int unsigned ENGINE_LAG = 4;
@@ -814,6 +816,7 @@ module tb_fold;
       int tail;
       int span;
       int span_refused;
+      int bound;
       bit settled;
       int traffic;
       index = pick_case(2);
@@ -856,9 +859,10 @@ module tb_fold;
       tail_worst = (tail > tail_worst) ? tail : tail_worst;
       span_worst = (span > span_worst) ? span : span_worst;
       span_refused = e.refusals_out - e.refusals[count-3];
-      if (span > BURST_SPAN_BOUND + REFUSAL_CYCLES * span_refused) begin
+      bound = BURST_SPAN_BOUND + (settled ? 0 : FED_START_CYCLES) + REFUSAL_CYCLES * span_refused;
+      if (span > bound) begin
         fail($sformatf("burst took %0d cycles from the third last grant, bound %0d with %0d refusals",
-                       span, BURST_SPAN_BOUND + REFUSAL_CYCLES * span_refused, span_refused));
+                       span, bound, span_refused));
       end
       if (traffic == 0 && e.latency > quiet_worst) quiet_worst = e.latency;
       if (traffic == 1 && e.latency > poll_worst) poll_worst = e.latency;
