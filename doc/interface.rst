@@ -1519,50 +1519,76 @@ FADD latency
 Every FADD group can have an episode open at once, and no arrival is
 refused for lack of fold resources. An FADD arrival may wait in the arrival
 queue while the fold sequencer's work items or its completion entry are
-taken (up to 24 cycles in the burst cases below), and the arrivals behind
-it in the queue wait with it.
+taken, and the arrivals behind it in the queue wait with it.
 
-The fold runs as members are counted. The table below gives the number of
-cycles from the engine's fold job for the last input of an episode (S3 of
-its event) to the cycle in which the finished sum is offered as an ARRIVE or
-a release. The figures include the result reads of members that poll while
-the fold runs. A result read takes the table's read port from the fold after
-TABLE_WAIT_MAX refused cycles, so for at most one cycle in five. Each fold
-write that the table refuses adds a cycle.
+The fold runs as members are counted. The table below gives the fold's
+figures in cycles. The first three count from the engine's fold job for the
+last input of an episode (S3 of its event) to the cycle in which the
+finished sum is offered as an ARRIVE or a release. The burst span counts
+from the grant of the third last arrival of the worst member burst to the
+same cycle, because in a burst the arrivals also wait for work items and
+the two waits trade against each other. In the worst burst the 64 members
+of a group without children arrive back to back, and the last eight
+arrivals are each the last of its block of eight member slots.
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 16 16 16
+   :widths: 60 20 20
 
-   * - Case
-     - Target
+   * - Figure
      - Bound
      - Measured
-   * - 64 members, no children, the last eight arrivals each the last of its
-       block of eight, one every second cycle
-     - 18
-     - 21
-     - 21 (18)
+   * - One member, no children
+     - 3
+     - 3
    * - Last input a child, at most four of the five top-tree leaves present
      - 6
      - 6
-     - 6
    * - Last input a child, local members and all four children present
-     - 6
      - 7
      - 7
+   * - Burst span, sequencer idle when the last eight arrivals begin
+     - 34
+     - 34
+   * - Burst span, work of earlier arrivals still in the sequencer
+     - 36
+     - 36
 
-The measured figures are the worst over the burst cases of the fold unit
-testbench (dv/unit/fold, test burst, seeds 1 to 6, ``make test-full``), in
-which members poll their results on the table's read port throughout the
-fold. The figure in parentheses is the worst of the cases without table
-traffic. The member burst completes 31 tree nodes on the one adder. The
-arrivals of the burst wait for fold work items (up to 24 cycles in these
-cases), and the whole burst takes up to 55 cycles from the engine's job
-for the first of the eight arrivals. With a child last and all five
-top-tree leaves present, three adds follow the last input and the local sum
-is read from its fold row first, so 7 cycles is the least that one
-two-cycle adder allows.
+Each fold read or write that the table refuses adds a cycle to the first
+three figures and up to 2 cycles to the burst span. A result read takes the
+table's read port from the fold after TABLE_WAIT_MAX refused cycles, so for
+at most one cycle in five.
+
+The burst span for an idle sequencer is derived by enumeration. When the
+last eight arrivals begin, each block of eight holds the partials of its
+seven earlier members in fold rows (one each at levels 0, 1 and 2), so the
+sequencer's behaviour depends only on the order of the eight blocks and on
+the cycle of each grant. Swapping the two subtrees of any node above the
+blocks changes no decision, so the 315 orders in which each node's left
+subtree arrives first cover all 40,320. For each of them the engine grants
+an arrival in every slot in which a work item is free, counting the items
+reserved by grants not yet at the sequencer, as the scheduler does, and the
+job reaches the sequencer 4 cycles after its grant. The worst order gives 34
+cycles (fold unit testbench, test burst_orders). In it the last three
+arrivals wait 10 cycles beyond their two slots for work items and the last
+member's job is followed by 16 cycles of fold. With the earlier arrivals fed
+back to back, items of those arrivals that have not yet written their rows
+take slots during the last eight. Such an item has at most two adds left,
+because no block of eight is complete before its last arrival, and in
+2,400 rounds of test burst (seeds 1 to 100) they added at most 2 cycles.
+This term is measured, not derived. With members polling their results the
+spans measured up to 38 cycles with up to 6 refused fold reads.
+
+The sequencer decides the node whose add was issued in the previous cycle
+first and then the waiting node nearest the root. An earlier release served
+the lowest level first with a margin for the node in the adder, which
+finished the last member's fold 2 to 4 cycles sooner but held the arrivals
+longer, and its burst span was 38 cycles for an idle sequencer. A fourth work
+item did not shorten the span, because the one adder, not the slots, limits
+the burst. The member burst completes 31 tree nodes on that adder. With a
+child last and all five top-tree leaves present, three adds follow the last
+input and the local sum is read from its fold row first, so 7 cycles is the
+least that one two-cycle adder allows.
 
 Flit format
 ===========
@@ -2193,12 +2219,12 @@ Per-hub allowances
 ------------------
 
 The first target is checked by the path analysis of `Latency path`_,
-which is built from the allowances below. They are design figures and not part of
-the requirement. Each allowance is counted between two events at the hub's
-own pins, at the clock edge that samples them, for an undisturbed event.
-An undisturbed event finds the engine, the port and the result and fold
-table free, and its figure includes the cycle it can lose to the phase of
-the engine, which takes an event every second cycle.
+which is built from the allowances below. They are design figures and not
+part of the requirement. Each allowance is counted between two events at
+the hub's own pins, at the clock edge that samples them, for an undisturbed
+event. An undisturbed event finds the engine, the port and the result and
+fold table free, and its figure includes the cycle it can lose to the phase
+of the engine, which takes an event every second cycle.
 
 .. list-table::
    :header-rows: 1
@@ -2210,8 +2236,7 @@ the engine, which takes an event every second cycle.
    * - A, leaf, acceptance of the last W beat to the first transmitted
        beat of the ARRIVE
      - 8
-     - 11 with one member. In the worst burst of 64 members, 13 plus the
-       fold's burst figure (36 today)
+     - 11 with one member, 37 in the worst burst of 64 members
    * - B, mid hub, last received beat of the last child ARRIVE to the
        first transmitted beat of the ARRIVE
      - 5
@@ -2231,42 +2256,15 @@ the engine, which takes an event every second cycle.
 A hop takes 11 cycles from the first beat sent to the last beat received
 (three beats after the first, and the PHY's 8 cycles).
 
-The FADD figures add the fold to the integer ones. The table below gives
-the figures of the fold, the scheduler and the links that the analysis
-uses. The last three belong to designs that will change, and the sums of
-the analysis are to be updated with them. The 13 cycles of A in the burst are the
-8 of an integer arrival and the 5 that the one arrival always waiting ahead
-of the last one costs (see the causes below).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 56 16 28
-
-   * - Design figure
-     - Today
-     - Used in
-   * - Fold after the last member, one member and no children
-     - 3
-     - A, FADD
-   * - Fold after the last child, at most four of the five top-tree inputs
-       (seven cycles with all five)
-     - 6
-     - B up and root, FADD
-   * - Fold's burst figure: fold after the last member in the worst burst
-       of 64 members, without table refusals
-     - 18
-     - A, FADD burst
-   * - Spacing of the FADD events of one group in the engine, per event
-     - 2 or 4
-     - A, B, FADD
-   * - NULL hold: a NULL flit already started on a port holds the first
-       beat of a message
-     - up to 3
-     - Every transmission
-
-The fold's burst figure is the bound of `FADD latency`_, which the fold unit
-testbench meets with members polling their results during the burst (test
-burst, ``make unit``).
+An undisturbed integer arrival is granted 2 cycles after its W beat at
+worst, and its ARRIVE starts 6 cycles after the grant, 2 cycles after the
+engine's S3. The FADD figures add the fold's figure (`FADD latency`_),
+counted from S3, to the integer ones: 3 cycles for one member, and 6 or 7
+cycles after a last child. The figure of A in the worst burst is derived
+under `FADD latency`_. It is the burst span of 36 cycles plus one, because
+the last W beat is accepted in the cycle after the grant of the third last
+arrival at the earliest and the sum leaves 2 cycles after the fold offers
+it, so that A is the span plus 2 minus 1.
 
 The events of one FADD group are spaced by one rule. An event that can abort
 or release an FADD episode, an FADD arrival or child ARRIVE included, waits
@@ -2281,6 +2279,7 @@ another group, and at *t*, *t* + 2, *t* + 4 and *t* + 6 when it was to their
 own group, for example the previous episode's release at a mid hub. The
 same count decides whether an FADD arrival or ARRIVE takes the fold's
 completion entry, which only one that may complete the episode needs.
+Timeout checks, sweep visits, commands and parent messages hold no event.
 
 Latency path
 ------------
@@ -2295,30 +2294,30 @@ hub within B of that hub's last child ARRIVE.
 
 The analysis takes the tree of the target carrying one group, with local
 members only at the leaves, no flit lost or corrupted, and a build with
-FP32_EN. A cause adds the cycles below to the undisturbed allowance of its
-hub.
+FP32_EN. The causes below add to the undisturbed allowance of their hub.
 
-* An event of the same group granted ahead of the path's event costs its
-  slot, 2 cycles, or one FADD spacing, 4 cycles, when both are FADD events.
-* In a build with FP32_EN the scheduler holds a RELEASE, an ABORT and every
-  FADD event for one slot behind any event of its group granted in the slot
-  before, a timeout check included, which adds 2 cycles. An integer ARRIVE
-  and an integer local arrival are not held. Timeout checks take slots that
-  no other source wants, and the checker visits the group once in a pass
-  over every group index, so at most one check of the group meets the path
-  at each hub.
+* Another event of the group granted ahead of the path's event costs its
+  slot, 2 cycles, and the spacing rule above can add one more slot.
 * A forced timeout check takes a slot from every other source, 2 cycles,
-  after 64 cycles in which no check was granted.
-* A NULL flit already started on the port holds the first beat of the
-  message for up to 3 cycles. A NULL is owed for an acknowledgment, a credit
-  or a keep-alive (see `Credits and NULL`_). The keep-alive can fall due at
-  any transmission, so each of the four transmissions of the path can meet
-  one.
-* A fold read refused by the result and fold table adds a cycle. A result
-  read takes the port after 4 refused cycles (TABLE_WAIT_MAX), so at most
-  one fold read in five cycles is refused.
+  after SCAN_FORCE_CYCLES (64) cycles in which no check was granted. Other
+  checks take only slots that no source wants and hold no event, so they
+  never delay the path.
+* A NULL flit that starts in the three cycles before a message could start
+  holds its first beat for up to 3 cycles. Only one NULL can be in progress,
+  so each transmission meets at most one. A keep-alive NULL is never held,
+  so it can meet any of the four transmissions of the path. A NULL owed for
+  an acknowledgment or a credit is held from the second cycle after the
+  grant of the event that will send the message, and starts during the hold
+  only once it has been owed for NULL_HOLD_MAX (8) cycles, so it can meet a
+  message only when the message could start more than NULL_HOLD_MAX cycles
+  after the hold began.
+* A fold read or write that the result and fold table refuses delays the
+  member burst by up to 2 cycles, because a node whose read is refused in
+  the adder's cycle returns to its slot and is decided again two cycles
+  later. A result read takes the port after TABLE_WAIT_MAX (4) refused
+  cycles, so at most one fold access in five is refused.
 
-.. list-table:: Causes that can meet on the path
+.. list-table:: Causes on the path
    :header-rows: 1
    :widths: 16 54 15 15
 
@@ -2328,66 +2327,53 @@ hub.
      - FADD
    * - First leaf
      - Another member's arrival waiting ahead of the last one (leaves of
-       more than one member). For FADD, the one ahead is held behind its
-       predecessor and the last one behind it
+       more than one member, outside the burst). For FADD, the one ahead
+       takes a slot and the spacing rule holds the last one for another
      - 1
      - 5
    * -
-     - A timeout check of the group in the slot before the last arrival's
-       grant
+     - The worst burst of 64 members, in place of the row above
      -
+     - 26
+   * -
+     - A forced timeout check (leaves of more than 32 members)
+     - 2
      - 2
    * -
-     - A forced timeout check (leaves of more than 32 members). At an FADD
-       leaf a forced check of the group itself also holds the next arrival
-     - 2
-     - 2
-   * -
-     - A keep-alive NULL on the parent port
+     - A NULL on the parent port
      - 3
      - 3
    * -
-     - Fold reads refused during the burst of 64 members
+     - Fold reads refused during the burst, 2 cycles each
      -
-     - up to 12
+     - up to 2 each
    * - Mid hub, up
      - The other three child ARRIVEs of the group in the same cycles (every
        leaf completes in lockstep)
      - 6
-     - 12
+     - 8
    * -
-     - A timeout check of the group in the slot before the first ARRIVE
-     -
-     - 2
-   * -
-     - A keep-alive NULL on the parent port
+     - A NULL on the parent port
      - 3
      - 3
    * - Root
      - The other three child ARRIVEs of the group in the same cycles
      - 6
-     - 12
+     - 8
    * -
-     - A timeout check of the group in the slot before the first ARRIVE
-     -
-     - 2
-   * -
-     - A NULL on the port to the last mid hub, for a keep-alive or for the
-       acknowledgment of that hub's ARRIVE
+     - A NULL on the port to the last mid hub
      - 3
      - 3
    * - Mid hub, down
-     - A timeout check of the group in the slot before the RELEASE
-     - 2
-     - 2
-   * -
-     - A keep-alive NULL on the port to the last leaf
+     - A NULL on the port to the last leaf
      - 3
      - 3
    * - Last leaf
-     - A timeout check of the group in the slot before the RELEASE
-     - 2
-     - 2
+     - None
+     -
+     -
+
+The burst row is A in the burst (37) less the undisturbed 11.
 
 The other causes cannot occur on this path, for these reasons.
 
@@ -2395,14 +2381,12 @@ At the first leaf, the last accepted W beat starts the clock, so no arrival
 of the group follows it. W beats are accepted only while fewer than two
 arrivals wait for a grant, so at most one arrival is ahead, and none at a
 one-member leaf. Only a leaf of more than 32 members arriving together can
-fill the 64 cycles that force a check. The arrivals of one FADD group leave
-every second slot free, and the checker takes those slots except while its
-index rests at the group itself, whose check is held with the arrivals and
-can then be forced. The two check rows therefore add 4 at most, and a
-one-member leaf, whose engine is never full, meets only the first. The leaf's parent port has received nothing since the previous
-RELEASE, whose acknowledgment and credit NULLs end before a new ARRIVE can
-be ready, so only a keep-alive NULL can be on it. The fold of a single member
-reads no row, so a one-member FADD leaf meets no refusal.
+keep every slot busy for the 64 cycles that force a check, and a
+one-member leaf, whose engine is never full, meets none. The leaf's parent
+port has received nothing since the previous RELEASE, whose acknowledgment
+and credit NULLs end before a new ARRIVE can be ready, so the NULL is a
+keep-alive. The fold of a single member reads no row, so a one-member FADD
+leaf meets no refusal.
 
 At the mid hub on the way up, each child sends one ARRIVE per episode, so at
 most three events of the group can be ahead of the last. With no local
@@ -2410,32 +2394,30 @@ members, the top tree of the fold reads no row and meets no refusal (a hub
 with local members counted earlier takes 7 cycles after the last child and
 can meet 2 refusals). A forced check needs a full engine for 64 cycles,
 which four ARRIVEs do not make. The parent port has received nothing since
-the previous RELEASE, so only a keep-alive NULL can be on it. No other
-completion can hold the group's completion entry.
+the previous RELEASE, so the NULL is a keep-alive. No other completion can
+hold the group's completion entry.
 
 At the root the same holds, except for the NULL. The acknowledgment of the
-ARRIVE from the last mid hub starts in the cycle after that flit's last beat.
-When that ARRIVE is the only one, it holds a NONE or ADD RELEASE for 1 or 2
-cycles, and when the other three arrive in the same cycles it has ended
-before the RELEASE is ready. Either way the NULL adds at most 3.
+ARRIVE from the last mid hub falls due in the cycle after that flit's last
+beat and is held while the RELEASE is on its way. A NONE or ADD RELEASE is
+ready 5 cycles after that beat, or 11 behind three queued ARRIVEs, and an
+FADD RELEASE 11 or 19 cycles after it, so in the longer cases the
+acknowledgment reaches NULL_HOLD_MAX first and can start just before the
+RELEASE. Either way one NULL adds at most 3.
 
 At the mid hub on the way down, the subtree has been complete since its
 ARRIVE went up, so the only events of the group are the RELEASE and timeout
-checks. A check cannot abort the group (rule 6), but its grant holds the
-RELEASE of any operator for one slot. The fan-out queue is empty, so the
-RELEASE is sent from S3. The port to the last leaf has received nothing since
-that leaf's ARRIVE, so only a keep-alive NULL can be on it.
+checks, and a check holds no event. The fan-out queue is empty, so the
+RELEASE is sent from S3. The port to the last leaf has received nothing
+since that leaf's ARRIVE, so the NULL is a keep-alive.
 
 At the last leaf, every member of the group is counted and pending, and a
-second arrival of a pending member is refused as busy without the engine, so
-only a check can be ahead of the RELEASE. No other group has fold writes in
-this tree, so the release write does not wait. Nothing is transmitted.
+second arrival of a pending member is refused as busy without the engine,
+so no event of the group can be ahead of the RELEASE. No other group has
+fold writes in this tree, so the release write does not wait. Nothing is
+transmitted.
 
-The path sums follow. A 64-member FADD leaf runs the fold's worst burst: the
-last eight arrivals are each the last of its block of eight member slots,
-one every second cycle.
-
-.. list-table:: Latency path, today's design
+.. list-table:: Latency path
    :header-rows: 1
    :widths: 20 20 20 20 20
 
@@ -2447,8 +2429,8 @@ one every second cycle.
    * - First leaf
      - 8 + 3 = 11
      - 8 + 1 + 2 + 3 = 14
-     - 11 + 2 + 3 = 16
-     - 36 + 4 + 3 + 12 = 55
+     - 11 + 3 = 14
+     - 37 + 2 + 3 = 42
    * - Four hops
      - 44
      - 44
@@ -2457,46 +2439,47 @@ one every second cycle.
    * - Mid hub, up
      - 5 + 6 + 3 = 14
      - 14
-     - 11 + 12 + 2 + 3 = 28
-     - 28
+     - 11 + 8 + 3 = 22
+     - 22
    * - Root
      - 5 + 6 + 3 = 14
      - 14
-     - 11 + 12 + 2 + 3 = 28
-     - 28
+     - 11 + 8 + 3 = 22
+     - 22
    * - Mid hub, down
-     - 5 + 2 + 3 = 10
-     - 10
-     - 10
-     - 10
+     - 5 + 3 = 8
+     - 8
+     - 8
+     - 8
    * - Last leaf
-     - 4 + 2 = 6
-     - 6
-     - 6
-     - 6
+     - 4
+     - 4
+     - 4
+     - 4
    * - Path, against 120
-     - 99
-     - 102
-     - 132
-     - 171
+     - 95
+     - 98
+     - 114
+     - 142, and 2 more per refused fold read
 
-NONE and ADD are within the bound with 21 cycles to spare, or 18 with
-64-member leaves. FADD is not. With nothing else in the way, every leaf
-completing in lockstep gives 83 cycles for NONE and ADD, 110 for FADD with
-one-member leaves and 135 for FADD with 64-member leaves in the burst. The
-FADD excess comes from the spacing of its events (12 cycles at each of the
-mid hub and the root), the NULL hold (12 over the path), the timeout checks
-(10, or 12 at a 64-member leaf) and, at a 64-member leaf, the fold's burst
-figure and its refusals.
+NONE and ADD are within the bound with 25 cycles to spare, or 22 with
+64-member leaves, and FADD with one-member leaves with 6. Without NULL flits
+the four columns come to 83, 86, 102 and 130. FADD with a 64-member leaf in
+its worst burst exceeds the bound: 128 cycles with no NULL flit, no forced
+check and no table refusal, and 142 with them. The excess comes from the
+burst at the first leaf, whose 64 member operands are summed on the one
+adder, and from the spacing of the lockstep FADD ARRIVEs (8 cycles at each
+of the mid hub and the root). The requirement is therefore not met for
+FADD at a leaf of 64 members in that burst.
 
-The last arrival of the burst can also wait for a fold work item after its W
-beat is accepted. That wait is not in the fold's burst figure, which counts
-from the last member's fold job, and it has no derived bound, so the burst
-column is short by it. The fold unit testbench has measured up to 23 cycles
-of such waits over the eight arrivals of the burst, and the hub1_latency
-testbench up to 33 cycles for the whole of A in the burst (allowance_a,
-``make test``). In a build without FP32_EN no event is held, and the check
-rows add nothing.
+A link that also holds keep-alive NULLs, for up to NULL_HOLD_MAX cycles,
+removes the NULL from every transmission whose message can start within
+NULL_HOLD_MAX cycles of the hold's start. Those are the integer ARRIVE of an
+undisturbed leaf (6 cycles from the grant), the mid hub's integer ARRIVE and
+RELEASE to a child, whose early header is granted before the last beat
+arrives (at most 8 cycles), and the root's integer RELEASE after a single
+ARRIVE. The FADD transmissions and the integer ones behind three queued
+ARRIVEs keep their NULL. In a build without FP32_EN no event is held.
 
 Other groups
 ------------
@@ -2526,86 +2509,10 @@ ahead of the path's message in the same replay buffer adds 4 cycles, and a
 message waits for a credit while the far end's receive buffer is full. An
 FADD event that can complete its episode waits while another group's
 completion is in the fold, up to that completion's fold figure, and an FADD
-arrival waits while other groups' work holds the fold's three work items. A
-release write waits up to 4 cycles behind fold writes, and a release that
-finds another job in the fan-out queue is sent from the head of the queue
-after that job.
-
-The path of this release
-------------------------
-
-The tables above are derived for the scheduler, fold and links of the
-previous release. Three changes of this release alter the figures, and the
-sums below apply them. They are derived from the figures of the changed
-designs, and the measured figures that follow check them.
-
-* The fold serves the lowest level first and finishes the worst burst 18
-  cycles after the last member without result reads, or 21 with members
-  polling their results (`FADD latency`_).
-* The scheduler holds an FADD event behind the previous event of its group
-  only when that event may have completed the group, by the spacing rule
-  given before `Latency path`_. Four lockstep child ARRIVEs of one FADD group are granted at *t*,
-  *t* + 4, *t* + 6 and *t* + 8. A timeout check, a sweep, a command and a
-  parent message hold no event, so the timeout-check rows of the causes add
-  nothing.
-* A port holds back a NULL flit for an owed acknowledgment or credit while a
-  message is on its way to it, for at most 8 cycles (`Transmit rules`_). A
-  keep-alive NULL is never held.
-
-With these changes the arrivals of one FADD group can take consecutive slots,
-so a forced check can meet the last arrival at a 64-member FADD leaf.
-
-.. list-table:: Latency path of this release, without NULL flits
-   :header-rows: 1
-   :widths: 20 20 20 20 20
-
-   * - Segment
-     - NONE, ADD, one-member leaves
-     - NONE, ADD, 64-member leaves
-     - FADD, one-member leaves
-     - FADD, 64-member leaves in the burst
-   * - First leaf
-     - 8
-     - 8 + 1 + 2 = 11
-     - 11
-     - 8 + 3 + 18 + 2 = 31
-   * - Four hops
-     - 44
-     - 44
-     - 44
-     - 44
-   * - Mid hub, up
-     - 5 + 6 = 11
-     - 11
-     - 11 + 8 = 19
-     - 19
-   * - Root
-     - 5 + 6 = 11
-     - 11
-     - 11 + 8 = 19
-     - 19
-   * - Mid hub, down
-     - 5
-     - 5
-     - 5
-     - 5
-   * - Last leaf
-     - 4
-     - 4
-     - 4
-     - 4
-   * - Path, against 120
-     - 83
-     - 86
-     - 102
-     - 122
-
-The 64-member FADD case exceeds the bound by the forced check and meets it
-exactly without one. The work-item wait of the burst's last arrival, which
-has no derived bound, is not in this column. A keep-alive NULL can add up to
-3 cycles at each of the four transmissions, and an acknowledgment held for
-its full 8 cycles can start just before the RELEASE at the root and add up
-to 3 more, so with NULL flits the bound is not shown for FADD.
+arrival waits while other groups' work holds the fold's three work items,
+for which no bound is derived. A release write waits up to TABLE_WAIT_MAX
+cycles behind fold writes, and a release that finds another job in the
+fan-out queue is sent from the head of the queue after that job.
 
 Measured figures
 ----------------
@@ -2622,42 +2529,45 @@ cycles, so the path's ports send NULL flits whenever they are idle.
 
    * - Case
      - Measured
-     - Analysis
+     - Analysis, without NULL flits and with them
    * - NONE and ADD, random arrivals
      - 73, 73
-     - at most 83, or 86 with 64 members, without NULL flits
+     - at most 83 and 95, or 86 and 98 with 64 members
    * - ADD, sixteen members of one leaf together
      - 74
-     - at most 86 without NULL flits
+     - at most 86 and 98
    * - NONE and ADD, every leaf together
      - 85
-     - 83 without NULL flits
+     - 83 and 95
    * - NONE and ADD, every 64-member leaf in lockstep
      - 86
-     - 86 without NULL flits
+     - 86 and 98
    * - FADD, random arrivals
      - 94
-     - at most 102 with one-member leaves, without NULL flits
+     - at most 102 and 114 with one-member leaves
    * - FADD, every leaf together
      - 102
-     - 102 without NULL flits
+     - 102 and 114
    * - FADD, one-member leaves in lockstep, and under NULL load
      - 98, 103
-     - 102 without NULL flits
+     - 102 and 114
    * - FADD, burst at one 64-member leaf
      - 112
-     - 31 + 44 + 11 + 11 + 5 + 4 = 106, without NULL flits and without the
-       wait for work items
+     - 37 + 44 + 11 + 11 + 5 + 4 = 112, and 124 with NULL flits
    * - FADD, every 64-member leaf in the burst in lockstep, and under NULL
        load
      - 116, 122
-     - 122 without NULL flits and without the wait for work items
+     - 128 and 140
 
-Every leaf together for NONE and ADD measured 2 cycles above the analysis,
-because the root's acknowledgment of the last ARRIVE, held for its 8 cycles,
-started just before the RELEASE. The burst at one 64-member leaf measured 6
-cycles above it, which is the wait of the burst's arrivals for fold work
-items that the analysis leaves out. Under NULL load the lockstep bursts
-exceed the bound by 2 cycles, in episodes in which every leaf accepted its
-last arrival in the same cycle, so the requirement is not met for FADD in
-that case.
+The analysis adds 2 cycles for a forced check at a 64-member leaf, and 2 per
+refused fold read in the burst, which these runs did not meet. Every leaf
+together for NONE and ADD measured 2 cycles above the analysis without NULL
+flits, because the root's acknowledgment of the last ARRIVE, held for its 8
+cycles, started just before the RELEASE. Under NULL load the lockstep bursts
+exceed the bound by 2 cycles, and the analysis allows up to 140, so the
+requirement is not met for FADD at 64-member leaves in the burst.
+
+The FADD burst rows were measured before the fold sequencer's decision order
+was changed to the node in the adder first and then the waiting node nearest
+the root, which shortens the burst span for an idle sequencer from 38 to 34
+cycles.
