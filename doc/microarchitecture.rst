@@ -647,13 +647,10 @@ job takes a free slot, and the item stays in that slot while it climbs the
 tree. A decision stage takes one item per cycle, reads the sibling's row
 when its valid bit is set, and hands the item to a check stage in the next
 cycle. The read of a local sum for the completion entry goes first. After it
-comes the node whose add was issued in the previous cycle, unless a waiting
-item is at least two levels below it, and otherwise the waiting item of the
-lowest level. The lowest level has the longest chain of dependent adds
-ahead of it, so a new arrival starts its chain at once and the nodes near
-the root fill the adder cycles between its adds, while a chain that is
-nearly done keeps its pace and frees its slot for the next arrival. The
-check stage has four outcomes:
+comes the node whose add was issued in the previous cycle, and then the
+waiting item of the highest level. Both orders finish the work items that
+are furthest on and free their slots, which the arrivals of a member burst
+wait for. The check stage has four outcomes:
 
 * The row holds the sibling node of this episode, that is, its tag matches
   and its level equals the item's level (DR-24). The add is issued, the
@@ -716,41 +713,45 @@ member, so a partial never outlives its episode, even after the group's
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 16 16 16
+   :widths: 60 20 20
 
-   * - Latency after the fold job of the last input
-     - Target
+   * - Fold figure
      - Bound
      - Measured
-   * - 64 members, no children, last eight arrivals each the last of its
-       block of eight
-     - 18
-     - 21
-     - 21 (18)
-   * - Last input a child, at most four top-tree leaves
+   * - After the fold job of the last input, last input a child, at most
+       four top-tree leaves
      - 6
      - 6
-     - 6
-   * - Last input a child, five top-tree leaves
-     - 6
+   * - After the fold job of the last input, last input a child, five
+       top-tree leaves
      - 7
      - 7
+   * - Worst member burst, from the grant of the third last arrival, idle
+       sequencer at the start of the last eight
+     - 34
+     - 34
+   * - The same with work of earlier arrivals in the sequencer
+     - 36
+     - 36
 
-The figures come from the burst test of the fold unit testbench, seeds 1 to
-6, with members polling their results on the table's read port throughout
-the burst. The figure in parentheses is the worst of the rounds without
-table traffic. The burst completes 31 nodes on the one adder. Without table
-traffic the last member's chain of six adds, one every two cycles, sets most
-of the figure, and the adds of the other nodes fit between them. A polling
-read takes the read port from the fold for one cycle in five while both ask
-for it, and each refused read on that chain adds a cycle. The engine is held
-by the work-item reservation for up to 24 cycles during the eight arrivals,
-and the burst takes up to 55 cycles from the fold job of the first of the
-eight arrivals. In the same test, serving the items nearest the root first
-gave 21 cycles without table traffic. Serving the lowest level first with no
-margin for the node in the adder gave 16 (20 with polling reads), but it
-held the arrivals longer and took the figure A of a leaf in this burst to 36
-cycles in the hub1_latency testbench (allowance_a), over its bound of 34.
+The figures come from the fold unit testbench, whose engine model grants
+an arrival in each engine slot with a free work item, counting the items
+reserved by grants that have not reached the sequencer, and hands the job
+to the sequencer 4 cycles after the grant, as the scheduler and the engine
+do. Test burst_orders runs every order of the last eight arrivals up to the
+symmetry of the tree from an idle sequencer, and test burst runs 24 rounds
+per seed, half of them with the 64 arrivals back to back and two thirds of
+them with members polling their results on the table's read port. Each fold
+read or write that the table refuses adds up to 2 cycles to the span. In
+the burst, the last member's job is followed by up to 20 cycles of fold
+without table traffic (23 with polling reads), and its arrival waits up to
+14 cycles beyond its slot for a work item. The span is the figure that
+matters for the leaf (interface, Per-hub allowances), because the two waits
+trade against each other: the previous order, the lowest level first with a
+margin for the node in the adder, finished the last member's fold 2 to 4
+cycles sooner and gave a span of 38. A fourth work item, tried with that order,
+left the span at 41 to 42 cycles with polling reads, because the one adder
+limits the burst.
 
 With five top-tree leaves and a child last, three adds are in sequence after
 the last input, and the local sum, which waits in its home row, is read
@@ -1171,7 +1172,7 @@ sent from the head of the queue one cycle later or more.
 
 The FADD figures add the fold: 3 cycles after a single member, 6 after the
 last child with at most four top-tree inputs and 7 with all five, and the
-burst figure of `Fold sequencer`_ after the last member of a 64-member burst.
+burst span of `Fold sequencer`_ in the worst burst of 64 members.
 In the 21-hub tree of the target only the leaves have members, so the mid
 hubs and the root take 11 cycles for FADD.
 
