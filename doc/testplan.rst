@@ -1193,9 +1193,9 @@ Design-review findings
      - burst (fold unit testbench), latency, latency_fadd, early_arrive,
        early_release, early_group_flip, early_back_to_back
      - tb_hub21, tb_hub5
-     - burst failing (listed as known): up to 23 cycles after the last
-       member against the stated 21. latency and latency_fadd pass the
-       120-cycle tree bound.
+     - burst and burst_orders passing against the burst span of the
+       specification. latency and latency_fadd pass the 120-cycle tree
+       bound.
    * - DR-26
      - cancel (fold unit testbench), fadd_abort_chain,
        fadd_abort_during_fold, fadd_epoch_wrap
@@ -1290,10 +1290,18 @@ left valid and every completion has retired its output reservation once.
      - Two sibling nodes whose last members come zero to five cycles apart,
        at levels 1 and 3
    * - burst
-     - The worst burst at 64 members, and a last child with four and with
-       five top-tree leaves, checked against 18 and 6 cycles. The test also
-       reports how long the fold work items held the engine during the
-       burst and the span from the first of its eight arrivals.
+     - The worst burst at 64 members with the engine's grant slots and work
+       item reservations and a 4-cycle lag from grant to job, settled before
+       the last eight arrivals or fed back to back, quiet, with polling
+       result reads or with result writes as well. The span from the grant
+       of the third last arrival is checked against 34 cycles, 2 more when
+       fed, and 2 per refused fold access. A last child with four and with
+       five top-tree leaves is checked against 6 and 7 cycles.
+   * - burst_orders
+     - The worst burst from an idle sequencer for each of the 315 orders of
+       the last eight arrivals that cover every order up to the symmetry of
+       the tree, checked against 34 cycles from the grant of the third last
+       arrival
    * - random
      - Every vector in a random order, with random job spacing, table
        refusals and output back-pressure
