@@ -2327,8 +2327,9 @@ FP32_EN. The causes below add to the undisturbed allowance of their hub.
      - FADD
    * - First leaf
      - Another member's arrival waiting ahead of the last one (leaves of
-       more than one member, outside the burst). For FADD, the one ahead
-       takes a slot and the spacing rule holds the last one for another
+       more than one member, outside the burst). For FADD, the spacing
+       rule can hold the one ahead behind its predecessor and the last one
+       behind it
      - 1
      - 5
    * -
