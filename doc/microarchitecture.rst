@@ -1248,12 +1248,12 @@ figure over its case's bound.
      -
      - 12, 11
      - allowance_a
-   * - A, leaf of 64 members in the fold's worst burst, undisturbed, with a
-       check, with a NULL
+   * - A, leaf of 64 members in the fold's worst burst, undisturbed and
+       with a check of the group
      -
      -
-     - 33 (31.9), 33, 36
-     - 34, 36, 37
+     - 35 (31.8), 34
+     - 37, 37
      - allowance_a
    * - B, mid hub ARRIVE, undisturbed
      - 5 (4.5)
@@ -1326,7 +1326,10 @@ The figures are the worst and, in parentheses where a case has more than a
 few episodes, the mean over seed 1 of each test. Each test prints every case
 it met with its episode count, mean, worst, bound and the count of every
 figure seen, and fails when a case is over its bound or a case without a
-cause was not met. They were measured on this release with
+cause was not met. The burst row was measured after the fold's decision
+order changed, with the testbench still checking 34 for the burst, so that
+run of allowance_a fails and is listed as known. The other rows were
+measured on this release with
 ``bash dv/scripts/run_tests.sh allowance_a`` (or allowance_b, allowance_c),
 and ``make test`` runs all three. No table refusal and no wait of a release
 write occurred in these runs, because the testbench reads no result while a
