@@ -282,8 +282,8 @@ module ddb_phy_model #(
       struck_ab_o <= 1'b0;
       struck_ba_o <= 1'b0;
     end else begin
-      lane_t ab_d = ab_q;
-      lane_t ba_d = ba_q;
+      lane_t ab_d;
+      lane_t ba_d;
       logic  send_ab;
       logic  send_ba;
       bit flit_ab, hit_ab, drop_ab, missed_ab;
@@ -292,6 +292,10 @@ module ddb_phy_model #(
       int seq_ba;
       bit strike_ab, strike_miss_ab;
       bit strike_ba, strike_miss_ba;
+      // These locals are static, so an initializer would run once at time zero and carry the lanes from
+      // before reset into every later cycle. They are assigned here in every cycle instead.
+      ab_d = ab_q;
+      ba_d = ba_q;
       strike_ab = 0;
       strike_ba = 0;
       strike_miss_ab = 0;
