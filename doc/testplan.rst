@@ -812,8 +812,10 @@ One hub with far ends
 The hub1_latency bench joins a ddb_link, driven by the testbench, to child
 ports 0 to 3 and to the parent port. Each far end has two PHY models, one of
 1 cycle and one of 8 cycles, and a test chooses one of them before reset is
-released. The other is held with its link disabled. The model holds a parent
-of the hub, so that the far ends send and check the tree's messages.
+released. The other is held with its link disabled. The far ends never hold
+NULLs back for a message on its way (their NULL hold input is tied low). The
+model holds a parent of the hub, so that the far ends send and check the
+tree's messages.
 
 The allowance tests use the PHY models of 1 cycle. Each runs NONE, ADD and
 FADD, and prints the worst, the mean and the count of every figure of each
