@@ -120,7 +120,7 @@ module ddb_tb_tree #(
       .DELAY(PHY_DELAY)
     ) u_phy (
       .clk_i         (clk_i),
-      .rst_ni        (1'b1),
+      .rst_ni        (rst_ni),
       .a_tx_data_i   (tx_data[LINK_PARENT[l]][LINK_PARENT_PORT[l]]),
       .a_tx_valid_i  (tx_valid[LINK_PARENT[l]][LINK_PARENT_PORT[l]]),
       .a_tx_ready_o  (a_ready[l]),
