@@ -225,7 +225,7 @@ task automatic test_four_children_together();
     if (int'(last_rx - first_rx) > skew_worst) skew_worst = int'(last_rx - first_rx);
     // the causes that the pins show: three events of the group ahead, and a NULL on the parent port
     begin
-      int composed = up_bound(op) + 3 * SLOT_CYCLES * ((op == OP_FADD) ? 2 : 1);
+      int composed = up_bound(op) + queued_wait(op, NUM_CHILDREN - 1);
       if (null_end[PORT_PARENT] == up_tx_start[g] - 1) composed += NULL_HOLD;
       if (latency > composed) begin
         over_causes[i]++;

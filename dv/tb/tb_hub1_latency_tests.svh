@@ -1,18 +1,20 @@
 // stated figures in cycles, for an undisturbed event and for each cause that adds to it
 localparam int LEAF_CYCLES = 8;
+localparam int LEAF_BURST_CYCLES = 37;
 localparam int HUB_CYCLES = 5;
 localparam int WAKE_CYCLES = 4;
 localparam int NULL_HOLD = 3;
 localparam int ADJACENT_WAIT = 1;
 localparam int ADJACENT_WAIT_FADD = 5;
 localparam int SLOT_CYCLES = 2;
-localparam int GROUP_CHECK_WAIT = 2;
+localparam int SPACED_ARRIVE_CYCLES = 4;
+localparam int FORCED_CHECK_WAIT = 2;
+localparam int REFUSED_BURST_CYCLES = 2;
 localparam int TABLE_WAIT = TABLE_WAIT_MAX;
 
 // the fold's figures, which change with its design
 localparam int FOLD_LONE = 3;
 localparam int FOLD_CHILD_LAST = 7;
-localparam int FOLD_MEMBER_LAST = 21;
 
 typedef enum int {
   KIND_LEAF,
@@ -61,9 +63,9 @@ function automatic bit null_ahead(int p, longint start);
   return null_end[p] >= 0 && null_end[p] == start - 1;
 endfunction
 
-// a timeout check of the group granted in the slot before holds a release, an abort and an FADD event
-function automatic bit check_ahead(int g, longint first, longint last);
-  return check_grant[g] >= first && check_grant[g] <= last;
+// a forced timeout check takes the slot of whatever event waits, of any group
+function automatic bit check_ahead(longint first, longint last);
+  return forced_check >= first && forced_check <= last;
 endfunction
 
 function automatic int worst_of(string name);
@@ -102,12 +104,19 @@ endfunction
 
 // bounds of the undisturbed cases; a B RELEASE down is bounded by HUB_CYCLES and C by WAKE_CYCLES
 function automatic int leaf_bound(op_e op, bit burst);
-  if (burst) return LEAF_CYCLES + ADJACENT_WAIT_FADD + FOLD_MEMBER_LAST;
+  if (burst) return LEAF_BURST_CYCLES;
   return LEAF_CYCLES + ((op == OP_FADD) ? FOLD_LONE : 0);
 endfunction
 
 function automatic int up_bound(op_e op);
   return HUB_CYCLES + ((op == OP_FADD) ? FOLD_CHILD_LAST : 0);
+endfunction
+
+// child ARRIVEs of the group queued ahead of the last one; the spacing rule holds the second FADD one a slot more
+function automatic int queued_wait(op_e op, int queued);
+  if (queued == 0) return 0;
+  if (op == OP_FADD) return SPACED_ARRIVE_CYCLES + SLOT_CYCLES * (queued - 1);
+  return SLOT_CYCLES * queued;
 endfunction
 
 function automatic string label(op_e op);
@@ -213,17 +222,18 @@ task automatic leaf_episode(int g, logic [NUM_MEMBERS-1:0] members, bit burst = 
       causes = {causes, " adjacent"};
       bound += (op == OP_FADD) ? ADJACENT_WAIT_FADD : ADJACENT_WAIT;
     end
-    if (op == OP_FADD && check_ahead(g, last_w_accept, up_tx_start[g])) begin
+    if (check_ahead(last_w_accept, up_tx_start[g])) begin
       causes = {causes, " check"};
-      bound += GROUP_CHECK_WAIT;
+      bound += FORCED_CHECK_WAIT;
     end
+    // the parent port is held without a break by the checks of an idle hub, so an overdue NULL can meet it
     if (null_ahead(PORT_PARENT, up_tx_start[g])) begin
       causes = {causes, " NULL"};
       bound += NULL_HOLD;
     end
     if (fold_refused > 0) begin
       causes = {causes, " refused"};
-      bound += fold_refused;
+      bound += REFUSED_BURST_CYCLES * fold_refused;
     end
     record_cause(name, bound, causes, int'(up_tx_start[g] - last_w_accept));
   end
@@ -240,9 +250,9 @@ task automatic leaf_episode(int g, logic [NUM_MEMBERS-1:0] members, bit burst = 
     string causes = (held > 0) ? " table" : "";
     int bound = WAKE_CYCLES + held;
     env.check(release_held <= TABLE_WAIT, $sformatf("group %0d: release held %0d cycles", g, release_held));
-    if (check_ahead(g, down_rx_end[g] - 3, wake)) begin
+    if (check_ahead(down_rx_end[g] - 3, wake)) begin
       causes = {causes, " check"};
-      bound += GROUP_CHECK_WAIT;
+      bound += FORCED_CHECK_WAIT;
     end
     record_cause($sformatf("C leaf %s", label(op)), bound, causes, int'(wake - down_rx_end[g]));
   end
@@ -318,7 +328,6 @@ task automatic hub_episode(int g, logic [NUM_MEMBERS-1:0] members, logic [NUM_CH
   end
   queued = together ? order.size() - 1 : 0;
   causes = (queued > 0) ? $sformatf(" %0d queued", queued) : "";
-  if (op == OP_FADD) queued *= 2;
   fold_refused = 0;
 
   if (!root) begin
@@ -328,14 +337,14 @@ task automatic hub_episode(int g, logic [NUM_MEMBERS-1:0] members, logic [NUM_CH
               "group %0d: ARRIVE sent before the last child ARRIVE was received", g));
     if (measure_b) begin
       string up_causes = causes;
-      int bound = up_bound(op) + SLOT_CYCLES * queued;
+      int bound = up_bound(op) + queued_wait(op, queued);
       if (null_ahead(PORT_PARENT, up_tx_start[g])) begin
         up_causes = {up_causes, " NULL"};
         bound += NULL_HOLD;
       end
-      if (op == OP_FADD && check_ahead(g, child_in - 3, up_tx_start[g])) begin
+      if (check_ahead(child_in - 3, up_tx_start[g])) begin
         up_causes = {up_causes, " check"};
-        bound += GROUP_CHECK_WAIT;
+        bound += FORCED_CHECK_WAIT;
       end
       if (fold_refused > 0) begin
         up_causes = {up_causes, " refused"};
@@ -360,14 +369,15 @@ task automatic hub_episode(int g, logic [NUM_MEMBERS-1:0] members, logic [NUM_CH
     child_in = last_child_rx(g);
     env.check(child_in >= 0 && out > child_in, $sformatf("group %0d: RELEASE before the last ARRIVE", g));
     if (measure_b) begin
-      int bound = up_bound(op) + SLOT_CYCLES * queued;
+      int bound = up_bound(op) + queued_wait(op, queued);
+      // an integer RELEASE can start NULL_HOLD_MAX cycles into its hold only behind three queued ARRIVEs
       if (out_port >= 0 && null_ahead(out_port, out)) begin
         causes = {causes, " NULL"};
-        bound += NULL_HOLD;
+        if (op == OP_FADD || queued == NUM_CHILDREN - 1) bound += NULL_HOLD;
       end
-      if (op == OP_FADD && check_ahead(g, child_in - 3, out)) begin
+      if (check_ahead(child_in - 3, out)) begin
         causes = {causes, " check"};
-        bound += GROUP_CHECK_WAIT;
+        bound += FORCED_CHECK_WAIT;
       end
       if (fold_refused > 0) begin
         causes = {causes, " refused"};
@@ -380,13 +390,11 @@ task automatic hub_episode(int g, logic [NUM_MEMBERS-1:0] members, logic [NUM_CH
     if (measure_b) begin
       int bound = HUB_CYCLES;
       string down_causes = "";
-      if (out_port >= 0 && null_ahead(out_port, out)) begin
-        down_causes = " NULL";
-        bound += NULL_HOLD;
-      end
-      if (check_ahead(g, down_rx_end[g] - 3, out)) begin
+      // the RELEASE starts well within NULL_HOLD_MAX cycles of its hold, so no NULL is allowed for
+      if (out_port >= 0 && null_ahead(out_port, out)) down_causes = " NULL";
+      if (check_ahead(down_rx_end[g] - 3, out)) begin
         down_causes = {down_causes, " check"};
-        bound += GROUP_CHECK_WAIT;
+        bound += FORCED_CHECK_WAIT;
       end
       record_cause($sformatf("B mid down %s", label(op)), bound, down_causes, int'(out - down_rx_end[g]));
     end
