@@ -2238,10 +2238,10 @@ Per-hub allowances
 The first target is checked by the path analysis of `Latency path`_,
 which is built from the allowances below. They are design figures and not
 part of the requirement. Each allowance is counted between two events at
-the hub's own pins, at the clock edge that samples them, for an undisturbed
-event. An undisturbed event finds the engine, the port and the result and
-fold table free, and its figure includes the cycle it can lose to the phase
-of the engine, which takes an event every second cycle.
+the hub's own pins, at the clock edge that samples them. The first table
+gives the figure of an undisturbed event, which finds the engine, the port
+and the result and fold table free. It includes the cycle the event can
+lose to the phase of the engine, which takes an event every second cycle.
 
 .. list-table::
    :header-rows: 1
@@ -2270,6 +2270,40 @@ of the engine, which takes an event every second cycle.
      - 4
      - 4
 
+The causes below add to the figure of their hub. `Latency path`_ gives
+when each can occur.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 32
+
+   * - Cause
+     - NONE, ADD
+     - FADD
+   * - Another member's arrival waiting ahead of the last one at a leaf,
+       outside the burst
+     - 1
+     - 5
+   * - Child ARRIVEs of the group queued ahead of the last one at a mid
+       hub or the root
+     - 2 each
+     - 4 for the first, 2 for each further one
+   * - A forced timeout check
+     - 2
+     - 2
+   * - Any other timeout check
+     - 0
+     - 0
+   * - A NULL flit ahead of the message
+     - 3
+     - 3
+   * - A fold read or write that the table refuses
+     -
+     - 2 each in the burst, 1 each otherwise
+   * - The release write at the leaf held behind fold writes
+     - up to TABLE_WAIT_MAX (4)
+     - up to TABLE_WAIT_MAX (4)
+
 A hop takes 11 cycles from the first beat sent to the last beat received
 (three beats after the first, and the PHY's 8 cycles).
 
@@ -2296,7 +2330,8 @@ another group, and at *t*, *t* + 2, *t* + 4 and *t* + 6 when it was to their
 own group, for example the previous episode's release at a mid hub. The
 same count decides whether an FADD arrival or ARRIVE takes the fold's
 completion entry, which only one that may complete the episode needs.
-Timeout checks, sweep visits, commands and parent messages hold no event.
+Timeout checks, sweep visits, commands and parent messages hold no event,
+and in a build without FP32_EN the rule holds no event at all.
 
 Latency path
 ------------
@@ -2311,28 +2346,42 @@ hub within B of that hub's last child ARRIVE.
 
 The analysis takes the tree of the target carrying one group, with local
 members only at the leaves, no flit lost or corrupted, and a build with
-FP32_EN. The causes below add to the undisturbed allowance of their hub.
+FP32_EN. The causes of the table above occur as follows.
 
 * Another event of the group granted ahead of the path's event costs its
-  slot, 2 cycles, and the spacing rule above can add one more slot.
-* A forced timeout check takes a slot from every other source, 2 cycles,
-  after SCAN_FORCE_CYCLES (64) cycles in which no check was granted. Other
-  checks take only slots that no source wants and hold no event, so they
-  never delay the path.
+  slot, and the spacing rule above can add one more slot.
+* A timeout check is forced after SCAN_FORCE_CYCLES (64) cycles in which no
+  check was granted, and it then takes a slot from every other source.
+  Other checks take only slots that no source wants and hold no event, so
+  they never delay the path.
 * A NULL flit that starts in the three cycles before a message could start
-  holds its first beat for up to 3 cycles. Only one NULL can be in progress,
-  so each transmission meets at most one. A keep-alive NULL is never held,
-  so it can meet any of the four transmissions of the path. A NULL owed for
-  an acknowledgment or a credit is held from the second cycle after the
-  grant of the event that will send the message, and starts during the hold
-  only once it has been owed for NULL_HOLD_MAX (8) cycles, so it can meet a
-  message only when the message could start more than NULL_HOLD_MAX cycles
-  after the hold began.
-* A fold read or write that the result and fold table refuses delays the
-  member burst by up to 2 cycles, because a node whose read is refused in
-  the adder's cycle returns to its slot and is decided again two cycles
-  later. A result read takes the port after TABLE_WAIT_MAX (4) refused
-  cycles, so at most one fold access in five is refused.
+  holds the message's first beat back. Only one NULL can be in progress, so
+  each transmission meets at most one. While its port is held for a message
+  (`Transmit rules`_), a NULL starts only once it is overdue, whether it is
+  owed for an acknowledgment, a credit or a keep-alive. Its age counts from
+  the tail beat of the port's last flit, so a NULL that falls due while a
+  flit ends just before the hold begins is overdue NULL_HOLD_MAX - 1 cycles
+  into the hold, and no NULL is overdue sooner. A NULL can therefore meet a
+  message only when the message could start NULL_HOLD_MAX or more cycles
+  after the hold on its port began. A blocked or full port is not held, but
+  the analysis' conditions exclude both.
+* A fold read or write that the table refuses delays the member burst by up
+  to 2 cycles, because a node whose read is refused in the adder's cycle
+  returns to its slot and is decided again two cycles later. A result read
+  takes the port after TABLE_WAIT_MAX refused cycles, so at most one fold
+  access in five is refused.
+
+The hold on a port can begin well before the grant of the path's event.
+Every event that the engine grants at a hub whose parent route is active
+holds the parent port from the cycle after its grant through S2, because it
+may send an ARRIVE or an ABORT up, and a timeout check is such an event.
+The engine grants a check in every slot that no other source wants, so the
+parent port of a running leaf or mid hub is held without a break. A NULL
+owed there is sent NULL_HOLD_MAX cycles after it falls due, and one can
+start just before an ARRIVE. A child port is held by every event for one
+cycle in two. It is held without a break only while events of a group whose
+child_mask contains it pass S1 and S2, and from then by the down job, the
+fold's completion entry and the release fan-out until the RELEASE is queued.
 
 .. list-table:: Causes on the path
    :header-rows: 1
@@ -2362,9 +2411,9 @@ FP32_EN. The causes below add to the undisturbed allowance of their hub.
      - 3
      - 3
    * -
-     - Fold reads refused during the burst, 2 cycles each
+     - Fold reads refused during the burst
      -
-     - up to 2 each
+     - 2 each
    * - Mid hub, up
      - The other three child ARRIVEs of the group in the same cycles (every
        leaf completes in lockstep)
@@ -2383,9 +2432,9 @@ FP32_EN. The causes below add to the undisturbed allowance of their hub.
      - 3
      - 3
    * - Mid hub, down
-     - A NULL on the port to the last leaf
-     - 3
-     - 3
+     - None
+     -
+     -
    * - Last leaf
      - None
      -
@@ -2400,34 +2449,38 @@ of the group follows it. W beats are accepted only while fewer than two
 arrivals wait for a grant, so at most one arrival is ahead, and none at a
 one-member leaf. Only a leaf of more than 32 members arriving together can
 keep every slot busy for the 64 cycles that force a check, and a
-one-member leaf, whose engine is never full, meets none. The leaf's parent
-port has received nothing since the previous RELEASE, whose acknowledgment
-and credit NULLs end before a new ARRIVE can be ready, so the NULL is a
-keep-alive. The fold of a single member reads no row, so a one-member FADD
-leaf meets no refusal.
+one-member leaf, whose engine is never full, meets none. The parent port is
+held without a break, so a keep-alive or the acknowledgment of the previous
+RELEASE can be the NULL ahead of the ARRIVE. The fold of a single member
+reads no row, so a one-member FADD leaf meets no refusal.
 
 At the mid hub on the way up, each child sends one ARRIVE per episode, so at
 most three events of the group can be ahead of the last. With no local
 members, the top tree of the fold reads no row and meets no refusal (a hub
 with local members counted earlier takes 7 cycles after the last child and
 can meet 2 refusals). A forced check needs a full engine for 64 cycles,
-which four ARRIVEs do not make. The parent port has received nothing since
-the previous RELEASE, so the NULL is a keep-alive. No other completion can
-hold the group's completion entry.
+which four ARRIVEs do not make. The parent port is held without a break, as
+at the leaf. No other completion can hold the group's completion entry.
 
-At the root the same holds, except for the NULL. The acknowledgment of the
-ARRIVE from the last mid hub falls due in the cycle after that flit's last
-beat and is held while the RELEASE is on its way. A NONE or ADD RELEASE is
-ready 5 cycles after that beat, or 11 behind three queued ARRIVEs, and an
-FADD RELEASE 11 or 19 cycles after it, so in the longer cases the
-acknowledgment reaches NULL_HOLD_MAX first and can start just before the
-RELEASE. Either way one NULL adds at most 3.
+At the root the same holds, except for the NULL, because the RELEASE leaves
+on a child port. The hold on that port begins with the first of the child
+ARRIVEs, 2 cycles after its grant, or at its grant when a timeout check of
+the group took the slot before. Behind three queued ARRIVEs a NONE or ADD
+RELEASE can start 12 cycles after the grant of the first, so a NULL meets
+it only in the second case. An FADD RELEASE can start 12 cycles after the
+grant of the last ARRIVE, and 20 after the first in lockstep, so a NULL can
+meet it. A NONE or ADD RELEASE after a single ARRIVE starts 6 cycles after
+its grant and meets none. The acknowledgment of the last ARRIVE falls due
+in the cycle after that flit's last beat and is overdue 13 cycles after the
+beat, after a NONE or ADD RELEASE (at most 11 cycles) and before an FADD
+RELEASE behind three queued ARRIVEs (19 cycles).
 
 At the mid hub on the way down, the subtree has been complete since its
 ARRIVE went up, so the only events of the group are the RELEASE and timeout
 checks, and a check holds no event. The fan-out queue is empty, so the
-RELEASE is sent from S3. The port to the last leaf has received nothing
-since that leaf's ARRIVE, so the NULL is a keep-alive.
+RELEASE is sent from S3, 6 cycles after its grant. The port to the last leaf
+is held for it from the grant at the earliest, which a check of the group in
+the slot before allows, so no NULL meets it.
 
 At the last leaf, every member of the group is counted and pending, and a
 second arrival of a pending member is refused as busy without the engine,
@@ -2465,39 +2518,36 @@ transmitted.
      - 11 + 8 + 3 = 22
      - 22
    * - Mid hub, down
-     - 5 + 3 = 8
-     - 8
-     - 8
-     - 8
+     - 5
+     - 5
+     - 5
+     - 5
    * - Last leaf
      - 4
      - 4
      - 4
      - 4
    * - Path, against 120
+     - 92
      - 95
-     - 98
-     - 114
-     - 142, and 2 more per refused fold read
+     - 111
+     - 139, and 2 more per refused fold read
 
-NONE and ADD are within the bound with 25 cycles to spare, or 22 with
-64-member leaves, and FADD with one-member leaves with 6. Without NULL flits
+NONE and ADD are within the bound with 28 cycles to spare, or 25 with
+64-member leaves, and FADD with one-member leaves with 9. Without NULL flits
 the four columns come to 83, 86, 102 and 130. FADD with a 64-member leaf in
 its worst burst exceeds the bound: 128 cycles with no NULL flit, no forced
-check and no table refusal, and 142 with them. The excess comes from the
+check and no table refusal, and 139 with them. The excess comes from the
 burst at the first leaf, whose 64 member operands are summed on the one
 adder, and from the spacing of the lockstep FADD ARRIVEs (8 cycles at each
 of the mid hub and the root). The requirement is therefore not met for
 FADD at a leaf of 64 members in that burst.
 
-A link that also holds keep-alive NULLs, for up to NULL_HOLD_MAX cycles,
-removes the NULL from every transmission whose message can start within
-NULL_HOLD_MAX cycles of the hold's start. Those are the integer ARRIVE of an
-undisturbed leaf (6 cycles from the grant), the mid hub's integer ARRIVE and
-RELEASE to a child, whose early header is granted before the last beat
-arrives (at most 8 cycles), and the root's integer RELEASE after a single
-ARRIVE. The FADD transmissions and the integer ones behind three queued
-ARRIVEs keep their NULL. In a build without FP32_EN no event is held.
+Of the four NULL terms, holding keep-alive NULLs as well as acknowledgment
+and credit NULLs removes only the one of the mid hub's RELEASE to the last
+leaf. The timeout checks hold the parent ports without a break, so both
+ARRIVEs keep theirs, and the root's RELEASE keeps its own in the lockstep
+case.
 
 Other groups
 ------------
@@ -2528,71 +2578,85 @@ message waits for a credit while the far end's receive buffer is full. An
 FADD event that can complete its episode waits while another group's
 completion is in the fold, up to that completion's fold figure, and an FADD
 arrival waits while other groups' work holds the fold's three work items,
-for which no bound is derived. A release write waits up to TABLE_WAIT_MAX
-cycles behind fold writes, and a release that finds another job in the
-fan-out queue is sent from the head of the queue after that job.
+for which no bound is derived. A release write waits behind fold writes as
+the allowance table gives, and a release that finds another job in the
+fan-out queue is sent from the head of the queue after that job. Events of
+other groups also hold child ports, so the mid hub's RELEASE down can meet
+a NULL when they keep its port held.
 
 Measured figures
 ----------------
 
-``make latency`` measured the 21-hub tree on this release (seed 1 of the
-short runs of ``make test``). Its leaves have one to four members, one leaf
-has sixteen (ADD) or 64 (FADD) in the burst cases, and every leaf has 64 in
-the lockstep bursts. Under NULL load every hub's keep-alive is set to 1 to 4
-cycles, so the path's ports send NULL flits whenever they are idle.
-
-With the keep-alive hold, seed 1 of latency_short, latency_fadd_short,
-latency_burst_lockstep_short, latency_burst_null_short and
-latency_leaves_null_short was run again, and the table gives those figures.
-latency_leaves_lockstep_short and the long runs were not run again, and the
-figures that come from them (98 for FADD one-member leaves in lockstep and
-116 for the FADD lockstep burst) are from before the hold.
+The figures below were measured on the 21-hub tree with this release's
+RTL. They come from seed 1 of the short latency runs of ``make test`` and
+from seeds 1 and 2 of latency_burst_null, a long run of ``make latency``.
+The other long runs of ``make latency`` were not run on this release. The
+leaves have one to four members, one leaf has sixteen (ADD) or 64 (FADD) in
+the burst cases, and every leaf has 64 in the lockstep bursts. Under NULL
+load every hub's keep-alive is set to 1 to 4 cycles, so every idle port
+owes a NULL almost all the time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 16 34
+   :widths: 30 26 12 32
 
    * - Case
+     - Run
      - Measured
      - Analysis, without NULL flits and with them
    * - NONE and ADD, random arrivals
+     - latency_short
      - 73, 73
-     - at most 83 and 95, or 86 and 98 with 64 members
+     - at most 83 and 92, or 86 and 95 with 64 members
    * - ADD, sixteen members of one leaf together
-     - 74
-     - at most 86 and 98
+     - latency_short
+     - 72
+     - at most 84 and 93
    * - NONE and ADD, every leaf together
-     - 85
-     - 83 and 95
-   * - NONE and ADD, every 64-member leaf in lockstep
-     - 86
-     - 86 and 98
+     - latency_short
+     - 83, 83
+     - 83 and 92
+   * - ADD, one-member leaves in lockstep, and under NULL load
+     - latency_leaves_lockstep_short, latency_leaves_null_short
+     - 83, 83
+     - 83 and 92
+   * - ADD, every 64-member leaf in lockstep, and under NULL load
+     - latency_burst_lockstep_short, latency_burst_null_short and
+       latency_burst_null
+     - 84, and 84 to 86
+     - 86 and 95
    * - FADD, random arrivals
+     - latency_fadd_short
      - 94
-     - at most 102 and 114 with one-member leaves
+     - at most 102 and 111 with one-member leaves
    * - FADD, every leaf together
-     - 102
-     - 102 and 114
+     - latency_fadd_short
+     - 100
+     - 102 and 111
    * - FADD, one-member leaves in lockstep, and under NULL load
-     - 98, 103
-     - 102 and 114
+     - latency_leaves_lockstep_short, latency_leaves_null_short
+     - 97, 99
+     - 102 and 111
    * - FADD, burst at one 64-member leaf
-     - 112
-     - 37 + 44 + 11 + 11 + 5 + 4 = 112, and 124 with NULL flits
+     - latency_fadd_short
+     - 110
+     - 37 + 44 + 11 + 11 + 5 + 4 = 112, and 121 with NULL flits
+   * - FADD, the same with that leaf's burst last
+     - latency_burst_last_short
+     - 102
+     - 112 and 121
    * - FADD, every 64-member leaf in the burst in lockstep, and under NULL
        load
-     - 116, 122
-     - 128 and 140
+     - latency_burst_lockstep_short, latency_burst_null_short and
+       latency_burst_null
+     - 114, and 118
+     - 128 and 137
 
 The analysis adds 2 cycles for a forced check at a 64-member leaf, and 2 per
-refused fold read in the burst, which these runs did not meet. Every leaf
-together for NONE and ADD measured 2 cycles above the analysis without NULL
-flits, because the root's acknowledgment of the last ARRIVE, held for its 8
-cycles, started just before the RELEASE. Under NULL load the lockstep bursts
-exceed the bound by 2 cycles, and the analysis allows up to 140, so the
-requirement is not met for FADD at 64-member leaves in the burst.
-
-The FADD burst rows were measured before the fold sequencer's decision order
-was changed to the node in the adder first and then the waiting node nearest
-the root, which shortens the burst span for an idle sequencer from 38 to 34
-cycles.
+refused fold read in the burst. The FADD lockstep runs do not reach the
+analysis' case. Their leaves close their bursts up to 10 cycles apart, which
+latency_burst_lockstep_short and both seeds of latency_burst_null report as
+a failure of their own lockstep check, and only latency_burst_null_short
+closed every burst in the same cycle. The 118 cycles measured under NULL
+load are therefore no evidence that the bound holds for FADD at 64-member
+leaves in the burst, for which the analysis gives up to 139.
