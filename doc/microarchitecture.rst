@@ -1237,13 +1237,15 @@ FADD operands are small whole numbers, whose sums are exact in any order.
 The testbench sorts each episode by the causes it can see and checks it
 against the undisturbed figure of the specification plus what those causes
 add. A NULL is counted when its last beat went out in the cycle before the
-measured flit's first beat. An arrival is ahead when another member's last W
-beat was accepted up to 2 cycles earlier (4 for FADD). The queued events are
-the other child ARRIVEs sent in the same cycle. A check is a timeout check
-of the group granted between the header beat and the measured event, seen
-on the event scheduler's grant, and refusals and release waits are counted
-at the result and fold table. A cause that it cannot see would show as a
-figure over its case's bound.
+measured flit's first beat, and it adds to the bound only where the
+specification's path analysis allows a NULL (interface, Latency path). An
+arrival is ahead when another member's last W beat was accepted up to 2
+cycles earlier (4 for FADD). The queued events are the other child ARRIVEs
+sent in the same cycle. A check is a forced timeout check of any group
+granted between the header beat and the measured event, seen on the event
+scheduler's grant and force signals, and refusals and release waits are
+counted at the result and fold table. A cause that it cannot see would show
+as a figure over its case's bound.
 
 .. list-table::
    :header-rows: 1
@@ -1263,76 +1265,65 @@ figure over its case's bound.
      - allowance_a
    * - A, leaf, an arrival ahead
      - 9 (8.3)
-     - 9 (8.0)
+     - 9 (8.1)
      -
      - 9
      - allowance_a
-   * - A, leaf, a NULL (and an arrival ahead for NONE)
-     - 11
-     - 11
-     -
-     - 12, 11
-     - allowance_a
    * - A, leaf of 64 members in the fold's worst burst, undisturbed and
-       with a check of the group
+       with a NULL
      -
      -
-     - 35 (31.8), 34
-     - 37, 37
+     - 35 (32.3), 32
+     - 37, 40
      - allowance_a
    * - B, mid hub ARRIVE, undisturbed
-     - 5 (4.5)
-     - 5 (4.5)
-     - 12 (9.6)
+     - 5 (4.6)
+     - 5 (4.6)
+     - 12 (9.0)
      - 5, FADD 12
      - allowance_b
    * - B, mid hub ARRIVE, a NULL
-     - 8 (6.6)
-     - 7 (6.0)
-     - 13
+     - 7
+     - 7 (6.2)
+     - 14
      - 8, FADD 15
      - allowance_b
+   * - B, mid hub ARRIVE, a NULL and one or two other children in the same
+       cycle
+     - 9
+     - 9
+     -
+     - 10, 12
+     - allowance_b
    * - B, mid hub ARRIVE, three other children in the same cycle
-     - 11 (10.6)
-     - 11 (10.6)
-     - 24 (23.5)
-     - 11, FADD 24
+     - 11 (10.4)
+     - 11 (10.5)
+     - 18 (17.6)
+     - 11, FADD 20
      - allowance_b
    * - B, root, undisturbed
      - 5 (4.5)
-     - 5 (4.6)
-     - 12 (11.6)
+     - 5 (4.4)
+     - 12 (9.1)
      - 5, FADD 12
      - allowance_b
-   * - B, root, a NULL
-     - 7 (6.0)
-     - 6 (6.0)
+   * - B, root, a NULL that went out just before the RELEASE
+     - 4
      -
-     - 8
+     -
+     - 5
      - allowance_b
    * - B, root, three other children in the same cycle
-     - 11 (10.4), with a NULL
-     - 11 (10.5), with a NULL
-     - 24 (23.5)
-     - 14, FADD 24
-     - allowance_b
-   * - B, root, a check of the group
-     -
-     -
-     - 14 (12.4)
-     - 14
+     - 11 (10.5)
+     - 11 (10.6)
+     - 18 (18.0), with a NULL
+     - 11, FADD 23
      - allowance_b
    * - B, mid hub RELEASE, undisturbed
      - 5 (4.5)
      - 5 (4.4)
-     - 5 (4.5)
+     - 5 (4.6)
      - 5
-     - allowance_b
-   * - B, mid hub RELEASE, a check of the group
-     - 7
-     - 5
-     - 7
-     - 7
      - allowance_b
    * - C, leaf, undisturbed
      - 4 (3.4)
@@ -1340,38 +1331,23 @@ figure over its case's bound.
      - 4 (3.5)
      - 4
      - allowance_c
-   * - C, leaf, a check of the group
-     - 4
-     - 6
-     -
-     - 6
-     - allowance_c
 
 The figures are the worst and, in parentheses where a case has more than a
-few episodes, the mean over seed 1 of each test. Each test prints every case
-it met with its episode count, mean, worst, bound and the count of every
-figure seen, and fails when a case is over its bound or a case without a
-cause was not met. The burst row was measured after the fold's decision
-order changed, with the testbench still checking 34 for the burst, so that
-run of allowance_a fails and is listed as known. The other rows were
-measured on this release with
-``bash dv/scripts/run_tests.sh allowance_a`` (or allowance_b, allowance_c),
-and ``make test`` runs all three. No table refusal and no wait of a release
-write occurred in these runs, because the testbench reads no result while a
-fold runs. No case of the testbench has a forced timeout check or a leaf of
-more than 32 members, and none has every leaf's ARRIVE at a mid hub together
-with a NULL on a FADD path, so those parts of the worst cases are not
-measured here.
+few episodes, the mean over seed 1 of each test, measured on this release
+with ``bash dv/scripts/run_tests.sh allowance_a allowance_b allowance_c``.
+``make test`` runs all three. Each test prints every case it met with its
+episode count, mean, worst, bound and the count of every figure seen, and
+fails when a case is over its bound or a case without a cause was not met.
+No table refusal, no wait of a release write and no forced check occurred
+in these runs, because the testbench reads no result while a fold runs and
+no case keeps the engine full for 64 cycles. Nor has any case every leaf's
+ARRIVE at a mid hub together with a NULL on an FADD path, so those parts of
+the worst cases are not measured here.
 
-About half of the root's episodes take a cycle or two more than the
-undisturbed figure. In each of them the NULL that acknowledges the last
-child ARRIVE had started on that child's port before the RELEASE was ready,
-and no other port of the group sent the RELEASE earlier.
-On that release a timeout check of the group in the slot before the event
-held a RELEASE and every FADD event for one slot, which gave the 7 at a mid
-hub on the way down and the 6 to the wake line. A check now holds nothing
-(see `Event scheduler`_). The allowance tests have not been run since that
-change, and they still count the check as a cause.
+A NULL met the integer ARRIVE of a mid hub, which starts 6 cycles after its
+grant. Such a NULL can only have fallen overdue under a hold that began long
+before that grant, which the timeout checks granted in the idle slots give
+the parent port (interface, Latency path).
 
 Throughput
 ----------

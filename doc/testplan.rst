@@ -819,8 +819,8 @@ The allowance tests use the PHY models of 1 cycle. Each runs NONE, ADD and
 FADD, and prints the worst, the mean and the count of every figure of each
 case (see the microarchitecture's per-hub latency figures). The stated
 figures that the tests check are constants at the head of
-tb_hub1_latency_tests.svh, with the fold's own figures (FOLD_LONE,
-FOLD_CHILD_LAST and FOLD_MEMBER_LAST) apart from the others.
+tb_hub1_latency_tests.svh, with the fold's own figures (FOLD_LONE and
+FOLD_CHILD_LAST) apart from the others.
 
 .. list-table::
    :header-rows: 1
@@ -835,9 +835,7 @@ FOLD_CHILD_LAST and FOLD_MEMBER_LAST) apart from the others.
        specification states for its cause (Performance), for NONE, ADD,
        FADD with one member and 10 episodes of a 64-member leaf whose last
        eight arrivals each complete a block of eight slots.
-     - failing (listed as known): the
-       64-member burst measures up to 38
-       cycles against 34
+     - passing (the 64-member burst measures up to 35 cycles against 37)
    * - allowance_b
      - Mid hub and root episodes whose last input is a child ARRIVE. From
        its last received beat to the first transmitted beat of the ARRIVE
@@ -1001,13 +999,11 @@ is 255.
        of a few cycles such a NULL would only take the place of a keep-alive
        one. Each episode prints the NULL flits that the PHY models saw. The
        short runs have 2 and 3 episodes of each operator.
-     - latency_burst_null failing, listed as known-full (FADD worst 122
-       cycles in three episodes of seed 1, in each with the 16 last
-       arrivals in the same cycle or 2 cycles apart, and 120 in seed 2.
-       The leaf spread is as in latency_burst_lockstep. ADD worst 88),
-       before the keep-alive hold and not run since.
-       latency_burst_null_short passing with the hold (FADD 114 and 118
-       cycles, ADD 84, leaf spread 0).
+     - latency_burst_null failing, listed as known-full (FADD worst 118
+       cycles in seeds 1 and 2, but the leaves close their bursts up to 10
+       cycles apart in 13 of the 16 episodes. ADD worst 86).
+       latency_burst_null_short passing (FADD 114 and 118 cycles, ADD 84,
+       leaf spread 0).
        latency_leaves_null passing (worst 114 cycles for FADD
        and 87 for ADD, seeds 1 and 2)
    * - latency_burst_last
@@ -1611,16 +1607,12 @@ Known issues
   that write's B response, about 6 cycles after the grant, shows it, but
   waiting for it lets the fold finish more of the earlier blocks and makes
   the burst milder. With the ports busy with NULL flits the FADD episodes
-  took up to 122 cycles, against the 120-cycle tree bound, before
-  keep-alive NULLs were held for a message. With the hold, the short run
-  takes 114 and 118 cycles with every leaf in the same cycle and passes.
-  Without the NULL load the worst is 116. ADD
-  stays at 86 and 88 cycles with every leaf in the same cycle. On the
-  previous release's RTL FADD took 128 to 138 cycles.
+  take up to 118 cycles in the long runs, and the short run takes 114 and
+  118 cycles with every leaf in the same cycle and passes. Without the NULL
+  load the short run takes up to 114 cycles, and the long runs of
+  latency_burst_lockstep were not run on this release. ADD takes 84 to 86
+  cycles with every leaf in the same cycle.
 
-* allowance_a fails. At a 64-member leaf in the fold's worst burst, A
-  measures up to 38 cycles against the 34 that the test checks, because the
-  burst's arrivals wait longer for a free fold work item.
 * A result read is checked against any value that the model held during the
   lag window before its AR beat up to its R beat, because a read is sampled
   when the table grants it. The exact cycle of a read against a release or
