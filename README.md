@@ -83,8 +83,8 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
-| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 73 cycles over random episodes, 72 for a burst of sixteen members of one leaf, 83 when every leaf completes in the same cycle, 84 with every 64-member leaf bursting together, 83 with one-member leaves together under NULL load | at most 120 | `make test` (the short latency runs), `make latency` |
-| The same for FADD | worst 94 cycles over random episodes, 100 when every leaf completes in the same cycle, 98 for one-member leaves in lockstep (99 under NULL load), 110 for the adder's worst burst at one 64-member leaf, 104 with that leaf last, 116 with every 64-member leaf in the burst together and 118 with that under NULL load in the short run (122, over the bound, before the keep-alive hold) | at most 120 | `make test` (the short latency runs), `make latency` |
+| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 73 cycles over random episodes, 72 for a burst of sixteen members of one leaf, 83 when every leaf completes in the same cycle, 83 for one-member leaves in lockstep and under NULL load, 84 with every 64-member leaf bursting together, 84 to 86 with that under NULL load | at most 120 | `make test` (the short latency runs), `make latency` (latency_burst_null, seeds 1 and 2) |
+| The same for FADD | worst 94 cycles over random episodes, 100 when every leaf completes in the same cycle, 97 for one-member leaves in lockstep (99 under NULL load), 110 for the adder's worst burst at one 64-member leaf, 102 with that leaf last, 114 with every 64-member leaf in the burst together and 118 with that under NULL load. The path analysis gives up to 139 for the last case, over the bound | at most 120 | `make test` (the short latency runs), `make latency` (latency_burst_null, seeds 1 and 2) |
 | Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.3 % over 262 episodes each way (mean 73.4 against 72.5 cycles) in the short run of `make test`. The full run was not repeated on this release's RTL (0.9 % over 2,418 episodes on an earlier one). | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
 | Standard cells of the default build, flat synthesis, macros excluded | 59,254 | at most 60,000 | `make synth` |
 | Worst path at the slow corner after flat synthesis, with setup, without wires | 2,047.4 ps (slack 952.6 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
@@ -93,21 +93,20 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | FP32 fold after the last member in the worst burst at a 64-member hub, members polling their results | 21 cycles (18 without result reads) | at most 21 (specification) | `make unit` (fold burst) |
 
-The latency figures come from the short runs of `make test` and from the runs of `make latency` run by name at seeds 1 and 2. `make latency` itself was not run as one command on this release. After the keep-alive hold only latency_short, latency_fadd_short, latency_burst_lockstep_short, latency_burst_null_short and latency_leaves_null_short were run again (seed 1), and the figures of the other runs (98, 104 and 116 cycles for FADD) are from before it. The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, the child links and the parent pair) and the layout runs are in doc/implementation.rst. `make mutants` tries 31 deliberate test bugs drawn across the units, half in control logic, each caught by the test named for it, proved equivalent to the design by eqy, or waived with its reason in dv/mutants/mutants.tsv: 25 killed, 4 proved equivalent, 2 waived.
+The latency figures come from seed 1 of the short latency runs of `make test` and from seeds 1 and 2 of latency_burst_null, run by name from `make latency`, all on this release's RTL. The other runs of `make latency` were not run on this release. The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, the child links and the parent pair) and the layout runs are in doc/implementation.rst. `make mutants` tries 31 deliberate test bugs drawn across the units, half in control logic, each caught by the test named for it, proved equivalent to the design by eqy, or waived with its reason in dv/mutants/mutants.tsv: 25 killed, 4 proved equivalent, 2 waived.
 
 ## Known issues
 
 Each line is a missed target, a feature not yet built, a failing test or a weakness found, with its reason.
 
-- FADD with every 64-member leaf in the fold's worst burst at once (latency_burst_lockstep, known, and the long runs of latency_burst_null, known-full): both fail their own check that the leaves accept their last arrivals in the same cycle. The FADD leaves accept them 0 to 12 cycles apart, because a leaf holds W while two accepted arrivals wait for the engine, which grants an FADD arrival only when one of the fold's three work items is free. The leaf has room for the last W once its write two before the last has been granted, which the bench could see as that write's B response, but waiting for it makes the burst milder, so the bench does not. Under NULL load the episodes took up to 122 cycles against the bound of 120 before keep-alive NULLs were held for a message. The short run of latency_burst_null now takes 114 and 118 cycles with every leaf in the same cycle and passes, and the long runs were not run again.
-- allowance_a (known): at a 64-member leaf in the fold's worst burst, A measures up to 38 cycles against the 34 that the test checks (33 before this release). Each fold work item now stays in one of the three slots for its whole life, which took the fold sequencer from 7,660 to 5,818 cells, and the burst's arrivals wait longer for a free slot. The specification derives no bound for that wait. The tree figures above include it.
+- FADD with every 64-member leaf in the fold's worst burst at once (latency_burst_lockstep, known, and the long runs of latency_burst_null, known-full): both fail their own check that the leaves accept their last arrivals in the same cycle. The FADD leaves accept them up to 10 cycles apart (latency_burst_null, seeds 1 and 2), because a leaf holds W while two accepted arrivals wait for the engine, which grants an FADD arrival only when one of the fold's three work items is free. The leaf has room for the last W once its write two before the last has been granted, which the bench could see as that write's B response, but waiting for it makes the burst milder, so the bench does not. The episodes take at most 118 cycles (latency_burst_null_short, with every leaf in the same cycle, and latency_burst_null), but the path analysis in doc/interface.rst gives up to 139 cycles for this case (130 without NULL flits), so the 120-cycle target is not met for FADD at 64-member leaves in that burst.
 - Area of the member state: 9,708 cells in the hierarchical run against its budget of 5,500, and the arrival port with it 13,608 against 9,500. The 64 release compares of group, epoch and sense, the row-drop compare and the 64-way read selection with the 2,048 flops and 320 clock gates come to about 5,750 cells before any other logic. Dropping the per-member tenant from the status word was tried and gave 9,747 cells for the unit alone against 9,095, so it was not taken. The flat total is within its target. The child links (5,351 to 5,370 against 5,300) and the parent pair (8,581 against 8,500) are also over their budgets.
-- NULL hold: a message on its way holds back every NULL flit, keep-alive included, for at most NULL_HOLD_MAX (12) cycles. A NULL that falls overdue under a longer hold, as at an FADD leaf while the fold runs, can still delay the message by up to 3 cycles.
+- NULL hold: a message on its way holds back every NULL flit, keep-alive included, for at most NULL_HOLD_MAX (12) cycles. Every event at a non-root hub holds the parent port, a timeout check included, and the engine grants a check in every idle slot, so the parent port of a leaf or mid hub is held without a break and its NULLs always leave 12 cycles late. An overdue NULL can then delay an ARRIVE by up to 3 cycles, as allowance_b measured on integer mid hub ARRIVEs, and the hold takes a NULL off the latency path only for the mid hub's RELEASE down (doc/interface.rst, Latency path).
 - The fold has one completion entry, so an FADD arrival that may complete its episode waits while another group's completion is in the fold. No completion waited for it in the latency cases, and a second entry was not added.
 - An early header is not covered by the CRC when the scheduler acts on it, so a corrupted first beat can take an engine slot and its reservations, and hold its group for a slot, before the link kills it. Nothing of it reaches the table or an output.
 - The parent pair keeps two CRC units. The unrouted port's TRAIN flits carry alignment flags and a session bit, so its content is not fixed and the units are not shared. A clock gate on the CRC state register, tried for area, made the transmit CRC miss the first word of the first TRAIN flit in simulation, and the cause in the clock gate's latch model was not found.
 - The link replay model (`make model`, model link) runs at a bounded size: one fault before faults stop and three messages per session, without sequence-number wrap within a session. The pair model allows one flit per wire and one route change. doc/models.rst says what each leaves out.
 - The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The engine proofs keep every group integer, so the FADD holds are checked in simulation only.
-- The allowance tests of hub1_latency read four signals inside the hub (the scheduler's check grant, the table's fold ready signals and the release ready) to tell the cause of each episode's figure.
+- The allowance tests of hub1_latency read five signals inside the hub (the scheduler's check grant and forced check, the table's fold ready signals and the release ready) to tell the cause of each episode's figure.
 - CI time: `.ci/run` took 29 minutes 37 seconds on a clean clone on 8 cores (doc/testplan.rst, Run time), over the 25 minutes it should take there, because this release's new benches and runs took `make test COVERAGE=1` from 1,115 to 1,366 s. Its processor time needs at least an hour on a 2-core machine, within the 120 minutes at which CI is stopped but over the half hour that CI aims at.
 - Layout: `make pnr` has not completed on the whole hub. On the previous release's RTL (56,685 cells at the pnr size) placement, clock-tree synthesis (worst setup slack +44.8 ps at the slow corner) and global routing (no overflow, 52 % utilization) completed, and detailed routing was stopped 50 % into its first iteration after 31 minutes, at 17.2 GB with three threads, to free the machine. This release's RTL has not been laid out. doc/implementation.rst gives the layout runs. The full build has not been laid out, and the gate-level test has been run on the synthesized netlist of the pnr build, not on a routed one.
