@@ -2472,8 +2472,9 @@ grant of the last ARRIVE, and 20 after the first in lockstep, so a NULL can
 meet it. A NONE or ADD RELEASE after a single ARRIVE starts 6 cycles after
 its grant and meets none. The acknowledgment of the last ARRIVE falls due
 in the cycle after that flit's last beat and is overdue 13 cycles after the
-beat, after a NONE or ADD RELEASE (at most 11 cycles) and before an FADD
-RELEASE behind three queued ARRIVEs (19 cycles).
+beat. That is later than a NONE or ADD RELEASE can start (11 cycles) but
+within the time an FADD RELEASE can take (19 cycles behind three queued
+ARRIVEs).
 
 At the mid hub on the way down, the subtree has been complete since its
 ARRIVE went up, so the only events of the group are the RELEASE and timeout
