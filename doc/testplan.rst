@@ -892,14 +892,14 @@ is 255.
        ARRIVE up must carry the combined value (FADD with whole-number
        operands, ADD), and the time from the last received beat of the
        last child ARRIVE to the first transmitted beat of the ARRIVE up
-       must be within the stated worst case of a mid hub, 31 cycles for
-       FADD and 14 for ADD. The test also prints the episodes above the
-       undisturbed figure plus 4 (FADD) or 2 (ADD) for each of the three
-       ARRIVEs ahead and 3 for a NULL seen on the parent port, because a
-       timeout check and table refusals cannot be seen at the pins. Forty
-       episodes, alternating FADD and ADD (DR-35).
-     - passing (worst 20 cycles for FADD and
-       14 for ADD, last beats in one cycle,
+       must be within the stated worst case of a mid hub, 25 cycles for
+       FADD (with two table refusals) and 14 for ADD. The test also prints
+       the episodes above the undisturbed figure plus the wait of the
+       three ARRIVEs ahead (8 for FADD, 6 for ADD) and 3 for a NULL seen
+       on the parent port, because table refusals cannot be seen at the
+       pins. Forty episodes, alternating FADD and ADD (DR-35).
+     - passing (worst 19 cycles for FADD and
+       13 for ADD, last beats in one cycle,
        none above the figure of the causes
        seen at the pins)
 

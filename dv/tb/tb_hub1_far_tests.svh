@@ -1,7 +1,7 @@
 // stated figures for a mid hub, last received beat of the last child ARRIVE to the first transmitted beat
 // of the ARRIVE, worst case
 localparam int MID_UP_WORST = 14;
-localparam int MID_UP_WORST_FADD = 31;
+localparam int MID_UP_WORST_FADD = 25;
 
 // the hub's view of a group's state, without the model
 task automatic peek_group(int g, output gstate_e state, output logic [EPOCH_W-1:0] epoch);
