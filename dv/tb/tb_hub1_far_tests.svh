@@ -1,7 +1,7 @@
 // stated figures for a mid hub, last received beat of the last child ARRIVE to the first transmitted beat
 // of the ARRIVE, worst case
 localparam int MID_UP_WORST = 14;
-localparam int MID_UP_WORST_FADD = 31;
+localparam int MID_UP_WORST_FADD = 25;
 
 // the hub's view of a group's state, without the model
 task automatic peek_group(int g, output gstate_e state, output logic [EPOCH_W-1:0] epoch);
@@ -225,7 +225,7 @@ task automatic test_four_children_together();
     if (int'(last_rx - first_rx) > skew_worst) skew_worst = int'(last_rx - first_rx);
     // the causes that the pins show: three events of the group ahead, and a NULL on the parent port
     begin
-      int composed = up_bound(op) + 3 * SLOT_CYCLES * ((op == OP_FADD) ? 2 : 1);
+      int composed = up_bound(op) + queued_wait(op, NUM_CHILDREN - 1);
       if (null_end[PORT_PARENT] == up_tx_start[g] - 1) composed += NULL_HOLD;
       if (latency > composed) begin
         over_causes[i]++;
