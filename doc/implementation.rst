@@ -36,8 +36,8 @@ Cells per unit
 --------------
 
 The table gives the cells of each unit in the hierarchical run of the
-default build, from ``make synth`` on this release, which came to 65,897
-cells against the flat run's 59,254. The two macros are left out of both
+default build, from ``make synth`` on this release, which came to 65,993
+cells against the flat run's 58,962. The two macros are left out of both
 counts. The failover unit is below the size at which the hierarchical run
 keeps a module, so its cells are counted in the top level.
 
@@ -52,34 +52,34 @@ keeps a module, so its cells are counted in the top level.
      - 5,370
      - 5,300
    * - Child link 1
-     - 5,351
+     - 5,315
      - 5,300
    * - Child link 2
-     - 5,351
+     - 5,315
      - 5,300
    * - Child link 3
-     - 5,351
+     - 5,315
      - 5,300
    * - Parent and backup pair
-     - 8,581
+     - 8,509
      - 8,500
    * - Arrival port with the member state and the table's arbitration
-     - 13,608
+     - 13,943
      - 9,500
    * - The member state alone
-     - 9,708
+     - 10,043
      - 5,500
    * - Fold sequencer with the FP32 adder
-     - 5,818
+     - 5,706
      - 6,000
    * - The FP32 adder alone
      - 1,751
      - 2,300
    * - Engine with ALU, update and port map
-     - 6,471
+     - 6,410
      - 7,000
    * - Event scheduler
-     - 2,502
+     - 2,598
      - 3,000
    * - Configuration registers
      - 3,571
@@ -88,13 +88,13 @@ keeps a module, so its cells are counted in the top level.
      - 1,674
      - 1,700
    * - Timeout, failover and reconfiguration
-     - 1,874
+     - 1,892
      - 2,100
    * - Top level
      - 375
      - 500
    * - Total
-     - 65,897
+     - 65,993
      -
 
 The timing of the synthesized netlist leaves out the paths from the reset
