@@ -549,10 +549,11 @@ module ddb_hub
   end
 
 
-  assign up_valid = engine_up_valid || fold_up_valid;
-  assign up_msg = fold_up_valid ? fold_up_msg : engine_up_msg;
-  assign dj_valid = engine_dj_valid || fold_dj_valid;
-  assign dj = fold_dj_valid ? fold_dj : engine_dj;
+  // a fold output that meets an engine output waits in the fold for the next free cycle
+  assign up_valid = engine_up_valid || (fold_up_valid && fold_out_ready);
+  assign up_msg = engine_up_valid ? engine_up_msg : fold_up_msg;
+  assign dj_valid = engine_dj_valid || (fold_dj_valid && fold_out_ready);
+  assign dj = engine_dj_valid ? engine_dj : fold_dj;
 
   ddb_release_fanout u_fanout (
       .clk_i           (clk_i),
@@ -747,8 +748,6 @@ module ddb_hub
   // every message reaches its link under a hold that began at the latest in the cycle before
   `DDB_ASSERT(a_up_held, up_valid |-> $past(parent_hold))
   `DDB_ASSERT(a_child_held, (child_tx_valid & ~$past(child_hold)) == '0)
-  `DDB_ASSERT(a_one_up, !(engine_up_valid && fold_up_valid))
-  `DDB_ASSERT(a_one_dj, !(engine_dj_valid && fold_dj_valid))
   `DDB_ASSERT(a_known_wake, !$isunknown(wake_o))
 
 endmodule
