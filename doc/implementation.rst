@@ -97,6 +97,9 @@ keeps a module, so its cells are counted in the top level.
      - 65,993
      -
 
+The figures above were measured before the fold's outputs were merged
+behind the engine's in ddb_hub (a change of a few gates).
+
 The timing of the synthesized netlist leaves out the paths from the reset
 synchronizer, because that net is unbuffered until placement.
 
@@ -128,6 +131,16 @@ Layout runs
    * - Design
      - Cells after synthesis
      - Result
+   * - Whole hub, pnr size, this release's RTL
+     - 54,933
+     - Placement at 46 % utilization. Clock-tree synthesis with a worst
+       setup slack of +294.4 ps at the slow corner. Global routing with no
+       overflow and no setup or hold violation after its repair (+178.1 ps),
+       in 62 minutes, 53 of them in pin access, on four threads beside other
+       builds. Detailed routing on three threads repeated the 53-minute pin
+       access and reached 60 % of its first iteration after 63 minutes,
+       with 8,360 violations open and 17.0 GB in use. The session ended
+       before the route finished.
    * - Whole hub, pnr size, RTL of the previous release
      - 56,685
      - Floorplan at 52 % utilization after global routing, placement, and

@@ -1004,8 +1004,9 @@ is 255.
      - latency_burst_null failing, listed as known-full (FADD worst 118
        cycles in seeds 1 and 2, but the leaves close their bursts up to 10
        cycles apart in 13 of the 16 episodes. ADD worst 86).
-       latency_burst_null_short passing (FADD 114 and 118 cycles, ADD 84,
-       leaf spread 0).
+       latency_burst_null_short failing, listed as known (FADD 114 and
+       112 cycles, ADD 84, FADD leaves 2 and 4 cycles apart since the tree's
+       PHY models are reset).
        latency_leaves_null passing (worst 114 cycles for FADD
        and 87 for ADD, seeds 1 and 2)
    * - latency_burst_last
@@ -1558,9 +1559,15 @@ A mutant row's run, like every run, is stopped after 600 s of wall time. The
 tests that the rows name take at most a few seconds of processor time, so
 they end well inside that limit even while the tests leave them little of it.
 
-The parts below are from one ``.ci/run`` on a clean clone of this release,
-with an empty HOME, on an 8-core machine with little other load. The whole
-run took 29 minutes 37 seconds.
+The parts below are from one ``.ci/run`` on a clean clone of the previous
+release, which ran the proofs and the mutants after the tests, with an empty
+HOME, on an 8-core machine with little other load. The whole run took 29
+minutes 37 seconds. From the per-run times of that run, a model of the
+present arrangement gives about 21 minutes on 8 cores and 84 on 2. The one
+``.ci/run`` of this release ran on 4 cores beside a layout run and was not
+a measure of its time: ``make test COVERAGE=1`` ended after 43 minutes,
+latency_corrupt_short reached the 600 s limit of a run, and the run stopped
+there.
 
 .. list-table::
    :header-rows: 1

@@ -88,7 +88,7 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.3 % over 262 episodes each way (mean 73.4 against 72.5 cycles) in the short run of `make test`. The full run was not repeated on this release's RTL (0.9 % over 2,418 episodes on an earlier one). | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
 | Standard cells of the default build, flat synthesis, macros excluded | 58,962 | at most 60,000 | `make synth` |
 | Worst path at the slow corner after flat synthesis, with setup, without wires | 2,152.2 ps (slack 847.8 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
-| RTL line and branch coverage over the `ci` runs, every exclusion with its reason in dv/coverage/exclusions.txt | 99.6 % of lines (2,192 of 2,200), 99.2 % of branches (918 of 925), every cover property of the test plan hit | at least 90 % | `make coverage` |
+| RTL line and branch coverage over the `ci` runs, every exclusion with its reason in dv/coverage/exclusions.txt | 99.6 % of lines (2,192 of 2,200), 99.2 % of branches (918 of 925), every cover property of the test plan hit, on the previous release. Not measured on this release, because the one `make coverage` run stopped on a run's wall-clock limit | at least 90 % | `make coverage` |
 | Gate-level test of the pnr build's flat netlist from X in Icarus | passed, on this release's RTL (54,933 standard cells and fakeram7_64x256 after flat synthesis) | passes | `make gatesim` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | FP32 fold span of the worst burst at a 64-member hub, from the grant of the third-last arrival to the sum, idle sequencer, every order of the last eight arrivals | 34 cycles | at most 34 (specification) | `make unit` (fold burst_orders) |
@@ -99,7 +99,7 @@ The latency figures come from seed 1 of the short latency runs of `make test` an
 
 Each line is a missed target, a feature not yet built, a failing test or a weakness found, with its reason.
 
-- FADD with every 64-member leaf in the fold's worst burst at once (latency_burst_lockstep, known, and the long runs of latency_burst_null, known-full): both fail their own check that the leaves accept their last arrivals in the same cycle. The FADD leaves accept them up to 10 cycles apart (latency_burst_null, seeds 1 and 2), because a leaf holds W while two accepted arrivals wait for the engine, which grants an FADD arrival only when one of the fold's three work items is free. The leaf has room for the last W once its write two before the last has been granted, which the bench could see as that write's B response, but waiting for it makes the burst milder, so the bench does not. The episodes take at most 118 cycles (latency_burst_null_short, with every leaf in the same cycle, and latency_burst_null), but the path analysis in doc/interface.rst gives up to 139 cycles for this case (130 without NULL flits), so the 120-cycle target is not met for FADD at 64-member leaves in that burst.
+- FADD with every 64-member leaf in the fold's worst burst at once (latency_burst_lockstep_short and latency_burst_null_short, known, and their long runs, known-full): both fail their own check that the leaves accept their last arrivals in the same cycle. The FADD leaves accept them up to 10 cycles apart (latency_burst_null, seeds 1 and 2), because a leaf holds W while two accepted arrivals wait for the engine, which grants an FADD arrival only when one of the fold's three work items is free. The leaf has room for the last W once its write two before the last has been granted, which the bench could see as that write's B response, but waiting for it makes the burst milder, so the bench does not. The episodes take at most 118 cycles (latency_burst_null, seeds 1 and 2, with every leaf in the same cycle in three episodes). Since the 1-hub and tree benches reset their PHY models, the short run closes its leaves 2 and 4 cycles apart, at 114 and 112 cycles, but the path analysis in doc/interface.rst gives up to 139 cycles for this case (130 without NULL flits), so the 120-cycle target is not met for FADD at 64-member leaves in that burst.
 - Area of the member state: 10,043 cells in the hierarchical run of `make synth` against its budget of 5,500, and the arrival port with it 13,943 against 9,500. The 64 release compares of group, epoch and sense, the row-drop compare and the 64-way read selection with the 2,048 flops and 320 clock gates come to about 5,750 cells before any other logic. Dropping the per-member tenant from the status word was tried and gave 9,747 cells for the unit alone against 9,095, so it was not taken. The flat total is within its target. The child links (5,315 to 5,370 against 5,300) and the parent pair (8,509 against 8,500) are also over their budgets.
 - NULL hold: a message on its way holds back every NULL flit, keep-alive included, for at most NULL_HOLD_MAX (12) cycles. Every event at a non-root hub holds the parent port, a timeout check included, and the engine grants a check in every idle slot, so the parent port of a leaf or mid hub is held without a break and its NULLs always leave 12 cycles late. An overdue NULL can then delay an ARRIVE by up to 3 cycles, as allowance_b measured on integer mid hub ARRIVEs, and the hold takes a NULL off the latency path only for the mid hub's RELEASE down (doc/interface.rst, Latency path).
 - The fold has one completion entry, so an FADD arrival that may complete its episode waits while another group's completion is in the fold. No completion waited for it in the latency cases, and a second entry was not added.
@@ -109,5 +109,5 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The engine proofs keep every group integer, so the FADD holds are checked in simulation only.
 - Initial state in the 5-hub bench: hub5 link_lost_ack fails when run with `+verilator+rand+reset+1` ("no flit carried the acknowledgment"), and link_corrupt reports different link figures, although both pass with the setting that `make test` uses (`+verilator+rand+reset+2` with the run's seed). In the 1-hub bench an unconnected far-end input caused the same kind of difference and was fixed, and no hub pin or valid signal then depended on the initial state. The state behind the 5-hub difference, in the hub or the bench, has not been traced.
 - The allowance tests of hub1_latency read five signals inside the hub (the scheduler's check grant and forced check, the table's fold ready signals and the release ready) to tell the cause of each episode's figure.
-- CI time: `.ci/run` took 29 minutes 37 seconds on a clean clone on 8 cores (doc/testplan.rst, Run time), over the 25 minutes it should take there, because this release's new benches and runs took `make test COVERAGE=1` from 1,115 to 1,366 s. Its processor time needs at least an hour on a 2-core machine, within the 120 minutes at which CI is stopped but over the half hour that CI aims at.
-- Layout: `make pnr` has not completed on the whole hub. On the previous release's RTL (56,685 cells at the pnr size) placement, clock-tree synthesis (worst setup slack +44.8 ps at the slow corner) and global routing (no overflow, 52 % utilization) completed, and detailed routing was stopped 50 % into its first iteration after 31 minutes, at 17.2 GB with three threads, to free the machine. This release's RTL has not been laid out. doc/implementation.rst gives the layout runs. The full build has not been laid out, and the gate-level test has been run on the synthesized netlist of the pnr build, not on a routed one.
+- CI time: `.ci/run` took 29 minutes 37 seconds on a clean clone on 8 cores on the previous release, over the 25 minutes it should take there. This release starts the proofs and the mutant rows beside the tests at a lower priority, starts the longest runs first, compiles the Verilator run-time library once and moves runs that `unit/engine all` already contains to the full set, which a model of the previous run's per-run times puts at about 21 minutes on 8 cores and 84 on 2. That is an estimate: the one `.ci/run` of this release ran on 4 cores beside a layout run, where `make test COVERAGE=1` ended after 43 minutes, and latency_corrupt_short (405 s on an idle machine) hit the 600 s wall-clock limit of a run.
+- Layout: `make pnr` has not completed on the whole hub. On this release's RTL (54,933 cells at the pnr size) placement, clock-tree synthesis (worst setup slack +294.4 ps at the slow corner) and global routing (no overflow, +178.1 ps after repair) completed, and detailed routing on three threads reached 60 % of its first iteration after 63 minutes, with 8,360 violations open and 17.0 GB in use, when the session's time ran out. Pin access alone takes 53 minutes in each of global and detailed routing. doc/implementation.rst gives the layout runs. The full build has not been laid out, and the gate-level test has been run on the synthesized netlist of the pnr build, not on a routed one.
