@@ -882,20 +882,14 @@ module tb_link;
   // A's messages wait for credit behind a receiver that never pops, with both ends holding
   // NULLs for far longer than the idle-down time. Keep-alive must keep the link up, and credits
   // owed while A is blocked must go out at once.
-  task automatic test_hold_credit_blocked();
+  // both ends under a NULL hold and end A out of credit, with one message more than the far end
+  // has room for, so that A has replay entries free
+  task automatic block_on_credit();
     longint unsigned start;
-    int unsigned nulls_before;
     msg_t msg;
-    start_test("link_hold_credit_blocked", 20000);
-    for (int e = END_A; e <= END_B; e++) begin
-      timing[e].idle_down = 16'd300;
-      timing[e].keepalive = 16'd64;
-    end
-    bring_up();
     null_hold[END_A] = 1'b1;
     null_hold[END_B] = 1'b1;
     sink_percent[END_B] = 0;
-    // one message more than the far end has room for, so that A has replay entries free
     for (int count = 0; count <= RX_DEPTH; count++) begin
       while (!tx_ready[END_A]) begin
         @(posedge clk);
@@ -910,6 +904,19 @@ module tb_link;
         $fatal(1, "%s: end A never ran out of credit", test_name);
       end
     end
+  endtask
+
+  task automatic test_hold_credit_blocked();
+    longint unsigned start;
+    int unsigned nulls_before;
+    msg_t msg;
+    start_test("link_hold_credit_blocked", 20000);
+    for (int e = END_A; e <= END_B; e++) begin
+      timing[e].idle_down = 16'd300;
+      timing[e].keepalive = 16'd64;
+    end
+    bring_up();
+    block_on_credit();
 
     // keep-alive alone
     nulls_before = g_end[END_A].u_phy.null_flits;
@@ -1119,23 +1126,7 @@ module tb_link;
     timing[END_A].keepalive = 16'(HOLD_KEEPALIVE);
     timing[END_B].idle_down = 16'(HOLD_KEEPALIVE + 2);
     bring_up();
-    null_hold[END_A] = 1'b1;
-    null_hold[END_B] = 1'b1;
-    sink_percent[END_B] = 0;
-    for (int count = 0; count <= RX_DEPTH; count++) begin
-      while (!tx_ready[END_A]) begin
-        @(posedge clk);
-        #1;
-      end
-      send_one(END_A, msg);
-    end
-    start = cycle;
-    while (!tx_blocked[END_A]) begin
-      @(posedge clk);
-      if (cycle - start > 200) begin
-        $fatal(1, "%s: end A never ran out of credit", test_name);
-      end
-    end
+    block_on_credit();
 
     wait_cycles(2 * HOLD_KEEPALIVE);
     clear_hold_counts();
