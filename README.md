@@ -88,7 +88,7 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.3 % over 262 episodes each way (mean 73.4 against 72.5 cycles) in the short run of `make test`. The full run was not repeated on this release's RTL (0.9 % over 2,418 episodes on an earlier one). | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
 | Standard cells of the default build, flat synthesis, macros excluded | 58,962 | at most 60,000 | `make synth` |
 | Worst path at the slow corner after flat synthesis, with setup, without wires | 2,152.2 ps (slack 847.8 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
-| RTL line and branch coverage over the `ci` runs, every exclusion with its reason in dv/coverage/exclusions.txt | 99.6 % of lines (2,192 of 2,200), 99.2 % of branches (918 of 925), every cover property of the test plan hit, on the previous release. Not measured on this release, because the one `make coverage` run stopped on a run's wall-clock limit | at least 90 % | `make coverage` |
+| RTL line and branch coverage over the `ci` runs, every exclusion with its reason in dv/coverage/exclusions.txt | 99.6 % of lines (2,182 of 2,190), 99.2 % of branches (921 of 928), every cover property of the test plan hit, from the `ci` runs of this release's one `.ci/run`, read by dv/coverage/report.py with three failed runs passed over (latency_corrupt_short, stopped at its wall-clock limit, left no data). That run preceded the last change to ddb_hub | at least 90 % | `make coverage` |
 | Gate-level test of the pnr build's flat netlist from X in Icarus | passed, on this release's RTL (54,933 standard cells and fakeram7_64x256 after flat synthesis) | passes | `make gatesim` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | FP32 fold span of the worst burst at a 64-member hub, from the grant of the third-last arrival to the sum, idle sequencer, every order of the last eight arrivals | 34 cycles | at most 34 (specification) | `make unit` (fold burst_orders) |
