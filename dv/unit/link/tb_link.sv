@@ -906,6 +906,18 @@ module tb_link;
     end
   endtask
 
+  // end B accepts again, and every message of block_on_credit is delivered without a link-down
+  task automatic release_credit();
+    sink_percent[END_B] = 100;
+    drain(2000);
+    expect_no_downs();
+    if (board[END_A].delivered != RX_DEPTH + 1) begin
+      $fatal(1, "%s: %0d messages from end A, %0d accepted", test_name, board[END_A].delivered,
+             accepted[END_A]);
+    end
+    report_traffic();
+  endtask
+
   task automatic test_hold_credit_blocked();
     longint unsigned start;
     int unsigned nulls_before;
@@ -947,14 +959,7 @@ module tb_link;
       $fatal(1, "%s: a blocked end held a credit %0d cycles", test_name, worst_blocked_age[END_A]);
     end
 
-    sink_percent[END_B] = 100;
-    drain(2000);
-    expect_no_downs();
-    if (board[END_A].delivered != RX_DEPTH + 1) begin
-      $fatal(1, "%s: %0d messages from end A, %0d accepted", test_name, board[END_A].delivered,
-             accepted[END_A]);
-    end
-    report_traffic();
+    release_credit();
   endtask
 
   // cycles from an owed acknowledgment at end A to the first beat of its NULL
@@ -1142,14 +1147,7 @@ module tb_link;
              narrowest_gap[END_A], widest_gap[END_A]);
     end
 
-    sink_percent[END_B] = 100;
-    drain(2000);
-    expect_no_downs();
-    if (board[END_A].delivered != RX_DEPTH + 1) begin
-      $fatal(1, "%s: %0d messages from end A, %0d accepted", test_name, board[END_A].delivered,
-             accepted[END_A]);
-    end
-    report_traffic();
+    release_credit();
   endtask
 
   task automatic measure_stream(bit both, int unsigned count);
