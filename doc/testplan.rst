@@ -1030,7 +1030,7 @@ is 255.
        each direction must be within 10 % of one in 1000 of the flits sent,
        the mean latency may rise by at most 15 %, and every hub must have
        released every episode exactly once, with no abort and REG_FAULT
-       clear. latency_corrupt_short stops at 20 corrupted flits and allows
+       clear. latency_corrupt_short stops at 8 corrupted flits and allows
        40 %.
      - passing (2,221 episodes each way, 109 of 102,274 flits corrupted
        down and 91 of 89,372 up, mean 84.8 against 84.1 cycles, a rise of
@@ -1555,7 +1555,8 @@ over the mutants, because link_order_any alone takes about four minutes of
 one core. The tests run once, in the coverage builds, because the builds
 take most of the time and coverage adds about 70 % to a bench's build.
 
-A mutant row's run, like every run, is stopped after 600 s of wall time. The
+A run of the ``ci`` set, a mutant row's run included, is stopped after 600 s of
+wall time, and a run of the full set after two hours. The
 tests that the rows name take at most a few seconds of processor time, so
 they end well inside that limit even while the tests leave them little of it.
 

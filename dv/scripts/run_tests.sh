@@ -3,6 +3,8 @@
 # the tests named by the arguments.
 # A run passes when it exits 0, prints a line starting with PASS and reports no %Error. Runs in the known set
 # (run with ci) and the known-full set (run with full) are run and reported but do not fail the suite.
+# A run is stopped after 600 s of wall time, or after two hours in the full and known-full sets, whose long
+# runs measure the targets.
 # COVERAGE=1 builds with line and user coverage in a separate folder and has every run write its coverage
 # data there, listed in runs.txt for dv/coverage/report.py.
 # The benches are built side by side and each run starts as soon as its bench is built, the longest first by
@@ -184,8 +186,10 @@ rules=$build/runs.mk
     else
       echo "$stem.status: $build/$name.built"
     fi
-    printf '\t@start=$$EPOCHREALTIME; if [[ $$(<$<) == ok ]]; then timeout 600 %s +TEST=%s +SEED=%s +verilator+seed+%s' \
-      "$build/$name/V$top" "$test" "$seed" "$seed"
+    limit=600
+    [[ $set == full || $set == known-full ]] && limit=7200
+    printf '\t@start=$$EPOCHREALTIME; if [[ $$(<$<) == ok ]]; then timeout %s %s +TEST=%s +SEED=%s +verilator+seed+%s' \
+      "$limit" "$build/$name/V$top" "$test" "$seed" "$seed"
     printf ' +verilator+rand+reset+2 %s >%s.log 2>&1; status=$$?; echo "$$start $$EPOCHREALTIME" >%s.time;' \
       "$coverage_arg" "$stem" "$stem"
     printf ' echo $$status >$@; else echo unbuilt >$@; fi\n'

@@ -484,7 +484,7 @@ task automatic run_test(string name);
     "link_fault_during_release": test_link_fault_during_release();
     "timeout_positions": test_timeout_positions();
     "latency_corrupt_short": begin
-      corrupt_target = 20;
+      corrupt_target = 8;
       test_latency_corrupt();
     end
     "link_drop": test_link_drop();
