@@ -36,8 +36,8 @@ Cells per unit
 --------------
 
 The table gives the cells of each unit in the hierarchical run of the
-default build, from ``make synth`` on this release, which came to 65,993
-cells against the flat run's 58,962. The two macros are left out of both
+default build, from ``make synth`` on this release, which came to 65,209
+cells against the flat run's 59,232. The two macros are left out of both
 counts. The failover unit is below the size at which the hierarchical run
 keeps a module, so its cells are counted in the top level.
 
@@ -64,22 +64,22 @@ keeps a module, so its cells are counted in the top level.
      - 8,509
      - 8,500
    * - Arrival port with the member state and the table's arbitration
-     - 13,943
+     - 13,485
      - 9,500
    * - The member state alone
-     - 10,043
+     - 9,575
      - 5,500
    * - Fold sequencer with the FP32 adder
-     - 5,706
+     - 5,618
      - 6,000
    * - The FP32 adder alone
-     - 1,751
+     - 1,742
      - 2,300
    * - Engine with ALU, update and port map
-     - 6,410
+     - 6,431
      - 7,000
    * - Event scheduler
-     - 2,598
+     - 2,323
      - 3,000
    * - Configuration registers
      - 3,571
@@ -88,17 +88,14 @@ keeps a module, so its cells are counted in the top level.
      - 1,674
      - 1,700
    * - Timeout, failover and reconfiguration
-     - 1,892
+     - 1,906
      - 2,100
    * - Top level
-     - 375
+     - 377
      - 500
    * - Total
-     - 65,993
+     - 65,209
      -
-
-The figures above were measured before the fold's outputs were merged
-behind the engine's in ddb_hub (a change of a few gates).
 
 The timing of the synthesized netlist leaves out the paths from the reset
 synchronizer, because that net is unbuffered until placement.
