@@ -10,7 +10,9 @@ DR-30 to DR-33 from the review of the second area pass (flat cell count,
 compact engine event, scheduler holds without operator state, member and
 fold budgets, timing margin), and DR-34 onwards from the review of the
 third area pass and the worst-case latency bound. Tests are top-level
-tests unless a make target or a unit testbench is named. The status column
+tests unless a make target or a unit testbench is named, and each runs in
+the ``ci`` set of dv/tests.txt unless the row names another set. Unit tests
+run in ``ci`` inside the ``all`` run of their testbench. The status column
 says whether the covering test is in the suite yet.
 
 .. list-table::
@@ -40,8 +42,8 @@ says whether the covering test is in the suite yet.
        way.
      - serious
      - The child end aborts every non-root group on the lost route, open or
-       idle. Software can set the epoch and sense of a group that is not
-       ACTIVE.
+       idle. Software can set the epoch and sense of a group that is
+       DISABLED, ABORTED or QUIESCED with CMD_SET_EPOCH.
      - link_loss_idle_groups, hub_reset_realign
      - both pass (five-hub tree)
    * - DR-03
@@ -61,8 +63,8 @@ says whether the covering test is in the suite yet.
      - serious
      - An abort sets the sense to 0 at every hub. REARM keeps epoch and
        sense.
-     - link_fault_during_release
-     - passes (21-hub tree, full set)
+     - link_fault_during_release (``full``)
+     - passes (21-hub tree)
    * - DR-05
      - An abort cleared a member whose arrival was still queued. After a
        re-arm, both the queued arrival and the member's retry could be
@@ -98,7 +100,7 @@ says whether the covering test is in the suite yet.
      - A fixed pairwise tree over the member slots, folded as operands
        arrive, and a fixed tree of at most three levels over the local sum
        and the children.
-     - latency and latency_fadd (make latency)
+     - latency (make latency, ``full``), latency_fadd (``full``)
      - passes for NONE, ADD and FADD
    * - DR-09
      - A burst of arrivals queued deep before the engine grant and added
@@ -107,7 +109,8 @@ says whether the covering test is in the suite yet.
      - serious
      - W is accepted only while fewer than two accepted arrivals wait for a
        grant. The simultaneous case is checked against the bound.
-     - latency (burst of sixteen members at one leaf, every leaf together)
+     - latency (burst of sixteen members at one leaf, every leaf together,
+       ``full``)
      - passes
    * - DR-10
      - Both ends of a link are credit-blocked. NULL went out only when nothing
@@ -152,7 +155,8 @@ says whether the covering test is in the suite yet.
        store, and the fold reads parked operands through the result-read
        multiplexer.
      - make synth, cells per unit
-     - run, target missed (see README)
+     - runs. The flat total is within its target, and the child links and
+       the arrival port are over their budgets (README, known issues).
    * - DR-15
      - A hub with a parent spends an engine slot on each RELEASE and cannot
        reach 0.45 arrivals per cycle. Overlapping groups can deadlock under
@@ -215,8 +219,10 @@ says whether the covering test is in the suite yet.
        target.
      - moderate
      - The turnaround at a mid hub or the root is budgeted at 8 cycles instead
-       of 10, which gives 118 cycles. Checked once FADD is built.
-     - latency_fadd (every leaf together)
+       of 10, which gives 118 cycles. The per-hub allowances of the
+       specification (interface, Performance) have since replaced this
+       budget.
+     - latency_fadd (every leaf together, ``full``)
      - passes
    * - DR-22
      - A status read sampled just before the release returns pending 1, but
@@ -252,14 +258,15 @@ says whether the covering test is in the suite yet.
      - serious
      - Nearest-the-root-first service, the leaf budgeted at 18 cycles, and a
        beat layout that lets a receiving hub read the entry early. The
-       sequencer serves the lowest level first instead, because the nodes
-       near the root then fill the adder cycles between the adds of the last
-       block.
-     - fold testbench burst (make unit), latency_fadd,
-       latency_burst_last
-     - passes, 21 cycles after the last member with members polling their
-       results (18 without result reads) and 7 after a last child with five
-       top-tree leaves.
+       sequencer decides the node in the adder first and then the waiting
+       node nearest the root. The leaf's allowance for the worst burst is
+       now derived from the fold's burst span (interface, Performance).
+     - fold testbench burst and burst_orders (make unit), latency_fadd
+       (``full``), latency_burst_last (``full``, and its short run in
+       ``ci``)
+     - passes. The fold testbench checks the burst span against the
+       specification and a last child with five top-tree leaves against 7
+       cycles.
    * - DR-26
      - An abort overtook fold work in flight, whose late write landed in a
        row that another episode was using.
@@ -287,15 +294,20 @@ says whether the covering test is in the suite yet.
        the clock-gated arrays.
      - moderate
      - The pair's budget is 7,800 cells (58,600 in all), and both arrays are
-       written through clock gates.
+       written through clock gates. The budgets have since been raised
+       (microarchitecture, Area).
      - make synth
-     - runs, total and most units over budget (listed in the README)
+     - runs. The flat total is within its target, and the member state, the
+       child links and the parent pair are over their budgets (README, known
+       issues).
    * - DR-29
      - The clock gate's latch model puts latches into the formal proofs,
        which then need SymbiYosys's multiclock mode.
      - minor
-     - The proofs run in multiclock mode and state their depths in its
-       steps.
+     - link_order, link_order_any and link_cover, whose link stores are
+       written through the clock gate, run in multiclock mode and state
+       their depths in its steps. The engine proofs read a gate model that
+       passes the clock through and run in the ordinary mode.
      - make formal
      - passes (the link order runs in multiclock mode, in CI)
    * - DR-30
@@ -347,7 +359,7 @@ says whether the covering test is in the suite yet.
      - minor
      - Waiting and outcome stay in the per-member flops that a release
        writes in parallel.
-     - arrival testbench release_status, release_status_early
+     - release_status_early, arrival testbench release_status
      - passes
    * - DR-34
      - A timeout aborts group G while member A is counted and member B has
@@ -375,7 +387,7 @@ says whether the covering test is in the suite yet.
        whether an FADD arrival or ARRIVE reserves the completion entry.
        Four lockstep child ARRIVEs take 8 cycles at a hub instead of 12, or
        6 when the hub's latest table write was to their group.
-     - engine testbench fadd_hold, fadd_lockstep, fadd_reserve,
+     - engine testbench fadd_hold, fadd_lockstep and fadd_reserve,
        fadd_abort_race_child, fadd_abort_race_down_port,
        fadd_abort_race_down_port_window, four_children_together
      - passes
@@ -391,8 +403,9 @@ says whether the covering test is in the suite yet.
        credit and a free replay entry for it. An ack, credit or keep-alive
        owed for NULL_HOLD_MAX (12) cycles is overdue and sent regardless.
      - link testbench link_both_saturated_hold, link_hold_credit_blocked,
-       link_hold_overdue, link_hold_keepalive, link_hold_keepalive_blocked,
-       credit_block_idle, link_both_credit_blocked
+       link_hold_overdue, link_hold_keepalive and
+       link_hold_keepalive_blocked, credit_block_idle,
+       link_both_credit_blocked
      - passes
    * - DR-37
      - With the plan's own figures, FADD with every 64-member leaf in the
@@ -405,9 +418,12 @@ says whether the covering test is in the suite yet.
        The hold on NULL flits runs from the grant of the event that will
        send the message, and the fold serves its burst with the result
        reads of polling members included.
-     - latency_burst_lockstep, latency_burst_null, latency_leaves_lockstep,
-       latency_leaves_null, latency_burst_last (make latency)
-     - runs. The FADD lockstep burst is over 120 and listed as known.
+     - latency_burst_lockstep and latency_burst_null (``known-full``, short
+       runs ``known``), latency_leaves_lockstep, latency_leaves_null and
+       latency_burst_last (``full``, short runs ``ci``), all in make latency
+     - runs. latency_burst_lockstep and latency_burst_null fail their check
+       that the leaves close the burst in the same cycle (README, known
+       issues), and the path analysis puts the FADD lockstep burst over 120.
    * - DR-38
      - An extra cycle in the read selection before the table's read grant
        would let a row be freed and reused between the registered index and
