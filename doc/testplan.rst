@@ -1281,8 +1281,9 @@ Design-review findings
      - latency_burst_lockstep, latency_burst_null, latency_leaves_lockstep,
        latency_leaves_null, latency_burst_last
      - tb_hub21
-     - latency_burst_lockstep and the long runs of
-       latency_burst_null failing (listed as known), the others passing
+     - latency_burst_lockstep and latency_burst_null failing, their short
+       runs listed as known and their long runs as known-full, the others
+       passing
    * - DR-38
      - result_read_row_reuse
      - tb_hub1
