@@ -124,6 +124,10 @@ section it cannot find or read.
 Layout runs
 -----------
 
+``make pnr`` has not completed on the whole hub, and the full build has not
+been laid out. The table gives every layout run made, of the whole hub at
+the pnr size and of single units.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 18 60
@@ -192,11 +196,13 @@ which is the constraint file's rule for a unit without the hub's ports.
 Gate level
 ==========
 
-``make gatesim`` simulates the flat netlist of the pnr build in Icarus
-Verilog with the ASAP7 cell models and the macro models of dv/models, from X
-and without initial values. Its plain testbench (dv/gate/tb_gate.sv) drives
-the top ports only. It configures two groups over AXI4-Lite, arrives at
-both, checks the wake lines of each release and reads every result against
-the sum and minimum it computes from the operands. In every cycle after
-reset it checks that the wake lines, the interrupt, the AXI valid and ready
-outputs and the PHY transmit valids are known. CI does not run it.
+``make gatesim`` simulates the flat netlist of the pnr build in Icarus Verilog
+with the ASAP7 cell models and the macro models of dv/models, from X and
+without initial values. The netlist is the synthesized one, not a routed one,
+because no layout of the whole hub has completed. Its plain testbench
+(dv/gate/tb_gate.sv) drives the top ports only. It configures two groups over
+AXI4-Lite, arrives at both, checks the wake lines of each release and reads
+every result against the sum and minimum it computes from the operands. In
+every cycle after reset it checks that the wake lines, the interrupt, the AXI
+valid and ready outputs and the PHY transmit valids are known. CI does not run
+it.

@@ -1563,12 +1563,17 @@ they end well inside that limit even while the tests leave them little of it.
 The parts below are from one ``.ci/run`` on a clean clone of the previous
 release, which ran the proofs and the mutants after the tests, with an empty
 HOME, on an 8-core machine with little other load. The whole run took 29
-minutes 37 seconds. From the per-run times of that run, a model of the
-present arrangement gives about 21 minutes on 8 cores and 84 on 2. The one
-``.ci/run`` of this release ran on 4 cores beside a layout run and was not
-a measure of its time: ``make test COVERAGE=1`` ended after 43 minutes,
-latency_corrupt_short reached the 600 s limit of a run, and the run stopped
-there.
+minutes 37 seconds, over the 25 minutes that it should take on such a
+machine. This release starts the proofs and the mutant rows beside the tests
+at a lower priority, starts the longest runs first, compiles the Verilator
+run-time library once and moves the runs that unit/engine all already
+contains to the ``full`` set. From the per-run times of the previous run, a
+model of the present arrangement gives about 21 minutes on 8 cores and 84 on
+2. That figure is an estimate. The one ``.ci/run`` of this release ran on 4
+cores beside a layout run and was not a measure of its time. In it
+``make test COVERAGE=1`` ended after 43 minutes, and latency_corrupt_short,
+which takes 405 s on an idle machine, reached the 600 s limit of a run,
+and the run stopped there.
 
 .. list-table::
    :header-rows: 1
