@@ -11,8 +11,9 @@ compact engine event, scheduler holds without operator state, member and
 fold budgets, timing margin), and DR-34 onwards from the review of the
 third area pass and the worst-case latency bound. Tests are top-level
 tests unless a make target or a unit testbench is named, and each runs in
-the ``ci`` set of dv/tests.txt unless the row names another set. Unit tests
-run in ``ci`` inside the ``all`` run of their testbench. The status column
+the ``ci`` set of dv/tests.txt unless the row names another set. The unit
+tests that a row names run in ``ci``, by name or inside the ``all`` run of
+their testbench. The status column
 says whether the covering test is in the suite yet.
 
 .. list-table::
