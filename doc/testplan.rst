@@ -1609,25 +1609,22 @@ an hour.
 Known issues
 ============
 
-* latency_burst_lockstep (short run in ``ci`` as known, long runs in
-  ``full`` as known-full) and the long runs of latency_burst_null
-  (known-full) fail. The FADD leaves do not accept their last arrivals in
-  the same cycle, although the last write of every leaf is issued in one
-  cycle after every leaf has accepted
-  the rest of its burst. The leaf spread is 0 to 12 cycles over seeds 1
-  and 2, and is 0 in only 4 of the 32 FADD episodes. A leaf holds W while
-  two accepted arrivals wait for an engine grant, and an FADD arrival is
-  granted only when one of the fold's three work items is free. The bench
-  does not wait for that state to end before it issues the write. The
-  leaf has room once its write two before the last has been granted, and
-  that write's B response, about 6 cycles after the grant, shows it, but
-  waiting for it lets the fold finish more of the earlier blocks and makes
-  the burst milder. With the ports busy with NULL flits the FADD episodes
-  take up to 118 cycles in the long runs, and the short run takes 114 and
-  118 cycles with every leaf in the same cycle and passes. Without the NULL
-  load the short run takes up to 114 cycles, and the long runs of
-  latency_burst_lockstep were not run on this release. ADD takes 84 to 86
-  cycles with every leaf in the same cycle.
+* latency_burst_lockstep and latency_burst_null (short runs in ``ci`` as
+  known, long runs in ``full`` as known-full) fail only their own check
+  that the FADD leaves accept their last arrivals in the same cycle. The
+  last write of every leaf is issued in one cycle after every leaf has
+  accepted the rest of its burst, but the leaves close 2 to 6 cycles
+  apart in most episodes of the long runs (seeds 1 and 2). A leaf holds W
+  while two accepted arrivals wait for an engine grant, and an FADD arrival
+  is granted only when one of the fold's three work items is free. The
+  bench does not wait for that state to end before it issues the write.
+  The leaf has room once its write two before the last has been granted,
+  and that write's B response, about 6 cycles after the grant, shows it,
+  but waiting for it lets the fold finish more of the earlier blocks and
+  makes the burst milder. The FADD episodes take up to 116 cycles in the
+  long runs of latency_burst_lockstep and up to 118 in those of
+  latency_burst_null, where the ports are kept busy with NULL flits. ADD
+  takes 84 to 86 cycles with every leaf in the same cycle.
 
 * A result read is checked against any value that the model held during the
   lag window before its AR beat up to its R beat, because a read is sampled

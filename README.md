@@ -83,8 +83,8 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
-| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 73 cycles over random episodes, 72 for a burst of sixteen members of one leaf, 83 when every leaf completes in the same cycle, 83 for one-member leaves in lockstep and under NULL load, 84 with every 64-member leaf bursting together, 84 to 86 with that under NULL load | at most 120 | `make test` (the short latency runs), `make latency` (latency_burst_null, seeds 1 and 2) |
-| The same for FADD | worst 94 cycles over random episodes, 100 when every leaf completes in the same cycle, 97 for one-member leaves in lockstep (99 under NULL load), 110 for the adder's worst burst at one 64-member leaf, 102 with that leaf last, 114 with every 64-member leaf in the burst together and 118 with that under NULL load. The path analysis gives up to 139 for the last case, over the bound | at most 120 | `make test` (the short latency runs), `make latency` (latency_burst_null, seeds 1 and 2) |
+| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 76 cycles over random episodes, 72 for a burst of sixteen members of one leaf, 83 when every leaf completes in the same cycle, 83 for one-member leaves in lockstep (85 under NULL load), 84 with every 64-member leaf bursting together, 86 with that under NULL load | at most 120 | `make test` (the short latency runs), `make latency` |
+| The same for FADD | worst 96 cycles over random episodes, 100 when every leaf completes in the same cycle, 98 for one-member leaves in lockstep (101 under NULL load), 110 for the adder's worst burst at one 64-member leaf, 110 with that leaf last, 116 with every 64-member leaf in the burst together and 118 with that under NULL load. The path analysis gives up to 139 for the last case, over the bound | at most 120 | `make test` (the short latency runs), `make latency` |
 | Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.3 % over 262 episodes each way (mean 73.4 against 72.5 cycles) in the short run of `make test`. The full run was not repeated on this release's RTL (0.9 % over 2,418 episodes on an earlier one). | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
 | Standard cells of the default build, flat synthesis, macros excluded | 59,232 | at most 60,000 | `make synth` |
 | Worst path at the slow corner after flat synthesis, with setup, without wires | 2,048.5 ps (slack 951.5 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
@@ -93,7 +93,7 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | FP32 fold span of the worst burst at a 64-member hub, from the grant of the third-last arrival to the sum, idle sequencer, every order of the last eight arrivals | 34 cycles | at most 34 (specification) | `make unit` (fold burst_orders) |
 
-The latency figures come from seed 1 of the short latency runs of `make test` and from seeds 1 and 2 of latency_burst_null, run by name from `make latency`, all on this release's RTL. The other runs of `make latency` were not run on this release. The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, the child links and the parent pair) and the layout runs are in doc/implementation.rst. `make mutants` tries 31 deliberate test bugs drawn across the units, half in control logic, each caught by the test named for it, proved equivalent to the design by eqy, or waived with its reason in dv/mutants/mutants.tsv: 25 killed, 4 proved equivalent, 2 waived.
+The latency figures are the worst of the short latency runs of `make test` and of the runs that `make latency` makes, each run on this release's RTL. The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, the child links and the parent pair) and the layout runs are in doc/implementation.rst. `make mutants` tries 31 deliberate test bugs drawn across the units, half in control logic, each caught by the test named for it, proved equivalent to the design by eqy, or waived with its reason in dv/mutants/mutants.tsv: 25 killed, 4 proved equivalent, 2 waived.
 
 ## Known issues
 
