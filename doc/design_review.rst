@@ -266,8 +266,11 @@ says whether the covering test is in the suite yet.
        (``full``), latency_burst_last (``full``, and its short run in
        ``ci``)
      - passes. The fold testbench checks the burst span against the
-       specification and a last child with five top-tree leaves against 7
-       cycles.
+       specification (34 cycles from the grant of the third-last arrival
+       over every order of the last eight, 37 with the work-item
+       reservation) and a last child with five top-tree leaves against 7
+       cycles. The sum leaves 19 cycles after the last member without table
+       traffic and 22 with polling result reads (make unit, burst).
    * - DR-26
      - An abort overtook fold work in flight, whose late write landed in a
        row that another episode was using.
