@@ -500,7 +500,7 @@ class ddb_env;
                                                           cmd.name(), resp, ok ? "accepts" : "refuses"));
   endtask
 
-  // REG_STATUS bit 3 is set while a quiesced group drains
+  // REG_STATUS bit 3 is set while a quiesce is in progress, and its groups are QUIESCED once it reads 0
   task automatic wait_drain(int h, int limit = 2000);
     logic [31:0] status;
     int polls = 0;
@@ -509,6 +509,7 @@ class ddb_env;
       polls++;
     end while (status[3] && polls < limit);
     check(!status[3], $sformatf("hub %0d: drain did not end", h));
+    if (!status[3]) model.drained(h);
   endtask
 
   task automatic group_cmd(int h, int g, cmd_e cmd);

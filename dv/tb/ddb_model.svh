@@ -241,11 +241,13 @@ class ddb_model;
       // an open episode is aborted and an aborted group is taken as it is. A non-root group whose
       // subtree is complete keeps its episode, and the release or abort that ends it takes the quiesce
       // on from there. The hub repeats the quiesce at least 32 cycles later, which the model does at once.
+      // The group stays QUIESCING until drained() sees the drain end.
       CMD_QUIESCE: begin
         if (state == GS_ABORTED) begin
-          grp[h][g].state = GS_QUIESCED;
+          grp[h][g].state = GS_QUIESCING;
           return 1;
         end
+        if (state == GS_QUIESCING) return 1;
         if (state == GS_ACTIVE && grp[h][g].quiesce_waiting) return 1;
         if (state != GS_ACTIVE) return 0;
         if (grp[h][g].complete && !grp[h][g].root) begin
@@ -253,8 +255,7 @@ class ddb_model;
           return 1;
         end
         abort_group(h, g, CAUSE_RECONFIG, -1, now);
-        // the environment waits for the end of the drain before it goes on
-        grp[h][g].state = GS_QUIESCED;
+        grp[h][g].state = GS_QUIESCING;
         return 1;
       end
       default: return 0;
@@ -283,6 +284,11 @@ class ddb_model;
     mem[h][m].tenant = tenant;
     mem[h][m].group = g;
     return 1;
+  endfunction
+
+  // REG_STATUS bit 3 read 0: every quiesce accepted so far has drained
+  function void drained(int h);
+    for (int g = 0; g < NUM_GROUPS; g++) if (grp[h][g].state == GS_QUIESCING) grp[h][g].state = GS_QUIESCED;
   endfunction
 
   // the engine decides the pending arrival of member m
@@ -329,8 +335,9 @@ class ddb_model;
     grp[h][g].armed = 0;
     grp[h][g].complete = 1;
     value = (grp[h][g].op == OP_FADD) ? {32'h0, fadd_expected[h][g]} : grp[h][g].acc;
-    if (grp[h][g].root || parent_hub[h] < 0) release_group(h, g, value, now);
-    else if (!cut[parent_hub[h]][parent_port[h]])
+    // a non-root hub without a parent link sends its ARRIVE nowhere and waits
+    if (grp[h][g].root) release_group(h, g, value, now);
+    else if (parent_hub[h] >= 0 && !cut[parent_hub[h]][parent_port[h]])
       child_arrive(parent_hub[h], parent_port[h], g, grp[h][g].epoch, grp[h][g].sense, value,
                    grp[h][g].op == OP_FADD, now);
   endfunction
@@ -390,15 +397,20 @@ class ddb_model;
     episode_done[h][g]++;
     reload(h, g);
     for (int p = 0; p < NUM_CHILDREN; p++)
-      if (grp[h][g].child_mask[p] && child_hub[h][p] >= 0 && !cut[h][p]) child_release(child_hub[h][p], g, result, now);
+      if (grp[h][g].child_mask[p] && child_hub[h][p] >= 0 && !cut[h][p])
+        child_release(child_hub[h][p], g, epoch, sense, result, now);
     if (grp[h][g].quiesce_waiting) abort_group(h, g, CAUSE_RECONFIG, -1, now);
   endfunction
 
   // RELEASE flit from the parent
-  function void child_release(int h, int g, logic [DATA_W-1:0] result, longint now);
-    if (grp[h][g].state != GS_ACTIVE || !grp[h][g].complete) begin
-      if (grp[h][g].state == GS_ACTIVE) protocol_error(h);
-      else stale_count[h]++;
+  function void child_release(int h, int g, logic [EPOCH_W-1:0] epoch, bit sense, logic [DATA_W-1:0] result,
+                              longint now);
+    if (epoch != grp[h][g].epoch) begin
+      stale_count[h]++;
+      return;
+    end
+    if (grp[h][g].root || grp[h][g].state != GS_ACTIVE || !grp[h][g].complete || sense != grp[h][g].sense) begin
+      protocol_error(h);
       return;
     end
     release_group(h, g, result, now);
@@ -438,12 +450,18 @@ class ddb_model;
       remote_abort(parent_hub[h], g, epoch, parent_port[h], now);
 
     // a quiesce that waited for the end of the episode takes the group out of service now
-    if (quiesce) grp[h][g].state = GS_QUIESCED;
+    if (quiesce) grp[h][g].state = GS_QUIESCING;
   endfunction
 
+  // ABORT flit received on port; one from the parent for a root group or from a child outside child_mask is
+  // dropped as a protocol error
   function void remote_abort(int h, int g, logic [EPOCH_W-1:0] epoch, int port, longint now);
     if (epoch != grp[h][g].epoch) begin
       stale_count[h]++;
+      return;
+    end
+    if ((port == PORT_PARENT) ? grp[h][g].root : !grp[h][g].child_mask[port]) begin
+      protocol_error(h);
       return;
     end
     abort_group(h, g, CAUSE_REMOTE, port, now);
