@@ -205,12 +205,16 @@ class ddb_model;
   // group commands, applied when the GCMD write responds
 
   function bit command(int h, int g, cmd_e cmd, gcfg_t cfg, longint now = 0);
-    gstate_e state = grp[h][g].state;
-    bit settable = state inside {GS_DISABLED, GS_ABORTED, GS_QUIESCED};
+    gstate_e state;
+    bit settable;
+    // a group past the build's size is refused at once, whatever the command
+    if (g >= NUM_GROUPS) return 0;
+    state = grp[h][g].state;
+    settable = state inside {GS_DISABLED, GS_ABORTED, GS_QUIESCED};
     case (cmd)
       CMD_NOP, CMD_READ: return 1;
       CMD_WRITE: begin
-        if (!settable || !op_supported(cfg.op) || g >= NUM_GROUPS) return 0;
+        if (!settable || !op_supported(cfg.op)) return 0;
         grp[h][g].member_mask = cfg.member_mask;
         grp[h][g].child_mask = cfg.child_mask;
         grp[h][g].root = cfg.root;
