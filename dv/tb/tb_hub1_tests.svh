@@ -1228,6 +1228,110 @@ task automatic test_reconfig_two_groups();
   check_all_groups();
 endtask
 
+// A non-root group at a hub whose parent port is down completes its subtree, sends its ARRIVE nowhere and
+// waits for a release that never comes. Its deadline is disarmed by the completion, so it never times
+// out, its members stay counted, and a quiesce of it is accepted and waits.
+task automatic test_nonroot_waits();
+  logic [1:0] resp;
+  logic [31:0] status;
+  member_status_t seen;
+  int g = 70;
+  gcfg_t cfg = root_cfg(64'h30, OP_ADD, 4'h3);
+  boot();
+  env.reg_write(0, REG_PRESCALE, PRESCALE_MIN);
+  env.reg_write(0, REG_TIMEOUT0, 40);
+  cfg.root = 1'b0;
+  cfg.timeout_sel = 2'd1;
+  env.configure(0, g, cfg);
+
+  env.arrive(0, 4, g, 64'h5, 1'b1, resp, 4'h3);
+  env.check(resp == AXI_OKAY, "first arrival refused");
+  env.arrive(0, 5, g, 64'h7, 1'b0, resp, 4'h3);
+  env.check(resp == AXI_OKAY, "completing arrival refused");
+  env.check(env.model.mem[0][4].counted && env.model.grp[0][g].complete,
+            "the model did not hold the complete subtree for its release");
+
+  // far past the deadline that the first arrival armed
+  repeat (8 * NUM_GROUPS + 80 * PRESCALE_MIN) @(posedge clk);
+  for (int m = 4; m < 6; m++) begin
+    env.read_status(0, m, seen);
+    env.check(seen.pending && seen.counted, $sformatf("member %0d settled without a parent: %h", m, seen));
+  end
+  env.check(env.axi_vif[0].wake[4] === 1'b0, "wake of the waiting member rose");
+  env.check_group(0, g);
+  env.reg_expect(0, REG_TIMEOUT_COUNT, 0);
+  env.reg_expect(0, REG_FAULT, 32'h0, 32'hfff);
+
+  // a busy arrival changes nothing, and a quiesce waits for the release
+  env.arrive(0, 4, g, 64'h9, 1'b1, resp, 4'h3);
+  env.check(resp == AXI_SLVERR, "second arrival of a counted member accepted");
+  env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g)}, resp);
+  env.check(resp == AXI_OKAY && env.model.command(0, g, CMD_QUIESCE, cfg, env.cycle), "quiesce refused");
+  env.wait_cycles(200);
+  env.reg_read(0, REG_STATUS, status);
+  env.check(status[3], "REG_STATUS bit 3 clear while the quiesce waits for its release");
+  env.read_status(0, 5, seen);
+  env.check(seen.pending && seen.counted, $sformatf("member 5 settled by the quiesce: %h", seen));
+  check_all_groups();
+endtask
+
+// Four quiesces in progress, each of a non-root group that waits for a release from a parent port that is
+// down, so that none of them ever ends. The REG_GCMD write of a fifth quiesce must be held with no B
+// response. A hub reset then frees the configuration port.
+task automatic test_quiesce_fifth_held();
+  logic [1:0] resp;
+  logic [31:0] status;
+  gcfg_t cfg;
+  process fifth;
+  bit answered = 0;
+  int g_open = 90;
+  boot();
+  for (int k = 0; k < 4; k++) begin
+    cfg = root_cfg(64'h1 << k, OP_OR, 4'h2);
+    cfg.root = 1'b0;
+    env.configure(0, 80 + k, cfg);
+    env.arrive(0, k, 80 + k, 64'(1 << k), 1'b1, resp, 4'h2);
+    env.check(resp == AXI_OKAY, $sformatf("arrival to group %0d refused", 80 + k));
+  end
+  env.configure(0, g_open, root_cfg(64'h30, OP_ADD, 4'h2));
+  env.arrive(0, 4, g_open, 64'h3, 1'b1, resp, 4'h2);
+  for (int k = 0; k < 4; k++) begin
+    env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(80 + k)}, resp);
+    env.check(resp == AXI_OKAY && env.model.command(0, 80 + k, CMD_QUIESCE, cfg, env.cycle),
+              $sformatf("quiesce of group %0d refused", 80 + k));
+  end
+  env.wait_cycles(100);
+  env.reg_read(0, REG_STATUS, status);
+  env.check(status[3], "REG_STATUS bit 3 clear with four quiesces waiting");
+
+  // the fifth waits for one of the four, which never ends
+  fork
+    begin
+      fifth = process::self();
+      env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g_open)}, resp);
+      answered = 1;
+    end
+  join_none
+  repeat (3000) begin
+    @(posedge clk);
+    if (env.lite_vif[0].bvalid === 1'b1) answered = 1;
+  end
+  env.check(!answered, $sformatf("the fifth quiesce was answered %0d", resp));
+  for (int m = 0; m < 5; m++) begin
+    member_status_t seen;
+    env.read_status(0, m, seen);
+    env.check(seen.pending && seen.counted, $sformatf("member %0d settled while the fifth quiesce waits: %h", m, seen));
+  end
+
+  fifth.kill();
+  hub_reset();
+  wait_init();
+  env.configure(0, g_open, root_cfg(64'h30, OP_ADD, 4'h2));
+  for (int m = 4; m < 6; m++) spawn_member(m, g_open, 2, 10, 2);
+  wait_workers();
+  check_all_groups();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "reset_and_init": test_reset_and_init();
@@ -1267,6 +1371,8 @@ task automatic run_test(string name);
     "integer_under_fadd_load": test_integer_under_fadd_load();
     "fadd_op_change_race": test_fadd_op_change_race();
     "result_read_row_reuse": test_result_read_row_reuse();
+    "nonroot_waits": test_nonroot_waits();
+    "quiesce_fifth_held": test_quiesce_fifth_held();
     default: $fatal(1, "FAIL %s: no such test in tb_hub1", name);
   endcase
 endtask

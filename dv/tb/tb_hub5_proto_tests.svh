@@ -92,6 +92,100 @@ task automatic test_arrive_unmapped_child();
   check_tree();
 endtask
 
+// ABORTs that the receiver drops as protocol errors and that change nothing: one from a child port that the
+// root's group does not map (hub 2 quiesces a group that the root runs with hub 1 only), and one from the
+// parent for a group that hub 3 runs as a root of its own (the root quiesces a group that maps hub 3)
+task automatic test_abort_protocol_errors();
+  int g_up, g_down;
+  int member;
+  logic [NUM_MEMBERS-1:0] stray;
+  logic [1:0] resp;
+  member_status_t seen;
+  bit ok;
+  gcfg_t cfg = '0;
+  clear_tree_state();
+  boot_tree();
+  enable_irqs();
+
+  // hub 2 runs g_up at the root's epoch, unmapped
+  g_up = pick_group();
+  tree_group(g_up, OP_ADD, 4'h9, 5'b00011, 3);
+  stray = take_members(2, 2);
+  cfg.member_mask = stray;
+  cfg.op = OP_ADD;
+  cfg.tenant = 4'h9;
+  env.configure(2, g_up, cfg);
+  env.check(env.model.grp[2][g_up].epoch == env.model.grp[0][g_up].epoch, "hub 2 is not at the root's epoch");
+  spawn_group(g_up, 1, 10);
+  wait_workers();
+
+  open_episode(g_up, 0, last_member(g_up, 0));
+  env.group_command(2, g_up, CMD_QUIESCE, cfg, ok);
+  env.check(ok, "quiesce at hub 2 refused");
+  env.wait_cycles(200);
+  env.check(env.model.proto_count[0] == 1 && env.model.grp[0][g_up].state == GS_ACTIVE,
+            "the model did not drop the ABORT from the unmapped child");
+  env.reg_expect(0, REG_PROTO_COUNT, env.model.proto_count[0]);
+  expect_fault(0, 32'h200, 32'h200);
+  env.check_group(2, g_up);
+  check_groups(g_up);
+  for (int h = 0; h < 2; h++)
+    for (int m = 0; m < member_count; m++)
+      if (tree_members[g_up][h][m] && !(h == 0 && m == last_member(g_up, 0))) begin
+        env.read_status(h, m, seen);
+        env.check(seen.pending && seen.counted, $sformatf("hub %0d member %0d left its episode: %h", h, m, seen));
+      end
+  env.arrive(0, last_member(g_up, 0), g_up, 64'h17, 1'b1, resp, 4'h9);
+  env.check(resp == AXI_OKAY, "the root's last arrival was refused");
+  await_group(g_up);
+  spawn_group(g_up, 2, 10);
+  wait_workers();
+  clear_faults(0);
+
+  // the root maps hub 3, which runs g_down as a root; hub 3 completes alone
+  g_down = pick_group();
+  tree_hubs[g_down] = 5'b01001;
+  tree_groups.push_back(g_down);
+  tree_members[g_down][0] = take_members(0, 2);
+  tree_members[g_down][3] = take_members(3, 2);
+  cfg = '0;
+  cfg.member_mask = tree_members[g_down][0];
+  cfg.child_mask = child_mask_of(0, tree_hubs[g_down]);
+  cfg.root = 1'b1;
+  cfg.op = OP_XOR;
+  cfg.tenant = 4'ha;
+  env.configure(0, g_down, cfg);
+  cfg.member_mask = tree_members[g_down][3];
+  cfg.child_mask = '0;
+  env.configure(3, g_down, cfg);
+  for (int m = 0; m < member_count; m++)
+    if (tree_members[g_down][3][m]) env.spawn_member(3, m, g_down, 2, 0, 10, 2);
+  wait_workers();
+
+  // one member counted at each end, then the root's quiesce sends ABORT down to hub 3
+  member = last_member(g_down, 3);
+  env.arrive(3, member, g_down, 64'h30, 1'b1, resp, 4'ha);
+  env.arrive(0, last_member(g_down, 0), g_down, 64'h31, 1'b1, resp, 4'ha);
+  env.group_command(0, g_down, CMD_QUIESCE, cfg, ok);
+  env.check(ok, "quiesce at the root refused");
+  env.wait_cycles(200);
+  env.check(env.model.proto_count[3] == 1 && env.model.grp[3][g_down].state == GS_ACTIVE,
+            "the model did not drop the ABORT for hub 3's root group");
+  env.reg_expect(3, REG_PROTO_COUNT, env.model.proto_count[3]);
+  expect_fault(3, 32'h200, 32'h200);
+  env.await_outcome(0, last_member(g_down, 0), 1'b1);
+  check_groups(g_down);
+  env.read_status(3, member, seen);
+  env.check(seen.pending && seen.counted, $sformatf("hub 3 member %0d left its episode: %h", member, seen));
+  for (int m = 0; m < member_count; m++)
+    if (tree_members[g_down][3][m] && m != member) env.spawn_member(3, m, g_down, 1, 0, 10, 2);
+  wait_workers();
+  env.await_outcome(3, member, 1'b1);
+  env.check(env.model.mem[3][member].outcome == OUT_RELEASED, "hub 3 member not released in the model");
+  check_tree();
+  for (int h = 0; h < hub_count; h++) env.reg_expect(h, REG_STALE_COUNT, env.model.stale_count[h]);
+endtask
+
 // abort job held in the fan-out past a re-arm
 task automatic test_abort_delayed_rearm();
   int g;

@@ -191,6 +191,85 @@ task automatic test_quiesce_port_lost();
   check_tree();
 endtask
 
+// The quiesce of test_quiesce_port_lost, held in its drain by hub 4's corrupted acknowledgments. While it
+// drains the group reads back QUIESCING, a second quiesce of it is accepted and changes nothing, and the
+// commands that need QUIESCED or refuse QUIESCING are refused. Once the link is dropped the drain ends and
+// the group is QUIESCED.
+task automatic test_quiesce_while_draining();
+  int g;
+  int link = LINK_HUB1_HUB4;
+  int root_member;
+  int mid_member;
+  logic [31:0] status;
+  logic [1:0] resp;
+  bit ok;
+  gcfg_t cfg = '0;
+  cmd_e refused[4] = '{CMD_REENABLE, CMD_WRITE, CMD_SET_EPOCH, CMD_DISABLE};
+  clear_tree_state();
+  boot_tree();
+  enable_irqs();
+  for (int h = 0; h < hub_count; h++) begin
+    env.reg_write(h, REG_RETRY_LIMIT, 255);
+    env.reg_write(h, REG_IDLE_DOWN, 60000);
+  end
+  g = pick_group();
+  tree_group_exact(g, OP_ADD, 4'hd, 5'b10011, 2);
+  spawn_group(g, 1, 10);
+  wait_workers();
+
+  root_member = last_member(g, 0);
+  mid_member = last_member(g, 1);
+  open_episode(g, 0, root_member);
+  env.wait_cycles(300);
+  u_tree.corrupt_ba[link] = 1;
+  env.arrive(0, root_member, g, 64'h41, 1'b1, resp, 4'hd);
+  env.wait_wake(1, mid_member);
+  quiesce_accepted(1, g);
+  env.wait_cycles(100);
+  env.reg_read(1, REG_STATUS, status);
+  env.check(status[3], "drain over although hub 4 acknowledged nothing");
+  env.check(env.model.grp[1][g].state == GS_QUIESCING, "the model did not hold the group QUIESCING");
+  env.check_group(1, g);
+
+  quiesce_accepted(1, g);
+  cfg.member_mask = env.model.grp[1][g].member_mask;
+  cfg.child_mask = env.model.grp[1][g].child_mask;
+  cfg.op = env.model.grp[1][g].op;
+  cfg.tenant = env.model.grp[1][g].tenant;
+  cfg.epoch = env.model.grp[1][g].epoch;
+  foreach (refused[i]) begin
+    env.group_command(1, g, refused[i], cfg, ok);
+    env.check(!ok, $sformatf("the model accepts %s on a QUIESCING group", refused[i].name()));
+  end
+  env.arrive(1, mid_member, g, 64'h42, 1'b0, resp, 4'hd);
+  env.check(resp == AXI_SLVERR, "arrival to a QUIESCING group accepted");
+  env.await_outcome(1, mid_member, 1'b0);
+  env.reg_read(1, REG_STATUS, status);
+  env.check(status[3], "drain over before the link was dropped");
+  env.check_group(1, g);
+
+  // the port counts as drained once it is down
+  u_tree.link_en[link] = 1'b0;
+  env.model.link_down(1, 0, env.cycle);
+  env.wait_drain(1);
+  env.check(env.model.grp[1][g].state == GS_QUIESCED, "the model did not quiesce the group after the drain");
+  env.wait_link_lost(4, PORT_PARENT);
+  u_tree.corrupt_ba[link] = 0;
+  await_group(g);
+  check_groups(g);
+
+  u_tree.link_en[link] = 1'b1;
+  wait_link_active(link, 20000);
+  wait_sweep_done(1);
+  wait_sweep_done(4);
+  clear_faults(1);
+  clear_faults(4);
+  realign_tree(g);
+  spawn_group(g, 2, 10);
+  wait_workers();
+  check_tree();
+endtask
+
 // Hub 4 turns FADD and is re-enabled ahead of its parent, whose group is ADD. Its ARRIVE reaches the
 // parent first while the parent is still ABORTED and then while it is ACTIVE. Every hub of the tree is
 // then made FADD and runs episodes.

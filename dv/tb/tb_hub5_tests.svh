@@ -356,6 +356,8 @@ task automatic run_test(string name);
     "credit_block_idle": test_credit_block_idle();
     "link_loss_event_abort": test_link_loss_event_abort();
     "link_both_credit_blocked": test_link_both_credit_blocked();
+    "quiesce_while_draining": test_quiesce_while_draining();
+    "abort_protocol_errors": test_abort_protocol_errors();
     default: $fatal(1, "FAIL %s: no such test in tb_hub5", name);
   endcase
 endtask
