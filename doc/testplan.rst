@@ -102,9 +102,15 @@ Components
        call that causes it. A quiesce of a non-root group whose subtree is
        complete is accepted and held until the release or abort that ends
        the episode, and is then applied at once, where the hub repeats it at
-       least 32 cycles later. A child's ARRIVE whose operator differs from
+       least 32 cycles later. A quiesced group is QUIESCING until a read of
+       REG_STATUS shows bit 3 at 0 (ddb_env::wait_drain), and QUIESCED from
+       then on. A child's ARRIVE whose operator differs from
        the group's in the FADD bit is a protocol error and aborts the group
        as an ARRIVE to a group that is not ACTIVE does, sender included.
+       An ABORT with the current epoch from a child port outside child_mask,
+       or from the parent for a root group, is a protocol error and changes
+       nothing. A non-root group at a hub that the model joins to no parent
+       completes its subtree and waits for a release that never comes.
    * - FP32 sums
      - The model does not add FP32 values. A test sets the expected value of
        each hub for each FADD episode from a generated file.
@@ -416,6 +422,24 @@ One hub
      - passing (165 trials, the W beat from 10
        cycles before to 7 after the AR, 388
        reads of the own result and 107 of 0)
+   * - nonroot_waits
+     - A non-root ADD group of two members with a deadline of 40 ticks, at
+       a hub whose parent port is down. Both members are counted and the
+       subtree completes, and long past the deadline both are still pending
+       and counted, the waiting member's wake line is low, the read-back
+       shows the group ACTIVE with count 0, armed 0 and the sum in acc, and
+       REG_TIMEOUT_COUNT and REG_FAULT are 0 (tree rules 3 and 6). A second
+       arrival is refused as busy, and CMD_QUIESCE is answered OKAY and
+       leaves the group ACTIVE with REG_STATUS bit 3 set.
+     - passing
+   * - quiesce_fifth_held
+     - Four non-root groups of one member each complete at a hub whose
+       parent port is down, and each is quiesced, so four quiesces wait for
+       releases that never come. The REG_GCMD write of a fifth quiesce, of a
+       root group with one member counted, must get no B response in 3,000
+       cycles, and every member stays pending and counted. A hub reset then
+       frees the configuration port and a group runs two episodes.
+     - passing
    * - fadd_inf_zero
      - +inf with -inf, +0 with -0, -0 with -0 in member slots that meet at
        the first, a middle and the last level of the tree, a lone NaN, and
@@ -574,6 +598,17 @@ Five hubs
        episodes with hub 1 run on untouched, and REG_STALE_COUNT and
        REG_PROTO_COUNT stay 0. Three rounds, with hub 2 set back to the
        root's epoch each time.
+     - passing
+   * - abort_protocol_errors
+     - Hub 2 runs a group at the root's epoch that the root maps to hub 1
+       only. While the root waits for its last member, a quiesce at hub 2
+       sends ABORT up, which the root must drop as a protocol error
+       (REG_PROTO_COUNT 1, REG_FAULT bit 9) with its episode and hub 1's
+       members untouched, and the episode then completes. Hub 3 runs a
+       group as a root of its own that the root maps to port 2. With one
+       member counted at each, a quiesce at the root sends ABORT down,
+       which hub 3 must drop in the same way, and hub 3's member is then
+       released with the rest of its episode.
      - passing
    * - abort_delayed_rearm
      - Ten RELEASEs towards hub 2 wait on a link that loses every flit, so
@@ -739,6 +774,15 @@ Five hubs
        property c_port_lost.
      - passing. Not yet measured in a
        coverage build.
+   * - quiesce_while_draining
+     - The set-up of quiesce_port_lost, with the drain held at hub 1. While
+       REG_STATUS bit 3 is set, the group must read back QUIESCING, a
+       second CMD_QUIESCE must be answered OKAY, CMD_REENABLE, CMD_WRITE,
+       CMD_SET_EPOCH and CMD_DISABLE must be refused, and an arrival must
+       be refused with OUT_REF_QUIESCED. Once the link is dropped the drain
+       ends and the group reads back QUIESCED. The tree is realigned and
+       runs two episodes.
+     - passing
    * - op_mismatch_rearm
      - Hub 4 is quiesced, rewritten as FADD and re-enabled ahead of hub 1,
        which is ADD. Its ARRIVE reaches hub 1 first while hub 1 is ABORTED
