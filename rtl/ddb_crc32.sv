@@ -35,16 +35,7 @@ module ddb_crc32
   assign crc_d = valid_i ? crc_word(crc_base, data_i) : crc_q;
   assign crc_o = ~crc_q;
 
-  logic crc_clk;
-
-  ddb_clock_gate u_gate (
-      .clk_i    (clk_i),
-      .en_i     (valid_i),
-      .test_en_i(1'b0),
-      .clk_o    (crc_clk)
-  );
-
-  always_ff @(posedge crc_clk or negedge rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       crc_q <= CRC_INIT;
     end else begin
