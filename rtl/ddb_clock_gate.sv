@@ -23,6 +23,17 @@ module ddb_clock_gate (
   end
 
   assign clk_o = clk_i && icg_enable_q;
+
+`ifndef SYNTHESIS
+  // A flop on clk_i takes the enable as it stands at the rising edge, after the latch has closed.
+  // The two disagree only when a driver without delay changes the enable in the time step of the
+  // edge, and the gated flops would then miss a write that the rest of the logic saw.
+  always @(posedge clk_i) begin
+    gate_enable_before_edge :
+    assert ((en_i || test_en_i) == icg_enable_q)
+    else $error("%m: enable changed in the time step of the rising edge");
+  end
+`endif
 `endif
 
 endmodule
