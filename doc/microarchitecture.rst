@@ -1369,6 +1369,13 @@ checked on the flat synthesis of ``make synth``. The budgets below are in
 cells of the hierarchical run of the same target, which keeps every unit as
 its own module and so comes out higher than the flat run.
 
+Each clock gate is an ICGx1_ASAP7_75t_R cell behind ddb_clock_gate. In
+simulation the wrapper is a latch that is open while the clock is low, and
+it reports an error when its enable changes in the time step of a rising
+edge. Only a driver without delay can cause that, and the flops on
+``clk_i`` would then take the new value at that edge while the gated flops
+would not.
+
 .. list-table::
    :header-rows: 1
    :widths: 60 40
