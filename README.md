@@ -38,7 +38,7 @@ Downdraft-BRN is a barrier and reduction network hub for a multi-chiplet acceler
 - Timeouts by table scan on free engine slots, abort broadcast with epochs, and a link-fault sweep that aborts every group using a lost port at both ends.
 - Failover: on loss of the primary parent, once the sweep has aborted the groups that used it, the route moves to the backup parent if that link is up, and both parent ports retrain.
 - Reconfiguration: a quiesce aborts an open episode of one group, or waits for the release of a complete subtree, then drains its queued jobs, fold work and unacknowledged flits and lets software rewrite and re-enable it while the other groups keep running. Up to four quiesces are in progress at once, and none is refused for being busy.
-- Flop arrays of eight or more rows (link stores, member state, write slots, down-job queue, fold row state) are written through integrated clock gates behind one wrapper. In simulation the wrapper's latch model reports an enable that changes in the time step of a rising edge.
+- Flop arrays of eight or more rows (link stores, member state, write slots, down-job queue, fold row state) are written through integrated clock gates behind one wrapper.
 - Build options: `DDB_NO_FP32` leaves out FP32 max and sum, `DDB_NO_BACKUP` leaves out the backup parent port and failover, and `DDB_SIZE_PNR` selects 64 groups and 16 members.
 
 ## Layout
