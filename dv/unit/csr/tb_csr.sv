@@ -912,6 +912,20 @@ module tb_csr;
     $display("link_registers done");
   endtask
 
+  // an offset inside a port's block that is not a multiple of 4 is outside the map
+  task automatic test_link_offsets();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int reg_offset = 1; reg_offset < 16; reg_offset++) begin
+        if (reg_offset % 4 == 0) continue;
+        read_expect(LITE_ADDR_W'(REG_LINK_BASE + 16 * port + reg_offset));
+        write_expect(LITE_ADDR_W'(REG_LINK_BASE + 16 * port + reg_offset), 32'h3);
+      end
+      check_outputs();
+      read_expect(LITE_ADDR_W'(REG_LINK_BASE + 16 * port));
+    end
+    $display("link_offsets done");
+  endtask
+
   task automatic test_group_commands();
     entry_t entry;
     write_expect(REG_GCFG_MASK_LO, $urandom);
@@ -1191,6 +1205,7 @@ module tb_csr;
     test_reset_values();
     test_scan();
     test_link_registers();
+    test_link_offsets();
     test_random_registers();
     test_fault_irq();
     test_route_reports();
