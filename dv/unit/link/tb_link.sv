@@ -413,6 +413,16 @@ module tb_link;
     end
   end
 
+  // last beat each end sent and received
+  longint unsigned last_sent[ENDS];
+  longint unsigned last_received[ENDS];
+  always @(posedge clk) begin
+    for (int e = 0; e < ENDS; e++) begin
+      if (phy_tx_valid[e] && phy_tx_ready[e]) last_sent[e] = cycle;
+      if (phy_rx_valid[e]) last_received[e] = cycle;
+    end
+  end
+
   // state changes, with +TRACE
   bit trace = 1'b0;
   link_status_t status_seen[ENDS];
@@ -1242,6 +1252,157 @@ module tb_link;
     report_traffic();
   endtask
 
+  // the far end owes nothing and has no keep-alive, so it is silent once it is up
+  task automatic start_silent(string name, int unsigned budget);
+    start_test(name, budget);
+    timing[END_A].idle_down = '1;
+    timing[END_B].keepalive = '0;
+  endtask
+
+  task automatic expect_silent(int unsigned flits);
+    if (g_end[END_B].u_phy.flits != flits) begin
+      $fatal(1, "%s: end B sent %0d flits while it owed nothing", test_name,
+             g_end[END_B].u_phy.flits - flits);
+    end
+  endtask
+
+  // the longest idle-down time runs out REG_IDLE_DOWN cycles after the last beat, and not before
+  task automatic test_idle_down_longest();
+    localparam int unsigned IDLE_LONGEST = 2 ** LINK_TIMER_W - 1;
+    longint unsigned silent_from;
+    int unsigned flits;
+    start_silent("link_idle_down_longest", IDLE_LONGEST + 5000);
+    bring_up();
+    wait_cycles(200);
+    silent_from = last_received[END_A];
+    flits = g_end[END_B].u_phy.flits;
+    while (down_count[END_A] == 0) begin
+      @(posedge clk);
+      if (cycle - silent_from > IDLE_LONGEST + 4) begin
+        $fatal(1, "%s: end A still up %0d cycles after the last beat", test_name,
+               cycle - silent_from);
+      end
+    end
+    $display("  end A down %0d cycles after the last beat it received", cycle - silent_from);
+    if (cycle - silent_from < IDLE_LONGEST || down_count[END_B] != 0) begin
+      $fatal(1, "%s: end A down after %0d cycles, end B down %0d times", test_name,
+             cycle - silent_from, down_count[END_B]);
+    end
+    expect_silent(flits);
+    wait_active(3000);
+  endtask
+
+  // a keep-alive turned on after more than 65,535 silent cycles is owed at once
+  task automatic test_keepalive_after_silence();
+    localparam int unsigned KEEPALIVE_LATE = 1000;
+    longint unsigned silent_from;
+    int unsigned flits;
+    flit_beat0_t header;
+    start_silent("link_keepalive_after_silence", 2 ** LINK_TIMER_W + 5000);
+    // end A's idle-down must not end the silence before end B's count has reached its top
+    g_end[END_B].u_phy.delay = 40;
+    bring_up();
+    wait_cycles(200);
+    silent_from = last_sent[END_B];
+    flits = g_end[END_B].u_phy.flits;
+    while (cycle < silent_from + 2 ** LINK_TIMER_W + 4) @(posedge clk);
+    expect_silent(flits);
+    if (!both_active()) begin
+      $fatal(1, "%s: link not active after the silence", test_name);
+    end
+
+    #1;
+    timing[END_B].keepalive = 16'(KEEPALIVE_LATE);
+    for (int waited = 0; !phy_tx_valid[END_B]; waited++) begin
+      @(posedge clk);
+      #1;
+      if (waited == 4) begin
+        $fatal(1, "%s: no keep-alive %0d cycles after it was turned on", test_name, waited);
+      end
+    end
+    header = flit_beat0_t'(phy_tx_data[END_B]);
+    if (header.ftype != FLIT_NULL) begin
+      $fatal(1, "%s: end B started a flit of type %0d, not a NULL", test_name, header.ftype);
+    end
+  endtask
+
+  // A flit that never reaches the far end is replayed by the longest replay timer, and the link
+  // goes down on a later trigger. Both ends keep exchanging NULLs, so nothing else takes it down.
+  task automatic test_replay_timer_longest();
+    localparam int unsigned TIMER_LONGEST = 2 ** LINK_TIMER_W - 1;
+    longint unsigned trigger_at;
+    int unsigned replays;
+    msg_t msg;
+    start_test("link_replay_timer_longest", 2 * TIMER_LONGEST + 10000);
+    timing[END_A].replay_timer = '1;
+    timing[END_A].retry_limit = '0;
+    bring_up();
+    wait_cycles(200);
+    g_end[END_A].u_phy.clear_counts();
+    g_end[END_A].u_phy.drop_sequenced = 1'b1;
+    send_one(END_A, msg);
+    trigger_at = cycle;
+    replays = 0;
+    while (down_count[END_A] == 0) begin
+      @(posedge clk);
+      if (status[END_A].replays != LINK_COUNT_W'(replays)) begin
+        if (cycle - trigger_at < TIMER_LONGEST) begin
+          $fatal(1, "%s: replay %0d cycles after the last transmission", test_name,
+                 cycle - trigger_at);
+        end
+        replays++;
+        trigger_at = cycle;
+      end
+      if (cycle - trigger_at > TIMER_LONGEST + 8) begin
+        $fatal(1, "%s: no trigger %0d cycles after the last transmission", test_name,
+               cycle - trigger_at);
+      end
+      if (tx_free[END_A] == SLOT_W'(REPLAY_DEPTH) && down_count[END_A] == 0) begin
+        $fatal(1, "%s: a flit that never arrived was acknowledged", test_name);
+      end
+    end
+    $display("  %0d replays, down %0d cycles after the last transmission", replays,
+             cycle - trigger_at);
+    if (cycle - trigger_at < TIMER_LONGEST || replays == 0 || down_count[END_B] != 0) begin
+      $fatal(1, "%s: down %0d cycles after %0d replays, end B down %0d times", test_name,
+             cycle - trigger_at, replays, down_count[END_B]);
+    end
+    if (g_end[END_A].u_phy.seq_flits[0] != replays + 1) begin
+      $fatal(1, "%s: flit 0 sent %0d times for %0d replays", test_name,
+             g_end[END_A].u_phy.seq_flits[0], replays);
+    end
+    g_end[END_A].u_phy.drop_sequenced = 1'b0;
+    wait_active(3000);
+    drain(500);
+  endtask
+
+  // A flit that never reaches the far end is replayed REG_RETRY_LIMIT times without progress,
+  // and the trigger after the last of them takes the link down.
+  task automatic test_retry_limit();
+    localparam int unsigned RETRY_TIMER = 200;
+    localparam int unsigned RETRY_LIMIT = 3;
+    msg_t msg;
+    start_test("link_retry_limit", 10000);
+    timing[END_A].replay_timer = 16'(RETRY_TIMER);
+    timing[END_A].retry_limit = 8'(RETRY_LIMIT);
+    bring_up();
+    wait_cycles(200);
+    g_end[END_A].u_phy.clear_counts();
+    g_end[END_A].u_phy.drop_sequenced = 1'b1;
+    send_one(END_A, msg);
+    while (down_count[END_A] == 0) @(posedge clk);
+    $display("  down after %0d replays, flit 0 sent %0d times", status[END_A].replays,
+             g_end[END_A].u_phy.seq_flits[0]);
+    if (status[END_A].replays != LINK_COUNT_W'(RETRY_LIMIT) ||
+        g_end[END_A].u_phy.seq_flits[0] != RETRY_LIMIT + 1) begin
+      $fatal(1, "%s: down after %0d replays with REG_RETRY_LIMIT %0d", test_name,
+             status[END_A].replays, RETRY_LIMIT);
+    end
+    g_end[END_A].u_phy.drop_sequenced = 1'b0;
+    wait_active(3000);
+    drain(500);
+  endtask
+
   task automatic retrain_and_access(int unsigned which, bit by_reset, int unsigned length);
     int unsigned down_before;
     down_before = down_count[which];
@@ -1986,6 +2147,10 @@ module tb_link;
           "link_hold_keepalive_blocked",
           "link_streaming",
           "link_one_way_down",
+          "link_idle_down_longest",
+          "link_keepalive_after_silence",
+          "link_replay_timer_longest",
+          "link_retry_limit",
           "link_retrain",
           "link_latency",
           "link_pair_failover",
@@ -2018,6 +2183,10 @@ module tb_link;
         "link_hold_keepalive_blocked": test_hold_keepalive_blocked();
         "link_streaming": test_streaming();
         "link_one_way_down": test_one_way_down();
+        "link_idle_down_longest": test_idle_down_longest();
+        "link_keepalive_after_silence": test_keepalive_after_silence();
+        "link_replay_timer_longest": test_replay_timer_longest();
+        "link_retry_limit": test_retry_limit();
         "link_retrain": test_retrain();
         "link_latency": test_latency();
         "link_pair_failover": test_pair_failover();

@@ -23,6 +23,7 @@ module tb_link_phy
   int unsigned drop_flit_per_mille = 0;
   int unsigned drop_beat_per_mille = 0;
   bit corrupt_all = 1'b0;
+  bit drop_sequenced = 1'b0;
   bit corrupt_next_seq = 1'b0;
   bit corrupt_next_header = 1'b0;
   int unsigned stall_next_seq = 0;
@@ -97,6 +98,7 @@ module tb_link_phy
           corrupt_bit = $urandom_range(31);
           start_header = flit_beat0_t'(tx_data_i);
           sequenced_start = start_header.ftype inside {FLIT_ARRIVE, FLIT_RELEASE, FLIT_ABORT};
+          drop_flit = drop_flit || (drop_sequenced && sequenced_start);
           // a flipped group bit keeps the header in order, so only the crc can reject it
           header_hit = corrupt_next_header && sequenced_start;
           if (header_hit) begin
@@ -185,6 +187,7 @@ module tb_link_phy
     drop_flit_per_mille = 0;
     drop_beat_per_mille = 0;
     corrupt_all = 1'b0;
+    drop_sequenced = 1'b0;
     corrupt_next_seq = 1'b0;
     corrupt_next_header = 1'b0;
     stall_next_seq = 0;
