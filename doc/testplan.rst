@@ -805,6 +805,21 @@ Five hubs
      - passing (the ABORT leaves 12 cycles
        after a member's W beat and 13 after a
        non-member's)
+   * - link_loss_child_arrive
+     - As link_loss_event_abort, but the event is the ARRIVE of hub 1,
+       whose members all arrive 40 cycles after the drop while the root
+       still waits for its own. The root's ABORT to hub 1 must follow the
+       W beat of hub 1's last member within 80 cycles. Two trials.
+     - passing (the ABORT leaves 29 cycles
+       after the W beat in both trials)
+   * - quiesce_repeated
+     - The mid hub's subtree is complete and a quiesce there waits for its
+       release. A second quiesce of the group is answered OKAY and changes
+       nothing: the group stays ACTIVE in its episode, the member stays
+       pending and REG_STATUS bit 3 stays set. The root's last member then
+       releases the episode, and the group is drained and QUIESCED once,
+       with bit 3 clear afterwards.
+     - passing
 
 One hub with far ends
 ---------------------
@@ -1537,10 +1552,49 @@ Every cover property of the corner cases was hit. c_integer_without_room
 c_port_lost (ddb_reconfig) is hit by quiesce_port_lost. It used to test the
 drain's record of lost ports, which a port leaves in the cycle the record is
 set, so it could never be hit. It now tests a port of the map that goes down
-while the drain waits for its acknowledgments. The lines and branches left
-uncovered in this run are in ddb_csr, ddb_engine_update, ddb_link_rx,
-ddb_link_tx and ddb_reconfig, and ``make coverage-report`` lists each of them
-under its file. They were not read one by one for this release.
+while the drain waits for its acknowledgments.
+
+The 8 lines and 7 branches left uncovered in this run, in ddb_csr,
+ddb_engine_update, ddb_link_rx, ddb_link_tx and ddb_reconfig, have since
+been read one by one. All but one branch are cases that no test drove, and
+each now has a test that checks its outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case left uncovered
+     - Test
+   * - ddb_csr: a link register offset that is not a multiple of 4
+     - unit/csr all (link_offsets), read and write refused with nothing
+       changed
+   * - ddb_link_rx: the idle count at its top value
+     - unit/link link_idle_down_longest, down 65,535 to 65,539 cycles after
+       the last beat with REG_IDLE_DOWN at 65,535
+   * - ddb_link_tx: the keep-alive count at its top value
+     - unit/link link_keepalive_after_silence, a NULL within 4 cycles of a
+       keep-alive turned on after 65,540 silent cycles
+   * - ddb_link_tx: the replay timer at its top value
+     - unit/link link_replay_timer_longest, with REG_REPLAY_TIMER at 65,535
+   * - ddb_engine_update: a child's ARRIVE to a group that uses a port
+       under fault
+     - hub5 link_loss_child_arrive
+   * - ddb_reconfig: a quiesce of a group that already holds a slot
+     - hub5 quiesce_repeated
+
+The remaining branch is the wait of the drain's fold step in ddb_reconfig
+(fold_busy_i set while drain_q is DRAIN_FOLD). A slot becomes READY only
+from an engine answer that has aborted the group, whose mark cancels the
+group's fold work in the cycle of the answer, or that has found the group
+ABORTED, and a QUIESCING group takes no fold work. The fold sequencer
+therefore holds no work of the group when the step is reached, and the
+branch is not excluded because it is dead logic rather than a case.
+
+The new tests were run with coverage in the hub1, hub5, unit/link,
+unit/csr and unit/engine builds only, where the five files reach 100 % of
+their lines and every branch but that one. ``make test COVERAGE=1`` has not
+been run over the whole ``ci`` set since, so the figures above are those of
+the run before the new tests.
 
 Run time
 --------
@@ -1621,6 +1675,13 @@ Known issues
   load the short run takes up to 114 cycles, and the long runs of
   latency_burst_lockstep were not run on this release. ADD takes 84 to 86
   cycles with every leaf in the same cycle.
+
+* unit/link link_retry_limit (known) fails. With REG_REPLAY_TIMER at 200,
+  REG_RETRY_LIMIT at 3 and every sequenced flit of one direction dropped, the
+  link must go down on the trigger after the third replay
+  (`Sequencing and acknowledgment` in the interface specification), but
+  ddb_link_tx replays a fourth time and goes down on the fifth trigger.
+  With the default limit of 4 the link replays five times.
 
 * A result read is checked against any value that the model held during the
   lag window before its AR beat up to its R beat, because a read is sampled

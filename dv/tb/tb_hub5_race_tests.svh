@@ -603,3 +603,108 @@ task automatic test_link_loss_event_abort();
   $display("link_loss_event_abort: late aborts after %0d non-member and %0d member arrivals", late[0], late[1]);
   check_tree();
 endtask
+
+// A child's ARRIVE to a group that uses a lost port, before the link-fault sweep reaches the group, aborts the
+// group at once with cause LINK. The root's link to hub 3 is dropped, and 40 cycles later every member of the
+// group at hub 1 arrives, so that hub 1 sends its ARRIVE up. The root still waits for its own members, so the
+// model, which counts the ARRIVE before it applies the loss, ends in the same state. The root's ABORT to hub 1
+// must follow the W beat of hub 1's last member within 80 cycles, long before the sweep reaches the last group.
+task automatic test_link_loss_child_arrive();
+  int g = NUM_GROUPS - 1;
+  int link = LINK_ROOT_HUB3;
+  int port = LINK_PARENT_PORT[LINK_ROOT_HUB3];
+  int mid_member;
+  clear_tree_state();
+  boot_tree();
+  start_snoop();
+  env.axi[1].quiet_timing();
+  used_groups[g] = 1'b1;
+  tree_group_exact(g, OP_ADD, 4'hb, 5'b01111, 2);
+  mid_member = last_member(g, 1);
+  spawn_group(g, 1, 10);
+  wait_workers();
+
+  for (int trial = 0; trial < 2; trial++) begin
+    int aborts_before = snoop_aborts[2];
+    int delay;
+    logic [1:0] resp;
+    ddb_axi_req req;
+    u_tree.link_en[link] = 1'b0;
+    env.wait_cycles(40);
+    for (int m = 0; m < mid_member; m++)
+      if (tree_members[g][1][m]) begin
+        env.arrive(1, m, g, 64'(m + 1), 1'b1, resp, 4'hb);
+        env.check(resp == AXI_OKAY, $sformatf("hub 1 member %0d: arrival refused", m));
+      end
+    req = env.make_write(mid_member, ADDR_ARRIVE + 16'(8 * g), 64'h7, 4'hb);
+    env.transfer(1, req);
+    env.model.link_down(0, port, env.cycle);
+    env.wait_cycles(150);
+    delay = (snoop_aborts[2] > aborts_before) ? int'(snoop_abort_cycle[2] - req.accept_cycle) : -1;
+    $display("trial %0d: root's ABORT to hub 1 %0d cycles after the W beat of hub 1's last member", trial, delay);
+    env.check(delay >= 0 && delay <= 80, $sformatf(
+              "trial %0d: hub 1's ARRIVE did not abort the group at once (ABORT to hub 1 %0d cycles after the W beat)",
+              trial, delay));
+    wait_sweep_done(0);
+    wait_sweep_done(3);
+    env.await_outcome(1, mid_member, 1'b0);
+    settle_group(g);
+    check_groups(g);
+    u_tree.link_en[link] = 1'b1;
+    wait_link_active(link, 20000);
+    wait_sweep_done(0);
+    wait_sweep_done(3);
+    realign_tree(g);
+    spawn_group(g, 1, 10);
+    wait_workers();
+  end
+  check_tree();
+endtask
+
+// A second quiesce of a group whose first quiesce waits for the release is answered OKAY and changes nothing.
+// The release then ends the episode, and the group is drained and QUIESCED once.
+task automatic test_quiesce_repeated();
+  int g;
+  int root_member;
+  int mid_member;
+  logic [31:0] status;
+  logic [1:0] resp;
+  member_status_t seen;
+  clear_tree_state();
+  boot_tree();
+  enable_irqs();
+  g = pick_group();
+  tree_group_exact(g, OP_ADD, 4'h2, 5'b10011, 2);
+  spawn_group(g, 1, 10);
+  wait_workers();
+
+  root_member = last_member(g, 0);
+  mid_member = last_member(g, 1);
+  open_episode(g, 0, root_member);
+  env.wait_cycles(300);
+  env.check(env.model.grp[1][g].complete, "the mid hub's subtree is not complete in the model");
+  quiesce_accepted(1, g);
+  env.wait_cycles(100);
+  quiesce_accepted(1, g);
+  env.check(env.model.grp[1][g].state == GS_ACTIVE, "the model did not keep the waiting episode");
+  env.reg_read(1, REG_STATUS, status);
+  env.check(status[3], "REG_STATUS bit 3 clear while a quiesce waits for its release");
+  env.check_group(1, g);
+  env.read_status(1, mid_member, seen);
+  env.check(seen.pending && seen.counted, $sformatf("mid hub member %0d settled before the release: %h", mid_member,
+                                                     seen));
+
+  env.arrive(0, root_member, g, 64'h99, 1'b1, resp, 4'h2);
+  env.check(resp == AXI_OKAY, "the root's last arrival was refused");
+  env.wait_drain(1, 4000);
+  await_group(g);
+  env.check(env.model.grp[1][g].state == GS_QUIESCED && env.model.grp[1][g].cause == CAUSE_RECONFIG,
+            "the model did not quiesce the mid hub after the release");
+  check_groups(g);
+  env.reg_expect(1, REG_STATUS, 32'h0, 32'h8);
+
+  realign_tree(g);
+  spawn_group(g, 2, 10);
+  wait_workers();
+  check_tree();
+endtask

@@ -355,6 +355,8 @@ task automatic run_test(string name);
     "fadd_abort_race_down_port_window": test_fadd_abort_race_down_port(42, 1'b1);
     "credit_block_idle": test_credit_block_idle();
     "link_loss_event_abort": test_link_loss_event_abort();
+    "link_loss_child_arrive": test_link_loss_child_arrive();
+    "quiesce_repeated": test_quiesce_repeated();
     "link_both_credit_blocked": test_link_both_credit_blocked();
     default: $fatal(1, "FAIL %s: no such test in tb_hub5", name);
   endcase

@@ -100,6 +100,7 @@ The latency figures come from seed 1 of the short latency runs of `make test` an
 Each line is a missed target, a feature not yet built, a failing test or a weakness found, with its reason.
 
 - FADD with every 64-member leaf in the fold's worst burst at once (latency_burst_lockstep_short and latency_burst_null_short, known, and their long runs, known-full): both fail their own check that the leaves accept their last arrivals in the same cycle. The FADD leaves accept them up to 10 cycles apart (latency_burst_null, seeds 1 and 2), because a leaf holds W while two accepted arrivals wait for the engine, which grants an FADD arrival only when one of the fold's three work items is free. The leaf has room for the last W once its write two before the last has been granted, which the bench could see as that write's B response, but waiting for it makes the burst milder, so the bench does not. The episodes take at most 118 cycles (latency_burst_null, seeds 1 and 2, with every leaf in the same cycle in three episodes). Since the 1-hub and tree benches reset their PHY models, the short run closes its leaves 2 and 4 cycles apart, at 114 and 112 cycles, but the path analysis in doc/interface.rst gives up to 139 cycles for this case (130 without NULL flits), so the 120-cycle target is not met for FADD at 64-member leaves in that burst.
+- Retry limit (unit/link link_retry_limit, known): a link replays once more than REG_RETRY_LIMIT allows. With REG_RETRY_LIMIT at 3 and every sequenced flit of one direction dropped, doc/interface.rst (Sequencing and acknowledgment) has the link go down on the trigger after the third replay, but it replays a fourth time and goes down on the fifth trigger.
 - Area of the member state: 10,043 cells in the hierarchical run of `make synth` against its budget of 5,500, and the arrival port with it 13,943 against 9,500. The 64 release compares of group, epoch and sense, the row-drop compare and the 64-way read selection with the 2,048 flops and 320 clock gates come to about 5,750 cells before any other logic. Dropping the per-member tenant from the status word was tried and gave 9,747 cells for the unit alone against 9,095, so it was not taken. The flat total is within its target. The child links (5,315 to 5,370 against 5,300) and the parent pair (8,509 against 8,500) are also over their budgets.
 - NULL hold: a message on its way holds back every NULL flit, keep-alive included, for at most NULL_HOLD_MAX (12) cycles. Every event at a non-root hub holds the parent port, a timeout check included, and the engine grants a check in every idle slot, so the parent port of a leaf or mid hub is held without a break and its NULLs always leave 12 cycles late. An overdue NULL can then delay an ARRIVE by up to 3 cycles, as allowance_b measured on integer mid hub ARRIVEs, and the hold takes a NULL off the latency path only for the mid hub's RELEASE down (doc/interface.rst, Latency path).
 - The fold has one completion entry, so an FADD arrival that may complete its episode waits while another group's completion is in the fold. No completion waited for it in the latency cases, and a second entry was not added.
