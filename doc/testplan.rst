@@ -1724,13 +1724,6 @@ Known issues
   latency_burst_null, where the ports are kept busy with NULL flits. ADD
   takes 84 to 86 cycles with every leaf in the same cycle.
 
-* unit/link link_retry_limit (known) fails. With REG_REPLAY_TIMER at 200,
-  REG_RETRY_LIMIT at 3 and every sequenced flit of one direction dropped, the
-  link must go down on the trigger after the third replay
-  (`Sequencing and acknowledgment` in the interface specification), but
-  ddb_link_tx replays a fourth time and goes down on the fifth trigger.
-  With the default limit of 4 the link replays five times.
-
 * A result read is checked against any value that the model held during the
   lag window before its AR beat up to its R beat, because a read is sampled
   when the table grants it. The exact cycle of a read against a release or

@@ -284,7 +284,7 @@ module ddb_link_tx
   assign timer_expired = (timing_i.replay_timer != '0) && (replay_timer_q >= timing_i.replay_timer);
   assign trigger = carry && ((peer_valid_i && peer_nak_i) || timer_expired) &&
       (high_q != ack_next + SEQ_W'(1));
-  assign replay = trigger && (retry_q <= RETRY_W'(timing_i.retry_limit));
+  assign replay = trigger && (retry_q < RETRY_W'(timing_i.retry_limit));
   assign retry_exceeded_o = trigger && !replay;
 
   always_comb begin

@@ -1216,8 +1216,9 @@ module tb_link;
                cycle - start);
       end
     end
-    if (status[END_A].replays <= LINK_COUNT_W'(RETRY_LIMIT_RESET)) begin
-      $fatal(1, "%s: went down after only %0d replays", test_name, status[END_A].replays);
+    if (status[END_A].replays != LINK_COUNT_W'(RETRY_LIMIT_RESET)) begin
+      $fatal(1, "%s: went down after %0d replays, not %0d", test_name, status[END_A].replays,
+             RETRY_LIMIT_RESET);
     end
     wait_active(3000);
     source_mode[END_B] = MODE_RANDOM;
