@@ -1,14 +1,3 @@
-// the bench's bookkeeping arrays start from random values under --x-initial unique, so clear them
-function automatic void clear_tree_state();
-  for (int h = 0; h < hub_count; h++) used_members[h] = '0;
-  for (int g = 0; g < NUM_GROUPS; g++) begin
-    used_groups[g] = 0;
-    tree_hubs[g] = '0;
-    for (int h = 0; h < hub_count; h++) tree_members[g][h] = '0;
-  end
-  tree_groups.delete();
-endfunction
-
 task automatic wait_sweep_done(int h, int limit = 4000);
   logic [31:0] status;
   longint start = env.cycle;

@@ -10,6 +10,18 @@ logic [NUM_MEMBERS-1:0] tree_members[NUM_GROUPS][NUM_HUBS];
 
 // common steps
 
+// The bookkeeping arrays above start from random values under --x-initial unique. The bench clears them
+// once before the test, because tree_group picks only members that are not marked as used.
+function automatic void clear_tree_state();
+  for (int h = 0; h < hub_count; h++) used_members[h] = '0;
+  for (int g = 0; g < NUM_GROUPS; g++) begin
+    used_groups[g] = 0;
+    tree_hubs[g] = '0;
+    for (int h = 0; h < hub_count; h++) tree_members[g][h] = '0;
+  end
+  tree_groups.delete();
+endfunction
+
 task automatic wait_workers(int limit = 300000);
   env.wait_workers(limit);
 endtask

@@ -61,6 +61,7 @@ module tb_hub21;
 
   initial begin
     u_tree.links_default();
+    clear_tree_state();
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "latency";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     process::self().srandom(seed);

@@ -8,7 +8,6 @@ task automatic test_link_fault_during_release();
   int link = 4;
   int root_member;
   logic [1:0] resp;
-  clear_tree_state();
   boot_tree();
   enable_irqs();
   g = pick_group();
@@ -62,7 +61,6 @@ endtask
 // a timeout at every hub position
 task automatic test_timeout_positions();
   int positions[3] = '{0, 2, 13};
-  clear_tree_state();
   boot_tree();
   enable_irqs();
   foreach (positions[i]) begin

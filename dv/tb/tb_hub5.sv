@@ -45,6 +45,7 @@ module tb_hub5;
 
   initial begin
     u_tree.links_default();
+    clear_tree_state();
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "tree_all_ops";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     process::self().srandom(seed);

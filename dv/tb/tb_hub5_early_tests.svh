@@ -191,7 +191,6 @@ task automatic test_early_arrive();
   tree_fadd_config entry;
   int links[2] = '{3, 1};
   logic [31:0] header_masks[3] = '{32'h1, HEADER_SENSE_BIT, HEADER_EPOCH_BIT};
-  clear_tree_state();
   boot_tree();
   early_groups(g_add, g_fadd, entry);
   for (int op = 0; op < 2; op++) begin
@@ -217,7 +216,6 @@ task automatic test_early_release();
   tree_fadd_config entry;
   int links[2] = '{0, 3};
   logic [31:0] header_masks[3] = '{32'h1, HEADER_SENSE_BIT, HEADER_EPOCH_BIT};
-  clear_tree_state();
   boot_tree();
   early_groups(g_add, g_fadd, entry);
   for (int op = 0; op < 2; op++) begin
@@ -320,7 +318,6 @@ task automatic arrive_other(int g, int h, int m, logic [DATA_W-1:0] operand);
 endtask
 
 task automatic test_early_group_flip();
-  clear_tree_state();
   boot_tree();
   enable_irqs();
   if (FP32_EN) load_tree_fadd("hub5");
@@ -339,7 +336,6 @@ task automatic test_early_back_to_back();
   int g_fadd = -1;
   int episode_count = 0;
   tree_fadd_config entry;
-  clear_tree_state();
   boot_tree();
   enable_irqs();
   for (int h = 0; h < hub_count; h++) env.axi[h].quiet_timing();

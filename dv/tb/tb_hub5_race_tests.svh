@@ -78,7 +78,6 @@ endtask
 task automatic test_quiesce_complete_subtree();
   int g;
   logic [31:0] status;
-  clear_tree_state();
   boot_tree();
   enable_irqs();
   g = pick_group();
@@ -134,7 +133,6 @@ endtask
 task automatic test_quiesce_port_lost();
   int g;
   int link = LINK_HUB1_HUB4;
-  clear_tree_state();
   boot_tree();
   enable_irqs();
   for (int h = 0; h < hub_count; h++) begin
@@ -197,7 +195,6 @@ endtask
 task automatic test_op_mismatch_rearm();
   int g;
   logic [1:0] resp;
-  clear_tree_state();
   boot_tree();
   enable_irqs();
   g = pick_group();
@@ -247,7 +244,6 @@ endtask
 task automatic test_grd_acc_open_fadd();
   int g;
   int order[3] = '{2, 4, 3};
-  clear_tree_state();
   boot_tree();
   g = pick_group();
   tree_group_exact(g, OP_FADD, 4'h4, 5'b11111, 2);
@@ -292,7 +288,6 @@ task automatic test_fadd_abort_race_child();
   int in_fold = 0;
   int released_at[int];
   bit edge_found = 0;
-  clear_tree_state();
   boot_tree();
   env.axi[0].quiet_timing();
   used_groups[g] = 1'b1;
@@ -420,7 +415,6 @@ task automatic test_fadd_abort_race_down_port(int trials, bit need_landing);
   int aborted = 0;
   int in_fold = 0;
   int landed = 0;
-  clear_tree_state();
   boot_tree();
   start_snoop();
   env.axi[0].quiet_timing();
@@ -558,7 +552,6 @@ task automatic test_link_loss_event_abort();
   int port = LINK_PARENT_PORT[LINK_ROOT_HUB3];
   int outsider;
   int late[2] = '{0, 0};
-  clear_tree_state();
   boot_tree();
   start_snoop();
   env.axi[0].quiet_timing();
