@@ -862,7 +862,8 @@ module tb_engine;
     // a claimed port shows nothing until its decision cycle, where a commit shows the whole
     // flit; the commit bit is noise in every other cycle
     for (int p = 0; p < NUM_PORTS; p++) begin
-      msg_t noise = '0;
+      msg_t noise;
+      noise = '0;
       noise.operand = {$urandom, $urandom};
       rx_valid[p]  <= 1'b0;
       rx_early[p]  <= 1'b0;

@@ -728,7 +728,9 @@ module tb_fold;
   // chains keep the table's read port busy, so that the first read of the local sum can be refused
   task automatic test_late_child();
     int rounds;
+    int refused;
     rounds = 0;
+    refused = fetch_refused;
     table_pressure = 95;
     for (int round = 0; round < 40; round++) begin
       int a_index;
@@ -776,9 +778,9 @@ module tb_fold;
       rounds++;
     end
     if (rounds < 10) fail($sformatf("late child: only %0d rounds found vectors", rounds));
-    $display("late child: %0d rounds, %0d local sums read after a refused first read", rounds,
-             fetch_refused);
-    if (fetch_refused == 0) fail("late child: no first read of a local sum was refused");
+    refused = fetch_refused - refused;
+    $display("late child: %0d rounds, %0d local sums read after a refused first read", rounds, refused);
+    if (refused == 0) fail("late child: no first read of a local sum was refused");
     job_gap = 2;
     table_pressure = 0;
   endtask
