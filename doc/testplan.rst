@@ -185,6 +185,12 @@ The bench may carry a build, as in ``hub1@pnr``. Runs in set ``ci`` run in
 listed known issue without failing CI. A bench is built from the repository
 root with ``-f rtl/ddb_hub.f -f dv/tb/<bench>.f`` and ``+incdir+dv/tb``.
 
+Every variable without a reset starts from a random value
+(``+verilator+rand+reset+2`` with the run's seed). A fifth field of ``zeros``
+or ``ones`` starts the run from all zeros or all ones instead
+(``+verilator+rand+reset+0`` or ``1``), and the run is reported with that word
+after its seed, as in ``hub5 link_lost_ack 1 ones``.
+
 ``dv/scripts/run_tests.sh`` builds the benches of the selected runs side by
 side. One make shares ``JOBS`` slots (the number of cores by default) among
 the Verilator passes, the C++ compiles of all benches and the runs, so a
@@ -655,6 +661,7 @@ Five hubs
        must change nothing: the episode is released once with the right
        result, REG_PROTO_COUNT and REG_STALE_COUNT stay 0, REG_FAULT stays
        clear at both ends, and the group completes further episodes.
+       Seed 1 runs in ``ci`` from random and from all-ones initial state.
      - passing
    * - credit_block_idle
      - REG_IDLE_DOWN is 1,000 at hubs 1 and 4. Every flit from hub 1 to the

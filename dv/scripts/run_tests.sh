@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Builds and runs the runs of dv/tests.txt in the set named by $1 (ci, full or unit), or every run of
 # the tests named by the arguments.
+# A run starts from random initial state, or from all zeros or all ones when the optional fifth field of its
+# line says zeros or ones, and such a run is named with that word after its seed.
 # A run passes when it exits 0, prints a line starting with PASS and reports no %Error. Runs in the known set
 # (run with ci) and the known-full set (run with full) are run and reported but do not fail the suite.
 # COVERAGE=1 builds with line and user coverage in a separate folder and has every run write its coverage
@@ -35,6 +37,23 @@ defines_for() {
   esac
 }
 
+reset_value() {
+  case "$1" in
+    zeros) echo 0 ;;
+    ones) echo 1 ;;
+    *) echo 2 ;;
+  esac
+}
+
+# the name of a run in the output and the suffix of its files, both naming an initial state other than random
+run_label() {
+  if [[ $4 == random ]]; then echo "$1 $2 $3"; else echo "$1 $2 $3 $4"; fi
+}
+
+run_suffix() {
+  [[ $1 == random ]] || echo ".$1"
+}
+
 wanted() {
   case "$selection" in
     ci) [[ $1 == ci || $1 == known ]] ;;
@@ -56,8 +75,13 @@ build_rank() {
 
 declare -A bench_rule
 runs=()
-while read -r topology test seed set; do
+while read -r topology test seed set init; do
   [[ -z ${topology:-} || $topology == \#* ]] && continue
+  init=${init:-random}
+  if [[ $init != random && $init != zeros && $init != ones ]]; then
+    echo "dv/tests.txt: $topology $test $seed: unknown initial state $init"
+    exit 1
+  fi
   wanted "$set" "$topology" "$test" || continue
   bench=${topology%@*}
   variant=default
@@ -74,7 +98,7 @@ while read -r topology test seed set; do
     fi
     bench_rule[$name]="$(build_rank "$bench") $name $top $(defines_for "$variant") $sources"
   fi
-  runs+=("$topology $test $seed $set $name")
+  runs+=("$topology $test $seed $set $name $init")
 done <dv/tests.txt
 
 if [[ ${#runs[@]} -eq 0 && $selection != --runtime ]]; then
@@ -84,13 +108,17 @@ fi
 
 # expected seconds of each run, unlisted runs first
 declare -A expected
-while read -r topology test seed seconds; do
+while read -r topology test seed seconds more; do
   [[ -z ${topology:-} || $topology == \#* ]] && continue
-  expected["$topology $test $seed"]=$seconds
+  if [[ -n ${more:-} ]]; then
+    expected["$topology $test $seed $seconds"]=$more
+  else
+    expected["$topology $test $seed"]=$seconds
+  fi
 done < <(cat dv/run_times.txt 2>/dev/null)
 mapfile -t order < <(for index in "${!runs[@]}"; do
-  read -r topology test seed _ <<<"${runs[$index]}"
-  printf '%s %s\n' "${expected["$topology $test $seed"]:-1000000}" "$index"
+  read -r topology test seed _ _ init <<<"${runs[$index]}"
+  printf '%s %s\n' "${expected["$(run_label "$topology" "$test" "$seed" "$init")"]:-1000000}" "$index"
 done | sort -k1,1nr -k2,2n | cut -d' ' -f2)
 
 # The test tasks of a bench top compile to functions of several megabytes, which gcc takes many minutes to
@@ -149,8 +177,8 @@ rules=$build/runs.mk
     printf ' %s' "$build/$name.built"
   done
   for index in "${order[@]}"; do
-    read -r topology test seed set name <<<"${runs[$index]}"
-    printf ' %s' "$build/$name.$test.$seed.status"
+    read -r topology test seed set name init <<<"${runs[$index]}"
+    printf ' %s' "$build/$name.$test.$seed$(run_suffix "$init").status"
   done
   echo
   echo "$build/runtime/runtime.built:"
@@ -174,11 +202,11 @@ rules=$build/runs.mk
     printf ' if [[ $$status == 0 ]]; then echo ok >$@; else echo failed >$@; echo "  build failed, see %s"; fi\n' "$log"
   done
   for run in "${runs[@]}"; do
-    read -r topology test seed set name <<<"$run"
+    read -r topology test seed set name init <<<"$run"
     top=$(echo "${bench_rule[$name]}" | cut -d' ' -f3)
-    stem=$build/$name.$test.$seed
+    stem=$build/$name.$test.$seed$(run_suffix "$init")
     coverage_arg=""
-    [[ -n $coverage_flags ]] && coverage_arg="+verilator+coverage+file+$build/data/$name.$test.$seed.dat"
+    [[ -n $coverage_flags ]] && coverage_arg="+verilator+coverage+file+$build/data/${stem##*/}.dat"
     if [[ -n $first_bench && $name != "$first_bench" ]]; then
       echo "$stem.status: $build/$name.built | $build/$first_bench.built"
     else
@@ -186,8 +214,8 @@ rules=$build/runs.mk
     fi
     printf '\t@start=$$EPOCHREALTIME; if [[ $$(<$<) == ok ]]; then timeout 600 %s +TEST=%s +SEED=%s +verilator+seed+%s' \
       "$build/$name/V$top" "$test" "$seed" "$seed"
-    printf ' +verilator+rand+reset+2 %s >%s.log 2>&1; status=$$?; echo "$$start $$EPOCHREALTIME" >%s.time;' \
-      "$coverage_arg" "$stem" "$stem"
+    printf ' +verilator+rand+reset+%s %s >%s.log 2>&1; status=$$?; echo "$$start $$EPOCHREALTIME" >%s.time;' \
+      "$(reset_value "$init")" "$coverage_arg" "$stem" "$stem"
     printf ' echo $$status >$@; else echo unbuilt >$@; fi\n'
   done
 } >"$rules"
@@ -209,34 +237,36 @@ failures=()
 results=$build/results.txt
 : >"$results"
 for run in "${runs[@]}"; do
-  read -r topology test seed set name <<<"$run"
-  stem=$build/$name.$test.$seed
+  read -r topology test seed set name init <<<"$run"
+  label=$(run_label "$topology" "$test" "$seed" "$init")
+  stem=$build/$name.$test.$seed$(run_suffix "$init")
   status=$(cat "$stem.status" 2>/dev/null || echo missing)
   result=fail
   [[ $status == 0 ]] && grep -q "^PASS" "$stem.log" && ! grep -q "^%Error" "$stem.log" && result=pass
-  [[ $status == 124 ]] && echo "  $topology $test $seed: wall-clock time-out"
-  [[ $status == unbuilt ]] && echo "  $topology $test $seed: bench not built"
-  echo "$result $topology $test $seed $set $name $stem.log" >>"$results"
+  [[ $status == 124 ]] && echo "  $label: wall-clock time-out"
+  [[ $status == unbuilt ]] && echo "  $label: bench not built"
+  echo "$result $label $set $name $stem.log" >>"$results"
   if [[ $result == pass ]]; then
     passed=$((passed + 1))
-    echo "pass $topology $test $seed"
+    echo "pass $label"
   elif [[ $set == known || $set == known-full ]]; then
     known_failed=$((known_failed + 1))
-    echo "known-issue fail $topology $test $seed"
+    echo "known-issue fail $label"
   else
     failed=$((failed + 1))
-    failures+=("$topology $test $seed")
-    echo "FAIL $topology $test $seed (log $stem.log)"
+    failures+=("$label")
+    echo "FAIL $label (log $stem.log)"
   fi
-  [[ -n $coverage_flags ]] && echo "$name.$test.$seed $set $result" >>"$build/data/runs.txt"
+  [[ -n $coverage_flags ]] && echo "${stem##*/} $set $result" >>"$build/data/runs.txt"
 done
 
 # seconds of each run, in the form of dv/run_times.txt
 for run in "${runs[@]}"; do
-  read -r topology test seed set name <<<"$run"
-  [[ -f $build/$name.$test.$seed.time ]] || continue
-  read -r start end <"$build/$name.$test.$seed.time"
-  awk -v run="$topology $test $seed" -v start="$start" -v end="$end" 'BEGIN { printf "%s %.0f\n", run, end - start }'
+  read -r topology test seed set name init <<<"$run"
+  stem=$build/$name.$test.$seed$(run_suffix "$init")
+  [[ -f $stem.time ]] || continue
+  read -r start end <"$stem.time"
+  awk -v run="$(run_label "$topology" "$test" "$seed" "$init")" -v start="$start" -v end="$end" 'BEGIN { printf "%s %.0f\n", run, end - start }'
 done >"$build/run_times.txt"
 
 for failure in "${failures[@]}"; do echo "failed: $failure"; done
