@@ -89,8 +89,10 @@ task automatic tree_group(int g, op_e op, logic [TENANT_W-1:0] tenant, logic [NU
     gcfg_t cfg = '0;
     tree_members[g][h] = '0;
     if (!hubs[h]) continue;
-    if (member_hubs[h] || child_mask_of(h, hubs) == '0)
+    if (member_hubs[h] || child_mask_of(h, hubs) == '0) begin
       tree_members[g][h] = take_members(h, $urandom_range(max_members, 1));
+      env.check(tree_members[g][h] != '0, $sformatf("hub %0d: no free member for group %0d", h, g));
+    end
     cfg.member_mask = tree_members[g][h];
     cfg.child_mask = child_mask_of(h, hubs);
     cfg.root = (h == 0);
