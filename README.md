@@ -107,7 +107,6 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - The parent pair keeps two CRC units. The unrouted port's TRAIN flits carry alignment flags and a session bit, so its content is not fixed and the units are not shared. A clock gate on the CRC state register, tried for area, made the transmit CRC miss the first word of the first TRAIN flit in simulation, and the cause in the clock gate's latch model was not found.
 - The link replay model (`make model`, model link) runs at a bounded size: one fault before faults stop and three messages per session, without sequence-number wrap within a session. The pair model allows one flit per wire and one route change. doc/models.rst says what each leaves out.
 - The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The engine proofs keep every group integer, so the FADD holds are checked in simulation only.
-- Initial state in the 5-hub bench: hub5 link_lost_ack fails when run with `+verilator+rand+reset+1` ("no flit carried the acknowledgment"), and link_corrupt reports different link figures, although both pass with the setting that `make test` uses (`+verilator+rand+reset+2` with the run's seed). In the 1-hub bench an unconnected far-end input caused the same kind of difference and was fixed, and no hub pin or valid signal then depended on the initial state. The state behind the 5-hub difference, in the hub or the bench, has not been traced.
 - The allowance tests of hub1_latency read five signals inside the hub (the scheduler's check grant and forced check, the table's fold ready signals and the release ready) to tell the cause of each episode's figure.
 - CI time: `.ci/run` took 29 minutes 37 seconds on a clean clone on 8 cores on the previous release, over the 25 minutes it should take there. This release starts the proofs and the mutant rows beside the tests at a lower priority, starts the longest runs first, compiles the Verilator run-time library once and moves runs that `unit/engine all` already contains to the full set, which a model of the previous run's per-run times puts at about 21 minutes on 8 cores and 84 on 2. That is an estimate: the one `.ci/run` of this release ran on 4 cores beside a layout run, where `make test COVERAGE=1` ended after 43 minutes, and latency_corrupt_short (405 s on an idle machine) hit the 600 s wall-clock limit of a run.
 - Layout: `make pnr` has not completed on the whole hub. On this release's RTL (54,933 cells at the pnr size) placement, clock-tree synthesis (worst setup slack +294.4 ps at the slow corner) and global routing (no overflow, +178.1 ps after repair) completed, and detailed routing on three threads reached 60 % of its first iteration after 63 minutes, with 8,360 violations open and 17.0 GB in use, when the session's time ran out. Pin access alone takes 53 minutes in each of global and detailed routing. doc/implementation.rst gives the layout runs. The full build has not been laid out, and the gate-level test has been run on the synthesized netlist of the pnr build, not on a routed one.
