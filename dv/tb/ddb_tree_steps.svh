@@ -10,6 +10,18 @@ logic [NUM_MEMBERS-1:0] tree_members[NUM_GROUPS][NUM_HUBS];
 
 // common steps
 
+// The bookkeeping arrays above start from random values under --x-initial unique. The bench clears them
+// once before the test, because tree_group picks only members that are not marked as used.
+function automatic void clear_tree_state();
+  for (int h = 0; h < hub_count; h++) used_members[h] = '0;
+  for (int g = 0; g < NUM_GROUPS; g++) begin
+    used_groups[g] = 0;
+    tree_hubs[g] = '0;
+    for (int h = 0; h < hub_count; h++) tree_members[g][h] = '0;
+  end
+  tree_groups.delete();
+endfunction
+
 task automatic wait_workers(int limit = 300000);
   env.wait_workers(limit);
 endtask
@@ -77,8 +89,10 @@ task automatic tree_group(int g, op_e op, logic [TENANT_W-1:0] tenant, logic [NU
     gcfg_t cfg = '0;
     tree_members[g][h] = '0;
     if (!hubs[h]) continue;
-    if (member_hubs[h] || child_mask_of(h, hubs) == '0)
+    if (member_hubs[h] || child_mask_of(h, hubs) == '0) begin
       tree_members[g][h] = take_members(h, $urandom_range(max_members, 1));
+      env.check(tree_members[g][h] != '0, $sformatf("hub %0d: no free member for group %0d", h, g));
+    end
     cfg.member_mask = tree_members[g][h];
     cfg.child_mask = child_mask_of(h, hubs);
     cfg.root = (h == 0);
