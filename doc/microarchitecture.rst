@@ -933,7 +933,8 @@ covers the hold with these tests.
    * - Test
      - Case
    * - link_both_saturated_hold
-     - DR-10's case with both ends holding throughout
+     - DR-10's case with both ends holding throughout, then sparse traffic
+       in which each end must hold an acknowledgment NULL
    * - link_hold_credit_blocked
      - A message blocked for credit with both ends holding for three
        idle-down times

@@ -871,6 +871,19 @@ module tb_link;
     if (hold) begin
       $display("  nulls held %0d %0d, sent under the hold %0d %0d", held_nulls[END_A],
                held_nulls[END_B], nulls_under_hold[END_A], nulls_under_hold[END_B]);
+      // A saturated end owes a NULL almost only while it waits for credit, where the hold does not
+      // apply, so sparse traffic follows, in which each receiver owes its acknowledgment with
+      // credit in hand and nothing of its own to send.
+      clear_hold_counts();
+      source_mode[END_A] = MODE_RANDOM;
+      source_mode[END_B] = MODE_RANDOM;
+      source_percent[END_A] = 2;
+      source_percent[END_B] = 2;
+      wait_cycles(600);
+      drain(1000);
+      expect_no_downs();
+      $display("  sparse traffic: nulls held %0d %0d, sent under the hold %0d %0d", held_nulls[END_A],
+               held_nulls[END_B], nulls_under_hold[END_A], nulls_under_hold[END_B]);
       if (held_nulls[END_A] == 0 || held_nulls[END_B] == 0 || nulls_under_hold[END_A] == 0 ||
           nulls_under_hold[END_B] == 0) begin
         $fatal(1, "%s: the hold was not exercised", test_name);
@@ -1960,6 +1973,11 @@ module tb_link;
     for (int e = 0; e < ENDS; e++) begin
       board[e] = new($sformatf("%0d->%0d", e, PARTNER[e]));
     end
+    // a falling edge is needed to reset the asynchronous flops from their random start values
+    for (int e = 0; e < ENDS; e++) begin
+      rst_n[e] = 1'b1;
+    end
+    #1;
     for (int e = 0; e < ENDS; e++) begin
       next_id[e] = 0;
       rst_n[e]   = 1'b0;
