@@ -547,6 +547,8 @@ module tb_link;
       source_mode[e]  = MODE_OFF;
       sink_percent[e] = 100;
     end
+    // a message offered in this cycle can still be accepted at the next edge
+    @(posedge clk);
     waited = 0;
     while (!boards_empty() && waited < limit) begin
       @(posedge clk);
