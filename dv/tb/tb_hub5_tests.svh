@@ -115,12 +115,15 @@ task automatic test_rearm_leaves_first();
   int skip;
   logic [1:0] resp;
   boot_tree();
-  env.reg_write(0, REG_PRESCALE, PRESCALE_MIN);
-  env.reg_write(0, REG_TIMEOUT0, 4);
   g = pick_group();
   tree_group(g, OP_OR, 4'h2, 5'h1f, 2, 1);
   spawn_group(g, 2, 10);
   wait_workers();
+
+  // The short deadline is set only now, because an episode over three levels can take longer than
+  // 4 ticks at the root and would then be aborted.
+  env.reg_write(0, REG_PRESCALE, PRESCALE_MIN);
+  env.reg_write(0, REG_TIMEOUT0, 4);
 
   // every member but one at the root arrives; the root times out
   for (int m = 0; m < member_count; m++) if (tree_members[g][0][m]) skip = m;
