@@ -1351,7 +1351,7 @@ module tb_link;
     msg_t msg;
     start_test("link_replay_timer_longest", 2 * TIMER_LONGEST + 10000);
     timing[END_A].replay_timer = '1;
-    timing[END_A].retry_limit = '0;
+    timing[END_A].retry_limit = 8'd1;
     bring_up();
     wait_cycles(200);
     g_end[END_A].u_phy.clear_counts();
@@ -1379,7 +1379,7 @@ module tb_link;
     end
     $display("  %0d replays, down %0d cycles after the last transmission", replays,
              cycle - trigger_at);
-    if (cycle - trigger_at < TIMER_LONGEST || replays == 0 || down_count[END_B] != 0) begin
+    if (cycle - trigger_at < TIMER_LONGEST || replays != 1 || down_count[END_B] != 0) begin
       $fatal(1, "%s: down %0d cycles after %0d replays, end B down %0d times", test_name,
              cycle - trigger_at, replays, down_count[END_B]);
     end
