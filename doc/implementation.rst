@@ -132,7 +132,19 @@ the pnr size and of single units.
    * - Design
      - Cells after synthesis
      - Result
-   * - Whole hub, pnr size, this release's RTL
+   * - Whole hub, pnr size, this release's RTL before the retry-limit
+       fix (one comparison in ddb_link_tx)
+     - 54,644
+     - Placement at 46 % utilization, 53 % after clock-tree synthesis, whose
+       hold repair inserted 9,465 buffers for 5,778 endpoints. Worst setup
+       slack +282.4 ps after clock-tree synthesis. Global routing with no
+       overflow (M2 at 39.5 % and M3 at 34.6 % of their tracks), 68,685
+       nets, worst setup slack +201.2 ps and no hold violation, in 53
+       minutes on six threads, nearly all of them in pin access. Nothing
+       moved after pin access, so detailed routing was started with
+       ``-no_pin_access`` instead of the flow's repeat of it, and began
+       routing after 2 minutes. DRT_RESULT
+   * - Whole hub, pnr size, an earlier build of this release's RTL
      - 54,933
      - Placement at 46 % utilization. Clock-tree synthesis with a worst
        setup slack of +294.4 ps at the slow corner. Global routing with no
@@ -189,6 +201,31 @@ the pnr size and of single units.
 
 The units laid out alone give every port a fifth of the cycle on each side,
 which is the constraint file's rule for a unit without the hub's ports.
+
+Hold repair
+-----------
+
+The hold repair after clock-tree synthesis is the largest single addition
+to the layout. In the run of this release it inserted 9,465 buffers, 17 %
+of the cells, and took utilization from 46 % to 53 %. The clock reaches the
+hub's flops 227 to 339 ps after clk_i at the slow corner and 123 to 183 ps
+at the fast corner, and the flops behind the clock gates are among the
+latest. The constraint file times every port against the ideal clock, so an
+input's earliest arrival is 40 ps after the edge at clk_i and must be
+delayed past the latest capturing flop. 4,406 of the buffers stand in
+chains that start at 390 of the 441 inputs, and the rest repair paths
+between flops across the skew of the gated branches.
+
+The flops outside the hub that launch and capture its ports are on the
+same chiplet clock tree, so their clock also arrives after clk_i. A
+virtual clock for the port delays, with a source latency of about the
+hub's earliest sink, would describe them. ddb_link laid out alone to
+clock-tree synthesis with a 100 ps source latency on such a clock needed
+388 hold buffers instead of 1,005. The constraint file does not do this
+yet, because one latency serves both corners and makes input setup at the
+slow corner optimistic by the difference. The clock tree's own skew
+between gated and ungated branches was not changed either:
+``-balance_levels`` gave the same 1,005 buffers on ddb_link.
 
 Gate level
 ==========
