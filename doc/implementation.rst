@@ -143,7 +143,9 @@ the pnr size and of single units.
        minutes on six threads, nearly all of them in pin access. Nothing
        moved after pin access, so detailed routing was started with
        ``-no_pin_access`` instead of the flow's repeat of it, and began
-       routing after 2 minutes. DRT_RESULT
+       routing after 2 minutes. On three threads it reached 30 % of its first
+       iteration after 19 minutes, with 3,823 violations open and 15.4 GB in
+       use, and was stopped there to free the machine for the tests.
    * - Whole hub, pnr size, an earlier build of this release's RTL
      - 54,933
      - Placement at 46 % utilization. Clock-tree synthesis with a worst

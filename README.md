@@ -110,4 +110,4 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - A non-root group whose subtree completes while its parent port is not ACTIVE waits indefinitely, because its ARRIVE is discarded, no deadline runs while a group waits for its release and no link-fault sweep covers a port that never came up, so only a hub reset frees it. A quiesce of such a group never ends, and with four of them the REG_GCMD write of a fifth quiesce is held and stops the configuration port (nonroot_waits and quiesce_fifth_held pass, as doc/interface.rst gives it).
 - The allowance tests of hub1_latency read five signals inside the hub (the scheduler's check grant and forced check, the table's fold ready signals and the release ready) to tell the cause of each episode's figure.
 - CI time: `.ci/run` took 29 minutes 37 seconds on a clean clone on 8 cores on the previous release, over the 25 minutes it should take there. This release's changes are estimated at about 21 minutes on 8 cores, but its one `.ci/run` ran on 4 cores beside a layout run and was not a measure of its time, and in it latency_corrupt_short hit the 600 s wall-clock limit of a run. doc/testplan.rst (Run time) gives the parts of the run and the estimate.
-- Layout: `make pnr` has not completed on the whole hub. On this release's RTL at the pnr size, detailed routing had 8,360 violations open when the session ended (doc/implementation.rst, Layout runs). The full build has not been laid out, and the gate-level test has been run on the synthesized netlist of the pnr build, not on a routed one.
+- Layout: `make pnr` has not completed on the whole hub, in four runs across sessions, each stopped by the session's time or the machine's memory before detailed routing ended. In this release's run (54,644 cells at the pnr size) placement, clock-tree synthesis (+282.4 ps) and global routing (no overflow, +201.2 ps, no hold violation) completed, and detailed routing on three threads reached 30 % of its first iteration after 19 minutes with 3,823 violations open and 15.4 GB in use. Hold repair adds 9,465 buffers (17 % of the cells), 4,406 of them behind the inputs, because the port delays are timed against the ideal clock while the hub's own clock arrives 123 to 339 ps later (doc/implementation.rst, Hold repair). The hub has not been split into units for layout, the full build has not been laid out, and the gate-level test ran on the synthesized netlist of the pnr build, not on a routed one.
