@@ -570,6 +570,13 @@ module tb_link;
     end
   endtask
 
+  task automatic random_both(int unsigned percent);
+    source_mode[END_A] = MODE_RANDOM;
+    source_mode[END_B] = MODE_RANDOM;
+    source_percent[END_A] = percent;
+    source_percent[END_B] = percent;
+  endtask
+
   task automatic expect_no_downs();
     if (downs[0] + downs[1] + downs[2] != 0) begin
       $fatal(1, "%s: unexpected link-down events (%0d %0d %0d)", test_name, downs[0], downs[1],
@@ -835,10 +842,7 @@ module tb_link;
       g_end[END_A].u_phy.corrupt_per_mille = 0;
       g_end[END_B].u_phy.corrupt_per_mille = 0;
       downs[0] = 0;
-      source_mode[END_A] = MODE_RANDOM;
-      source_mode[END_B] = MODE_RANDOM;
-      source_percent[END_A] = 30;
-      source_percent[END_B] = 30;
+      random_both(30);
       wait_cycles(600);
       drain(1000);
       expect_no_downs();
@@ -887,10 +891,7 @@ module tb_link;
       // apply, so sparse traffic follows, in which each receiver owes its acknowledgment with
       // credit in hand and nothing of its own to send.
       clear_hold_counts();
-      source_mode[END_A] = MODE_RANDOM;
-      source_mode[END_B] = MODE_RANDOM;
-      source_percent[END_A] = 2;
-      source_percent[END_B] = 2;
+      random_both(2);
       wait_cycles(600);
       drain(1000);
       expect_no_downs();
@@ -1546,10 +1547,7 @@ module tb_link;
     source_mode[END_B] = MODE_OFF;
     wait_cycles(300);
     wait_active(3000);
-    source_mode[END_A] = MODE_RANDOM;
-    source_mode[END_B] = MODE_RANDOM;
-    source_percent[END_A] = 30;
-    source_percent[END_B] = 30;
+    random_both(30);
     wait_cycles(600);
     drain(2000);
     if (!both_active() || board[END_A].delivered == 0 || board[END_B].delivered == 0) begin
