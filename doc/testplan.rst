@@ -1666,20 +1666,14 @@ wall time, and a run of the full set after two hours. The
 tests that the rows name take at most a few seconds of processor time, so
 they end well inside that limit even while the tests leave them little of it.
 
-The parts below are from one ``.ci/run`` on a clean clone of the previous
-release, which ran the proofs and the mutants after the tests, with an empty
-HOME, on an 8-core machine with little other load. The whole run took 29
-minutes 37 seconds, over the 25 minutes that it should take on such a
-machine. This release starts the proofs and the mutant rows beside the tests
-at a lower priority, starts the longest runs first, compiles the Verilator
-run-time library once and moves the runs that unit/engine all already
-contains to the ``full`` set. From the per-run times of the previous run, a
-model of the present arrangement gives about 21 minutes on 8 cores and 84 on
-2. That figure is an estimate. The one ``.ci/run`` of this release ran on 4
-cores beside a layout run and was not a measure of its time. In it
-``make test COVERAGE=1`` ended after 43 minutes, and latency_corrupt_short,
-which takes 405 s on an idle machine, reached the 600 s limit of a run,
-and the run stopped there.
+The parts below are from the ``.ci/run`` of this release on a clean clone,
+with an empty HOME, on an 8-core machine. A unit test run of two jobs ran
+beside it for its first ten minutes. The whole run took 25 minutes 50
+seconds, over the 25 minutes that it should take on such a machine. The
+proofs, the mutant rows and the tests all start together, so the parts
+overlap, and the mutant rows, at the lowest priority, end last. On the
+previous release, which ran the proofs and the mutants after the tests,
+the run took 29 minutes 37 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -1689,23 +1683,23 @@ and the run stopped there.
      - Wall time
      - Result
    * - ``make lint elab``, side by side
-     - 27 s
+     - 32 s
      - passed
    * - ``make test COVERAGE=1``
-     - 1,366 s
-     - 140 runs passed, the 5 known runs failed as listed
-   * - eqy rows of ``make mutants``, beside the tests
-     - 836 s
-     - 4 proved equivalent
+     - 1,093 s
+     - 150 runs passed, the 2 known runs failed as listed
    * - ``make coverage-report``
-     - 5 s
-     - 99.6 % of lines, 99.2 % of branches
-   * - ``make formal``, beside the other mutants
-     - 237 s
+     - 6 s
+     - 100.0 % of lines, 99.9 % of branches, every cover property hit
+   * - ``make formal``, from the start, at ``nice`` 10
+     - 1,272 s
      - every run passed
-   * - other rows of ``make mutants``, beside the proofs
-     - 367 s
+   * - other rows of ``make mutants``, from the start, at ``nice`` 19
+     - 1,538 s
      - 25 killed, 2 waived
+   * - eqy rows of ``make mutants``, from the start, at ``nice`` 19
+     - 1,490 s
+     - 4 proved equivalent
 
 The proofs together use at most 0.45 GB, so memory does not limit
 ``FORMAL_JOBS``. On a 2-core machine the same processor time needs at least

@@ -85,10 +85,10 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
 | Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 75 cycles over random episodes, 72 for a burst of sixteen members of one leaf, 83 when every leaf completes in the same cycle, 83 for one-member leaves in lockstep (85 under NULL load), 84 with every 64-member leaf bursting together, 86 with that under NULL load | at most 120 | `make test` (the short latency runs), `make latency` |
 | The same for FADD | worst 96 cycles over random episodes, 100 when every leaf completes in the same cycle, 98 for one-member leaves in lockstep (101 under NULL load), 108 for the adder's worst burst at one 64-member leaf, 110 with that leaf last, 116 with every 64-member leaf in the burst together and 118 with that under NULL load. The path analysis gives up to 139 for the last case, over the bound | at most 120 | `make test` (the short latency runs), `make latency` |
-| Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.3 % over 262 episodes each way (mean 73.4 against 72.5 cycles) in the short run of `make test`. The full run was not repeated on this release's RTL (0.9 % over 2,418 episodes on an earlier one). | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
+| Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.2 % over 93 episodes each way (mean 73.1 against 72.3 cycles) in the short run of `make test`, which stops at 8 corrupted flits. The full run was not repeated on this release's RTL (0.9 % over 2,418 episodes on an earlier one). | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
 | Standard cells of the default build, flat synthesis, macros excluded | 59,232 | at most 60,000 | `make synth` |
 | Worst path at the slow corner after flat synthesis, with setup, without wires | 2,048.5 ps (slack 951.5 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
-| RTL line and branch coverage over the `ci` runs, every exclusion with its reason in dv/coverage/exclusions.txt | 99.6 % of lines (2,182 of 2,190), 99.2 % of branches (921 of 928), every cover property of the test plan hit, from the `ci` runs of this release's one `.ci/run`, read by dv/coverage/report.py with three failed runs passed over (latency_corrupt_short, stopped at its wall-clock limit, left no data). That run preceded the last change to ddb_hub | at least 90 % | `make coverage` |
+| RTL line and branch coverage over the `ci` runs, every exclusion with its reason in dv/coverage/exclusions.txt | 100.0 % of lines (2,190 of 2,190), 99.9 % of branches (927 of 928), every cover property of the test plan hit, from the `ci` runs of this release's `.ci/run`, with the two failed known runs passed over. The branch left is the drain's wait for fold work in ddb_reconfig (doc/testplan.rst, Coverage) | at least 90 % | `make coverage` |
 | Gate-level test of the pnr build's flat netlist from X in Icarus | passed, on this release's RTL (54,644 standard cells and fakeram7_64x256 after flat synthesis) | passes | `make gatesim` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | FP32 fold span of the worst burst at a 64-member hub, from the grant of the third-last arrival to the sum, idle sequencer, every order of the last eight arrivals | 34 cycles | at most 34 (specification) | `make unit` (fold burst_orders) |
@@ -109,5 +109,5 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The engine proofs keep every group integer, so the FADD holds are checked in simulation only.
 - A non-root group whose subtree completes while its parent port is not ACTIVE waits indefinitely, because its ARRIVE is discarded, no deadline runs while a group waits for its release and no link-fault sweep covers a port that never came up, so only a hub reset frees it. A quiesce of such a group never ends, and with four of them the REG_GCMD write of a fifth quiesce is held and stops the configuration port (nonroot_waits and quiesce_fifth_held pass, as doc/interface.rst gives it).
 - The allowance tests of hub1_latency read five signals inside the hub (the scheduler's check grant and forced check, the table's fold ready signals and the release ready) to tell the cause of each episode's figure.
-- CI time: `.ci/run` took 29 minutes 37 seconds on a clean clone on 8 cores on the previous release, over the 25 minutes it should take there. This release's changes are estimated at about 21 minutes on 8 cores, but its one `.ci/run` ran on 4 cores beside a layout run and was not a measure of its time, and in it latency_corrupt_short hit the 600 s wall-clock limit of a run. doc/testplan.rst (Run time) gives the parts of the run and the estimate.
+- CI time: `.ci/run` took 25 minutes 50 seconds on a clean clone on 8 cores (with a two-job unit test run beside it for its first ten minutes), over the 25 minutes it should take there. The tests ended after 19 minutes, and the mutant rows, run at the lowest priority beside everything else, ended last. On a 2-core machine it has not been run. doc/testplan.rst (Run time) gives the parts of the run.
 - Layout: `make pnr` has not completed on the whole hub, in four runs across sessions, each stopped by the session's time or the machine's memory before detailed routing ended. In this release's run (54,644 cells at the pnr size) placement, clock-tree synthesis (+282.4 ps) and global routing (no overflow, +201.2 ps, no hold violation) completed, and detailed routing on three threads reached 30 % of its first iteration after 19 minutes with 3,823 violations open and 15.4 GB in use. Hold repair adds 9,465 buffers (17 % of the cells), 4,406 of them behind the inputs, because the port delays are timed against the ideal clock while the hub's own clock arrives 123 to 339 ps later (doc/implementation.rst, Hold repair). The hub has not been split into units for layout, the full build has not been laid out, and the gate-level test ran on the synthesized netlist of the pnr build, not on a routed one.
