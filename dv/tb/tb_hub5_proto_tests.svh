@@ -101,7 +101,6 @@ task automatic test_abort_protocol_errors();
   member_status_t seen;
   bit ok;
   gcfg_t cfg = '0;
-  clear_tree_state();
   boot_tree();
   enable_irqs();
 
