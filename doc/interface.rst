@@ -438,7 +438,9 @@ of the link-down causes in `Link down`_. A retrain resets that link alone.
   group again. Bring-up starts after the hold is lifted.
 * Messages that the hub sends to a port that is not ACTIVE are discarded. No
   event waits for such a port, so a retrain does not stall the rest of the
-  hub. Other ports keep their state and traffic, and the sweep takes engine
+  hub. A non-root group whose subtree completes while its parent route is
+  not ACTIVE is aborted with cause LINK (`Tree protocol`_ rule 3), also when
+  the port has never come up. Other ports keep their state and traffic, and the sweep takes engine
   slots in turn with the other event sources.
 * The link counters (REG_LINK_CRC_ERR and REG_LINK_REPLAYS) and REG_LINK_CTRL
   are kept.
@@ -1954,7 +1956,16 @@ ABORT. The rules for one group at one hub are these.
    one with the wrong sense, is a protocol error.
 3. When the count reaches zero the subtree is complete and the deadline is
    disarmed. A root hub releases at once. A non-root hub sends an ARRIVE with
-   its value to the current parent route and waits.
+   its value to the current parent route and waits. If the route port is not
+   ACTIVE in the cycle in which the engine grants the completing event or in
+   the cycle after, the ARRIVE could not be delivered, so the hub aborts the
+   group with cause LINK instead (rule 5). The completing source is counted
+   first, so a local member that completes the subtree gets OKAY and then the
+   abort outcome with the other counted members, and a child that completes it
+   gets the ABORT. For FADD this is decided at the count, and the fold gets no
+   completion. The ABORT towards the parent route is discarded, so the parent
+   is not told, and software recovers the tree as in `Recovery after link
+   loss`_.
 4. A RELEASE from the current parent route, with the current epoch and
    sense, at a non-root hub whose subtree is complete releases the episode.
    The hub flips the sense, reloads the episode, releases its counted members
@@ -2018,10 +2029,11 @@ Any two other operators, for example OP_ADD and OP_MAX_U, match.
 Recovery after link loss
 ------------------------
 
-After any link loss, the two ends of the failed link can have aborted a
-different number of times. Software must therefore write one common epoch and
-sense with CMD_SET_EPOCH at every hub of each affected tree before it re-arms
-them. A safe choice is the furthest-advanced epoch among the hubs of the tree
+After any link loss, and after any other abort with cause LINK, the hubs of
+a tree can have aborted a different number of times. Software must therefore
+quiesce the group at every hub where it is still ACTIVE and write one common
+epoch and sense with CMD_SET_EPOCH at every hub of each affected tree before
+it re-arms them. A safe choice is the furthest-advanced epoch among the hubs of the tree
 (read with CMD_READ), because every abort still in flight carries an older
 one. Software should re-arm after the lost port is ACTIVE again and REG_STATUS
 bit 2 reads 0 at both ends, since a group that uses a port under fault is
@@ -2070,10 +2082,10 @@ the cycle in which the route changes.
   sequence numbers from 0. No flit that either far end sent before the change
   is delivered after it.
 
-A non-root group sends its ARRIVE only while the route port is ACTIVE (see
-`Link retrain`_), so software must see the new route port ACTIVE in
-REG_LINK_STATUS before it enables or re-arms a non-root group after a route
-change.
+A non-root group whose subtree completes while the route port is not
+ACTIVE is aborted with cause LINK (`Tree protocol`_ rule 3), so software
+must see the new route port ACTIVE in REG_LINK_STATUS before it enables or
+re-arms a non-root group after a route change.
 
 Failover follows these rules.
 
@@ -2283,11 +2295,11 @@ when each can occur.
    * - Another member's arrival waiting ahead of the last one at a leaf,
        outside the burst
      - 1
-     - 5
+     - 1
    * - Child ARRIVEs of the group queued ahead of the last one at a mid
        hub or the root
      - 2 each
-     - 4 for the first, 2 for each further one
+     - 2 each
    * - A forced timeout check
      - 2
      - 2
@@ -2320,18 +2332,19 @@ it, so that A is the span plus 2 minus 1.
 The events of one FADD group are spaced by one rule. An event that can abort
 or release an FADD episode, an FADD arrival or child ARRIVE included, waits
 one engine slot behind an arrival or child ARRIVE of its group granted in the
-slot before, unless the hub knows that the count the earlier one read had two
-or more sources missing, so that it cannot have completed the episode. The
-hub knows a group's count from its latest group table write when that write
-was to the group, and a write is known four cycles after its grant.
-Four child ARRIVEs of one FADD group that arrive together are therefore
-granted at *t*, *t* + 4, *t* + 6 and *t* + 8 when the latest write was to
-another group, and at *t*, *t* + 2, *t* + 4 and *t* + 6 when it was to their
-own group, for example the previous episode's release at a mid hub. The
-same count decides whether an FADD arrival or ARRIVE takes the fold's
-completion entry, which only one that may complete the episode needs.
-Timeout checks, sweep visits, commands and parent messages hold no event,
-and in a build without FP32_EN the rule holds no event at all.
+slot before, unless the count that the earlier one read had two or more
+sources missing, so that it cannot have completed the episode. The hub takes
+that count from the earlier event's group table read, which includes the
+write of the event before it, in the slot after its grant. Four child ARRIVEs
+of one FADD group that arrive together are therefore granted at *t*,
+*t* + 2, *t* + 4 and *t* + 6, whatever group the latest table write was to.
+The same count decides whether an FADD arrival or ARRIVE takes the fold's
+completion entry, which only one that may complete the episode needs. In the
+slot after a counting event of its group it takes the entry unless that event
+read three or more missing, and in any other slot unless the latest table
+write was to its group and left two or more missing. Timeout checks, sweep
+visits, commands and parent messages hold no event, and in a build without
+FP32_EN the rule holds no event at all.
 
 Latency path
 ------------

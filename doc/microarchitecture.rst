@@ -258,7 +258,11 @@ other kind.
 The port map is combinational. For an entry it gives the parent port of the
 current route (none for a root group), the child ports and whether the map
 uses a port whose fault sweep is still running. The engine aborts an ACTIVE
-group with cause LINK when the map reports such a port.
+group with cause LINK when the map reports such a port. It does the same
+when a source completes a non-root group whose ARRIVE cannot leave, because
+the event holds no up reservation (the route was not ACTIVE at the grant) or
+the route port is not ACTIVE in S1. The source is counted, and an FADD
+member's work item and the completion are not handed to the fold.
 
 Count report and NULL holds
 ---------------------------
@@ -278,24 +282,40 @@ Count report and NULL holds
      - MISSING_W (2)
      - That event's count of missing sources after it, clamped to 3, for the
        scheduler's predictions (see `Event scheduler`_)
+   * - ``read_missing_o``
+     - MISSING_W (2)
+     - The count read by the event in S1, forwarding included, clamped to 3
+   * - ``ev_open_i``
+     - 1
+     - The scheduler knows that the event cannot complete its group
    * - ``parent_hold_o``
      - 1
-     - An event in S0 to S3 may still send a message to the parent route
+     - An event in S0 to S3 will, or may yet, send a message to the parent
+       route
    * - ``child_hold_o``
      - NUM_CHILDREN
-     - An event in S0 to S3 may still send a message on the child port
+     - An event in S0 to S3 will, or may yet, send a message on the child
+       port
 
 A killed early message writes nothing and leaves the report as it was. The
 engine asserts that every write at S3 is the reported event.
 
 The hold bits keep the links from starting a NULL flit ahead of a message
-that the engine is about to hand on. The parent bit is high for an event
-with an up reservation in S0 to S2, and in S3 while its up job or its
-completion with an up slot leaves. The child bits are all high for an event
-in S0, because the entry has not been read yet. In S1 and S2 they are the
-group's child mask and a child sender's port, and in S3 the ports of the
-down job, or the child mask of a root completion handed to the fold. From
-the next cycle the fold or the fan-out holds the port.
+that the engine hands on in S3. A port is held from S2 for the message that
+the update has decided to send, and in S3 while it leaves. An ARRIVE or a
+RELEASE needs the port held from S0 (see `NULL hold`_), so events that may
+send one also hold in S0 and S1. These are an arrival or child ARRIVE that
+the scheduler does not know to be open (``ev_open_i``), and a RELEASE from
+the parent. In S0 such an arrival holds the parent bit when it has an up
+reservation and, like the RELEASE, every child bit, because the entry has
+not been read yet. In S1 it holds on only if the count read is 1, the parent
+bit for a non-root group and child_mask for a root group, and the RELEASE
+holds child_mask. Timeout checks, sweep visits, commands, parent ABORTs and
+arrivals known to be open hold nothing before their decision, so an ABORT is
+held for one cycle before S3. From the cycle after S3 the fold or the
+fan-out holds the port. The engine asserts that every ARRIVE it sends, every
+RELEASE job and every completion handed to the fold had its port held in
+each of the three cycles before.
 
 Reservations
 ============
@@ -391,26 +411,24 @@ the table, clamped to 3 (``report_group_o`` and ``report_missing_o``). The
 report is registered from S2, so in a grant slot it covers every event
 granted four or more cycles earlier. Only a write changes a count, so the
 report stays exact for its group until the next write, whichever events pass
-in between. The scheduler compares the report with the group of its latest
-grant, which gives two predictions.
+in between. An event granted two cycles earlier is in its S1 in the grant
+slot, and the engine gives the count it read there (``read_missing_o``),
+straight from the table output and the forwarding. The scheduler makes two
+predictions from them.
 
 * The latest grant cannot have completed its group when it is not an arrival
-  or a child ARRIVE, or when it was granted two cycles earlier and the report
-  is of its group with a count of 2 or more.
+  or a child ARRIVE, or when it was granted two cycles earlier and read a
+  count of 2 or more.
 * A source cannot complete its group when the latest grant is of the same
-  group and the report is too, with a count of 2 or more when the latest
-  grant is four or more cycles old, or 3 when it is a counting grant two
-  cycles earlier. Such a source reserves no completion entry.
+  group and either is a counting grant two cycles earlier that read 3 or
+  more, or is four or more cycles old and the report is of that group with a
+  count of 2 or more. Such a source reserves no completion entry, and the
+  scheduler tells the engine so with the grant (``ev_open_o``).
 
-The report covers the event that reads the count only from the fourth cycle
-after its grant, which is too late for the next slot. A second event on the
-group right after one whose count is not known waits one slot, and the
-events after it take adjacent slots. Four child ARRIVEs of one FADD group
-that arrive together are therefore granted at *t*, *t* + 4, *t* + 6 and
-*t* + 8 when the engine's latest write was to another group, and at *t*,
-*t* + 2, *t* + 4 and *t* + 6 when it was to their own group, as after the
-group's release. Only the last of them reserves the completion entry, and
-the first as well in the first case.
+Four child ARRIVEs of one FADD group that arrive together are therefore
+granted at *t*, *t* + 2, *t* + 4 and *t* + 6, whatever group the engine's
+latest write was to. Only the last of them reserves the completion entry,
+and the first as well when the latest write was to another group.
 
 With FP32_EN set, the scheduler holds an event in these cases:
 
@@ -883,15 +901,20 @@ its unit, so each hold is bounded by that unit's latency.
    * - Unit and stage
      - ``parent_hold_o``
      - ``child_hold_o``
-   * - Engine, grant cycle
-     - The event holds an up-job reservation
-     - Every port, when the event holds a down-job reservation
+   * - Engine, table read issued (s0)
+     - An arrival or child ARRIVE not known to be open, with an up-job
+       reservation
+     - Every port, for such an arrival or child ARRIVE or a RELEASE from
+       the parent
    * - Engine, table read (s1)
-     - As above, unless the entry is a root
-     - child_mask of the entry, when the event holds a down-job reservation
+     - As s0, if the count read is 1 and the entry is not a root
+     - child_mask, for such an arrival or child ARRIVE whose count read is
+       1 at a root, or a RELEASE from the parent
    * - Engine, combine (s2)
-     - As s1
-     - As s1
+     - The ARRIVE or ABORT that S3 will send, or a completion that goes to
+       the fold and will send up
+     - The ports of the down job that S3 will send, or child_mask of a root
+       completion that goes to the fold
    * - Engine, write (s3)
      - An up message leaves, or a completion that will send up goes to the
        fold

@@ -244,7 +244,8 @@ are now in ``full`` only.
    * - unit/engine@minimal early_kill 2
      - Runs inside unit/engine@minimal all 3, which stays in ``ci``
    * - unit/engine random_fadd 1, fadd_bit 1, op_mismatch 1, fadd_hold 1,
-       fadd_lockstep 1, fadd_reserve 1 and fault_arrival 1
+       fadd_lockstep 1, fadd_reserve 1, fault_arrival 1, parent_down 1 and
+       null_hold 1
      - Each runs inside unit/engine all 1, which stays in ``ci``. The
        first six add no line, branch or cover property to the merged
        coverage of the other ``ci`` runs.

@@ -11,6 +11,8 @@ module ddb_engine_update
     input  logic                                         member_in_i,
     input  logic                                         fault_i,
     input  logic          [      PORT_W-1:0]             parent_port_i,
+    // the route port is ACTIVE and the event holds a slot in its transmit queue
+    input  logic                                         parent_open_i,
     input  logic          [      DATA_W-1:0]             combined_i,
     input  logic          [      TICK_W-1:0]             tick_i,
     input  logic          [NUM_TIMEOUTS-1:0][TICK_W-1:0] timeout_i,
@@ -62,6 +64,7 @@ module ddb_engine_update
   logic                      abort;
   cause_e                    abort_cause;
   logic                      abort_from_parent;
+  logic                      undeliverable;
   logic   [NUM_CHILDREN-1:0] abort_skip;
   logic   [     COUNT_W-1:0] counter_next;
   logic                      fold_group;
@@ -138,6 +141,7 @@ module ddb_engine_update
     abort_cause = CAUSE_REMOTE;
     abort_from_parent = 1'b0;
     abort_skip = '0;
+    undeliverable = 1'b0;
 
     // event decode
     unique case (event_i.kind)
@@ -334,6 +338,13 @@ module ddb_engine_update
           entry_o.armed = 1'b1;
           entry_o.deadline = tick_i + timeout_ticks;
         end
+      end else if (!entry_i.root && !parent_open_i) begin
+        // The ARRIVE cannot leave, and no deadline runs once the subtree is complete, so the group
+        // is aborted here instead. An FADD member's work item is dropped with it.
+        undeliverable = 1'b1;
+        fold_o = 1'b0;
+        abort = 1'b1;
+        abort_cause = CAUSE_LINK;
       end else if (fold_group) begin
         // the fold sequencer sends the ARRIVE or the release once the sum is done
         fold_o = 1'b1;
@@ -407,8 +418,11 @@ module ddb_engine_update
       assert final (!(release_episode && abort))
       else $error("%m: release and abort in one event");
       a_count_or_abort :
-      assert final (!(count && abort))
+      assert final (!(count && abort) || undeliverable)
       else $error("%m: count and abort in one event");
+      a_undeliverable_completes :
+      assert final (!undeliverable || (count && (entry_i.counter == COUNT_W'(1)) && !entry_i.root))
+      else $error("%m: undeliverable ARRIVE without a completion");
       a_quiesce_aborts :
       assert final (!quiesce || (abort && (entry_i.state == GS_ACTIVE)))
       else $error("%m: quiesce without an abort of an active group");

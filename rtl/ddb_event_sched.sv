@@ -55,15 +55,17 @@ module ddb_event_sched
     input logic                                     fold_retire_up_i,
     input logic                                     fold_retire_dj_i,
 
-    // group and count of the engine's latest table write
+    // group and count of the engine's latest table write, and the count its s1 event read
     input logic [  GROUP_W-1:0] report_group_i,
     input logic [MISSING_W-1:0] report_missing_i,
+    input logic [MISSING_W-1:0] read_missing_i,
 
     // engine
     output logic   ev_valid_o,
     output event_t ev_o,
     output logic   ev_up_o,
-    output logic   ev_dj_o
+    output logic   ev_dj_o,
+    output logic   ev_open_o
 );
 
   localparam int unsigned SRC_ARRIVE = 0;
@@ -87,7 +89,6 @@ module ddb_event_sched
   localparam int unsigned FADD_ROWS = NUM_GROUPS / FADD_ROW_W;
   localparam int unsigned FADD_BIT_W = $clog2(FADD_ROW_W);
   localparam int unsigned FADD_ROW_IDX_W = (FADD_ROWS > 1) ? $clog2(FADD_ROWS) : 1;
-  localparam logic [MISSING_W-1:0] MISSING_MAX = '1;
 
   typedef struct packed {
     logic valid;
@@ -113,6 +114,8 @@ module ddb_event_sched
   logic                                          ev_up_q;
   logic                                          ev_up_d;
   logic                                          ev_dj_q;
+  logic                                          ev_open_q;
+  logic                                          ev_open_d;
 
   logic                                          route_active;
   logic                                          up_room;
@@ -240,21 +243,21 @@ module ddb_event_sched
 
   // The engine reports the group and count of the latest event that wrote the table, from its
   // combine stage, so in a grant slot the report covers the events granted four or more cycles
-  // earlier. When it is of the group of the latest grant, it is the count that grant read, and a
-  // grant that read two or more missing sources cannot have completed its group. Only arrivals and
-  // child ARRIVEs complete a group.
+  // earlier. The latest grant, two cycles old, is in its s1, and the engine gives the count that
+  // it read there, forwarding included. A grant that read two or more missing sources cannot have
+  // completed its group. Only arrivals and child ARRIVEs complete a group.
   assign report_prev = report_group_i == ev_q.group;
-  assign prev_open   = !prev_counts || (report_prev && (report_missing_i >= MISSING_W'(2)));
+  assign prev_open   = !prev_counts || (read_missing_i >= MISSING_W'(2));
 
   // A source cannot complete its group when the count it will read is two or more. That count is
-  // the report when the latest grant is four or more cycles old, and one less after a counting
-  // grant two cycles earlier.
+  // the report when the latest grant is four or more cycles old, and at least one less than the
+  // count read by a counting grant two cycles earlier.
   always_comb begin
     source_open = '0;
     for (int source = 0; source < NUM_SOURCES; source++) begin
-      source_open[source] = after_prev[source] && report_prev &&
-          (granted_q[1] ? (prev_counts && (report_missing_i == MISSING_MAX)) :
-                          (report_missing_i >= MISSING_W'(2)));
+      source_open[source] = after_prev[source] &&
+          (granted_q[1] ? (prev_counts && (read_missing_i >= MISSING_W'(3))) :
+                          (report_prev && (report_missing_i >= MISSING_W'(2))));
     end
   end
 
@@ -496,6 +499,7 @@ module ddb_event_sched
   end
 
   assign ev_up_d = !grant_parent && route_active;
+  assign ev_open_d = grant_other && (|(other_pick & source_open));
   assign item_need = grant_other && (|(other_pick & source_item));
   assign done_need = grant_other && (|(other_pick & source_done));
 
@@ -570,6 +574,7 @@ module ddb_event_sched
       ev_q <= '0;
       ev_up_q <= 1'b0;
       ev_dj_q <= 1'b0;
+      ev_open_q <= 1'b0;
       item_resv_q <= '0;
       done_resv_q <= '0;
       granted_q <= '0;
@@ -593,6 +598,7 @@ module ddb_event_sched
         ev_q <= ev_d;
         ev_up_q <= ev_up_d;
         ev_dj_q <= 1'b1;
+        ev_open_q <= ev_open_d;
       end
     end
   end
@@ -602,6 +608,7 @@ module ddb_event_sched
   assign ev_o = ev_q;
   assign ev_up_o = ev_up_q;
   assign ev_dj_o = ev_dj_q;
+  assign ev_open_o = ev_open_q;
 
   logic unused_cmd_resp;
   assign unused_cmd_resp = ^{cmd_resp_i, cmd_fields, prev_msg, prev_cmd, prev_arrival};

@@ -14,12 +14,16 @@ module ddb_group_engine
     input  event_t ev_i,
     input  logic   ev_up_i,
     input  logic   ev_dj_i,
+    // the scheduler knows that the event cannot complete its group
+    input  logic   ev_open_i,
     output logic   retire_up_o,
     output logic   retire_dj_o,
 
     // group and count of the latest event that wrote the table, for the scheduler's holds
     output logic [  GROUP_W-1:0] report_group_o,
     output logic [MISSING_W-1:0] report_missing_o,
+    // count read by the event at s1, for the scheduler's next slot
+    output logic [MISSING_W-1:0] read_missing_o,
 
     // link heads, for the operand and decision of an early message
     input logic [NUM_PORTS-1:0][DATA_W-1:0] rx_operand_i,
@@ -50,7 +54,7 @@ module ddb_group_engine
     output logic                        proto_err_o,
     output logic                        timeout_abort_o,
 
-    // ports that an event in the pipeline may still send a message on
+    // ports that an event in the pipeline has decided, or may yet decide, to send a message on
     output logic                    parent_hold_o,
     output logic [NUM_CHILDREN-1:0] child_hold_o
 );
@@ -276,6 +280,7 @@ module ddb_group_engine
       .member_in_i    (s2_member_in_q),
       .fault_i        (s2_fault_q),
       .parent_port_i  (s2_parent_port_q),
+      .parent_open_i  (s2_up_q && s2_parent_live_q),
       .combined_i     (s2_combined),
       .tick_i         (tick_i),
       .timeout_i      (timeout_i),
@@ -396,8 +401,13 @@ module ddb_group_engine
     end
   end
 
-  assign report_group_o   = report_group_q;
+  assign report_group_o = report_group_q;
   assign report_missing_o = report_missing_q;
+
+  // The scheduler's slot after a grant falls in that event's s1, so it takes the count read there,
+  // forwarding included, straight from the table output.
+  assign read_missing_o = (s1_entry.counter > COUNT_W'(MISSING_MAX)) ? MISSING_MAX :
+      MISSING_W'(s1_entry.counter);
 
   // s3 outputs
   // the fold sequencer keeps the slot of a completion it is going to send and retires it itself
@@ -466,21 +476,54 @@ module ddb_group_engine
   assign proto_err_o = s3_proto_q;
   assign timeout_abort_o = s3_timeout_q;
 
-  // NULL holds, from s0 until the up job, the down job or the completion leaves at s3
-  // The entry is not read before s1, so an event at s0 holds every child port.
-  logic [NUM_CHILDREN-1:0] s1_sender;
-  logic [NUM_CHILDREN-1:0] s2_sender;
+  // NULL holds
+  // A port is held from s2 for the message that the update has decided to send, through s3, where
+  // it goes to the link, the fan-out or the fold. An ARRIVE or a RELEASE needs the hold from s0 to
+  // keep a NULL off its first beat, so an event that may complete its group, or a RELEASE from
+  // the parent, also holds in s0 and s1. The scheduler's count rules out most arrivals in s0, and
+  // the count read rules out the rest in s1. An ABORT is held from its decision only.
+  ev_msg_t                    ev_msg;
+  logic                       s0_counts;
+  logic                       s0_release;
+  logic                       s0_may_complete;
+  logic                       s1_last;
+  logic                       s2_send_up;
+  logic                       s2_fold_up;
+  logic                       s2_fold_down;
+  logic                       s0_parent_hold;
+  logic                       s1_parent_hold;
+  logic                       s2_parent_hold;
+  logic    [NUM_CHILDREN-1:0] s0_child_hold;
+  logic    [NUM_CHILDREN-1:0] s1_child_hold;
+  logic    [NUM_CHILDREN-1:0] s2_child_hold;
 
-  assign s1_sender = ((ev_i.kind == EV_MSG) && (ev_i.port < PORT_W'(NUM_CHILDREN))) ?
-      NUM_CHILDREN'(1) << ev_i.port : '0;
-  assign s2_sender = ((s2_event_q.kind == EV_MSG) && (s2_event_q.port < PORT_W'(NUM_CHILDREN))) ?
-      NUM_CHILDREN'(1) << s2_event_q.port : '0;
+  assign ev_msg = ev_msg_t'(ev_i.ctrl[EV_MSG_W-1:0]);
+  assign s0_counts = (ev_i.kind == EV_ARRIVE) || ((ev_i.kind == EV_MSG) &&
+      (ev_msg.ftype == FLIT_ARRIVE) && (ev_i.port < PORT_W'(NUM_CHILDREN)));
+  assign s0_release = (ev_i.kind == EV_MSG) && (ev_msg.ftype == FLIT_RELEASE) &&
+      (ev_i.port >= PORT_W'(NUM_CHILDREN));
+  assign s0_may_complete = s0_counts && !ev_open_i;
+  assign s1_last = s1_entry.counter == COUNT_W'(1);
 
-  assign parent_hold_o = (ev_valid_i && ev_up_i) || (s1_valid_q && ev_up_i) ||
-      (s2_valid_q && s2_up_q) || up_valid_o || fold_keeps_up;
-  assign child_hold_o = {NUM_CHILDREN{ev_valid_i}} |
-      ({NUM_CHILDREN{s1_valid_q}} & (s1_children | s1_sender)) |
-      ({NUM_CHILDREN{s2_valid_q}} & (s2_entry_q.child_mask | s2_sender)) |
+  // s0 and s1, the same event on ev_i
+  assign s0_parent_hold = ev_valid_i && ev_up_i && s0_may_complete;
+  assign s0_child_hold = {NUM_CHILDREN{ev_valid_i && (s0_may_complete || s0_release)}};
+  assign s1_parent_hold = s1_valid_q && ev_up_i && s0_may_complete && s1_last && !s1_entry.root;
+  assign s1_child_hold = {NUM_CHILDREN{s1_valid_q && ((s0_may_complete && s1_last &&
+      s1_entry.root) || s0_release)}} & s1_children;
+
+  // s2, what s3 will send
+  assign s2_send_up = s2_live && next_up && s2_up_q && s2_parent_live_q;
+  assign s2_fold_up = s2_live && next_fold_complete && !s2_entry_q.root && s2_up_q &&
+      s2_parent_live_q;
+  assign s2_fold_down = s2_live && next_fold_complete && s2_entry_q.root;
+  assign s2_parent_hold = s2_send_up || s2_fold_up;
+  assign s2_child_hold = ({NUM_CHILDREN{s2_live && next_dj}} & next_dj_ports) |
+      ({NUM_CHILDREN{s2_fold_down}} & s2_entry_q.child_mask);
+
+  assign parent_hold_o = s0_parent_hold || s1_parent_hold || s2_parent_hold || up_valid_o ||
+      fold_keeps_up;
+  assign child_hold_o = s0_child_hold | s1_child_hold | s2_child_hold |
       ({NUM_CHILDREN{dj_valid_o}} & dj_o.child_ports) |
       ({NUM_CHILDREN{fold_keeps_dj}} & s3_entry_q.child_mask);
 
@@ -488,7 +531,8 @@ module ddb_group_engine
   assign s2_arrival = ev_arrival_t'(s2_event_q.ctrl[EV_ARRIVAL_W-1:0]);
 
   logic unused_engine;
-  assign unused_engine = ^{sram_rdata[SRAM_W-1:ENTRY_W], s1_parent_valid, s1_arrival, s2_arrival};
+  assign unused_engine = ^{sram_rdata[SRAM_W-1:ENTRY_W], s1_parent_valid, s1_arrival, s2_arrival,
+                          ev_msg};
 
   // pipeline checks
   logic s3_output;
@@ -537,6 +581,17 @@ module ddb_group_engine
       (s2_valid_q && s2_entry_q.armed) |-> ((s2_entry_q.state == GS_ACTIVE) && (s2_entry_q.counter != '0)))
   `DDB_ASSERT(a_write_reported, s3_write_q |-> (report_group_q == s3_group_q))
   `DDB_ASSERT(a_up_held, up_valid_o |-> parent_hold_o)
+  `DDB_ASSERT(a_up_decided_held, s2_send_up |=> up_valid_o)
+  `DDB_ASSERT(a_arrive_lead, (up_valid_o && (up_msg_o.ftype == FLIT_ARRIVE)) |-> $past
+                             (parent_hold_o, 1) && $past(parent_hold_o, 2) && $past
+                             (parent_hold_o, 3))
+  `DDB_ASSERT(a_release_lead,
+              (dj_valid_o && (dj_o.kind == DJ_RELEASE)) |-> ((dj_o.child_ports & ~($past
+              (child_hold_o, 1) & $past(child_hold_o, 2) & $past(child_hold_o, 3))) == '0))
+  `DDB_ASSERT(a_fold_up_lead, fold_keeps_up |-> $past(parent_hold_o, 1) && $past(parent_hold_o, 2)
+                              && $past(parent_hold_o, 3))
+  `DDB_ASSERT(a_fold_down_lead, fold_keeps_dj |-> ((s3_entry_q.child_mask & ~($past(child_hold_o, 1)
+                                & $past(child_hold_o, 2) & $past(child_hold_o, 3))) == '0))
   `DDB_ASSERT(a_dj_held, dj_valid_o |-> ((dj_o.child_ports & ~child_hold_o) == '0))
   `DDB_COVER(c_forward, s1_valid_q && s1_forward)
   `DDB_COVER(c_early_commit, s2_valid_q && s2_early && !s2_kill)

@@ -366,14 +366,16 @@ module ddb_hub
     assign route_lost = 1'b0;
   end
 
-  logic                      ev_valid;
-  event_t                    ev;
-  logic                      ev_up;
-  logic                      ev_dj;
-  logic                      retire_up;
-  logic                      retire_dj;
-  logic   [     GROUP_W-1:0] report_group;
-  logic   [   MISSING_W-1:0] report_missing;
+  logic                   ev_valid;
+  event_t                 ev;
+  logic                   ev_up;
+  logic                   ev_dj;
+  logic                   retire_up;
+  logic                   retire_dj;
+  logic   [  GROUP_W-1:0] report_group;
+  logic   [MISSING_W-1:0] report_missing;
+  logic   [MISSING_W-1:0] read_missing;
+  logic                   ev_open;
 
   ddb_event_sched u_sched (
       .clk_i              (clk_i),
@@ -414,10 +416,12 @@ module ddb_hub
       .fold_retire_dj_i   (fold_retire_dj),
       .report_group_i     (report_group),
       .report_missing_i   (report_missing),
+      .read_missing_i     (read_missing),
       .ev_valid_o         (ev_valid),
       .ev_o               (ev),
       .ev_up_o            (ev_up),
-      .ev_dj_o            (ev_dj)
+      .ev_dj_o            (ev_dj),
+      .ev_open_o          (ev_open)
   );
 
   ddb_group_engine u_engine (
@@ -427,10 +431,12 @@ module ddb_hub
       .ev_i            (ev),
       .ev_up_i         (ev_up),
       .ev_dj_i         (ev_dj),
+      .ev_open_i       (ev_open),
       .retire_up_o     (retire_up),
       .retire_dj_o     (retire_dj),
       .report_group_o  (report_group),
       .report_missing_o(report_missing),
+      .read_missing_o  (read_missing),
       .rx_operand_i    (rx_operand),
       .rx_commit_i     (rx_commit),
       .tick_i          (tick),

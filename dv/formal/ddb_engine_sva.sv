@@ -137,6 +137,10 @@ module ddb_engine_sva
   `DDB_ASSERT(
       p_up_bound,
       (ev_valid_i ##WRITE_STAGE(counts && complete && !root && !fadd && s3_up_live)) |-> (up_valid_i && (up_msg_i.ftype == FLIT_ARRIVE) && (up_msg_i.group == FLIT_GROUP_W'(s3_event.group))))
+  // a member that completes a subtree whose ARRIVE cannot go up aborts the group, FADD included
+  `DDB_ASSERT(
+      p_blocked_aborts,
+      (ev_valid_i ##WRITE_STAGE(count_member && complete && !root && !s3_up_live)) |-> (dj_valid_i && (dj_i.kind == DJ_ABORT) && (dj_i.outcome == OUT_ABORT_LINK) && (dj_i.group == s3_event.group) && !up_valid_i))
 
   // a stale flit changes nothing
   `DDB_ASSERT(p_stale_no_write, (message ##WRITE_STAGE stale_event) |-> !write_i)
@@ -155,6 +159,7 @@ module ddb_engine_sva
   `DDB_COVER(c_killed, s3_killed)
   `DDB_COVER(c_root_release, counts && complete && root)
   `DDB_COVER(c_up_arrive, counts && complete && !root)
+  `DDB_COVER(c_blocked_abort, count_member && complete && !root && !s3_up_live)
   `DDB_COVER(c_stale_dropped, stale_event && stale_i)
 
 endmodule

@@ -79,6 +79,8 @@ module ddb_formal_engine
   logic                             timeout_abort;
   logic          [     GROUP_W-1:0] report_group;
   logic          [   MISSING_W-1:0] report_missing;
+  logic          [   MISSING_W-1:0] read_missing;
+  logic                             ev_open;
   logic                             parent_hold;
   logic          [NUM_CHILDREN-1:0] child_hold;
   logic                             fold_valid;
@@ -220,10 +222,12 @@ module ddb_formal_engine
       .fold_retire_dj_i   (1'b0),
       .report_group_i     (report_group),
       .report_missing_i   (report_missing),
+      .read_missing_i     (read_missing),
       .ev_valid_o         (ev_valid),
       .ev_o               (ev),
       .ev_up_o            (ev_up),
-      .ev_dj_o            (ev_dj)
+      .ev_dj_o            (ev_dj),
+      .ev_open_o          (ev_open)
   );
 
   ddb_group_engine u_engine (
@@ -233,10 +237,12 @@ module ddb_formal_engine
       .ev_i            (ev),
       .ev_up_i         (ev_up),
       .ev_dj_i         (ev_dj),
+      .ev_open_i       (ev_open),
       .retire_up_o     (retire_up),
       .retire_dj_o     (retire_dj),
       .report_group_o  (report_group),
       .report_missing_o(report_missing),
+      .read_missing_o  (read_missing),
       .rx_operand_i    (rx_operand),
       .rx_commit_i     (rx_commit_i),
       .tick_i          (tick_q),
@@ -413,6 +419,7 @@ module ddb_formal_engine
       c_stale_flit : cover (stale_event);
       c_killed : cover (s3_killed);
       c_early_counted : cover (count_child && s3_event.early);
+      c_blocked_abort : cover (count_member && complete && !root && !s3_up_live);
     end
   end
 
@@ -461,6 +468,11 @@ module ddb_formal_engine
         p_up_bound :
         assert (up_valid && (up_msg.ftype == FLIT_ARRIVE) &&
                              (up_msg.group == FLIT_GROUP_W'(s3_event.group)));
+      end
+      if (count_member && complete && !root && !s3_up_live) begin
+        p_blocked_aborts :
+        assert (dj_valid && (dj.kind == DJ_ABORT) && (dj.outcome == OUT_ABORT_LINK) &&
+                (dj.group == s3_event.group) && !up_valid);
       end
     end
   end

@@ -141,11 +141,10 @@ task automatic lockstep_arrivals(int group, bit sense, int first_port = 0);
              64'h3F80_0000 + 64'(p << 20));
 endtask
 
-// When the latest write of the engine was to another group, the second ARRIVE waits one slot,
-// because the count read by the first is reported too late for it. Each later one knows from the
-// report that the one before it cannot have completed the group, and only the first and the last
-// reserve the completion entry. When the group's own write is the latest, as after its release,
-// the ARRIVEs take adjacent slots and only the last reserves.
+// Each ARRIVE after the first knows from the count that the one before it read that it cannot
+// have completed the group, so the four take adjacent slots whatever the latest write of the
+// engine was. Only the last reserves the completion entry, and the first as well when the latest
+// write was to another group.
 task automatic test_fadd_lockstep();
   int root = 20;
   int mid = 21;
@@ -171,10 +170,8 @@ task automatic test_fadd_lockstep();
     wait_idle();
     $display("  %s: grants at%s, entries reserved %p", where, grant_offsets(), done_grants);
     expect_true(group_s0.size() == NUM_CHILDREN, "ARRIVEs missing");
-    expect_true(
-        group_s0[1] - group_s0[0] == 4 && group_s0[2] - group_s0[1] == 2 &&
-                    group_s0[3] - group_s0[2] == 2,
-        "lockstep ARRIVEs not at t, t+4, t+6, t+8");
+    for (int i = 1; i < NUM_CHILDREN; i++)
+      expect_true(group_s0[i] - group_s0[i-1] == 2, "lockstep ARRIVEs not at t, t+2, t+4, t+6");
     expect_true(done_grants[0] && !done_grants[1] && !done_grants[2] && done_grants[3],
                 "completion entry reserved by an ARRIVE that cannot complete");
     expect_true(completions_of(group) == 1 && fold_outputs == 1, "episode not completed once");

@@ -229,6 +229,12 @@ package engine_tb_pkg;
         end
         return;
       end
+      // a non-root completion whose ARRIVE cannot leave aborts before the fold sees it
+      if (!e.root && !up_ok) begin
+        x.has_fold = 0;
+        do_abort(e, group, CAUSE_LINK, -1, 0, x);
+        return;
+      end
       x.has_fold = 1;
       x.fold.complete = 1;
       e.armed = 0;
@@ -252,18 +258,18 @@ package engine_tb_pkg;
         end
       end else if (e.root) begin
         do_release(e, group, e.acc, x);
+      end else if (!up_ok) begin
+        do_abort(e, group, CAUSE_LINK, -1, 0, x);
       end else begin
         e.armed = 0;
-        if (up_ok) begin
-          x.has_up = 1;
-          x.up = '0;
-          x.up.ftype = FLIT_ARRIVE;
-          x.up.group = FLIT_GROUP_W'(group);
-          x.up.sense = e.sense;
-          x.up.epoch = e.epoch;
-          x.up.op = e.op;
-          x.up.operand = e.acc;
-        end
+        x.has_up = 1;
+        x.up = '0;
+        x.up.ftype = FLIT_ARRIVE;
+        x.up.group = FLIT_GROUP_W'(group);
+        x.up.sense = e.sense;
+        x.up.epoch = e.epoch;
+        x.up.op = e.op;
+        x.up.operand = e.acc;
       end
     endfunction
 

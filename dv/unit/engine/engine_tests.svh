@@ -543,15 +543,23 @@ task automatic test_parent();
   send_cmd(group, CMD_REARM);
   wait_idle();
 
-  // parent link down: no up message and no up reservation
+  // parent link down: the completion cannot go up, so the group aborts with cause LINK
   link_active[PORT_PARENT] = 1'b0;
   arrive(group, 0, 64'd1);
   arrive(group, 1, 64'd1);
   send_msg(2, FLIT_ARRIVE, group, 2, 0, 64'd1);
   wait_idle();
   expect_true(seen_up.size() == 2, "up message sent to a link that is down");
+  expect_true(
+      seen_dj.size() == 4 && seen_dj[3].kind == DJ_ABORT && seen_dj[3].epoch == 2 &&
+                seen_dj[3].child_ports == 4'b0100 && seen_dj[3].outcome == OUT_ABORT_LINK &&
+                seen_dj[3].local_members,
+      "completion towards a link that is down aborts");
   link_active[PORT_PARENT] = 1'b1;
   send_msg(PORT_PARENT, FLIT_RELEASE, group, 2, 0, 64'd5);
+  wait_idle();
+  expect_true(seen_stale == 2, "release of the aborted episode is stale");
+  send_cmd(group, CMD_REARM);
   wait_idle();
 
   // backup route
@@ -559,14 +567,170 @@ task automatic test_parent();
     route = 1'b1;
     arrive(group, 0, 64'd2);
     arrive(group, 1, 64'd2);
-    send_msg(2, FLIT_ARRIVE, group, 2, 1, 64'd2);
+    send_msg(2, FLIT_ARRIVE, group, 3, 0, 64'd2);
     wait_idle();
-    send_msg(PORT_PARENT, FLIT_RELEASE, group, 2, 1, 64'd7);
-    send_msg(PORT_BACKUP, FLIT_RELEASE, group, 2, 1, 64'd8);
+    send_msg(PORT_PARENT, FLIT_RELEASE, group, 3, 0, 64'd7);
+    send_msg(PORT_BACKUP, FLIT_RELEASE, group, 3, 0, 64'd8);
     wait_idle();
     expect_true(seen_dj[seen_dj.size()-1].result == 64'd8, "release over the backup route");
     route = 1'b0;
   end
+  finish_test();
+endtask
+
+// NULL holds only for decided messages and for events that may complete their group
+int parent_hold_cycles;
+int child_hold_cycles;
+
+always @(negedge clk_i) begin
+  if (rst_ni && parent_hold) parent_hold_cycles++;
+  if (rst_ni && child_hold != '0) child_hold_cycles++;
+end
+
+task automatic test_null_hold();
+  int group = 40;
+  int root = 41;
+  entry_t e;
+  test_name = "null_hold";
+  reset_dut();
+  wait_init();
+  configure(group, 64'h7, 4'b0000, 0, OP_ADD, 4'd3, 2'd3);
+  configure(root, 64'h18, 4'b0011, 1, OP_ADD, 4'd3, 2'd3);
+  wait_idle();
+  clear_seen();
+
+  // timeout checks in every idle slot hold nothing
+  parent_hold_cycles = 0;
+  child_hold_cycles = 0;
+  check_budget = 200;
+  while (check_budget != 0) @(negedge clk_i);
+  wait_idle();
+  expect_true(parent_hold_cycles == 0 && child_hold_cycles == 0, "timeout checks hold a port");
+
+  // arrivals that cannot complete hold at most until their count is read
+  arrive(group, 0, 64'd1);
+  wait_idle();
+  arrive(group, 1, 64'd2);
+  wait_idle();
+  expect_true(parent_hold_cycles == 1 && child_hold_cycles == 1,
+              "arrivals that cannot complete hold past s0");
+
+  // the completing arrival holds the parent from s0 until its ARRIVE leaves
+  parent_hold_cycles = 0;
+  child_hold_cycles = 0;
+  arrive(group, 2, 64'd3);
+  wait_idle();
+  expect_true(seen_up.size() == 1 && seen_up[0].ftype == FLIT_ARRIVE, "ARRIVE missing");
+  expect_true(parent_hold_cycles == 4, $sformatf(
+              "completing arrival held the parent for %0d cycles", parent_hold_cycles));
+
+  // a RELEASE from the parent holds its children, and an open root arrival holds nothing
+  e = model.get(group);
+  send_msg(PORT_PARENT, FLIT_RELEASE, group, e.epoch, e.sense, 64'd6);
+  wait_idle();
+  arrive(root, 3, 64'd1);
+  wait_idle();
+  parent_hold_cycles = 0;
+  child_hold_cycles = 0;
+  arrive(root, 4, 64'd1);
+  wait_idle();
+  send_msg(0, FLIT_ARRIVE, root, 0, 0, 64'd1);
+  wait_idle();
+  expect_true(parent_hold_cycles == 0 && child_hold_cycles == 0,
+              "open arrivals at a root hold a port");
+
+  // the last child completes the root and holds its children until the release job
+  child_hold_cycles = 0;
+  send_msg(1, FLIT_ARRIVE, root, 0, 0, 64'd1);
+  wait_idle();
+  expect_true(seen_dj.size() == 2 && seen_dj[1].kind == DJ_RELEASE && seen_dj[1].group == root,
+              "root release missing");
+  expect_true(child_hold_cycles == 4, $sformatf(
+              "completing ARRIVE held the children for %0d cycles", child_hold_cycles));
+
+  // an expired check holds from its decision
+  arrive(group, 0, 64'd1);
+  wait_idle();
+  parent_hold_cycles = 0;
+  repeat (TICK_DIV * 500) @(negedge clk_i);
+  check_next   = group;
+  check_budget = 1;
+  wait_idle();
+  expect_true(seen_timeout == 1 && parent_hold_cycles == 2, $sformatf(
+              "expired check held the parent for %0d cycles", parent_hold_cycles));
+  finish_test();
+endtask
+
+// a non-root completion while the parent route is not ACTIVE aborts with cause LINK
+task automatic test_parent_down();
+  int completions;
+  test_name = "parent_down";
+  reset_dut();
+  wait_init();
+  configure(20, 64'h3, 4'b0101, 0, OP_ADD, 4'd3, 2'd3);
+  configure(21, 64'h30, 4'b0000, 0, OP_FADD);
+  configure(22, 64'hC0, 4'b0001, 1, OP_ADD);
+  wait_idle();
+  clear_seen();
+  link_active[PORT_PARENT] = 1'b0;
+  if (BACKUP_EN) link_active[PORT_BACKUP] = 1'b1;
+
+  // the last source is a child, which gets the ABORT too
+  arrive(20, 0, 64'd1);
+  arrive(20, 1, 64'd2);
+  send_msg(2, FLIT_ARRIVE, 20, 0, 0, 64'd3);
+  wait_idle();
+  send_msg(0, FLIT_ARRIVE, 20, 0, 0, 64'd4);
+  wait_idle();
+  expect_true(seen_up.size() == 0, "up message towards a port that is not ACTIVE");
+  expect_true(
+      seen_dj.size() == 1 && seen_dj[0].kind == DJ_ABORT && seen_dj[0].group == 20 &&
+                seen_dj[0].epoch == 0 && seen_dj[0].child_ports == 4'b0101 &&
+                seen_dj[0].outcome == OUT_ABORT_LINK && seen_dj[0].local_members,
+      "child completion aborts");
+  expect_true(seen_dec.size() == 2 && seen_dec[0].counted && seen_dec[1].counted,
+              "members counted before the abort");
+  expect_true(model.get(20).state == GS_ABORTED && model.get(20).epoch == 1 &&
+                  !model.get(20).armed, "group aborted with its deadline stopped");
+
+  // an FADD completion aborts before the fold, with no completion job
+  if (FP32_EN) begin
+    clear_seen();
+    arrive(21, 4, 64'h3F80_0000);
+    arrive(21, 5, 64'h4000_0000);
+    wait_idle();
+    completions = 0;
+    foreach (seen_fold[i]) completions += seen_fold[i].complete;
+    expect_true(completions == 0 && seen_fold.size() == 1 && seen_fold[0].count,
+                "fold jobs of an FADD completion that cannot go up");
+    expect_true(
+        seen_dj.size() == 1 && seen_dj[0].kind == DJ_ABORT && seen_dj[0].group == 21 &&
+                  seen_dj[0].outcome == OUT_ABORT_LINK && seen_up.size() == 0,
+        "FADD completion aborts");
+  end
+
+  // a root group and an open episode are not affected
+  clear_seen();
+  arrive(22, 6, 64'd5);
+  send_msg(0, FLIT_ARRIVE, 22, 0, 0, 64'd6);
+  arrive(22, 7, 64'd7);
+  wait_idle();
+  expect_true(seen_dj.size() == 1 && seen_dj[0].kind == DJ_RELEASE && seen_dj[0].result == 64'd18,
+              "root release with the parent down");
+
+  // once the port is ACTIVE again the re-armed group sends its ARRIVE
+  link_active[PORT_PARENT] = 1'b1;
+  clear_seen();
+  send_cmd(20, CMD_REARM);
+  wait_idle();
+  arrive(20, 0, 64'd1);
+  arrive(20, 1, 64'd2);
+  send_msg(2, FLIT_ARRIVE, 20, 1, 0, 64'd3);
+  send_msg(0, FLIT_ARRIVE, 20, 1, 0, 64'd4);
+  wait_idle();
+  expect_true(
+      seen_up.size() == 1 && seen_up[0].ftype == FLIT_ARRIVE && seen_up[0].operand == 64'd10 &&
+                seen_dj.size() == 0, "ARRIVE after the re-arm");
   finish_test();
 endtask
 
@@ -1173,7 +1337,7 @@ initial begin
   model = new();
   $display("tb_engine: test %s seed %0d", which, seed);
   if (!(which inside {"all", "init", "commands", "back_to_back", "next_episode", "timeout_race",
-                      "child_errors", "parent", "sweep_fault", "fault_arrival", "starvation",
+                      "child_errors", "parent", "parent_down", "null_hold", "sweep_fault", "fault_arrival", "starvation",
                       "throughput", "fadd", "fold_contexts", "quiesce", "early_commit", "early_kill",
                       "fadd_bit", "op_mismatch", "fadd_hold", "fadd_lockstep", "fadd_reserve", "random",
                       "random_fadd"}))
@@ -1185,6 +1349,8 @@ initial begin
   if (which inside {"all", "timeout_race"}) test_timeout_race();
   if (which inside {"all", "child_errors"}) test_child_errors();
   if (which inside {"all", "parent"}) test_parent();
+  if (which inside {"all", "parent_down"}) test_parent_down();
+  if (which inside {"all", "null_hold"}) test_null_hold();
   if (which inside {"all", "sweep_fault"}) test_sweep_fault();
   if (which inside {"all", "fault_arrival"}) test_fault_arrival();
   if (which inside {"all", "starvation"}) test_starvation();

@@ -116,6 +116,8 @@ module tb_engine;
   logic                                              timeout_abort;
   logic          [         GROUP_W-1:0]              report_group;
   logic          [       MISSING_W-1:0]              report_missing;
+  logic          [       MISSING_W-1:0]              read_missing;
+  logic                                              ev_open;
   logic                                              parent_hold;
   logic          [    NUM_CHILDREN-1:0]              child_hold;
 
@@ -158,10 +160,12 @@ module tb_engine;
       .fold_retire_dj_i   (fold_retire_dj),
       .report_group_i     (report_group),
       .report_missing_i   (report_missing),
+      .read_missing_i     (read_missing),
       .ev_valid_o         (ev_valid),
       .ev_o               (ev),
       .ev_up_o            (ev_up),
-      .ev_dj_o            (ev_dj)
+      .ev_dj_o            (ev_dj),
+      .ev_open_o          (ev_open)
   );
 
   ddb_group_engine u_engine (
@@ -171,10 +175,12 @@ module tb_engine;
       .ev_i            (ev),
       .ev_up_i         (ev_up),
       .ev_dj_i         (ev_dj),
+      .ev_open_i       (ev_open),
       .retire_up_o     (retire_up),
       .retire_dj_o     (retire_dj),
       .report_group_o  (report_group),
       .report_missing_o(report_missing),
+      .read_missing_o  (read_missing),
       .rx_operand_i    (rx_operand),
       .rx_commit_i     (rx_commit),
       .tick_i          (tick),
