@@ -100,7 +100,7 @@ what a 2-core CI machine will take.
      - 101 s
    * - engine_release
      - p_decision_at_write, p_release_complete, p_up_complete,
-       p_root_release_bound, p_up_bound
+       p_root_release_bound, p_up_bound, p_blocked_aborts
      - bmc
      - 21 cycles after boot
      - abc bmc3
@@ -122,7 +122,7 @@ what a 2-core CI machine will take.
      - 3 s
    * - engine_cover
      - c_root_release, c_up_arrive, c_second_episode, c_second_release,
-       c_stale_flit, c_killed, c_early_counted
+       c_stale_flit, c_killed, c_early_counted, c_blocked_abort
      - cover
      - 24 cycles
      - smtbmc yices
@@ -132,7 +132,11 @@ what a 2-core CI machine will take.
 Every run passed. The whole of ``make formal`` took 532 s on the development
 machine, and the CPU times add up to 674 s. Started two at a time in the
 order of ``FORMAL_RUNS``, they keep two cores busy for about 340 s, so a
-2-core machine that runs nothing else needs about 6 minutes.
+2-core machine that runs nothing else needs about 6 minutes. The five engine
+runs were repeated one at a time with ``dv/formal/run_proof.sh`` after
+p_blocked_aborts and c_blocked_abort were added, and all passed, in 241 s
+(engine_once), 196 s (engine_release), 30 s, 13 s and 19 s wall time. The
+link runs were not repeated, and the times above are those of the full run.
 
 The cover runs reached every cover statement at these depths.
 
@@ -158,6 +162,9 @@ The cover runs reached every cover statement at these depths.
      - cycle 9
    * - c_up_arrive
      - ARRIVE sent up for group 1, after both members and the child
+     - cycle 9
+   * - c_blocked_abort
+     - a member completes group 1 while the parent link is not ACTIVE
      - cycle 9
    * - c_second_episode
      - the member of group 2 counted in its second episode
@@ -386,7 +393,11 @@ reservation and the parent link was ACTIVE as the event was read), appears in
 that same cycle. The bound is therefore 4 cycles from the grant of the last
 counted arrival to the down job. FADD groups are left out of the bound in the
 concurrent checker, because their fold sequencer sends the release or the
-ARRIVE once the sum is done.
+ARRIVE once the sum is done. When a member completes a non-root subtree whose
+ARRIVE cannot leave (no up reservation, or the parent link not ACTIVE as the
+event was read), an abort job with cause LINK appears in that same cycle and
+nothing is sent up (p_blocked_aborts), FADD included, so no completed subtree
+is left waiting for a release that cannot come.
 
 The release job of group 0, which needs both members and the child, can
 appear 9 cycles after boot, and its second release 13 cycles after boot

@@ -1957,8 +1957,8 @@ ABORT. The rules for one group at one hub are these.
 3. When the count reaches zero the subtree is complete and the deadline is
    disarmed. A root hub releases at once. A non-root hub sends an ARRIVE with
    its value to the current parent route and waits. If the route port is not
-   ACTIVE in the cycle in which the engine grants the completing event or in
-   the cycle after, the ARRIVE could not be delivered, so the hub aborts the
+   ACTIVE in the cycle in which the engine grants the completing event or two
+   cycles later, the ARRIVE could not be delivered, so the hub aborts the
    group with cause LINK instead (rule 5). The completing source is counted
    first, so a local member that completes the subtree gets OKAY and then the
    abort outcome with the other counted members, and a child that completes it
