@@ -385,12 +385,12 @@ says whether the covering test is in the suite yet.
        arrival that finds a down port two cycles after the root's completing
        event aborts the group ahead of the fold's release.
      - serious
-     - The hold stays the default and is released only when the engine's
-       count report shows that the earlier event read two or more sources
-       missing, or when that event cannot count. The same report decides
-       whether an FADD arrival or ARRIVE reserves the completion entry.
-       Four lockstep child ARRIVEs take 8 cycles at a hub instead of 12, or
-       6 when the hub's latest table write was to their group.
+     - The hold stays the default and is released only when the count that
+       the earlier event read shows two or more sources missing, or when
+       that event cannot count. The engine gives that count from the table
+       read in the slot after the grant. The same count decides whether an
+       FADD arrival or ARRIVE reserves the completion entry. Four lockstep
+       child ARRIVEs take 6 cycles at a hub instead of 12.
      - engine testbench fadd_hold, fadd_lockstep and fadd_reserve,
        fadd_abort_race_child, fadd_abort_race_down_port,
        fadd_abort_race_down_port_window, four_children_together
