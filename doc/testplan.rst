@@ -213,7 +213,9 @@ Every invocation writes the same table for its own runs to
 ``run_times.txt`` in its build folder, from which the list can be renewed.
 The Verilator run-time library is compiled once for all benches of an
 invocation and copied into each of them, and ``dv/scripts/run_mutants.sh``
-likewise builds it once for all mutant rows.
+likewise builds it once for all mutant rows. The model of a unit testbench is
+compiled at ``-O0``, because its runs take seconds and its build a minute or
+more, while the hub benches keep Verilator's ``-Os`` for their long runs.
 
 CI set
 ------

@@ -6,9 +6,12 @@
 # and rows whose test column is "waived: <reason>" are reported and not run. A survivor listed on a
 # "# known survivor" line of the table is reported as a known issue and does not fail the run.
 # Arguments select rows by id (bash dv/scripts/run_mutants.sh M01 M40), and no argument runs every row.
-# The eqy rows run first, one at a time on JOBS cores, because one of them has thousands of partitions. The other
-# rows then run JOBS at a time, each built with one job and with the Verilator run-time library that is built
-# once for all of them.
+# An eqy row proves the module of its file with every module below it except the clock gate as a black box.
+# Gold and gate share that RTL unchanged, and eqy still proves every input of a box equal. The clock gate is
+# kept because it clocks the module's own registers. Without the boxes, the member registers below the
+# arrival port add about 5,600 partitions to its proof.
+# The rows run JOBS at a time, each with one job, and the simulated rows are built with the Verilator run-time
+# library that is built once for all of them.
 set -u
 root=$PWD
 work=${BUILD:-build}/mutants
@@ -45,21 +48,27 @@ mutant_one() {
     return
   fi
   if [[ $test == eqy\ * ]]; then
-    local module=${test#eqy } copy_path sources
+    local module=${test#eqy } copy_path sources side tree
+    if [[ $module != "$(basename "$file" .sv)" ]]; then
+      echo "broken $id names $module, not the module of $file" >"$verdict"
+      return
+    fi
     copy_path=$(realpath "$copy")
     sources=$(grep -v '^\s*$' rtl/ddb_hub.f | tr '\n' ' ')
     {
-      echo "[gold]"
-      echo "read_slang -D SYNTHESIS -I $root/rtl $(for f in $sources; do printf '%s/%s ' "$root" "$f"; done)--top $module"
-      echo "prep -top $module"
-      echo "[gate]"
-      echo "read_slang -D SYNTHESIS -I $copy_path/rtl $(for f in $sources; do printf '%s/%s ' "$copy_path" "$f"; done)--top $module"
-      echo "prep -top $module"
+      for side in gold gate; do
+        [[ $side == gold ]] && tree=$root || tree=$copy_path
+        echo "[$side]"
+        echo "read_slang --keep-hierarchy -D SYNTHESIS -I $tree/rtl $(for f in $sources; do printf '%s/%s ' "$tree" "$f"; done)--top $module"
+        echo "prep -top $module"
+        echo "blackbox =* =$module %d =ddb_clock_gate\$* %d"
+        echo "flatten"
+      done
       echo "[strategy sat]"
       echo "use sat"
       echo "depth 5"
     } >"$copy/equivalence.eqy"
-    if (cd "$copy" && eqy -f -j "$jobs" equivalence.eqy >eqy.log 2>&1) && grep -q "DONE (PASS" "$copy/eqy.log"; then
+    if (cd "$copy" && eqy -f -j 1 equivalence.eqy >eqy.log 2>&1) && grep -q "DONE (PASS" "$copy/eqy.log"; then
       echo "equivalent $id proved equivalent by eqy ($file:$line)" >"$verdict"
     else
       echo "survived $id NOT proved equivalent ($file:$line), see $copy/eqy.log" >"$verdict"
@@ -92,25 +101,43 @@ ids=("$@")
 if [[ ${#ids[@]} -eq 0 ]]; then
   mapfile -t ids < <(grep -v -e '^#' -e '^id' -e '^\s*$' dv/mutants/mutants.tsv | cut -f1)
 fi
+# the eqy rows start first, because each takes longer than a unit testbench build
 eqy_ids=()
-other_ids=()
+sim_ids=()
 for id in "${ids[@]}"; do
   grep -qP "^$id\t" dv/mutants/mutants.tsv || { echo "no mutant $id in the table"; exit 1; }
   rm -f "$work/$id.verdict"
   if grep -qP "^$id\t[^\t]*(\t[^\t]*){4}\teqy " dv/mutants/mutants.tsv; then
     eqy_ids+=("$id")
   else
-    other_ids+=("$id")
+    sim_ids+=("$id")
   fi
 done
-for id in "${eqy_ids[@]}"; do
-  mutant_one "$id"
-done
-if [[ ${#other_ids[@]} -gt 0 ]]; then
+# The tests that the rows name first run on an unchanged copy, because a kill means nothing if the test fails
+# without its mutant. These builds also fill the compiler cache, from which a row recompiles only the files
+# that its mutant changes. The cache keys hold paths relative to the copy, so every copy shares them.
+reference_ok=1
+if [[ ${#sim_ids[@]} -gt 0 ]]; then
+  if command -v ccache >/dev/null; then
+    export OBJCACHE=ccache CCACHE_DIR=$(cd "$work" && pwd)/ccache CCACHE_BASEDIR=$(cd "$work" && pwd)
+    export CCACHE_SLOPPINESS=pch_defines,time_macros
+  fi
   BUILD=$work/runtime JOBS=$jobs bash dv/scripts/run_tests.sh --runtime >"$work/runtime.log" 2>&1 ||
     echo "run-time library not built, see $work/runtime.log; every row builds its own"
+  reference=$work/reference
+  rm -rf "$reference"
+  mkdir -p "$reference"
+  cp -r rtl dv include "$reference"/
+  for id in "${sim_ids[@]}"; do
+    grep -P "^$id\t" dv/mutants/mutants.tsv | cut -f7
+  done | grep -v '^waived:' | sort -u | awk '{ print $1, $2, $3, "ci" }' >"$reference/dv/tests.txt"
+  if [[ -s $reference/dv/tests.txt ]] &&
+    ! (cd "$reference" && JOBS=$jobs BUILD=build RUNTIME=$runtime bash dv/scripts/run_tests.sh ci >run.log 2>&1); then
+    reference_ok=0
+    echo "the named tests do not all pass without a mutant, see $reference/run.log"
+  fi
 fi
-[[ ${#other_ids[@]} -gt 0 ]] && printf '%s\n' "${other_ids[@]}" | xargs -P "$jobs" -I '{}' bash -c 'mutant_one "$1"' mutant_one '{}'
+printf '%s\n' "${eqy_ids[@]}" "${sim_ids[@]}" | xargs -P "$jobs" -I '{}' bash -c 'mutant_one "$1"' mutant_one '{}'
 
 declare -A count=([killed]=0 [equivalent]=0 [survived]=0 [known]=0 [broken]=0 [waived]=0)
 for id in "${ids[@]}"; do
@@ -127,4 +154,4 @@ done
 echo "mutants: ${count[killed]} killed, ${count[equivalent]} proved equivalent, ${count[survived]} survived," \
   "${count[known]} known survivors, ${count[broken]} not built or timed out, ${count[waived]} waived"
 [[ ${count[waived]} -le 2 ]] || echo "more than two mutants waived"
-[[ ${count[survived]} -eq 0 && ${count[broken]} -eq 0 && ${count[waived]} -le 2 ]]
+[[ $reference_ok == 1 && ${count[survived]} -eq 0 && ${count[broken]} -eq 0 && ${count[waived]} -le 2 ]]

@@ -169,6 +169,12 @@ for rule in "${bench_rule[@]}"; do
   [[ $rank == 0 ]] && first_bench=$name
 done
 
+# A unit testbench's runs take seconds, and its build a minute or more, so its model is compiled at -O0
+# rather than the -Os of Verilator's default. The hub benches keep -Os for their long runs.
+model_opt() {
+  [[ $1 == unit_* ]] && echo "OPT_FAST=-O0"
+}
+
 # one make rule per bench build and per run
 rules=$build/runs.mk
 {
@@ -199,7 +205,8 @@ rules=$build/runs.mk
     echo "$build/$name.built: $build/$name.verilated $runtime/runtime.built"
     printf '\t@read -r verdict start <%s; if [[ $$verdict == ok ]]; then' "$build/$name.verilated"
     printf ' if [[ $$(<%s) == ok ]]; then cp %s/*.o %s/; fi;' "$runtime/runtime.built" "$runtime" "$build/$name"
-    printf ' $(MAKE) -s -C %s -f V%s.mk -f %s OPT_SLOW=-O0 >>%s 2>&1; else false; fi;' "$build/$name" "$top" "$bench_top" "$log"
+    printf ' $(MAKE) -s -C %s -f V%s.mk -f %s OPT_SLOW=-O0 %s >>%s 2>&1; else false; fi;' "$build/$name" "$top" \
+      "$bench_top" "$(model_opt "$name")" "$log"
     printf ' status=$$?; echo "$$start $$EPOCHREALTIME" >%s.build.time;' "$build/$name"
     printf ' if [[ $$status == 0 ]]; then echo ok >$@; else echo failed >$@; echo "  build failed, see %s"; fi\n' "$log"
   done
