@@ -23,8 +23,9 @@ repository root::
    sby -f -d build/formal/<run> dv/formal/<file>.sby <task>
 
 and leaves its log in ``build/formal/<run>.log``. The runs are started
-``FORMAL_JOBS`` at a time (2 by default), the longest first, and
-``FORMAL_RUNS`` selects a subset. CI runs ``make formal`` after ``make test``.
+``FORMAL_JOBS`` at a time (three, or the number of cores if fewer), the
+longest first, and ``FORMAL_RUNS`` selects a subset. CI runs ``make formal``
+beside ``make test``, at a lower priority.
 RTL is read with ``SYNTHESIS`` defined, so the units' own concurrent
 assertions are left out of the proofs (they run in simulation).
 
