@@ -215,7 +215,9 @@ The Verilator run-time library is compiled once for all benches of an
 invocation and copied into each of them, and ``dv/scripts/run_mutants.sh``
 likewise builds it once for all mutant rows. The model of a unit testbench is
 compiled at ``-O0``, because its runs take seconds and its build a minute or
-more, while the hub benches keep Verilator's ``-Os`` for their long runs.
+more, while the hub benches keep Verilator's ``-Os`` for their long runs. The
+mutant rows set ``UNIT_OPT=-Os``, because a row runs at the lowest priority
+and a mutant that the cycle watchdog stops must reach it within the 600 s.
 
 CI set
 ------
@@ -1653,59 +1655,106 @@ the run before the new tests.
 Run time
 --------
 
-CI runs ``make lint elab`` with the two side by side, and then
-``make test COVERAGE=1`` and ``make coverage-report``. The proofs of
-``make formal`` and every row of the mutant table are started first and run
-beside lint, elab and the tests at a lower priority (``nice``), so that they
-take the cores that the others leave idle, above all while the longest
-21-hub runs finish, without lengthening the tests. The proofs are favoured
-over the mutants, because link_order_any alone takes about four minutes of
-one core. The tests run once, in the coverage builds, because the builds
-take most of the time and coverage adds about 70 % to a bench's build.
+CI starts four parts together: ``make test COVERAGE=1`` at normal priority,
+``make lint elab`` beside it, ``make formal`` at ``nice`` 10 and every row of
+``make mutants`` at ``nice`` 19. The 21-hub build of the tests and its
+longest run (latency_corrupt_short) form the longest chain of the whole run,
+so the other parts take the cores that the tests leave idle without
+lengthening that chain. The proofs are favoured over the mutants, because
+link_order_any alone takes about five minutes of one core.
+``make coverage-report`` follows the tests. The tests run once, in the
+coverage builds, because the builds take most of the time and coverage adds
+about 70 % to a bench's build.
+
+The work of the run is kept down as follows.
+
+* The model of a unit testbench is compiled at ``-O0`` (see `Running`_),
+  which takes 27 % off the processor time of the unit runs of the ``ci``
+  set with coverage.
+* An eqy row proves the module of its file with every module below it
+  except the clock gate as a black box. Gold and gate share that RTL
+  unchanged, and eqy still proves every input of a box equal. Without the
+  boxes, the member registers below the arrival port put about 5,600 more
+  partitions into the proof of its row, and each partition is a Yosys run
+  of its own.
+* The tests that the simulated rows name first run once on an unchanged
+  copy, which shows that each passes without its mutant and fills a
+  compiler cache (ccache) shared by all rows. A row then takes from the
+  cache every compiled file of its model that the mutant leaves unchanged
+  (23 of 29 for a mutant of the configuration registers).
+* The rows run in one pool of jobs, the eqy rows first, and lint and elab
+  run beside the tests instead of before them.
+
+No test, proof or mutant row was dropped, and the proofs keep their engines
+and depths.
 
 A run of the ``ci`` set, a mutant row's run included, is stopped after 600 s of
 wall time, and a run of the full set after two hours. The
 tests that the rows name take at most a few seconds of processor time, so
 they end well inside that limit even while the tests leave them little of it.
 
-The parts below are from the ``.ci/run`` of this release on a clean clone,
-with an empty HOME, on an 8-core machine. A unit test run of two jobs ran
-beside it for its first ten minutes. The whole run took 25 minutes 50
-seconds, over the 25 minutes that it should take on such a machine. The
-proofs, the mutant rows and the tests all start together, so the parts
-overlap, and the mutant rows, at the lowest priority, end last. On the
-previous release, which ran the proofs and the mutants after the tests,
-the run took 29 minutes 37 seconds.
+The processor time (user and system) of each part was measured with
+``/usr/bin/time`` on the 8-core development machine while other jobs kept it
+loaded, so the wall times of these runs say little. Each part ran alone, with
+two jobs, from a clean build folder.
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 20 36
+   :widths: 40 16 44
 
-   * - Part of .ci/run
-     - Wall time
+   * - Part
+     - Processor time
      - Result
-   * - ``make lint elab``, side by side
-     - 32 s
+   * - ``make lint elab``
+     - 62 s
      - passed
-   * - ``make test COVERAGE=1``
-     - 1,093 s
-     - 150 runs passed, the 2 known runs failed as listed
-   * - ``make coverage-report``
-     - 6 s
-     - 100.0 % of lines, 99.9 % of branches, every cover property hit
-   * - ``make formal``, from the start, at ``nice`` 10
-     - 1,272 s
+   * - ``make formal``, one proof at a time at ``nice`` 10
+     - 757 s (link_order_any 297 s)
      - every run passed
-   * - other rows of ``make mutants``, from the start, at ``nice`` 19
-     - 1,538 s
-     - 25 killed, 2 waived
-   * - eqy rows of ``make mutants``, from the start, at ``nice`` 19
-     - 1,490 s
+   * - the 54 unit testbench runs of ``make test COVERAGE=1``
+     - 782 s (1,072 s with the models at ``-Os``)
+     - 54 passed
+   * - the eqy rows, each run alone with the file that
+       ``dv/scripts/run_mutants.sh`` writes
+     - 363 s (M20 6 s, M35 98 s, M28 93 s, M24 166 s)
      - 4 proved equivalent
+   * - ``dv/scripts/run_mutants.sh`` with rows M02, M11, M12, M13, M19,
+       M20, M23, M27 and M42, their reference runs included
+     - SMALL_CPU
+     - SMALL_RESULT
+
+The hub benches' part of ``make test COVERAGE=1`` and the whole mutant
+table were not measured with these scripts, because the machine's build
+slots were taken and the test run, started with two jobs, had not finished
+the 21-hub build after 45 minutes. Their savings are therefore estimated
+from parts that were measured. One build and run of each unit testbench
+that the rows name took 6.6 s (alu), 82 s (arrival), 66 s (csr), 117 s
+(engine), 6.7 s (failover), 52 s (fold) and 53 s (link) at ``-Os`` without a
+cache, which puts the 25 simulated rows of the previous scripts at about
+1,870 s, and the reference runs, one build of each, at about 380 s. A csr row
+built from the cache took 16 s against 77 s without it, so the rows
+themselves come to about 25 × 16 s, or 400 s, and the table to about 780 s. The eqy rows fall from
+about 1,030 s (837 s for M24 alone) to 363 s, and the unit runs of the tests
+by 290 s, so the run does about 2,050 s less work.
+
+The previous run was bound by its processor time, not by its longest chain,
+so its wall time times 8 cores, about 12,400 to 13,000 s, is the work it did.
+Less 2,050 s, that is 10,350 to 10,950 s, or 21.6 to 22.8 minutes on 8 cores.
+The longest chain, the 21-hub build and latency_corrupt_short, lies inside
+the 1,093 s that the previous tests took, so it does not set the wall time. The estimate leaves 2.2
+to 3.4 minutes of the 25 and is to be confirmed by the next ``.ci/run``.
+
+The ``.ci/run`` of the previous release took 25 minutes 50 seconds and 27
+minutes 9 seconds in two runs on a clean clone on an 8-core machine, over
+the 25 minutes that it should take there. Its tests took 1,093 s of wall
+time, and the proofs, the simulated mutant rows and the eqy rows, which all
+started with the tests, ended after 1,272 s, 1,538 s and 1,490 s. The eqy row
+of the arrival port alone took 837 s of processor time then and 142 s with
+the boxes.
 
 The proofs together use at most 0.45 GB, so memory does not limit
-``FORMAL_JOBS``. On a 2-core machine the same processor time needs at least
-an hour.
+``FORMAL_JOBS``. On a 2-core machine the same processor time needs about an
+hour and a half.
 
 Known issues
 ============

@@ -122,6 +122,9 @@ if [[ ${#sim_ids[@]} -gt 0 ]]; then
     export OBJCACHE=ccache CCACHE_DIR=$(cd "$work" && pwd)/ccache CCACHE_BASEDIR=$(cd "$work" && pwd)
     export CCACHE_SLOPPINESS=pch_defines,time_macros
   fi
+  # A row runs at nice 19 in CI, where a mutant that the cycle watchdog stops may get little of a core for
+  # most of its 600 s, so the models keep -Os, which runs them faster.
+  export UNIT_OPT=-Os
   BUILD=$work/runtime JOBS=$jobs bash dv/scripts/run_tests.sh --runtime >"$work/runtime.log" 2>&1 ||
     echo "run-time library not built, see $work/runtime.log; every row builds its own"
   reference=$work/reference

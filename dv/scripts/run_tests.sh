@@ -170,9 +170,10 @@ for rule in "${bench_rule[@]}"; do
 done
 
 # A unit testbench's runs take seconds, and its build a minute or more, so its model is compiled at -O0
-# rather than the -Os of Verilator's default. The hub benches keep -Os for their long runs.
+# rather than the -Os of Verilator's default, or at $UNIT_OPT when that is set. The hub benches keep -Os for
+# their long runs.
 model_opt() {
-  [[ $1 == unit_* ]] && echo "OPT_FAST=-O0"
+  [[ $1 == unit_* ]] && echo "OPT_FAST=${UNIT_OPT:--O0}"
 }
 
 # one make rule per bench build and per run
