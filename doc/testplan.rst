@@ -1695,8 +1695,8 @@ they end well inside that limit even while the tests leave them little of it.
 
 The processor time (user and system) of each part was measured with
 ``/usr/bin/time`` on the 8-core development machine while other jobs kept it
-loaded, so the wall times of these runs say little. Each part ran alone, with
-two jobs, from a clean build folder.
+loaded, so the wall times of these runs say little. Each part ran with at
+most two jobs, from a clean build folder.
 
 .. list-table::
    :header-rows: 1
@@ -1719,9 +1719,10 @@ two jobs, from a clean build folder.
      - 363 s (M20 6 s, M35 98 s, M28 93 s, M24 166 s)
      - 4 proved equivalent
    * - ``dv/scripts/run_mutants.sh`` with rows M02, M11, M12, M13, M19,
-       M20, M23, M27 and M42, their reference runs included
-     - SMALL_CPU
-     - SMALL_RESULT
+       M20, M23, M27 and M42, their reference runs included, with the unit
+       models still at ``-O0``
+     - 269 s
+     - 7 killed, 1 proved equivalent, 1 waived
 
 The hub benches' part of ``make test COVERAGE=1`` and the whole mutant
 table were not measured with these scripts, because the machine's build
@@ -1733,23 +1734,24 @@ that the rows name took 6.6 s (alu), 82 s (arrival), 66 s (csr), 117 s
 cache, which puts the 25 simulated rows of the previous scripts at about
 1,870 s, and the reference runs, one build of each, at about 380 s. A csr row
 built from the cache took 16 s against 77 s without it, so the rows
-themselves come to about 25 × 16 s, or 400 s, and the table to about 780 s. The eqy rows fall from
-about 1,030 s (837 s for M24 alone) to 363 s, and the unit runs of the tests
-by 290 s, so the run does about 2,050 s less work.
+themselves come to about 25 × 16 s, or 400 s, and the table to about 780 s.
+The eqy rows fall from about 1,030 s (837 s for M24 alone) to 363 s, and the
+unit runs of the tests by 290 s, so the run does about 2,050 s less work.
 
 The previous run was bound by its processor time, not by its longest chain,
 so its wall time times 8 cores, about 12,400 to 13,000 s, is the work it did.
 Less 2,050 s, that is 10,350 to 10,950 s, or 21.6 to 22.8 minutes on 8 cores.
 The longest chain, the 21-hub build and latency_corrupt_short, lies inside
-the 1,093 s that the previous tests took, so it does not set the wall time. The estimate leaves 2.2
-to 3.4 minutes of the 25 and is to be confirmed by the next ``.ci/run``.
+the 1,093 s that the previous tests took, so it does not set the wall time.
+The estimate leaves 2.2 to 3.4 minutes of the 25 and is to be confirmed by
+the next ``.ci/run``.
 
 The ``.ci/run`` of the previous release took 25 minutes 50 seconds and 27
 minutes 9 seconds in two runs on a clean clone on an 8-core machine, over
 the 25 minutes that it should take there. Its tests took 1,093 s of wall
 time, and the proofs, the simulated mutant rows and the eqy rows, which all
 started with the tests, ended after 1,272 s, 1,538 s and 1,490 s. The eqy row
-of the arrival port alone took 837 s of processor time then and 142 s with
+of the arrival port alone took 837 s of processor time then and 166 s with
 the boxes.
 
 The proofs together use at most 0.45 GB, so memory does not limit
