@@ -124,10 +124,10 @@ mapfile -t order < <(for index in "${!runs[@]}"; do
 done | sort -k1,1nr -k2,2n | cut -d' ' -f2)
 
 # The test tasks of a bench top compile to functions of several megabytes, which gcc takes many minutes to
-# optimize, and they do little work per cycle. They are compiled at -O0, without the precompiled header of
-# the optimized files.
+# optimize, and they do little work per cycle. They are compiled at -O0, whatever OPT_FAST the make command
+# sets, and without the precompiled header of the optimized files.
 cat >"$build/bench_top.mk" <<'MAKE'
-$(VM_PREFIX)_$(patsubst V%,%,$(VM_PREFIX))__%.o: private OPT_FAST := -O0
+$(VM_PREFIX)_$(patsubst V%,%,$(VM_PREFIX))__%.o: private override OPT_FAST := -O0
 $(VM_PREFIX)_$(patsubst V%,%,$(VM_PREFIX))__%.o: private VK_PCH_I_FAST :=
 MAKE
 bench_top=$(cd "$build" && pwd)/bench_top.mk
