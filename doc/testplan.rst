@@ -1727,23 +1727,29 @@ most two jobs, from a clean build folder.
 The hub benches' part of ``make test COVERAGE=1`` and the whole mutant
 table were not measured with these scripts, because the machine's build
 slots were taken and the test run, started with two jobs, had not finished
-the 21-hub build after 45 minutes. Their savings are therefore estimated
-from parts that were measured. One build and run of each unit testbench
-that the rows name took 6.6 s (alu), 82 s (arrival), 66 s (csr), 117 s
-(engine), 6.7 s (failover), 52 s (fold) and 53 s (link) at ``-Os`` without a
-cache, which puts the 25 simulated rows of the previous scripts at about
-1,870 s, and the reference runs, one build of each, at about 380 s. A csr row
-built from the cache took 16 s against 77 s without it, so the rows
-themselves come to about 25 × 16 s, or 400 s, and the table to about 780 s.
-The eqy rows fall from about 1,030 s (837 s for M24 alone) to 363 s, and the
-unit runs of the tests by 290 s, so the run does about 2,050 s less work.
+the 21-hub build after 45 minutes. Their share is therefore estimated from
+parts that were measured. One build and run of each unit testbench that the
+rows name took 6.6 s (alu), 82 s (arrival), 66 s (csr), 117 s (engine),
+6.7 s (failover), 52 s (fold) and 53 s (link) at ``-Os`` without a cache,
+which puts the 25 simulated rows of the previous scripts at about 1,870 s
+and the reference runs, one build of each, at about 380 s. How much a row
+takes from the cache depends on its mutant. M19 left 23 of 29 compiles to
+the cache and took 16 s against 77 s without it, but M27 changes the
+model's header, so every file of its model was compiled again. In the run of
+nine rows above, the seven simulated rows took about 73 % of their time
+without the cache, so the table comes to about 1,750 s, close to the 1,870 s
+of the previous scripts. The reference runs are kept for the check that they
+make. The eqy rows fall from about 1,030 s (837 s for M24 alone) to 363 s,
+and the unit runs of the tests by 290 s, so the run does about 1,080 s less
+work.
 
-The previous run was bound by its processor time, not by its longest chain,
-so its wall time times 8 cores, about 12,400 to 13,000 s, is the work it did.
-Less 2,050 s, that is 10,350 to 10,950 s, or 21.6 to 22.8 minutes on 8 cores.
-The longest chain, the 21-hub build and latency_corrupt_short, lies inside
-the 1,093 s that the previous tests took, so it does not set the wall time.
-The estimate leaves 2.2 to 3.4 minutes of the 25 and is to be confirmed by
+The previous run was bound by its processor time rather than by its longest
+chain, so its wall time times 8 cores, about 12,400 to 13,000 s, is at most
+the work it did. Less 1,080 s, that is 11,300 to 11,900 s, or 23.5 to 24.8
+minutes on 8 cores. The longest chain, the 21-hub build and
+latency_corrupt_short, lies inside the 1,093 s that the previous tests took,
+so it does not set the wall time. The estimate is inside the 25 minutes with
+little margin and above the 22 minutes aimed at, and it is to be confirmed by
 the next ``.ci/run``.
 
 The ``.ci/run`` of the previous release took 25 minutes 50 seconds and 27
@@ -1756,7 +1762,7 @@ the boxes.
 
 The proofs together use at most 0.45 GB, so memory does not limit
 ``FORMAL_JOBS``. On a 2-core machine the same processor time needs about an
-hour and a half.
+hour and a half or more.
 
 Known issues
 ============
