@@ -1680,8 +1680,8 @@ The work of the run is kept down as follows.
 * The tests that the simulated rows name first run once on an unchanged
   copy, which shows that each passes without its mutant and fills a
   compiler cache (ccache) shared by all rows. A row then takes from the
-  cache every compiled file of its model that the mutant leaves unchanged
-  (23 of 29 for a mutant of the configuration registers).
+  cache every compiled file of its model that the mutant leaves unchanged,
+  which is most of them for some mutants and none for others (see below).
 * The rows run in one pool of jobs, the eqy rows first, and lint and elab
   run beside the tests instead of before them.
 
