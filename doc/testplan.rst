@@ -1013,22 +1013,29 @@ is 255.
        56 other members go first in a random order, then slots 7, 15, ...,
        63 in an order drawn for the episode, so that each of the last eight
        arrivals closes its block of eight slots (the worst burst of FADD
-       latency). The last write of every leaf is held back until every leaf
-       has accepted the W beats of the other 63, and is then issued at
-       every leaf in the same cycle. The hold is needed because the port
-       holds W while two accepted arrivals wait for an engine grant, and
-       FADD arrivals also wait for the fold, so the same writes issued in
-       the same cycle were accepted 10 to 18 cycles apart across the
-       leaves. With all 16 last arrivals accepted together, three sibling
-       ARRIVEs meet the last one at each mid hub and at the root. For ADD the
-       last arrival is still accepted 2 cycles after the seventh closing
-       one. For FADD the bench sees an acceptance only after the fact, so
-       the last closing arrival follows the one before it by 12 to 18
-       cycles and not by 2 (printed as the closing gap), and the fold may
-       have finished more of the earlier blocks than in the worst burst.
-       Nor can the bench make a leaf accept W while its engine still has two
-       arrivals waiting, so the FADD leaves can still accept their last
-       arrivals up to 12 cycles apart (printed as the leaf spread).
+       latency). The address of the last write goes with the rest, and
+       its W beat is held back until every leaf has room for it, then
+       presented at every leaf in the same cycle. A leaf has room once the
+       B response of its write two before the last has come and it has
+       accepted the W beat of the write before the last, because the port
+       takes W only while fewer than two accepted arrivals wait for a grant
+       and a B response follows the grant of its write. No later write can
+       take that room back. The test checks that every leaf accepts its
+       last W beat in the cycle in which it is presented. With all 16 last
+       arrivals accepted together, three sibling ARRIVEs meet the last one
+       at each mid hub and at the root.
+
+       The aligned case gives up part of the worst burst of FADD latency.
+       There the last W beat is accepted in the cycle after the grant of
+       the third last arrival, while here it comes after that arrival's B
+       response, and every leaf but the slowest waits further for the
+       slowest (each episode prints the least and most cycles for which
+       the beats were held after their leaves had room). The fold has
+       therefore done more of the burst when the last arrival is accepted,
+       and A at the first leaf is shorter than the 37 cycles of the worst
+       burst by at least the time from a grant to its B response. The
+       burst up to the third last arrival keeps its shape.
+
        Every episode must take at most 120 cycles from the last accepted
        leaf arrival to the last wake line, every leaf must accept its last
        arrival in the same cycle, each closing arrival must be accepted
@@ -1067,6 +1074,27 @@ is 255.
        of a few cycles such a NULL would only take the place of a keep-alive
        one. Each episode prints the NULL flits that the PHY models saw. The
        short runs have 2 and 3 episodes of each operator.
+
+       The bench also watches the beats that every hub sends on the ports
+       of the tree and finds each flit by its CRC, as the PHY models do.
+       For every ARRIVE and RELEASE of the group it records whether a NULL
+       started in the four cycles before the message's first beat, so that
+       the NULL's beats ran straight into the message. The port does not
+       show when the message was ready, so this counts every NULL that can
+       have held a message back, including one that started before the
+       message was ready. The four messages of the latency path are the
+       ARRIVEs of the first leaf and of its mid hub and the RELEASEs from
+       the root and from the mid hub above the last leaf. The first leaf
+       is the one whose ARRIVE its mid hub took last, below the mid hub
+       whose ARRIVE the root took last, and the last leaf is the one whose
+       wake line rose last. Each case prints the count for each of the four
+       hops and for every message of the group. The count is printed in
+       every latency case of these runs and checked in none, and setting
+       null_ahead_fails in tb_hub21_worst_tests.svh makes a nonzero count
+       on the path fail the NULL-load cases. A NULL that is not overdue
+       is held back for a message on its way (doc/interface.rst, Transmit
+       rules), so the check applies once no NULL on the latency path can
+       be overdue.
      - latency_burst_null failing, listed as known-full (FADD worst 118
        cycles in seeds 1 and 2, but the leaves close their bursts up to 10
        cycles apart in 13 of the 16 episodes. ADD worst 86).

@@ -10,6 +10,10 @@ int     worst_gap;
 int     worst_nulls;
 string  worst_path;
 
+// cycles for which the last W beats were held after their hubs had room, least and most over the hubs
+int     worst_hold_min;
+int     worst_hold_max;
+
 // last accepted arrival of each leaf, for the lockstep spread
 longint leaf_last[NUM_HUBS];
 
@@ -46,6 +50,200 @@ task automatic watch_sequenced();
   join_none
   #0;
 endtask
+
+// Flits that the hubs start on the ports of every link, up (child to parent) and down, found as the PHY
+// models find them, by the CRC of the last four beats sent. A message records whether a NULL started in the
+// FLIT_BEATS cycles before its first beat, that is whether a NULL ran up to it. The port does not show when
+// the message was ready to go, so this counts every NULL that can have held it back.
+localparam int UP = 0;
+localparam int DOWN = 1;
+localparam int PATH_HOPS = 4;
+
+typedef struct packed {
+  longint                  start;
+  flit_type_e              ftype;
+  logic [FLIT_GROUP_W-1:0] group;
+  logic                    null_ahead;
+} sent_message_t;
+
+sent_message_t    sent_messages[2][NUM_LINKS][$];
+logic [PHY_W-1:0] sent_window[2][NUM_LINKS][FLIT_BEATS];
+longint           sent_window_cycle[2][NUM_LINKS][FLIT_BEATS];
+int               sent_since_flit[2][NUM_LINKS];
+longint           sent_null_start[2][NUM_LINKS];
+
+// set once a message on its way holds back every NULL on the latency path, so that a NULL ahead of a path
+// message fails the NULL-load cases
+bit null_ahead_fails = 0;
+
+// NULLs ahead of the path messages of the last episode, and per case
+string null_ahead_path;
+int    null_ahead_hop[PATH_HOPS];
+int    null_ahead_episodes;
+int    null_ahead_all;
+int    null_ahead_messages;
+string PATH_HOP_NAMES[PATH_HOPS] = '{"first leaf ARRIVE", "mid hub ARRIVE", "root RELEASE", "mid hub RELEASE"};
+
+function automatic logic [31:0] sent_crc32(logic [31:0] beat0, logic [31:0] beat1, logic [31:0] beat2);
+  logic [95:0] body = {beat2, beat1, beat0};
+  logic [31:0] crc = '1;
+  for (int i = 0; i < 96; i++) begin
+    logic bit_in = body[i] ^ crc[0];
+    crc = (crc >> 1) ^ (bit_in ? 32'hEDB8_8320 : 32'h0);
+  end
+  return ~crc;
+endfunction
+
+function automatic void sent_step(int dir, int l);
+  int h = (dir == UP) ? LINK_CHILD[l] : LINK_PARENT[l];
+  int p = (dir == UP) ? LINK_CHILD_PORT[l] : LINK_PARENT_PORT[l];
+  flit_beat0_t header;
+  longint start;
+  if (!(u_tree.tx_valid[h][p] && u_tree.tx_ready[h][p])) return;
+  for (int b = 0; b < FLIT_BEATS - 1; b++) begin
+    sent_window[dir][l][b] = sent_window[dir][l][b+1];
+    sent_window_cycle[dir][l][b] = sent_window_cycle[dir][l][b+1];
+  end
+  sent_window[dir][l][FLIT_CRC_BEAT] = u_tree.tx_data[h][p];
+  sent_window_cycle[dir][l][FLIT_CRC_BEAT] = env.cycle;
+  sent_since_flit[dir][l]++;
+
+  // once aligned only every fourth beat is compared, and a miss falls back to every beat
+  if (sent_since_flit[dir][l] < FLIT_BEATS) return;
+  if (sent_window[dir][l][FLIT_CRC_BEAT] !=
+      sent_crc32(sent_window[dir][l][0], sent_window[dir][l][1], sent_window[dir][l][2]))
+    return;
+  sent_since_flit[dir][l] = 0;
+  header = sent_window[dir][l][FLIT_HEADER_BEAT];
+  start = sent_window_cycle[dir][l][0];
+  if (header.ftype == FLIT_NULL) sent_null_start[dir][l] = start;
+  if (header.ftype inside {FLIT_ARRIVE, FLIT_RELEASE})
+    sent_messages[dir][l].push_back('{start: start, ftype: header.ftype, group: header.group,
+                                      null_ahead: sent_null_start[dir][l] >= start - FLIT_BEATS});
+endfunction
+
+task automatic watch_sent_flits();
+  for (int dir = UP; dir <= DOWN; dir++)
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      sent_since_flit[dir][l] = 0;
+      sent_null_start[dir][l] = -1000;
+      sent_messages[dir][l].delete();
+    end
+  fork
+    forever begin
+      @(negedge clk);
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        sent_step(UP, l);
+        sent_step(DOWN, l);
+      end
+    end
+  join_none
+  #0;
+endtask
+
+function automatic void clear_sent_flits();
+  for (int dir = UP; dir <= DOWN; dir++) for (int l = 0; l < NUM_LINKS; l++) sent_messages[dir][l].delete();
+endfunction
+
+// the first message of g and type ftype on the link since the episode started, or -1
+function automatic int sent_index(int dir, int l, int g, flit_type_e ftype);
+  foreach (sent_messages[dir][l][i])
+    if (sent_messages[dir][l][i].start >= episode_start && int'(sent_messages[dir][l][i].group) == g &&
+        sent_messages[dir][l][i].ftype == ftype)
+      return i;
+  return -1;
+endfunction
+
+// the link below hub h whose ARRIVE of g started last, or -1
+function automatic int last_arrive_link(int h, int g);
+  int link = -1;
+  longint latest = -1;
+  for (int l = 0; l < NUM_LINKS; l++) begin
+    int i;
+    if (LINK_PARENT[l] != h) continue;
+    i = sent_index(UP, l, g, FLIT_ARRIVE);
+    if (i >= 0 && sent_messages[UP][l][i].start > latest) begin
+      latest = sent_messages[UP][l][i].start;
+      link = l;
+    end
+  end
+  return link;
+endfunction
+
+// The path runs from the leaf whose ARRIVE its mid hub took last, below the mid hub whose ARRIVE the root
+// took last, to the leaf whose wake line rose last.
+function automatic void check_null_ahead(int g);
+  int wake_leaf = -1;
+  longint last_rise = -1;
+  int mid_link;
+  int leaf_link;
+  int dirs[PATH_HOPS];
+  int links[PATH_HOPS];
+  flit_type_e types[PATH_HOPS] = '{FLIT_ARRIVE, FLIT_ARRIVE, FLIT_RELEASE, FLIT_RELEASE};
+  null_ahead_path = "";
+  for (int h = FIRST_LEAF; h < hub_count; h++)
+    for (int m = 0; m < member_count; m++)
+      if (tree_members[g][h][m] && env.rise_cycle[h][m] > last_rise) begin
+        last_rise = env.rise_cycle[h][m];
+        wake_leaf = h;
+      end
+  mid_link = last_arrive_link(0, g);
+  leaf_link = (mid_link >= 0) ? last_arrive_link(LINK_CHILD[mid_link], g) : -1;
+  if (wake_leaf < 0 || leaf_link < 0) begin
+    env.fail($sformatf("group %0d: ARRIVE flits of the path not seen at the ports", g));
+    return;
+  end
+  dirs = '{UP, UP, DOWN, DOWN};
+  links = '{leaf_link, mid_link, LINK_PARENT[wake_leaf - 1] - 1, wake_leaf - 1};
+  for (int k = 0; k < PATH_HOPS; k++) begin
+    int i = sent_index(dirs[k], links[k], g, types[k]);
+    if (i < 0) begin
+      env.fail($sformatf("group %0d: %s on link %0d not seen at the port", g, PATH_HOP_NAMES[k], links[k]));
+      continue;
+    end
+    null_ahead_hop[k] += sent_messages[dirs[k]][links[k]][i].null_ahead;
+    null_ahead_path = {null_ahead_path, (k > 0) ? ", " : "", PATH_HOP_NAMES[k],
+                       sent_messages[dirs[k]][links[k]][i].null_ahead ? " yes" : " no"};
+  end
+  null_ahead_episodes++;
+
+  begin
+    int ahead = 0;
+    int messages = 0;
+    for (int dir = UP; dir <= DOWN; dir++)
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        int i = sent_index(dir, l, g, (dir == UP) ? FLIT_ARRIVE : FLIT_RELEASE);
+        if (i < 0) continue;
+        messages++;
+        ahead += sent_messages[dir][l][i].null_ahead;
+      end
+    null_ahead_all += ahead;
+    null_ahead_messages += messages;
+    null_ahead_path = $sformatf("%s (%0d of the %0d messages of the group)", null_ahead_path, ahead, messages);
+  end
+endfunction
+
+function automatic void clear_null_ahead();
+  foreach (null_ahead_hop[k]) null_ahead_hop[k] = 0;
+  null_ahead_episodes = 0;
+  null_ahead_all = 0;
+  null_ahead_messages = 0;
+endfunction
+
+function automatic void report_null_ahead(string what);
+  int total = 0;
+  string hops = "";
+  foreach (null_ahead_hop[k]) begin
+    total += null_ahead_hop[k];
+    hops = {hops, (k > 0) ? ", " : "", $sformatf("%s %0d", PATH_HOP_NAMES[k], null_ahead_hop[k])};
+  end
+  $display("NULL ahead %s: %0d of %0d path messages in %0d episodes (%s), %0d of %0d messages of the group", what,
+           total, PATH_HOPS * null_ahead_episodes, null_ahead_episodes, hops, null_ahead_all,
+           null_ahead_messages);
+  if (null_load && null_ahead_fails)
+    env.check(total == 0, $sformatf("%s: a NULL ran up to %0d ARRIVE or RELEASE flits of the latency path", what,
+                                    total));
+endfunction
 
 // the path of the last leaf as the cycles, after its last arrival, in which the ARRIVE left the leaf and its
 // mid hub and the RELEASE left the root and the mid hub
@@ -106,16 +304,18 @@ endfunction
 
 // every member of g at the hubs of burst_hubs arrives with its writes issued back to back in burst order,
 // and every other member of g after its own delay; all writes are issued at one cycle at every hub
-// With hold_last the last write of every burst hub is issued only once every burst hub has accepted the rest
-// of its burst, and then at every such hub in one cycle. The hub can hold W while arrivals wait for the
-// engine, so the same stimulus alone does not make the last acceptances coincide.
+// With hold_last the W beat of the last write of every burst hub is held back until every burst hub has room
+// for it, and is then presented at every such hub in one cycle. Its address goes with the rest of the burst.
 task automatic worst_episode(int g, logic [NUM_HUBS-1:0] burst_hubs, output int latency, input bit hold_last = 0);
   int closing[$];
   ddb_axi_req reqs[$];
   int owners[$];
-  ddb_axi_req issued[$];
   ddb_axi_req held[$];
+  ddb_axi_req before_last[$];
+  ddb_axi_req third_last[$];
   int held_hubs[$];
+  longint room_cycle[$];
+  longint present_cycle = -1;
   longint last_accept = 0;
   longint last_wake = 0;
   int unsigned nulls_before;
@@ -126,6 +326,7 @@ task automatic worst_episode(int g, logic [NUM_HUBS-1:0] burst_hubs, output int 
   closing.shuffle();
   nulls_before = link_nulls();
   episode_start = env.cycle;
+  clear_sent_flits();
 
   for (int h = 0; h < hub_count; h++) begin
     int order[$];
@@ -139,31 +340,49 @@ task automatic worst_episode(int g, logic [NUM_HUBS-1:0] burst_hubs, output int 
     foreach (order[i]) begin
       ddb_axi_req req = env.make_write(order[i], ADDR_WAIT + 16'(8 * g), worst_operand(g, h, order[i]),
                                        env.model.grp[h][g].tenant);
-      if (hold_last && i == order.size() - 1) begin
+      if (hold_last && order.size() >= 3 && i == order.size() - 1) begin
+        req.hub = h;
+        env.axi[h].aw_queue.push_back(req);
         held.push_back(req);
         held_hubs.push_back(h);
+        room_cycle.push_back(-1);
       end else begin
         env.axi[h].submit(req);
-        issued.push_back(req);
+        if (hold_last && order.size() >= 3 && i == order.size() - 2) before_last.push_back(req);
+        if (hold_last && order.size() >= 3 && i == order.size() - 3) third_last.push_back(req);
       end
       reqs.push_back(req);
       owners.push_back(h * NUM_MEMBERS + order[i]);
     end
   end
 
-  // last write of every burst hub in one cycle
+  // The port takes W only while fewer than two accepted arrivals wait for a grant, and a B response comes
+  // after the grant. A hub therefore has room for its last W once the B response of the write two before it
+  // has come and the write before it and the last address have been accepted. No later write can take the
+  // room back, so the last beats are presented together once the slowest hub has it.
   if (held.size() > 0) begin
     int waited = 0;
-    bit all_accepted = 0;
-    while (!all_accepted && waited < HOLD_WAIT_MAX) begin
+    bit all_room = 0;
+    while (!all_room && waited < HOLD_WAIT_MAX) begin
       @(posedge clk);
       waited++;
-      all_accepted = 1;
-      foreach (issued[i]) if (issued[i].accept_cycle == 0) all_accepted = 0;
+      all_room = 1;
+      foreach (held[i]) begin
+        if (room_cycle[i] < 0 && third_last[i].done && before_last[i].accept_cycle != 0 &&
+            env.axi[held_hubs[i]].aw_queue.size() == 0 && !env.axi[held_hubs[i]].vif.awvalid)
+          room_cycle[i] = env.cycle;
+        if (room_cycle[i] < 0) all_room = 0;
+      end
     end
-    env.check(all_accepted, $sformatf("burst hubs still hold writes %0d cycles after the start of the episode",
-                                      waited));
-    foreach (held[i]) env.axi[held_hubs[i]].submit(held[i]);
+    env.check(all_room, $sformatf("burst hubs still have no room for their last write %0d cycles after the start of %s",
+                                  waited, "the episode"));
+    foreach (held[i]) env.axi[held_hubs[i]].w_queue.push_back(held[i]);
+    @(negedge clk);
+    #2;
+    present_cycle = env.cycle;
+    foreach (held[i])
+      env.check(env.axi[held_hubs[i]].vif.wvalid === 1'b1 && env.axi[held_hubs[i]].vif.wdata === held[i].wdata[0],
+                $sformatf("hub %0d: last W beat not presented with the others", held_hubs[i]));
   end
   foreach (reqs[i]) spawn_outcome(owners[i] / NUM_MEMBERS, owners[i] % NUM_MEMBERS, reqs[i]);
   wait_workers();
@@ -207,6 +426,19 @@ task automatic worst_episode(int g, logic [NUM_HUBS-1:0] burst_hubs, output int 
   for (int h = FIRST_LEAF; h < hub_count; h++) worst_ties += (leaf_last[h] == last_accept);
   worst_nulls = int'(link_nulls() - nulls_before);
   worst_path = path_times(worst_leaf, last_accept);
+  check_null_ahead(g);
+
+  // every held beat accepted in the cycle it was presented
+  worst_hold_min = -1;
+  worst_hold_max = -1;
+  foreach (held[i]) begin
+    int hold = int'(present_cycle - room_cycle[i]);
+    env.check(held[i].accept_cycle == present_cycle, $sformatf(
+              "hub %0d: last W beat presented in cycle %0d with room, accepted in cycle %0d", held_hubs[i],
+              present_cycle, held[i].accept_cycle));
+    if (worst_hold_min < 0 || hold < worst_hold_min) worst_hold_min = hold;
+    if (hold > worst_hold_max) worst_hold_max = hold;
+  end
 
   // each closing arrival of a burst hub was accepted after the rest of its hub
   for (int h = 0; h < hub_count; h++) begin
@@ -228,6 +460,9 @@ task automatic check_worst(string what, int e, int latency);
            worst_leaf, worst_ties, $sformatf("leaf spread %0d, closing gap %0d, %0d NULL flits", worst_spread,
                                              worst_gap, worst_nulls));
   $display("  %s, last wake +%0d (last beats sent)", worst_path, latency);
+  if (worst_hold_max >= 0)
+    $display("  last W beats held %0d to %0d cycles after their leaves had room", worst_hold_min, worst_hold_max);
+  $display("  NULL ahead on the path: %s", null_ahead_path);
   env.check(latency <= LATENCY_MAX, $sformatf(
             "%s episode %0d: %0d cycles from the last leaf arrival (hub %0d) to the last wake", what, e, latency,
             worst_leaf));
@@ -255,6 +490,7 @@ task automatic burst_lockstep_cases(op_e op);
   string what = $sformatf("%s bursts at every leaf in lockstep%s", op_label(op), load_label());
   worst_group(g, op, FADD_FULL, 4'h5);
   latencies.delete();
+  clear_null_ahead();
   for (int e = 0; e < worst_episodes; e++) begin
     if (op == OP_FADD) fadd_episode(g, FADD_FULL, e % fadd_count[FADD_FULL]);
     if (null_load) set_null_load(1'b1);
@@ -266,6 +502,7 @@ task automatic burst_lockstep_cases(op_e op);
   end
   if (null_load) set_null_load(1'b0);
   report(what, latencies);
+  report_null_ahead(what);
 endtask
 
 // every one-member leaf arrives in the same cycle
@@ -275,6 +512,7 @@ task automatic leaves_lockstep_cases(op_e op);
   string what = $sformatf("%s one-member leaves in lockstep%s", op_label(op), load_label());
   worst_group(g, op, FADD_SINGLE, 4'h6);
   latencies.delete();
+  clear_null_ahead();
   for (int e = 0; e < worst_episodes; e++) begin
     if (op == OP_FADD) fadd_episode(g, FADD_SINGLE, e % fadd_count[FADD_SINGLE]);
     if (null_load) set_null_load(1'b1);
@@ -286,6 +524,7 @@ task automatic leaves_lockstep_cases(op_e op);
   end
   if (null_load) set_null_load(1'b0);
   report(what, latencies);
+  report_null_ahead(what);
 endtask
 
 // One 64-member leaf bursts last. The members of the other leaves arrive in the 40 cycles that end 6 to 60
@@ -301,6 +540,7 @@ task automatic burst_last_cases(op_e op);
   env.check(burst_leaf >= 0, "no leaf with every member in the burst group");
   burst_span = 100;
   latencies.delete();
+  clear_null_ahead();
   for (int e = 0; e < worst_episodes && burst_leaf >= 0; e++) begin
     logic [NUM_HUBS-1:0] burst_hubs = '0;
     int lead = $urandom_range(60, 6);
@@ -316,6 +556,7 @@ task automatic burst_last_cases(op_e op);
                                                   what, e, worst_leaf));
   end
   report(what, latencies);
+  report_null_ahead(what);
 endtask
 
 task automatic test_latency_worst(string which);
@@ -326,6 +567,7 @@ task automatic test_latency_worst(string which);
   boot_tree();
   for (int h = 0; h < hub_count; h++) env.axi[h].quiet_timing();
   watch_sequenced();
+  watch_sent_flits();
   foreach (ops[i])
     case (which)
       "burst": burst_lockstep_cases(ops[i]);
