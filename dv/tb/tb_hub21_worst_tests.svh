@@ -54,7 +54,9 @@ endtask
 // Flits that the hubs start on the ports of every link, up (child to parent) and down, found as the PHY
 // models find them, by the CRC of the last four beats sent. A message records whether a NULL started in the
 // FLIT_BEATS cycles before its first beat, that is whether a NULL ran up to it. The port does not show when
-// the message was ready to go, so this counts every NULL that can have held it back.
+// the message was ready to go, so this counts every NULL that can have held it back. Such a NULL is marked
+// fresh when it started fewer than NULL_HOLD_MAX - 1 cycles after beat 2 of the flit before it, which took
+// the ack and credit, so it was not overdue. The cycle of margin covers forming beat 2 before it is sent.
 localparam int UP = 0;
 localparam int DOWN = 1;
 localparam int PATH_HOPS = 4;
@@ -64,6 +66,7 @@ typedef struct packed {
   flit_type_e              ftype;
   logic [FLIT_GROUP_W-1:0] group;
   logic                    null_ahead;
+  logic                    null_fresh;
 } sent_message_t;
 
 sent_message_t    sent_messages[2][NUM_LINKS][$];
@@ -71,6 +74,8 @@ logic [PHY_W-1:0] sent_window[2][NUM_LINKS][FLIT_BEATS];
 longint           sent_window_cycle[2][NUM_LINKS][FLIT_BEATS];
 int               sent_since_flit[2][NUM_LINKS];
 longint           sent_null_start[2][NUM_LINKS];
+bit               sent_null_fresh[2][NUM_LINKS];
+longint           sent_take_cycle[2][NUM_LINKS];
 
 // set once a message on its way holds back every NULL on the latency path, so that a NULL ahead of a path
 // message fails the NULL-load cases
@@ -79,6 +84,7 @@ bit null_ahead_fails = 0;
 // NULLs ahead of the path messages of the last episode, and per case
 string null_ahead_path;
 int    null_ahead_hop[PATH_HOPS];
+int    null_fresh_hop[PATH_HOPS];
 int    null_ahead_episodes;
 int    null_ahead_all;
 int    null_ahead_messages;
@@ -116,10 +122,15 @@ function automatic void sent_step(int dir, int l);
   sent_since_flit[dir][l] = 0;
   header = sent_window[dir][l][FLIT_HEADER_BEAT];
   start = sent_window_cycle[dir][l][0];
-  if (header.ftype == FLIT_NULL) sent_null_start[dir][l] = start;
+  if (header.ftype == FLIT_NULL) begin
+    sent_null_start[dir][l] = start;
+    sent_null_fresh[dir][l] = start - sent_take_cycle[dir][l] < NULL_HOLD_MAX - 1;
+  end
   if (header.ftype inside {FLIT_ARRIVE, FLIT_RELEASE})
     sent_messages[dir][l].push_back('{start: start, ftype: header.ftype, group: header.group,
-                                      null_ahead: sent_null_start[dir][l] >= start - FLIT_BEATS});
+                                      null_ahead: sent_null_start[dir][l] >= start - FLIT_BEATS,
+                                      null_fresh: sent_null_fresh[dir][l]});
+  sent_take_cycle[dir][l] = sent_window_cycle[dir][l][FLIT_TAIL_BEAT];
 endfunction
 
 task automatic watch_sent_flits();
@@ -127,6 +138,8 @@ task automatic watch_sent_flits();
     for (int l = 0; l < NUM_LINKS; l++) begin
       sent_since_flit[dir][l] = 0;
       sent_null_start[dir][l] = -1000;
+      sent_null_fresh[dir][l] = 0;
+      sent_take_cycle[dir][l] = -1000;
       sent_messages[dir][l].delete();
     end
   fork
@@ -180,6 +193,7 @@ function automatic void check_null_ahead(int g);
   int dirs[PATH_HOPS];
   int links[PATH_HOPS];
   flit_type_e types[PATH_HOPS] = '{FLIT_ARRIVE, FLIT_ARRIVE, FLIT_RELEASE, FLIT_RELEASE};
+  sent_message_t sent;
   null_ahead_path = "";
   for (int h = FIRST_LEAF; h < hub_count; h++)
     for (int m = 0; m < member_count; m++)
@@ -201,9 +215,11 @@ function automatic void check_null_ahead(int g);
       env.fail($sformatf("group %0d: %s on link %0d not seen at the port", g, PATH_HOP_NAMES[k], links[k]));
       continue;
     end
-    null_ahead_hop[k] += sent_messages[dirs[k]][links[k]][i].null_ahead;
+    sent = sent_messages[dirs[k]][links[k]][i];
+    null_ahead_hop[k] += sent.null_ahead;
+    null_fresh_hop[k] += sent.null_ahead && sent.null_fresh;
     null_ahead_path = {null_ahead_path, (k > 0) ? ", " : "", PATH_HOP_NAMES[k],
-                       sent_messages[dirs[k]][links[k]][i].null_ahead ? " yes" : " no"};
+                       !sent.null_ahead ? " no" : sent.null_fresh ? " yes (fresh)" : " yes"};
   end
   null_ahead_episodes++;
 
@@ -224,7 +240,10 @@ function automatic void check_null_ahead(int g);
 endfunction
 
 function automatic void clear_null_ahead();
-  foreach (null_ahead_hop[k]) null_ahead_hop[k] = 0;
+  foreach (null_ahead_hop[k]) begin
+    null_ahead_hop[k] = 0;
+    null_fresh_hop[k] = 0;
+  end
   null_ahead_episodes = 0;
   null_ahead_all = 0;
   null_ahead_messages = 0;
@@ -235,7 +254,8 @@ function automatic void report_null_ahead(string what);
   string hops = "";
   foreach (null_ahead_hop[k]) begin
     total += null_ahead_hop[k];
-    hops = {hops, (k > 0) ? ", " : "", $sformatf("%s %0d", PATH_HOP_NAMES[k], null_ahead_hop[k])};
+    hops = {hops, (k > 0) ? ", " : "", $sformatf("%s %0d (%0d fresh)", PATH_HOP_NAMES[k], null_ahead_hop[k],
+                                                  null_fresh_hop[k])};
   end
   $display("NULL ahead %s: %0d of %0d path messages in %0d episodes (%s), %0d of %0d messages of the group", what,
            total, PATH_HOPS * null_ahead_episodes, null_ahead_episodes, hops, null_ahead_all,
