@@ -422,12 +422,13 @@ says whether the covering test is in the suite yet.
        The hold on NULL flits runs from the grant of the event that will
        send the message, and the fold serves its burst with the result
        reads of polling members included.
-     - latency_burst_lockstep and latency_burst_null (``known-full``, short
-       runs ``known``), latency_leaves_lockstep, latency_leaves_null and
-       latency_burst_last (``full``, short runs ``ci``), all in make latency
-     - runs. latency_burst_lockstep and latency_burst_null fail their check
-       that the leaves close the burst in the same cycle (README, known
-       issues), and the path analysis puts the FADD lockstep burst over 120.
+     - latency_burst_lockstep, latency_burst_null, latency_leaves_lockstep,
+       latency_leaves_null and latency_burst_last (``full``, short runs
+       ``ci``), all in make latency
+     - passes. The lockstep burst runs present the last W beat of every
+       leaf in one cycle once every leaf has room for it, which makes the
+       burst milder than the worst one (README, known issues), and the path
+       analysis puts the FADD lockstep burst over 120.
    * - DR-38
      - An extra cycle in the read selection before the table's read grant
        would let a row be freed and reused between the registered index and

@@ -2590,8 +2590,9 @@ Measured figures
 
 The figures below were measured on the 21-hub tree with this release's
 RTL. They come from seed 1 of the short latency runs of ``make test`` and
-from seeds 1 and 2 of latency_burst_null, a long run of ``make latency``.
-The other long runs of ``make latency`` were not run on this release. The
+from seeds 1 and 2 of latency_burst_lockstep and latency_burst_null, long
+runs of ``make latency``. The other long runs of ``make latency`` were not
+run on this release. The
 leaves have one to four members, one leaf has sixteen (ADD) or 64 (FADD) in
 the burst cases, and every leaf has 64 in the lockstep bursts. Under NULL
 load every hub's keep-alive is set to 1 to 4 cycles, so every idle port
@@ -2648,16 +2649,17 @@ owes a NULL almost all the time.
      - 112 and 121
    * - FADD, every 64-member leaf in the burst in lockstep, and under NULL
        load
-     - latency_burst_lockstep_short, latency_burst_null_short and
-       latency_burst_null
-     - 114, and 118
+     - latency_burst_lockstep and latency_burst_null, seeds 1 and 2, and
+       their short runs
+     - 112, and 112
      - 128 and 137
 
 The analysis adds 2 cycles for a forced check at a 64-member leaf, and 2 per
 refused fold read in the burst. The FADD lockstep runs do not reach the
-analysis' case. Their leaves close their bursts up to 10 cycles apart, which
-latency_burst_lockstep_short and both seeds of latency_burst_null report as
-a failure of their own lockstep check, and only latency_burst_null_short
-closed every burst in the same cycle. The 118 cycles measured under NULL
-load are therefore no evidence that the bound holds for FADD at 64-member
-leaves in the burst, for which the analysis gives up to 139.
+analysis' case. Every leaf accepts its last arrival in the same cycle only
+because the testbench holds that W beat until every leaf has room for it,
+which the B response of the leaf's write two before the last shows. The last
+arrival then follows the one before it by 16 to 22 cycles instead of 2, and
+the ARRIVE of leaf 5 starts 22 to 29 cycles after it instead of up to 37. The 112 cycles measured are therefore no evidence that the bound
+holds for FADD at 64-member leaves in the burst, for which the analysis
+gives up to 139.

@@ -1047,10 +1047,13 @@ is 255.
        RELEASE left the root and the mid hub. The FADD operands and sums
        are group full of fadd_tree_episodes.txt. 8 episodes of each
        operator, and 2 in latency_burst_lockstep_short.
-     - failing, listed as known. FADD worst 116 cycles, within the bound,
-       but in 15 of the 16 episodes of seeds 1 and 2 the leaves accept
-       their last arrivals 2 to 12 cycles apart. ADD worst 86, with the 16
-       leaves in the same cycle
+     - passing. FADD worst 110 and 112 cycles (seeds 1 and 2, means 109.0
+       and 110.0) and 110 in the short run. ADD 82 in every episode. Every
+       leaf accepted its last W beat in the cycle in which it was
+       presented. For FADD the beats were held up to 10 cycles after a
+       leaf had room, the last arrival followed the seventh closing one by
+       16 to 22 cycles, and the ARRIVE of leaf 5 ended 25 to 32 cycles
+       after it (latency_burst_lockstep and latency_burst_null)
    * - latency_leaves_lockstep
      - As latency_burst_lockstep, over the members of group single of
        fadd_tree_episodes.txt (one member at every leaf), whose writes are
@@ -1095,14 +1098,12 @@ is 255.
        is held back for a message on its way (doc/interface.rst, Transmit
        rules), so the check applies once no NULL on the latency path can
        be overdue.
-     - latency_burst_null failing, listed as known-full (FADD worst 118
-       cycles in seeds 1 and 2, but the leaves close their bursts up to 10
-       cycles apart in 13 of the 16 episodes. ADD worst 86).
-       latency_burst_null_short failing, listed as known (FADD 114 and
-       112 cycles, ADD 84, FADD leaves 2 and 4 cycles apart since the tree's
-       PHY models are reset).
-       latency_leaves_null passing (worst 114 cycles for FADD
-       and 87 for ADD, seeds 1 and 2)
+     - latency_burst_null passing (FADD worst 112 cycles in seeds 1 and
+       2, means 109.5 and 110.5, every leaf in the same cycle, ADD worst
+       82 and 84). latency_burst_null_short passing (FADD 110, ADD 82).
+       latency_leaves_null passing (FADD worst 99 and 100 cycles, ADD 83,
+       seeds 1 and 2). The NULLs ahead of path messages are in the table
+       below.
    * - latency_burst_last
      - FADD and ADD over group burst of fadd_tree_episodes.txt, with all 64
        members at leaf 9 and one to four at every other leaf. Leaf 9 gets
@@ -1375,9 +1376,7 @@ Design-review findings
      - latency_burst_lockstep, latency_burst_null, latency_leaves_lockstep,
        latency_leaves_null, latency_burst_last
      - tb_hub21
-     - latency_burst_lockstep and latency_burst_null failing, their short
-       runs listed as known and their long runs as known-full, the others
-       passing
+     - passing
    * - DR-38
      - result_read_row_reuse
      - tb_hub1

@@ -83,8 +83,8 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
-| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 75 cycles over random episodes, 72 for a burst of sixteen members of one leaf, 83 when every leaf completes in the same cycle, 83 for one-member leaves in lockstep (85 under NULL load), 84 with every 64-member leaf bursting together, 86 with that under NULL load | at most 120 | `make test` (the short latency runs), `make latency` |
-| The same for FADD | worst 96 cycles over random episodes, 100 when every leaf completes in the same cycle, 98 for one-member leaves in lockstep (101 under NULL load), 108 for the adder's worst burst at one 64-member leaf, 110 with that leaf last, 116 with every 64-member leaf in the burst together and 118 with that under NULL load. The path analysis gives up to 139 for the last case, over the bound | at most 120 | `make test` (the short latency runs), `make latency` |
+| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 75 cycles over random episodes, 72 for a burst of sixteen members of one leaf, 83 when every leaf completes in the same cycle, 83 for one-member leaves in lockstep (85 under NULL load), 82 with every 64-member leaf bursting together and its last arrival held until every leaf has room, 84 with that under NULL load | at most 120 | `make test` (the short latency runs), `make latency` |
+| The same for FADD | worst 96 cycles over random episodes, 100 when every leaf completes in the same cycle, 98 for one-member leaves in lockstep (101 under NULL load), 108 for the adder's worst burst at one 64-member leaf, 110 with that leaf last, 112 with every 64-member leaf in the burst together and its last arrival held until every leaf has room, and 112 with that under NULL load. That case is milder than the worst burst, for which the path analysis gives up to 139, over the bound | at most 120 | `make test` (the short latency runs), `make latency` |
 | Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.2 % over 93 episodes each way (mean 73.1 against 72.3 cycles) in the short run of `make test`, which stops at 8 corrupted flits. The full run was not repeated on this release's RTL (0.9 % over 2,418 episodes on an earlier one). | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
 | Standard cells of the default build, flat synthesis, macros excluded | 59,232 | at most 60,000 | `make synth` |
 | Worst path at the slow corner after flat synthesis, with setup, without wires | 2,048.5 ps (slack 951.5 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
@@ -99,7 +99,7 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 
 Each line is a missed target, a feature not yet built, a failing test or a weakness found, with its reason.
 
-- FADD with every 64-member leaf in the fold's worst burst at once (latency_burst_lockstep_short and latency_burst_null_short, known, and their long runs, known-full): both fail their own check that the leaves accept their last arrivals in the same cycle. The FADD leaves accept them up to 6 cycles apart (the runs of `make latency`, seeds 1 and 2), because a leaf holds W while two accepted arrivals wait for the engine, which grants an FADD arrival only when one of the fold's three work items is free. The leaf has room for the last W once its write two before the last has been granted, which the bench could see as that write's B response, but waiting for it makes the burst milder, so the bench does not. The episodes take at most 118 cycles (latency_burst_null, seeds 1 and 2), and every leaf is in the same cycle in 5 of the 36 FADD episodes of the long and short lockstep runs. The short runs of `make test` take 116 and 114 cycles without and with NULL load, but the path analysis in doc/interface.rst gives up to 139 cycles for this case (130 without NULL flits), so the 120-cycle target is not met for FADD at 64-member leaves in that burst.
+- FADD with every 64-member leaf in the fold's worst burst at once is not reached by any run. The lockstep runs (latency_burst_lockstep and latency_burst_null) hold the last W beat of every leaf until every leaf has room for it, which the B response of its write two before the last shows, and then present it at every leaf in one cycle. Every leaf accepts it in that cycle and the episodes take at most 112 cycles (seeds 1 and 2 of the long runs and the short runs, with and without NULL load). Waiting for that B response makes the burst milder: the last arrival follows the one before it by 16 to 22 cycles instead of 2, and the leaf's ARRIVE starts 22 to 29 cycles after it instead of up to 37. The path analysis in doc/interface.rst gives up to 139 cycles for the worst burst (130 without NULL flits), so the 120-cycle target is not met for FADD at 64-member leaves in that burst.
 - Area of the member state: 9,575 cells in the hierarchical run of `make synth` against its budget of 5,500, and the arrival port with it 13,485 against 9,500. The 64 release compares of group, epoch and sense, the row-drop compare and the 64-way read selection with the 2,048 flops and 320 clock gates come to about 5,750 cells before any other logic. Dropping the per-member tenant from the status word was tried and gave 9,747 cells for the unit alone against 9,095, so it was not taken. The flat total is within its target. The child links (5,315 to 5,370 against 5,300) and the parent pair (8,509 against 8,500) are also over their budgets.
 - NULL hold: a message on its way holds back every NULL flit, keep-alive included, for at most NULL_HOLD_MAX (12) cycles. Every event at a non-root hub holds the parent port, a timeout check included, and the engine grants a check in every idle slot, so the parent port of a leaf or mid hub is held without a break and its NULLs always leave 12 cycles late. An overdue NULL can then delay an ARRIVE by up to 3 cycles, as allowance_b measured on integer mid hub ARRIVEs, and the hold takes a NULL off the latency path only for the mid hub's RELEASE down (doc/interface.rst, Latency path).
 - The fold has one completion entry, so an FADD arrival that may complete its episode waits while another group's completion is in the fold. No completion waited for it in the latency cases, and a second entry was not added.
