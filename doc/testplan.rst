@@ -1161,16 +1161,134 @@ is 255.
 worst-case tests above, one test after another, and prints one summary with
 the worst figure of each case over every run and seed. A figure over 120 is
 marked MISS. The target fails when any of these runs fails, those listed as
-known included. The figures of the worst-case tests in the table come from
-their full runs with seeds 1 and 2, each started on the bench that
-dv/scripts/run_tests.sh had built, and the summary of make latency was
-printed from those logs. make latency itself was not run as one command.
-In these runs every leaf accepted its last arrival in the same cycle, and a
-leaf accepted the closing arrivals of an FADD burst 6 to 8 cycles apart
-(those of an ADD burst 2 cycles apart), although the writes were issued
-back to back. The first episode of a run prints no path times, because the
-PHY models are not reset and the first sequenced flit of a link can go
-unseen.
+known included. The figures of the five worst-case tests in the table come
+from their full runs with seeds 1 and 2 and from their short runs, all run
+from one build by dv/scripts/run_tests.sh with the tests named. make latency
+itself and the full run of latency were not run on this release's RTL. The
+first episode of a run prints no path times, because the PHY models are not
+reset and the first sequenced flit of a link can go unseen.
+
+The table gives, for the NULL-load runs, the messages of the latency path
+that a NULL ran up to (it started in the four cycles before the message's
+first beat), per hop and over the episodes of each case, and the same for
+every ARRIVE and RELEASE of the group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 10 10 10 10 12 12
+
+   * - Run
+     - Case
+     - First leaf ARRIVE
+     - Mid hub ARRIVE
+     - Root RELEASE
+     - Mid hub RELEASE
+     - Path
+     - Group
+   * - latency_burst_null_short 1
+     - FADD
+     - 1
+     - 1
+     - 2
+     - 2
+     - 6 of 8
+     - 30 of 80
+   * -
+     - ADD
+     - 1
+     - 2
+     - 0
+     - 0
+     - 3 of 8
+     - 10 of 80
+   * - latency_burst_null 1
+     - FADD
+     - 3
+     - 2
+     - 7
+     - 4
+     - 16 of 32
+     - 88 of 320
+   * -
+     - ADD
+     - 2
+     - 3
+     - 0
+     - 0
+     - 5 of 32
+     - 25 of 320
+   * - latency_burst_null 2
+     - FADD
+     - 2
+     - 3
+     - 8
+     - 5
+     - 18 of 32
+     - 140 of 320
+   * -
+     - ADD
+     - 2
+     - 6
+     - 0
+     - 1
+     - 9 of 32
+     - 47 of 320
+   * - latency_leaves_null_short 1
+     - FADD
+     - 2
+     - 1
+     - 3
+     - 1
+     - 7 of 12
+     - 55 of 120
+   * -
+     - ADD
+     - 1
+     - 1
+     - 0
+     - 1
+     - 3 of 12
+     - 23 of 120
+   * - latency_leaves_null 1
+     - FADD
+     - 3
+     - 4
+     - 8
+     - 6
+     - 21 of 32
+     - 129 of 320
+   * -
+     - ADD
+     - 3
+     - 3
+     - 0
+     - 0
+     - 6 of 32
+     - 44 of 320
+   * - latency_leaves_null 2
+     - FADD
+     - 1
+     - 3
+     - 8
+     - 4
+     - 16 of 32
+     - 106 of 320
+   * -
+     - ADD
+     - 5
+     - 1
+     - 0
+     - 1
+     - 7 of 32
+     - 79 of 320
+
+Without NULL load (latency_burst_lockstep and latency_leaves_lockstep, seeds
+1 and 2 and the short runs) the root's FADD RELEASE had a NULL ahead in every
+episode and no other path message had one, except one mid hub ARRIVE of ADD
+in latency_leaves_lockstep seed 2. In latency_burst_last one FADD mid hub
+RELEASE of seed 1 had one. A NULL ahead of the mid hub's RELEASE did not
+always delay it: in several FADD episodes of latency_burst_null that
+RELEASE ended 15 cycles after the root's, as in episodes without one.
 
 Corner cases of the requirements
 ================================
@@ -1735,22 +1853,22 @@ an hour.
 Known issues
 ============
 
-* latency_burst_lockstep and latency_burst_null (short runs in ``ci`` as
-  known, long runs in ``full`` as known-full) fail only their own check
-  that the FADD leaves accept their last arrivals in the same cycle. The
-  last write of every leaf is issued in one cycle after every leaf has
-  accepted the rest of its burst, but the leaves close 2 to 6 cycles
-  apart in most episodes of the long runs (seeds 1 and 2). A leaf holds W
-  while two accepted arrivals wait for an engine grant, and an FADD arrival
-  is granted only when one of the fold's three work items is free. The
-  bench does not wait for that state to end before it issues the write.
-  The leaf has room once its write two before the last has been granted,
-  and that write's B response, about 6 cycles after the grant, shows it,
-  but waiting for it lets the fold finish more of the earlier blocks and
-  makes the burst milder. The FADD episodes take up to 116 cycles in the
-  long runs of latency_burst_lockstep and up to 118 in those of
-  latency_burst_null, where the ports are kept busy with NULL flits. ADD
-  takes 84 to 86 cycles with every leaf in the same cycle.
+* latency_burst_lockstep and latency_burst_null do not reach the worst
+  burst at every leaf at once. The port holds W while two accepted arrivals
+  wait for an engine grant, and an FADD arrival is granted only when one of
+  the fold's three work items is free, so the testbench presents the last
+  W beat of every leaf only once every leaf has room for it, after the B
+  response of its write two before the last. By then the fold has done
+  more of the burst, and the last arrival follows the seventh closing one
+  by 16 to 22 cycles instead of 2. The FADD episodes take up to 112 cycles
+  with and without NULL load, against up to 139 in the path analysis for
+  the worst burst.
+
+* The NULL count ahead of path messages is printed and not checked, and a
+  NULL that started before the message was ready but ran up to its first
+  beat is counted with the rest. Without NULL load the root's FADD
+  RELEASE has a NULL ahead in every episode, the acknowledgment of the last
+  ARRIVE, which the path analysis allows.
 
 * A result read is checked against any value that the model held during the
   lag window before its AR beat up to its R beat, because a read is sampled
