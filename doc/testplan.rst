@@ -1090,8 +1090,11 @@ is 255.
        the root and from the mid hub above the last leaf. The first leaf
        is the one whose ARRIVE its mid hub took last, below the mid hub
        whose ARRIVE the root took last, and the last leaf is the one whose
-       wake line rose last. Each case prints the count for each of the four
-       hops and for every message of the group. The count is printed in
+       wake line rose last. A NULL ahead is marked fresh when it started
+       fewer than NULL_HOLD_MAX - 1 cycles after beat 2 of the flit before
+       it, which took the ack and credit, so that it was not overdue. Each
+       case prints the count for each of the four hops, with the fresh
+       ones, and for every message of the group. The count is printed in
        every latency case of these runs and checked in none, and setting
        null_ahead_fails in tb_hub21_worst_tests.svh makes a nonzero count
        on the path fail the NULL-load cases. A NULL that is not overdue
@@ -1286,9 +1289,10 @@ Without NULL load (latency_burst_lockstep and latency_leaves_lockstep, seeds
 1 and 2 and the short runs) the root's FADD RELEASE had a NULL ahead in every
 episode and no other path message had one, except one mid hub ARRIVE of ADD
 in latency_leaves_lockstep seed 2. In latency_burst_last one FADD mid hub
-RELEASE of seed 1 had one. A NULL ahead of the mid hub's RELEASE did not
-always delay it: in several FADD episodes of latency_burst_null that
-RELEASE ended 15 cycles after the root's, as in episodes without one.
+RELEASE of seed 1 had one. Every NULL ahead of a mid hub's RELEASE down was
+fresh, and none of the others was. A fresh NULL there did not always delay
+the RELEASE: in several FADD episodes of latency_burst_null that RELEASE
+ended 15 cycles after the root's, as in episodes without one.
 
 Corner cases of the requirements
 ================================
@@ -1866,7 +1870,9 @@ Known issues
 
 * The NULL count ahead of path messages is printed and not checked, and a
   NULL that started before the message was ready but ran up to its first
-  beat is counted with the rest. Without NULL load the root's FADD
+  beat is counted with the rest. The port does not show the grant of the
+  event, so the testbench cannot tell whether a fresh NULL ahead of the mid
+  hub's RELEASE started inside the hold. Without NULL load the root's FADD
   RELEASE has a NULL ahead in every episode, the acknowledgment of the last
   ARRIVE, which the path analysis allows.
 
