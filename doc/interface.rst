@@ -834,7 +834,7 @@ Register map
      - REG_STATUS
      - RO
      - 0
-     - Init done, current route, sweep running
+     - Init done, current route, sweep running, quiesce in progress
    * - 0x00C
      - REG_ROUTE
      - RW
@@ -1019,8 +1019,10 @@ Identification and status
        left the engine (four cycles after the last visit is granted).
    * -
      - [3]
-     - Quiesce in progress. Set from an accepted CMD_QUIESCE until every
-       group accepted so far is QUIESCED, including the wait for a release.
+     - Quiesce in progress. Set by the B response of an accepted
+       CMD_QUIESCE and clear once every quiesce accepted so far has ended,
+       with its group QUIESCED or the quiesce dropped (see
+       `Reconfiguration`_).
    * - REG_ROUTE
      - [0]
      - Parent route. Reads 0 and ignores writes when BACKUP_EN is 0.
@@ -1135,7 +1137,15 @@ Link registers
 A write to REG_LINK_CTRL sets enable from bit 0 and, when bit 1 is 1, also
 retrains the link. Enable and the hold-down are the only per-port settings.
 REG_REPLAY_TIMER, REG_RETRY_LIMIT, REG_KEEPALIVE and REG_IDLE_DOWN are one
-set for the hub, apply to every port and accept every value. Note that the
+set for the hub, apply to every port and accept every value.
+
+A value of 0 turns REG_REPLAY_TIMER, REG_KEEPALIVE or REG_IDLE_DOWN off.
+With the replay timer off, a replay starts only on a received NAK. A NAK
+that is lost is then never followed by a replay, and the port's sequenced
+flits stop until the link goes down for another cause, so REG_REPLAY_TIMER
+must not be 0 on a link that can lose flits. With REG_IDLE_DOWN at 0 the
+receiver never takes the link down for silence. REG_RETRY_LIMIT at 0 takes
+the link down at the first replay trigger. Note that the
 far end's REG_IDLE_DOWN must be at least REG_KEEPALIVE + NULL_HOLD_MAX + 2,
 and well above it on a link that can lose flits (see `Credits and NULL`_),
 and REG_REPLAY_TIMER above the acknowledgment loop of 44 cycles (32 cycles
@@ -1189,9 +1199,13 @@ response of the REG_GCMD write is returned after it has done so, OKAY when
 the command was executed and SLVERR when it was refused. No other
 configuration write is executed meanwhile, so commands are executed one at a
 time in the order written. A REG_GCMD write whose group is not below
-NUM_GROUPS or whose command code is above 8 is refused at once. CMD_NOP is
-answered OKAY at once and does nothing. Reading REG_GCMD returns the last
-command written.
+NUM_GROUPS or whose command code is above 8 is refused at once with SLVERR,
+and REG_GCMD keeps its value. This holds for CMD_NOP as well. A group past
+NUM_GROUPS can only be written in a build with fewer than 256 groups,
+because the field is 8 bits wide. CMD_NOP of a group below NUM_GROUPS is
+answered OKAY at once and does nothing else. Reading REG_GCMD returns the
+last command that was not refused at once, while it is in progress and
+after it, whether the engine then executed it or refused it.
 
 .. list-table::
    :header-rows: 1
@@ -1270,7 +1284,8 @@ the operator's identity. A reload keeps the epoch and the sense.
      - DISABLED
    * - CMD_QUIESCE
      - 5
-     - State DISABLED or QUIESCED
+     - State DISABLED or QUIESCED, unless a quiesce of the group is in
+       progress
      - QUIESCING, then QUIESCED. See `Reconfiguration`_
    * - CMD_REENABLE
      - 6
@@ -1400,14 +1415,15 @@ waiting. The first
 repeat after the release finds the next episode incomplete and aborts it as
 above, and the first repeat after an abort finds the group ABORTED. Either
 way the group then enters QUIESCING. A local arrival counted between the
-release and that repeat gets OUT_ABORT_RECONFIG. If software moves the
-group out of ACTIVE and ABORTED before then (CMD_DISABLE after an abort),
-the quiesce is dropped.
+release and that repeat gets OUT_ABORT_RECONFIG. A repeat that finds the
+group neither ACTIVE nor ABORTED (after CMD_DISABLE of the aborted group,
+for example) drops the quiesce, which then is no longer in progress. The
+group is left as software set it.
 
 While the group is QUIESCING, local arrivals are refused with
-OUT_REF_QUIESCED. The hub then drains the group. It waits until its fold
-work has ended, the fan-out jobs queued at that point have left, and the
-flits queued on the ports of the group's map (the child ports of child_mask
+OUT_REF_QUIESCED. The hub then drains the group. It waits until the
+fan-out jobs queued at the start of the drain have left and the flits
+queued on the ports of the group's map (the child ports of child_mask
 and, for a non-root group, the parent port of the current route) have been
 acknowledged. A port that goes down or retrains during the drain counts as
 drained. The group is then QUIESCED. CMD_WRITE and CMD_SET_EPOCH may
@@ -1417,11 +1433,14 @@ so the other groups run at full rate throughout.
 
 Up to four quiesces can be in progress at once, each waiting for its
 release, waiting to drain or draining. One group drains at a time, and the
-others stay QUIESCING until their turn. A quiesce is never refused because another one is in
-progress. A CMD_QUIESCE of a group that is already in progress is answered
-OKAY and changes nothing. When four are in progress, the REG_GCMD write of a
-fifth quiesce is held, with no B response, until one of them is QUIESCED.
-REG_STATUS bit 3 is set while any quiesce is in progress.
+others stay QUIESCING until their turn. A quiesce is never refused because
+another one is in progress. A CMD_QUIESCE of a group whose quiesce is
+already in progress is answered OKAY at once, whatever the group's state,
+and changes nothing. It takes no place of its own, so it is answered at
+once even when four are in progress. When four are in progress, the
+REG_GCMD write of a quiesce of any other group is held, with no B response,
+until one of the four has ended. REG_STATUS bit 3 is set while any quiesce
+is in progress.
 
 The neighbours of a quiesced hub receive ABORT and end in ABORTED with cause
 REMOTE. To change a tree, software quiesces one hub of the group, rewrites

@@ -964,6 +964,8 @@ module tb_csr;
     if (NUM_GROUPS < 256) begin
       local_command(FLIT_GROUP_W'(NUM_GROUPS), 4'(CMD_READ), 4'hF, AXI_SLVERR);
       local_command(8'hFF, 4'(CMD_ENABLE), 4'hF, AXI_SLVERR);
+      local_command(FLIT_GROUP_W'(NUM_GROUPS), 4'(CMD_NOP), 4'hF, AXI_SLVERR);
+      read_expect(REG_GCMD);
     end
     local_command(8'd2, 4'(CMD_READ), 4'h7, AXI_SLVERR);
     read_expect(REG_GCMD);
