@@ -446,6 +446,13 @@ One hub
        cycles, and every member stays pending and counted. A hub reset then
        frees the configuration port and a group runs two episodes.
      - passing
+   * - quiesce_repeat_four
+     - The four waiting quiesces of quiesce_fifth_held, each then repeated.
+       Every repeat must be answered OKAY within 100 cycles of the start of
+       its write, REG_GCMD must read it back, REG_STATUS bit 3 stays set
+       and every member stays pending and counted. A quiesce of a fifth
+       group must still get no B response in 1,000 cycles.
+     - not yet run
    * - fadd_inf_zero
      - +inf with -inf, +0 with -0, -0 with -0 in member slots that meet at
        the first, a middle and the last level of the tree, a lone NaN, and

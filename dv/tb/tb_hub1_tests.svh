@@ -1151,7 +1151,9 @@ endtask
 
 // Two quiesces written back to back. The second one reaches the hub while the first group
 // drains, which busy traffic on a third group keeps long enough, and must be accepted and
-// drained after it.
+// drained after it. The pair is written with no random delays on the configuration port,
+// because a drain of a root group without children is over within a few cycles of the first
+// B response.
 task automatic test_reconfig_two_groups();
   localparam int ROUNDS = 12;
   bit used[NUM_GROUPS];
@@ -1170,6 +1172,7 @@ task automatic test_reconfig_two_groups();
   logic [1:0] resp_first;
   logic [1:0] resp_second;
   gcfg_t cfg;
+  int delay_max;
   boot();
   shuffle_members(members);
   for (int k = 0; k < NUM_MEMBERS / 2; k++) busy_members.push_back(members.pop_front());
@@ -1203,8 +1206,11 @@ task automatic test_reconfig_two_groups();
     env.configure(0, first, cfg);
     cfg = root_cfg(second_mask, OP_XOR, 4'h4);
     env.configure(0, second, cfg);
+    delay_max = env.lite[0].delay_max;
+    env.lite[0].delay_max = 0;
     env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(first)}, resp_first);
     env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(second)}, resp_second);
+    env.lite[0].delay_max = delay_max;
     env.check(resp_first == AXI_OKAY, $sformatf("round %0d: first quiesce refused", round));
     env.check(resp_second == AXI_OKAY, $sformatf("round %0d: second quiesce refused", round));
     ok = env.model.command(0, first, CMD_QUIESCE, cfg, env.cycle);
@@ -1332,6 +1338,70 @@ task automatic test_quiesce_fifth_held();
   check_all_groups();
 endtask
 
+// Four quiesces in progress, as in quiesce_fifth_held. A repeated quiesce of each of the four groups must be
+// answered OKAY at once, change nothing and leave REG_GCMD showing it, while a quiesce of a fifth group is
+// still held.
+task automatic test_quiesce_repeat_four();
+  logic [1:0] resp;
+  logic [31:0] status;
+  gcfg_t cfg;
+  process fifth;
+  bit answered = 0;
+  int g_open = 90;
+  longint start;
+  boot();
+  for (int k = 0; k < 4; k++) begin
+    cfg = root_cfg(64'h1 << k, OP_OR, 4'h2);
+    cfg.root = 1'b0;
+    env.configure(0, 80 + k, cfg);
+    env.arrive(0, k, 80 + k, 64'(1 << k), 1'b1, resp, 4'h2);
+    env.check(resp == AXI_OKAY, $sformatf("arrival to group %0d refused", 80 + k));
+  end
+  env.configure(0, g_open, root_cfg(64'h30, OP_ADD, 4'h2));
+  for (int k = 0; k < 4; k++) begin
+    env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(80 + k)}, resp);
+    env.check(resp == AXI_OKAY && env.model.command(0, 80 + k, CMD_QUIESCE, cfg, env.cycle),
+              $sformatf("quiesce of group %0d refused", 80 + k));
+  end
+  env.wait_cycles(100);
+
+  // each repeat is answered although no place is free
+  for (int k = 3; k >= 0; k--) begin
+    start = env.cycle;
+    env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(80 + k)}, resp);
+    env.check(resp == AXI_OKAY && env.model.command(0, 80 + k, CMD_QUIESCE, cfg, env.cycle),
+              $sformatf("repeated quiesce of group %0d refused", 80 + k));
+    env.check(env.cycle - start < 100, $sformatf("repeated quiesce of group %0d took %0d cycles", 80 + k,
+                                                 env.cycle - start));
+    env.reg_expect(0, REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(80 + k)});
+    env.reg_read(0, REG_STATUS, status);
+    env.check(status[3], "REG_STATUS bit 3 clear after a repeated quiesce");
+  end
+  for (int m = 0; m < 4; m++) begin
+    member_status_t seen;
+    env.read_status(0, m, seen);
+    env.check(seen.pending && seen.counted, $sformatf("member %0d settled by a repeated quiesce: %h", m, seen));
+  end
+
+  // the four places are still taken
+  fork
+    begin
+      fifth = process::self();
+      env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g_open)}, resp);
+      answered = 1;
+    end
+  join_none
+  repeat (1000) begin
+    @(posedge clk);
+    if (env.lite_vif[0].bvalid === 1'b1) answered = 1;
+  end
+  env.check(!answered, "a quiesce of a fifth group was answered after the repeats");
+  fifth.kill();
+  hub_reset();
+  wait_init();
+  check_all_groups();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "reset_and_init": test_reset_and_init();
@@ -1373,6 +1443,7 @@ task automatic run_test(string name);
     "result_read_row_reuse": test_result_read_row_reuse();
     "nonroot_waits": test_nonroot_waits();
     "quiesce_fifth_held": test_quiesce_fifth_held();
+    "quiesce_repeat_four": test_quiesce_repeat_four();
     default: $fatal(1, "FAIL %s: no such test in tb_hub1", name);
   endcase
 endtask
