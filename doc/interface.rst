@@ -2186,6 +2186,10 @@ register or port.
        aborting the next episode.
    * - Quiesce while another group drains
      - Accepted. The group enters QUIESCING and drains after the first.
+   * - Quiesce of a group whose quiesce is in progress, with four in
+       progress
+     - Answered OKAY at once, with nothing changed. Only a quiesce of
+       another group is held.
    * - Link loss during a reconfiguration drain
      - The port counts as drained.
    * - Two arrivals of one member
