@@ -57,9 +57,30 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
 # The platform sets no utilization. 45 % leaves room for repair buffers, and the 33.6 um tall
 # register file needs a larger core than its unit alone would get.
 ifeq ($(DDB_TOP),ddb_result_table)
-export CORE_UTILIZATION = 20
+DDB_UTILIZATION = 20
 else
-export CORE_UTILIZATION = 45
+DDB_UTILIZATION = 45
+endif
+
+# Some units alone have more pins than the edge of a core at that utilization can take. Each
+# of these gets a square core instead, with a side in um that keeps its pins to less than half
+# of the M4 and M5 slots at the pin placer's spacing of two 48 nm tracks (side above pins / 20).
+# The release fan-out gets more than that, because its hold repair after clock-tree synthesis
+# ran out of room on the core its pins alone would need.
+# The reset synchronizer and the failover unit are a few cells, too few rows for the power grid
+# and the hold buffers, so they get a 10 um core.
+DDB_CORE_SIDE_ddb_reset_sync = 10
+DDB_CORE_SIDE_ddb_failover = 10
+DDB_CORE_SIDE_ddb_reconfig = 36
+DDB_CORE_SIDE_ddb_event_sched = 56
+DDB_CORE_SIDE_ddb_group_engine = 64
+DDB_CORE_SIDE_ddb_release_fanout = 36
+DDB_CORE_SIDE = $(DDB_CORE_SIDE_$(DDB_TOP))
+ifeq ($(DDB_CORE_SIDE),)
+export CORE_UTILIZATION = $(DDB_UTILIZATION)
+else
+export CORE_AREA = 1 1 $(shell echo $$(($(DDB_CORE_SIDE) + 1))) $(shell echo $$(($(DDB_CORE_SIDE) + 1)))
+export DIE_AREA = 0 0 $(shell echo $$(($(DDB_CORE_SIDE) + 2))) $(shell echo $$(($(DDB_CORE_SIDE) + 2)))
 endif
 
 # Hold is repaired to a 10 ps margin, because with no margin the report after repair found

@@ -1,14 +1,33 @@
 set clock_period 3000
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
-# Every port is launched or captured by a flop on the rising edge of clk_i outside the hub.
-# A maximum input delay is the clock-to-output and wire delay of the driving flop, and the
+# Every port is launched or captured by a flop on the rising edge of clk_i outside the hub or
+# unit. A maximum input delay is the clock-to-output and wire delay of the driving flop, and the
 # minimum is its shortest clock-to-output with no wire. A maximum output delay is the wire
 # delay plus the setup time of the receiving flop, and the minimum is minus its hold time,
 # with no wire delay credited.
+#
+# The flops that drive the inputs hang on the same clock tree as the hub's own, so their edge
+# arrives after clk_i about as late as the hub's sinks see it, not at the ideal edge. Input
+# delays are therefore taken from a virtual clock whose source latency spans the hub's sinks
+# at both corners. The early latency is the earliest sink at the fast corner (123 ps) and the
+# late one the latest sink at the slow corner (339 ps). Setup launches on the late edge, so it
+# stays more pessimistic than the ideal edge, and hold on the early one, which is still no
+# later than any flop of the hub sees at either corner. Against the ideal edge, hold repair
+# delays every input past the latest capturing flop.
+#
+# Outputs stay on the ideal clk. A late capture edge would have to be checked against the
+# unit's own launch, and a unit laid out alone has a far shorter tree than it sees in the hub,
+# so hold repair would delay every output for a skew the hub does not have. Output hold is
+# therefore optimistic by up to the hub's sink skew (60 ps at BC, 112 ps at WC), which the
+# layout of the whole hub checks.
+create_clock -name port_clk -period $clock_period
+set_clock_latency -source -early 120 [get_clocks port_clk]
+set_clock_latency -source -late 340 [get_clocks port_clk]
+
 proc input_delays { ports max min } {
-  set_input_delay -max $max -clock clk [get_ports $ports]
-  set_input_delay -min $min -clock clk [get_ports $ports]
+  set_input_delay -max $max -clock port_clk [get_ports $ports]
+  set_input_delay -min $min -clock port_clk [get_ports $ports]
 }
 proc output_delays { ports max min } {
   set_output_delay -max $max -clock clk [get_ports $ports]
