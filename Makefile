@@ -119,7 +119,8 @@ model:
 synth:
 	@bash syn/run_synth.sh
 
-# the whole hub at the pnr size through the OpenROAD flow, DDB_TOP=<unit> lays out one unit alone
+# every unit of the hub alone at the pnr size through the OpenROAD flow, DDB_TOP="<units>" lays out
+# only those and DDB_TOP=ddb_hub the whole hub
 pnr:
 	@bash syn/run_pnr.sh
 

@@ -17,7 +17,7 @@ export VERILOG_DEFINES = -D DDB_ASAP7
 DDB_MACROS = fakeram7_256x256 fakeregfile_128x64
 endif
 
-export VERILOG_FILES = $(addprefix $(DDB_ROOT)/,$(shell grep -v '^\s*\(#\|$$\)' $(DDB_ROOT)/rtl/ddb_hub.f))
+export VERILOG_FILES := $(addprefix $(DDB_ROOT)/,$(shell grep -v '^\s*\(#\|$$\)' $(DDB_ROOT)/rtl/ddb_hub.f))
 export VERILOG_INCLUDE_DIRS = $(DDB_ROOT)/rtl
 export SDC_FILE = $(DDB_ROOT)/syn/constraints.sdc
 
@@ -79,8 +79,8 @@ DDB_CORE_SIDE = $(DDB_CORE_SIDE_$(DDB_TOP))
 ifeq ($(DDB_CORE_SIDE),)
 export CORE_UTILIZATION = $(DDB_UTILIZATION)
 else
-export CORE_AREA = 1 1 $(shell echo $$(($(DDB_CORE_SIDE) + 1))) $(shell echo $$(($(DDB_CORE_SIDE) + 1)))
-export DIE_AREA = 0 0 $(shell echo $$(($(DDB_CORE_SIDE) + 2))) $(shell echo $$(($(DDB_CORE_SIDE) + 2)))
+export CORE_AREA := 1 1 $(shell echo $$(($(DDB_CORE_SIDE) + 1))) $(shell echo $$(($(DDB_CORE_SIDE) + 1)))
+export DIE_AREA := 0 0 $(shell echo $$(($(DDB_CORE_SIDE) + 2))) $(shell echo $$(($(DDB_CORE_SIDE) + 2)))
 endif
 
 # Hold is repaired to a 10 ps margin, because with no margin the report after repair found
