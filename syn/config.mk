@@ -17,6 +17,8 @@ export VERILOG_DEFINES = -D DDB_ASAP7
 DDB_MACROS = fakeram7_256x256 fakeregfile_128x64
 endif
 
+# Variables that run a shell are expanded once (:=). An exported recursive one is run again
+# for every shell the flow's make starts, which cost each call of the flow half a minute.
 export VERILOG_FILES := $(addprefix $(DDB_ROOT)/,$(shell grep -v '^\s*\(#\|$$\)' $(DDB_ROOT)/rtl/ddb_hub.f))
 export VERILOG_INCLUDE_DIRS = $(DDB_ROOT)/rtl
 export SDC_FILE = $(DDB_ROOT)/syn/constraints.sdc
