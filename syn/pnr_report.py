@@ -34,12 +34,25 @@ def main():
     route_path = f"{logs}/5_2_route.json"
     final = json.loads(read(final_path))
     route = json.loads(read(route_path))
+    grt_path = f"{logs}/5_1_grt.json"
+    grt = json.loads(read(grt_path))
     drc = read(f"{reports}/5_route_drc.rpt")
 
+    synthesized = re.search(r"^\s*(\d+)\s+[\d.]+\s+cells$", read(f"{reports}/synth_stat.txt"), re.M)
+    if not synthesized:
+        fail("no cell count in synth_stat.txt")
     cells = metric(final, "finish__design__instance__count__stdcell", final_path)
+    taps = metric(final, "finish__design__instance__count__class:tap_cell", final_path)
     area = metric(final, "finish__design__instance__area__stdcell", final_path)
     utilization = metric(final, "finish__design__instance__utilization", final_path)
-    print(f"standard cells {cells}, area {area:.1f} um2, utilization {100 * utilization:.1f} %")
+    print(f"standard cells {synthesized.group(1)} after synthesis, {cells} after layout with {taps} tap cells, "
+          f"area {area:.1f} um2, utilization {100 * utilization:.1f} %")
+
+    # hold buffers of the repair after clock-tree synthesis and of the one in global routing
+    cts_path = f"{logs}/4_1_cts.json"
+    hold = [metric(json.loads(read(cts_path)), "cts__design__instance__count__hold_buffer", cts_path),
+            metric(grt, "globalroute__design__instance__count__hold_buffer", grt_path)]
+    print(f"hold buffers {hold[0]} after clock-tree synthesis, {hold[1]} in global routing")
 
     corners = read(f"{reports}/6_corners.rpt")
     failed = []
