@@ -103,20 +103,113 @@ synchronizer, because that net is unbuffered until placement.
 Layout
 ======
 
-``make pnr`` lays out the whole hub at the pnr size (64 groups, 16 members,
-``DDB_SIZE_PNR``) from its flat netlist. The group table macro
-(fakeram7_64x256) is placed at the lower left corner of the core inside a
-2 um halo, with its pins facing the core. The result and fold table of this
-size is 32 rows and stays in flops. ``DDB_TOP=<unit>`` lays out one unit
-alone as a diagnostic, and ``PNR_STAGE=<stage>`` stops the flow early (for
-example ``cts``), in which case the target fails, because its report needs
-the finished layout. ``NUM_CORES`` sets the flow's thread count.
+``make pnr`` lays out the hub unit by unit at the pnr size (64 groups,
+16 members, ``DDB_SIZE_PNR``). Every unit instantiated in ddb_hub goes
+through the OpenROAD flow alone, from the same syn/config.mk and
+syn/constraints.sdc, with DDB_TOP naming the unit as the top of the flow.
+The hub at this size is 54,644 cells after synthesis, over the 40,000 above
+which the requirements allow a block to be laid out unit by unit, and its
+detailed routing needs more memory than the 24 GB machines of the project
+have (15 to 17 GB at 30 to 60 % of the first iteration, see Layout runs).
+The four child links are one module and are laid out once as ddb_link.
 
-After the flow, syn/pnr_report.py reads the flow's reports and prints the
-standard cells, area, utilization, worst setup and hold slack at the slow
-(WC) and fast (BC) corners, unrouted nets and router violations. It fails on
-negative slack, an unrouted net or a router violation, and on any report or
-section it cannot find or read.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit
+     - Instances in ddb_hub
+   * - ddb_reset_sync
+     - u_reset_sync
+   * - ddb_csr
+     - u_csr
+   * - ddb_timeout
+     - u_timeout
+   * - ddb_failover
+     - g_failover.u_failover
+   * - ddb_result_table
+     - u_result_table
+   * - ddb_reconfig
+     - u_reconfig
+   * - ddb_arrival_port
+     - u_arrival
+   * - ddb_link_pair
+     - g_parent_pair.u_links
+   * - ddb_link
+     - g_child_link[0..3].u_link
+   * - ddb_event_sched
+     - u_sched
+   * - ddb_group_engine
+     - u_engine
+   * - ddb_fold_seq
+     - g_fold.u_fold
+   * - ddb_release_fanout
+     - u_fanout
+
+Each unit is built in its own folder (pnr-<unit>-pnr under BUILD) from
+synthesis on, and is reported by syn/pnr_report.py. The report gives the
+cells after synthesis and after layout, utilization, the hold buffers
+inserted after clock-tree synthesis and in global routing, the worst setup
+and hold slack at the slow (WC) and fast (BC) corners, unrouted nets and
+router violations. A unit fails on negative slack, an unrouted net or a
+router violation, and on any report or section that cannot be found or
+read. ``make pnr`` ends with one line per unit (result, run time and peak
+memory of the flow) and fails if any unit failed.
+
+``DDB_TOP`` takes a list of units, for example
+``make pnr DDB_TOP="ddb_link ddb_fold_seq"``, and ``DDB_TOP=ddb_hub`` lays
+out the whole hub, which needs a machine with more memory. The group table
+macro (fakeram7_64x256) of the hub and of the group engine is placed at the
+lower left corner of the core inside a 2 um halo, with its pins facing the
+core. The result and fold table of the pnr size is 32 rows and stays in
+flops. ``PNR_STAGE=<stage>`` stops the flow early (for example ``cts``), in
+which case the target fails, because its report needs the finished layout.
+``NUM_CORES`` sets the flow's thread count.
+
+Floorplan
+---------
+
+The core of a unit is sized for 45 % utilization, and that of the result
+table for 20 %, because the register file of the full build is 33.6 um
+tall. Some units have more ports than the edge of such a core can take, and
+these get a square core instead, with a side that leaves their pins less
+than half of the M4 and M5 slots at the pin placer's spacing of two
+tracks. The release fan-out gets more than its pins need, because hold
+repair after clock-tree synthesis reached its buffer limit on a 45 % core. The group
+engine has 1,173 pins, but the group table macro makes its 45 % core large
+enough for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Unit
+     - Pins
+     - Core
+   * - ddb_reset_sync, ddb_failover
+     - 3, 25
+     - 10 um square
+   * - ddb_reconfig
+     - 651
+     - 36 um square
+   * - ddb_release_fanout
+     - 531
+     - 36 um square
+   * - ddb_event_sched
+     - 1,084
+     - 56 um square
+
+Port constraints
+----------------
+
+The ports of a unit laid out alone are internal nets of the hub, which are
+given a fifth of the cycle (600 ps) on each side, with a minimum input delay
+of 40 ps and a hold time of 20 ps at the outputs. Inputs are timed from a
+virtual clock (port_clk) whose source latency is 120 ps early and 340 ps
+late, because the flops that drive them are on the hub's clock tree (see
+Hold repair). Outputs are timed against the ideal clock. The wires between
+units, and the clock tree of the whole hub, are not checked by the unit
+runs.
 
 Layout runs
 -----------

@@ -68,14 +68,13 @@ endif
 # of these gets a square core instead, with a side in um that keeps its pins to less than half
 # of the M4 and M5 slots at the pin placer's spacing of two 48 nm tracks (side above pins / 20).
 # The release fan-out gets more than that, because its hold repair after clock-tree synthesis
-# ran out of room on the core its pins alone would need.
+# reached its buffer limit on a 45 % core.
 # The reset synchronizer and the failover unit are a few cells, too few rows for the power grid
 # and the hold buffers, so they get a 10 um core.
 DDB_CORE_SIDE_ddb_reset_sync = 10
 DDB_CORE_SIDE_ddb_failover = 10
 DDB_CORE_SIDE_ddb_reconfig = 36
 DDB_CORE_SIDE_ddb_event_sched = 56
-DDB_CORE_SIDE_ddb_group_engine = 64
 DDB_CORE_SIDE_ddb_release_fanout = 36
 DDB_CORE_SIDE = $(DDB_CORE_SIDE_$(DDB_TOP))
 ifeq ($(DDB_CORE_SIDE),)
