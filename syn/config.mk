@@ -60,8 +60,19 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
 # register file needs a larger core than its unit alone would get.
 ifeq ($(DDB_TOP),ddb_result_table)
 DDB_UTILIZATION = 20
+else ifeq ($(DDB_TOP),ddb_arrival_port)
+DDB_UTILIZATION = 35
 else
 DDB_UTILIZATION = 45
+endif
+
+# The arrival port alone ran 100 minutes in detailed routing, although global routing finds no
+# layer more than a third used. The pin placer packs 115 of its pins at the minimum spacing into
+# the first 12 um of one edge, and hold and repair buffers bring 5 um squares of a 45 % core to
+# over 90 % cell density, which leaves the router little room in those spots. Its pins are
+# spread to four tracks and its core leaves more room.
+ifeq ($(DDB_TOP),ddb_arrival_port)
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 endif
 
 # Some units alone have more pins than the edge of a core at that utilization can take. Each
