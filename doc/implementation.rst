@@ -175,9 +175,17 @@ tall. Some units have more ports than the edge of such a core can take, and
 these get a square core instead, with a side that leaves their pins less
 than half of the M4 and M5 slots at the pin placer's spacing of two
 tracks. The release fan-out gets more than its pins need, because hold
-repair after clock-tree synthesis reached its buffer limit on a 45 % core. The group
-engine has 1,173 pins, but the group table macro makes its 45 % core large
-enough for them.
+repair after clock-tree synthesis reached its buffer limit on a 45 % core.
+The group engine has 1,173 pins, but the group table macro makes its 45 %
+core large enough for them.
+
+The arrival port's core is sized for 35 %, and its pins are placed at least
+four tracks apart. At 45 % and the default spacing, its detailed routing
+ran 100 minutes without finishing, although global routing uses no layer
+above a third of its tracks. In that floorplan the pin placer packs 115
+pins at the minimum spacing into the first 12 um of one edge, and after
+hold and repair buffering some 5 um squares of the core are above 90 %
+cell density. Both leave the router little room in a few spots.
 
 .. list-table::
    :header-rows: 1
@@ -188,7 +196,7 @@ enough for them.
      - Core
    * - ddb_reset_sync, ddb_failover
      - 3, 25
-     - 10 um square
+     - 10 um square, for the power grid and hold buffers
    * - ddb_reconfig
      - 651
      - 36 um square
@@ -214,9 +222,35 @@ runs.
 Layout runs
 -----------
 
-``make pnr`` has not completed on the whole hub, and the full build has not
-been laid out. The table gives every layout run made, of the whole hub at
-the pnr size and of single units.
+The first table gives the runs of ``make pnr`` on this release, one
+``make pnr DDB_TOP=<unit> NUM_CORES=2`` each, on a machine shared with other
+builds and with a whole-hub layout. Cells are counted after synthesis and
+after layout, where tap cells and repair buffers are included and fill is
+not. Slack is the worst of each corner after detailed routing, in ps, and
+hold buffers are those inserted after clock-tree synthesis and in global
+routing. Time runs from synthesis to the final report, and memory is the
+peak of the flow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 13 9 15 15 9 8 13
+
+   * - Unit
+     - Cells
+     - Utilization
+     - WC setup / hold
+     - BC setup / hold
+     - Hold buffers
+     - Router violations
+     - Time, memory
+@@UNIT_ROWS@@
+
+@@NOT_RUN@@
+
+The second table gives the earlier layout runs, of the whole hub at the
+pnr size and of single units with the earlier constraints, which timed
+every port against the ideal clock. The whole hub has not completed
+detailed routing, and the full build has not been laid out.
 
 .. list-table::
    :header-rows: 1
@@ -277,7 +311,7 @@ the pnr size and of single units.
    * - ddb_failover alone
      - 60
      - Routed, no router violation, no unrouted net. Slow corner +2,186.5 ps,
-       +18.7 ps. Fast corner +2,303.6 ps, +26.9 ps.
+       +18.7 ps. Fast corner +2,303.6 ps, +26.9 ps. Earlier constraints.
    * - ddb_result_table alone, pnr and full size
      - 7,695 and 1,123
      - Clock-tree synthesis completed, every check passed.
@@ -294,8 +328,6 @@ the pnr size and of single units.
      - Floorplan stopped, because 881 I/O pins do not fit the die at 45 %
        utilization.
 
-The units laid out alone give every port a fifth of the cycle on each side,
-which is the constraint file's rule for a unit without the hub's ports.
 
 Hold repair
 -----------
@@ -312,15 +344,32 @@ chains that start at 390 of the 441 inputs, and the rest repair paths
 between flops across the skew of the gated branches.
 
 The flops outside the hub that launch and capture its ports are on the
-same chiplet clock tree, so their clock also arrives after clk_i. A
-virtual clock for the port delays, with a source latency of about the
-hub's earliest sink, would describe them. ddb_link laid out alone to
-clock-tree synthesis with a 100 ps source latency on such a clock needed
-388 hold buffers instead of 1,005. The constraint file does not do this
-yet, because one latency serves both corners and makes input setup at the
-slow corner optimistic by the difference. The clock tree's own skew
-between gated and ungated branches was not changed either:
-``-balance_levels`` gave the same 1,005 buffers on ddb_link.
+same chiplet clock tree, so their clock also arrives after clk_i, and
+inside the hub every unit's ports are driven by flops of the hub's own
+tree. The input delays are therefore taken from a virtual clock, port_clk,
+with a source latency of 120 ps early and 340 ps late. The early value is
+the hub's earliest sink at the fast corner and the late value its latest
+sink at the slow corner, so one pair serves both corners. OpenSTA launches
+an input's setup path on the late edge and its hold path on the early edge
+at both corners. This was checked with ``report_checks`` on the routed
+ddb_failover, where an input setup path starts at 340 ps plus the 600 ps
+input delay and an input hold path at 120 ps plus 40 ps, at WC and at BC.
+Input setup is thus more pessimistic than with the ideal clock, and input
+hold is checked against a launch that no flop of the hub sees earlier.
+
+Outputs stay on the ideal clock, whose capture edge is at clk_i at both
+corners. A late capture edge would be checked against the launch of the
+unit's own clock tree, which is far shorter alone than in the hub, so hold
+repair would delay every output for a skew the hub does not have. Output
+hold is therefore optimistic by up to the hub's sink skew (60 ps at BC and
+112 ps at WC), and only a layout of the whole hub checks it.
+
+Before the port clock, ddb_link laid out alone to clock-tree synthesis
+needed 1,005 hold buffers, and 388 with a single 100 ps source latency. The
+hold buffers of each unit with the port clock are given in Layout runs. The
+whole hub has not been laid out with it. The clock tree's own skew between
+gated and ungated branches was not changed: ``-balance_levels`` gave the
+same 1,005 buffers on ddb_link.
 
 Gate level
 ==========
