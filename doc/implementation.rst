@@ -243,9 +243,59 @@ peak of the flow.
      - Hold buffers
      - Router violations
      - Time, memory
-@@UNIT_ROWS@@
+   * - ddb_reset_sync
+     - 5 / 84
+     - 3.6 %
+     - +2,217.5 / +74.1
+     - +2,315.3 / +33.7
+     - 0 + 0
+     - 0
+     - 20 min, 0.9 GB
+   * - ddb_failover
+     - 24 / 113
+     - 6.7 %
+     - +1,937.3 / +120.9
+     - +2,007.6 / +54.3
+     - 0 + 0
+     - 0
+     - 4 min, 0.9 GB
+   * - ddb_timeout
+     - 497 / 739
+     - 53.2 %
+     - +1,367.2 / +77.0
+     - +1,416.9 / +34.5
+     - 0 + 0
+     - 0
+     - 7 min, 1.1 GB
+   * - ddb_reconfig
+     - 1,211 / 2,300
+     - 16.7 %
+     - +848.6 / +71.8
+     - +1,190.8 / +38.8
+     - 0 + 0
+     - 0
+     - 13 min, 1.8 GB
 
-@@NOT_RUN@@
+Every unit in the table passed. ddb_reset_sync ran while every call of
+the flow's make still took half a minute to read the configuration, which
+accounts for most of its time.
+
+ddb_link (5,068 cells after synthesis) was stopped in detailed routing to
+free the machine, halfway through the first iteration with 248 violations
+open, 25 minutes after synthesis. Up to that point its core was 52 %
+used after clock-tree synthesis, which inserted 297 hold buffers (global
+routing none), and the worst slow-corner setup slack after global routing
+was +884.7 ps with hold met at +12.1 ps. Global routing used 29.6 % of M2
+and 25.7 % of M3.
+
+ddb_arrival_port (5,273 cells) was run to global routing with a 45 % core
+and the default pin spacing, to find why it routes slowly. Clock-tree
+synthesis inserted 358 hold buffers and left a worst setup slack of
++1,359.6 ps, global routing used 32.2 % of M2 and 29.6 % of M3 with no
+overflow, and pin access took 4 minutes. The pin and density figures of
+Floorplan come from this run.
+
+@@PENDING@@
 
 The second table gives the earlier layout runs, of the whole hub at the
 pnr size and of single units with the earlier constraints, which timed
