@@ -281,7 +281,7 @@ the flow's make still took half a minute to read the configuration, which
 accounts for most of its time.
 
 ddb_link (5,068 cells after synthesis) was stopped in detailed routing to
-free the machine, halfway through the first iteration with 248 violations
+free the machine, 60 % through the first iteration with 452 violations
 open, 25 minutes after synthesis. Up to that point its core was 52 %
 used after clock-tree synthesis, which inserted 297 hold buffers (global
 routing none), and the worst slow-corner setup slack after global routing
