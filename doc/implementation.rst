@@ -295,7 +295,11 @@ synthesis inserted 358 hold buffers and left a worst setup slack of
 overflow, and pin access took 4 minutes. The pin and density figures of
 Floorplan come from this run.
 
-@@PENDING@@
+ddb_csr, ddb_result_table, ddb_link_pair, ddb_event_sched,
+ddb_group_engine, ddb_fold_seq and ddb_release_fanout have not been laid
+out with this release's configuration and constraints, so ``make pnr`` has
+not passed on this release.
+
 
 The second table gives the earlier layout runs, of the whole hub at the
 pnr size and of single units with the earlier constraints, which timed
