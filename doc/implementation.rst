@@ -185,7 +185,10 @@ ran 100 minutes without finishing, although global routing uses no layer
 above a third of its tracks. In that floorplan the pin placer packs 115
 pins at the minimum spacing into the first 12 um of one edge, and after
 hold and repair buffering some 5 um squares of the core are above 90 %
-cell density. Both leave the router little room in a few spots.
+cell density. Both leave the router little room in a few spots. The
+present floorplan halves the densest pin spacing, but the densest spot of
+the core stays above 90 %, and its detailed routing has not completed
+(Layout runs).
 
 .. list-table::
    :header-rows: 1
@@ -288,12 +291,31 @@ routing none), and the worst slow-corner setup slack after global routing
 was +884.7 ps with hold met at +12.1 ps. Global routing used 29.6 % of M2
 and 25.7 % of M3.
 
-ddb_arrival_port (5,273 cells) was run to global routing with a 45 % core
-and the default pin spacing, to find why it routes slowly. Clock-tree
-synthesis inserted 358 hold buffers and left a worst setup slack of
-+1,359.6 ps, global routing used 32.2 % of M2 and 29.6 % of M3 with no
+ddb_arrival_port (5,273 cells) was first run to global routing with a
+45 % core and the default pin spacing, to find why it routes slowly.
+Clock-tree synthesis inserted 358 hold buffers and left a worst setup slack
+of +1,359.6 ps, global routing used 32.2 % of M2 and 29.6 % of M3 with no
 overflow, and pin access took 4 minutes. The pin and density figures of
-Floorplan come from this run.
+Floorplan come from this run, where the densest 2 um of edge held 21 pins
+and the densest 5 um square of the core was at 96 % cell density.
+
+It was then run with its present floorplan (35 %, pins four tracks apart,
+a 51.4 um die). Clock-tree synthesis inserted 377 hold buffers and left
++1,342.1 ps of setup slack at the slow corner, and global routing used
+26.8 % of M2 and 22.1 % of M3, with +1,338.3 ps of setup and +11.7 ps of
+hold slack and no further hold buffer. The densest 2 um of edge held 11
+pins, but the densest 5 um square of the core was still at 98 % cell
+density, so the lower utilization did not remove the local hot spot. That
+square holds 26 BUFx16f and BUFx24 clock buffers beside six clock gates
+and 32 flops. They are the first two levels of the trees behind the 16
+member clock gates (entry_clk of u_members) and two leaf buffers of clk_i,
+so the spot is where clock-tree synthesis drives the gated member state,
+not logic. Smaller clock buffers (CTS_BUF_LIST) or clock gates spread
+next to their members have not been tried.
+Detailed routing was stopped when the machine ran short of memory (beside
+a whole-hub layout), 80 % through its first iteration with 1,082
+violations open, after 17 minutes of routing and 35 minutes after
+synthesis, at 2.4 GB.
 
 ddb_csr, ddb_result_table, ddb_link_pair, ddb_event_sched,
 ddb_group_engine, ddb_fold_seq and ddb_release_fanout have not been laid
