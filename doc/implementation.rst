@@ -103,27 +103,230 @@ synchronizer, because that net is unbuffered until placement.
 Layout
 ======
 
-``make pnr`` lays out the whole hub at the pnr size (64 groups, 16 members,
-``DDB_SIZE_PNR``) from its flat netlist. The group table macro
-(fakeram7_64x256) is placed at the lower left corner of the core inside a
-2 um halo, with its pins facing the core. The result and fold table of this
-size is 32 rows and stays in flops. ``DDB_TOP=<unit>`` lays out one unit
-alone as a diagnostic, and ``PNR_STAGE=<stage>`` stops the flow early (for
-example ``cts``), in which case the target fails, because its report needs
-the finished layout. ``NUM_CORES`` sets the flow's thread count.
+``make pnr`` lays out the hub unit by unit at the pnr size (64 groups,
+16 members, ``DDB_SIZE_PNR``). Every unit instantiated in ddb_hub goes
+through the OpenROAD flow alone, from the same syn/config.mk and
+syn/constraints.sdc, with DDB_TOP naming the unit as the top of the flow.
+The hub at this size is 54,644 cells after synthesis, over the 40,000 above
+which the requirements allow a block to be laid out unit by unit, and its
+detailed routing needs more memory than the 24 GB machines of the project
+have (15 to 17 GB at 30 to 60 % of the first iteration, see Layout runs).
+The four child links are one module and are laid out once as ddb_link.
 
-After the flow, syn/pnr_report.py reads the flow's reports and prints the
-standard cells, area, utilization, worst setup and hold slack at the slow
-(WC) and fast (BC) corners, unrouted nets and router violations. It fails on
-negative slack, an unrouted net or a router violation, and on any report or
-section it cannot find or read.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit
+     - Instances in ddb_hub
+   * - ddb_reset_sync
+     - u_reset_sync
+   * - ddb_csr
+     - u_csr
+   * - ddb_timeout
+     - u_timeout
+   * - ddb_failover
+     - g_failover.u_failover
+   * - ddb_result_table
+     - u_result_table
+   * - ddb_reconfig
+     - u_reconfig
+   * - ddb_arrival_port
+     - u_arrival
+   * - ddb_link_pair
+     - g_parent_pair.u_links
+   * - ddb_link
+     - g_child_link[0..3].u_link
+   * - ddb_event_sched
+     - u_sched
+   * - ddb_group_engine
+     - u_engine
+   * - ddb_fold_seq
+     - g_fold.u_fold
+   * - ddb_release_fanout
+     - u_fanout
+
+Each unit is built in its own folder (pnr-<unit>-pnr under BUILD) from
+synthesis on, and is reported by syn/pnr_report.py. The report gives the
+cells after synthesis and after layout, utilization, the hold buffers
+inserted after clock-tree synthesis and in global routing, the worst setup
+and hold slack at the slow (WC) and fast (BC) corners, unrouted nets and
+router violations. A unit fails on negative slack, an unrouted net or a
+router violation, and on any report or section that cannot be found or
+read. ``make pnr`` ends with one line per unit (result, run time and peak
+memory of the flow) and fails if any unit failed.
+
+``DDB_TOP`` takes a list of units, for example
+``make pnr DDB_TOP="ddb_link ddb_fold_seq"``, and ``DDB_TOP=ddb_hub`` lays
+out the whole hub, which needs a machine with more memory. The group table
+macro (fakeram7_64x256) of the hub and of the group engine is placed at the
+lower left corner of the core inside a 2 um halo, with its pins facing the
+core. The result and fold table of the pnr size is 32 rows and stays in
+flops. ``PNR_STAGE=<stage>`` stops the flow early (for example ``cts``), in
+which case the target fails, because its report needs the finished layout.
+``NUM_CORES`` sets the flow's thread count.
+
+Floorplan
+---------
+
+The core of a unit is sized for 45 % utilization, and that of the result
+table for 20 %, because the register file of the full build is 33.6 um
+tall. Some units have more ports than the edge of such a core can take, and
+these get a square core instead, with a side that leaves their pins less
+than half of the M4 and M5 slots at the pin placer's spacing of two
+tracks. The release fan-out gets more than its pins need, because hold
+repair after clock-tree synthesis reached its buffer limit on a 45 % core.
+The group engine has 1,173 pins, but the group table macro makes its 45 %
+core large enough for them.
+
+The arrival port's core is sized for 35 %, and its pins are placed at least
+four tracks apart. At 45 % and the default spacing, its detailed routing
+ran 100 minutes without finishing, although global routing uses no layer
+above a third of its tracks. In that floorplan the pin placer packs 115
+pins at the minimum spacing into the first 12 um of one edge, and after
+hold and repair buffering some 5 um squares of the core are above 90 %
+cell density. Both leave the router little room in a few spots. The
+present floorplan halves the densest pin spacing, but the densest spot of
+the core stays above 90 %, and its detailed routing has not completed
+(Layout runs).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Unit
+     - Pins
+     - Core
+   * - ddb_reset_sync, ddb_failover
+     - 3, 25
+     - 10 um square, for the power grid and hold buffers
+   * - ddb_reconfig
+     - 651
+     - 36 um square
+   * - ddb_release_fanout
+     - 531
+     - 36 um square
+   * - ddb_event_sched
+     - 1,084
+     - 56 um square
+
+Port constraints
+----------------
+
+The ports of a unit laid out alone are internal nets of the hub, which are
+given a fifth of the cycle (600 ps) on each side, with a minimum input delay
+of 40 ps and a hold time of 20 ps at the outputs. Inputs are timed from a
+virtual clock (port_clk) whose source latency is 120 ps early and 340 ps
+late, because the flops that drive them are on the hub's clock tree (see
+Hold repair). Outputs are timed against the ideal clock. The wires between
+units, and the clock tree of the whole hub, are not checked by the unit
+runs.
 
 Layout runs
 -----------
 
-``make pnr`` has not completed on the whole hub, and the full build has not
-been laid out. The table gives every layout run made, of the whole hub at
-the pnr size and of single units.
+The first table gives the runs of ``make pnr`` on this release, one
+``make pnr DDB_TOP=<unit> NUM_CORES=2`` each, on a machine shared with other
+builds and with a whole-hub layout. Cells are counted after synthesis and
+after layout, where tap cells and repair buffers are included and fill is
+not. Slack is the worst of each corner after detailed routing, in ps, and
+hold buffers are those inserted after clock-tree synthesis and in global
+routing. Time runs from synthesis to the final report, and memory is the
+peak of the flow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 13 9 15 15 9 8 13
+
+   * - Unit
+     - Cells
+     - Utilization
+     - WC setup / hold
+     - BC setup / hold
+     - Hold buffers
+     - Router violations
+     - Time, memory
+   * - ddb_reset_sync
+     - 5 / 84
+     - 3.6 %
+     - +2,217.5 / +74.1
+     - +2,315.3 / +33.7
+     - 0 + 0
+     - 0
+     - 20 min, 0.9 GB
+   * - ddb_failover
+     - 24 / 113
+     - 6.7 %
+     - +1,937.3 / +120.9
+     - +2,007.6 / +54.3
+     - 0 + 0
+     - 0
+     - 4 min, 0.9 GB
+   * - ddb_timeout
+     - 497 / 739
+     - 53.2 %
+     - +1,367.2 / +77.0
+     - +1,416.9 / +34.5
+     - 0 + 0
+     - 0
+     - 7 min, 1.1 GB
+   * - ddb_reconfig
+     - 1,211 / 2,300
+     - 16.7 %
+     - +848.6 / +71.8
+     - +1,190.8 / +38.8
+     - 0 + 0
+     - 0
+     - 13 min, 1.8 GB
+
+Every unit in the table passed. ddb_reset_sync ran while every call of
+the flow's make still took half a minute to read the configuration, which
+accounts for most of its time.
+
+ddb_link (5,068 cells after synthesis) was stopped in detailed routing to
+free the machine, 60 % through the first iteration with 452 violations
+open, 25 minutes after synthesis. Up to that point its core was 52 %
+used after clock-tree synthesis, which inserted 297 hold buffers (global
+routing none), and the worst slow-corner setup slack after global routing
+was +884.7 ps with hold met at +12.1 ps. Global routing used 29.6 % of M2
+and 25.7 % of M3.
+
+ddb_arrival_port (5,273 cells) was first run to global routing with a
+45 % core and the default pin spacing, to find why it routes slowly.
+Clock-tree synthesis inserted 358 hold buffers and left a worst setup slack
+of +1,359.6 ps, global routing used 32.2 % of M2 and 29.6 % of M3 with no
+overflow, and pin access took 4 minutes. The pin and density figures of
+Floorplan come from this run, where the densest 2 um of edge held 21 pins
+and the densest 5 um square of the core was at 96 % cell density.
+
+It was then run with its present floorplan (35 %, pins four tracks apart,
+a 51.4 um die). Clock-tree synthesis inserted 377 hold buffers and left
++1,342.1 ps of setup slack at the slow corner, and global routing used
+26.8 % of M2 and 22.1 % of M3, with +1,338.3 ps of setup and +11.7 ps of
+hold slack and no further hold buffer. The densest 2 um of edge held 11
+pins, but the densest 5 um square of the core was still at 98 % cell
+density, so the lower utilization did not remove the local hot spot. That
+square holds 26 BUFx16f and BUFx24 clock buffers beside six clock gates
+and 32 flops. They are the first two levels of the trees behind the 16
+member clock gates (entry_clk of u_members) and two leaf buffers of clk_i,
+so the spot is where clock-tree synthesis drives the gated member state,
+not logic. Smaller clock buffers (CTS_BUF_LIST) or clock gates spread
+next to their members have not been tried.
+Detailed routing was stopped when the machine ran short of memory (beside
+a whole-hub layout), 80 % through its first iteration with 1,082
+violations open, after 17 minutes of routing and 35 minutes after
+synthesis, at 2.4 GB.
+
+ddb_csr, ddb_result_table, ddb_link_pair, ddb_event_sched,
+ddb_group_engine, ddb_fold_seq and ddb_release_fanout have not been laid
+out with this release's configuration and constraints, so ``make pnr`` has
+not passed on this release.
+
+
+The second table gives the earlier layout runs, of the whole hub at the
+pnr size and of single units with the earlier constraints, which timed
+every port against the ideal clock. The whole hub has not completed
+detailed routing, and the full build has not been laid out.
 
 .. list-table::
    :header-rows: 1
@@ -184,7 +387,7 @@ the pnr size and of single units.
    * - ddb_failover alone
      - 60
      - Routed, no router violation, no unrouted net. Slow corner +2,186.5 ps,
-       +18.7 ps. Fast corner +2,303.6 ps, +26.9 ps.
+       +18.7 ps. Fast corner +2,303.6 ps, +26.9 ps. Earlier constraints.
    * - ddb_result_table alone, pnr and full size
      - 7,695 and 1,123
      - Clock-tree synthesis completed, every check passed.
@@ -201,8 +404,6 @@ the pnr size and of single units.
      - Floorplan stopped, because 881 I/O pins do not fit the die at 45 %
        utilization.
 
-The units laid out alone give every port a fifth of the cycle on each side,
-which is the constraint file's rule for a unit without the hub's ports.
 
 Hold repair
 -----------
@@ -219,15 +420,32 @@ chains that start at 390 of the 441 inputs, and the rest repair paths
 between flops across the skew of the gated branches.
 
 The flops outside the hub that launch and capture its ports are on the
-same chiplet clock tree, so their clock also arrives after clk_i. A
-virtual clock for the port delays, with a source latency of about the
-hub's earliest sink, would describe them. ddb_link laid out alone to
-clock-tree synthesis with a 100 ps source latency on such a clock needed
-388 hold buffers instead of 1,005. The constraint file does not do this
-yet, because one latency serves both corners and makes input setup at the
-slow corner optimistic by the difference. The clock tree's own skew
-between gated and ungated branches was not changed either:
-``-balance_levels`` gave the same 1,005 buffers on ddb_link.
+same chiplet clock tree, so their clock also arrives after clk_i, and
+inside the hub every unit's ports are driven by flops of the hub's own
+tree. The input delays are therefore taken from a virtual clock, port_clk,
+with a source latency of 120 ps early and 340 ps late. The early value is
+the hub's earliest sink at the fast corner and the late value its latest
+sink at the slow corner, so one pair serves both corners. OpenSTA launches
+an input's setup path on the late edge and its hold path on the early edge
+at both corners. This was checked with ``report_checks`` on the routed
+ddb_failover, where an input setup path starts at 340 ps plus the 600 ps
+input delay and an input hold path at 120 ps plus 40 ps, at WC and at BC.
+Input setup is thus more pessimistic than with the ideal clock, and input
+hold is checked against a launch that no flop of the hub sees earlier.
+
+Outputs stay on the ideal clock, whose capture edge is at clk_i at both
+corners. A late capture edge would be checked against the launch of the
+unit's own clock tree, which is far shorter alone than in the hub, so hold
+repair would delay every output for a skew the hub does not have. Output
+hold is therefore optimistic by up to the hub's sink skew (60 ps at BC and
+112 ps at WC), and only a layout of the whole hub checks it.
+
+Before the port clock, ddb_link laid out alone to clock-tree synthesis
+needed 1,005 hold buffers, and 388 with a single 100 ps source latency. The
+hold buffers of each unit with the port clock are given in Layout runs. The
+whole hub has not been laid out with it. The clock tree's own skew between
+gated and ungated branches was not changed: ``-balance_levels`` gave the
+same 1,005 buffers on ddb_link.
 
 Gate level
 ==========

@@ -17,7 +17,9 @@ export VERILOG_DEFINES = -D DDB_ASAP7
 DDB_MACROS = fakeram7_256x256 fakeregfile_128x64
 endif
 
-export VERILOG_FILES = $(addprefix $(DDB_ROOT)/,$(shell grep -v '^\s*\(#\|$$\)' $(DDB_ROOT)/rtl/ddb_hub.f))
+# Variables that run a shell are expanded once (:=). An exported recursive one is run again
+# for every shell the flow's make starts, which cost each call of the flow half a minute.
+export VERILOG_FILES := $(addprefix $(DDB_ROOT)/,$(shell grep -v '^\s*\(#\|$$\)' $(DDB_ROOT)/rtl/ddb_hub.f))
 export VERILOG_INCLUDE_DIRS = $(DDB_ROOT)/rtl
 export SDC_FILE = $(DDB_ROOT)/syn/constraints.sdc
 
@@ -57,9 +59,40 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
 # The platform sets no utilization. 45 % leaves room for repair buffers, and the 33.6 um tall
 # register file needs a larger core than its unit alone would get.
 ifeq ($(DDB_TOP),ddb_result_table)
-export CORE_UTILIZATION = 20
+DDB_UTILIZATION = 20
+else ifeq ($(DDB_TOP),ddb_arrival_port)
+DDB_UTILIZATION = 35
 else
-export CORE_UTILIZATION = 45
+DDB_UTILIZATION = 45
+endif
+
+# The arrival port alone ran 100 minutes in detailed routing, although global routing finds no
+# layer more than a third used. The pin placer packs 115 of its pins at the minimum spacing into
+# the first 12 um of one edge, and hold and repair buffers bring 5 um squares of a 45 % core to
+# over 90 % cell density, which leaves the router little room in those spots. Its pins are
+# spread to four tracks and its core leaves more room.
+ifeq ($(DDB_TOP),ddb_arrival_port)
+export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
+endif
+
+# Some units alone have more pins than the edge of a core at that utilization can take. Each
+# of these gets a square core instead, with a side in um that keeps its pins to less than half
+# of the M4 and M5 slots at the pin placer's spacing of two 48 nm tracks (side above pins / 20).
+# The release fan-out gets more than that, because its hold repair after clock-tree synthesis
+# reached its buffer limit on a 45 % core.
+# The reset synchronizer and the failover unit are a few cells, too few rows for the power grid
+# and the hold buffers, so they get a 10 um core.
+DDB_CORE_SIDE_ddb_reset_sync = 10
+DDB_CORE_SIDE_ddb_failover = 10
+DDB_CORE_SIDE_ddb_reconfig = 36
+DDB_CORE_SIDE_ddb_event_sched = 56
+DDB_CORE_SIDE_ddb_release_fanout = 36
+DDB_CORE_SIDE = $(DDB_CORE_SIDE_$(DDB_TOP))
+ifeq ($(DDB_CORE_SIDE),)
+export CORE_UTILIZATION = $(DDB_UTILIZATION)
+else
+export CORE_AREA := 1 1 $(shell echo $$(($(DDB_CORE_SIDE) + 1))) $(shell echo $$(($(DDB_CORE_SIDE) + 1)))
+export DIE_AREA := 0 0 $(shell echo $$(($(DDB_CORE_SIDE) + 2))) $(shell echo $$(($(DDB_CORE_SIDE) + 2)))
 endif
 
 # Hold is repaired to a 10 ps margin, because with no margin the report after repair found
