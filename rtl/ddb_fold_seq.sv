@@ -181,7 +181,9 @@ module ddb_fold_seq
   logic       [       FP_W-1:0] top_b;
   logic                         top_right;
   logic       [    GROUP_W-1:0] group_q;
+  fold_tag_t                    entry_tag;
   logic                         entry_cancel;
+  logic                         local_near;
 
   // adder
   logic                         add_valid;
@@ -511,6 +513,22 @@ module ddb_fold_seq
     assign row_valid[r] = valid_q;
   end
 
+  // The open entry's local sum is near from the issue of its last member add until delivery at
+  // LEVEL_DONE, and in the cycle a fetch finds it in the home row.
+  logic final_add;
+  logic [FOLD_ITEMS-1:0] done_slot;
+
+  assign final_add = check_add && (merged_level == LEVEL_DONE) && (step_q.item.tag == entry_tag);
+
+  always_comb begin
+    for (int i = 0; i < FOLD_ITEMS; i++) begin
+      done_slot[i] = slot_used_q[i] && (slot_q[i].level == LEVEL_DONE) &&
+          (slot_q[i].tag == entry_tag);
+    end
+  end
+
+  assign local_near = final_add || (done_slot != '0) || fetch_done;
+
   // pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -543,6 +561,7 @@ module ddb_fold_seq
       .lookup_hit_o  (lookup_hit),
       .local_valid_i (local_valid),
       .local_value_i (local_value),
+      .local_near_i  (local_near),
       .fetch_valid_o (fetch_valid),
       .fetch_tag_o   (fetch_tag),
       .fetch_home_o  (fetch_home),
@@ -559,6 +578,7 @@ module ddb_fold_seq
       .cancel_hit_o  (entry_cancel),
       .busy_o        (done_busy_o[0]),
       .group_o       (group_q),
+      .tag_o         (entry_tag),
       .out_ready_i   (out_ready_i),
       .up_valid_o    (up_valid_o),
       .dj_valid_o    (dj_valid_o),

@@ -18,9 +18,10 @@ module ddb_fold_top
     input  fold_tag_t lookup_tag_i,
     output logic      lookup_hit_o,
 
-    // local sum
+    // local sum, and its last step under way
     input logic            local_valid_i,
     input logic [FP_W-1:0] local_value_i,
+    input logic            local_near_i,
 
     // read of a local sum that a finished node left in its home row
     output logic                     fetch_valid_o,
@@ -45,6 +46,7 @@ module ddb_fold_top
     output logic               cancel_hit_o,
     output logic               busy_o,
     output logic [GROUP_W-1:0] group_o,
+    output fold_tag_t          tag_o,
 
     // finished episodes
     input  logic                         out_ready_i,
@@ -157,6 +159,7 @@ module ddb_fold_top
   assign fetch_home_o = valid_q ? entry_q.home : alloc_entry.home;
   assign busy_o = valid_q;
   assign group_o = entry_q.tag.group;
+  assign tag_o = entry_q.tag;
 
   logic cancel_hit;
   assign cancel_hit   = cancel_valid_i && valid_q && (entry_q.tag.group == cancel_group_i);
@@ -333,9 +336,13 @@ module ddb_fold_top
     end
   end
 
-  // NULL hold
-  assign parent_hold_o = valid_q && !entry_q.root && entry_q.send;
-  assign child_hold_o  = (valid_q && entry_q.root) ? entry_q.children : '0;
+  // NULL hold, only once the rest of the fold is a fixed run of steps: the top-tree adds after
+  // the local sum, a fetch of the local sum, or the last member add and its delivery
+  logic near;
+
+  assign near = valid_q && (!plan_q.local_wait || plan_q.fetch || local_near_i);
+  assign parent_hold_o = near && !entry_q.root && entry_q.send;
+  assign child_hold_o = (near && entry_q.root) ? entry_q.children : '0;
 
   // checks
   logic unused_top;

@@ -15,6 +15,11 @@ module tb_fold;
   localparam int unsigned REFUSAL_CYCLES = 2;
   // a grant reaches the sequencer at s3, four cycles later, and reserves its work from the grant
   localparam int unsigned ENGINE_LAG = 4;
+  // NULL hold: cycles of hold that the link needs before a message is handed to it, and the most
+  // cycles the fold may hold a port before its offer (three top-tree adds after the last member
+  // add and the delivery of the local sum), each refused fold access adding one
+  localparam int unsigned HOLD_LEAD = 3;
+  localparam int unsigned HOLD_NEAR_MAX = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -171,6 +176,8 @@ module tb_fold;
   logic      [            FP_W-1:0]            out_result;
   logic                                        retire_up;
   logic                                        retire_dj;
+  logic                                        parent_hold;
+  logic      [    NUM_CHILDREN-1:0]            child_hold;
   logic                                        res_rd_valid;
   logic                                        res_rd_ready;
   logic                                        res_wr_valid;
@@ -208,7 +215,9 @@ module tb_fold;
       .out_children_o  (out_children),
       .out_result_o    (out_result),
       .retire_up_o     (retire_up),
-      .retire_dj_o     (retire_dj)
+      .retire_dj_o     (retire_dj),
+      .parent_hold_o   (parent_hold),
+      .child_hold_o    (child_hold)
   );
 
   // the real table, with result traffic that takes the ports away from the fold
@@ -358,6 +367,98 @@ module tb_fold;
         group_sense[group] = !group_sense[group];
         released++;
         close(e);
+      end
+    end
+  end
+
+  // NULL hold. At each offer the fold's hold must reach back HOLD_LEAD cycles or to the cycle
+  // after the completion's job, where the engine's hold ends, and it may begin at most
+  // HOLD_NEAR_MAX cycles before the offer. The hold must name exactly the ports of the message.
+  // the latest episode of a group, which the output check may have closed in this same cycle
+  function automatic episode_c latest(logic [GROUP_W-1:0] group);
+    for (int i = all_episodes.size() - 1; i >= 0; i--) begin
+      if (all_episodes[i].group == group) return all_episodes[i];
+    end
+    return null;
+  endfunction
+
+  int unsigned hold_run = 0;
+  int unsigned hold_run_refused = 0;
+  int unsigned hold_offers = 0;
+  int unsigned hold_run_worst = 0;
+  int unsigned hold_engine_worst = 0;
+  int unsigned hold_member_offers = 0;
+  int unsigned hold_child_offers = 0;
+  int unsigned hold_root_offers = 0;
+  bit offering = 1'b0;
+
+  always @(posedge clk) begin
+    logic [NUM_CHILDREN-1:0] expected_children;
+    bit expected_parent;
+    bit hold_now;
+    episode_c e;
+    if (!rst_n) begin
+      hold_run = 0;
+      offering = 1'b0;
+    end else begin
+      hold_now = parent_hold || (child_hold != '0);
+      if ((up_valid || dj_valid) && !offering) begin
+        e = latest(out_tag.group);
+        if (e != null && e.completed) begin
+          int unsigned after_job;
+          int unsigned needed;
+          int unsigned engine_share;
+          case_t vector;
+          vector = cases[e.case_index];
+          after_job = int'(cycle - e.last_cycle) - 1;
+          needed = (after_job < HOLD_LEAD) ? after_job : HOLD_LEAD;
+          engine_share = HOLD_LEAD - needed;
+          hold_offers++;
+          if (vector.root) hold_root_offers++;
+          else if (e.last_child) hold_child_offers++;
+          else hold_member_offers++;
+          if (!vector.root || vector.children != '0) begin
+            if (hold_run < needed) begin
+              fail($sformatf("case %0d: hold up %0d cycles before the offer, %0d after the job",
+                             e.case_index, hold_run, after_job));
+            end
+            if (hold_run > HOLD_NEAR_MAX + hold_run_refused) begin
+              fail($sformatf("case %0d: hold up %0d cycles before the offer with %0d refusals",
+                             e.case_index, hold_run, hold_run_refused));
+            end
+            if (hold_run > hold_run_worst) hold_run_worst = hold_run;
+            if (engine_share > hold_engine_worst) hold_engine_worst = engine_share;
+          end
+        end
+      end
+      offering = up_valid || dj_valid;
+
+      // the held ports are the message's own
+      if (hold_now) begin
+        e = latest(u_dut.entry_tag.group);
+        if (e == null || !u_dut.done_busy_o[0]) begin
+          fail("hold with no open completion entry");
+        end else begin
+          expected_parent = !cases[e.case_index].root;
+          expected_children = cases[e.case_index].root ? cases[e.case_index].children : '0;
+          if (parent_hold != expected_parent || child_hold != expected_children) begin
+            fail($sformatf("case %0d: hold of parent %0b children %b", e.case_index, parent_hold,
+                           child_hold));
+          end
+        end
+      end
+
+      if (!hold_now) begin
+        hold_run = 0;
+        hold_run_refused = 0;
+      end else if (!offering) begin
+        hold_run++;
+        if (fold_rd_valid && !fold_rd_ready) hold_run_refused++;
+        if (fold_wr_valid && !fold_wr_ready) hold_run_refused++;
+        if (hold_run > HOLD_NEAR_MAX + hold_run_refused) begin
+          fail($sformatf("hold up %0d cycles without an offer, %0d refusals", hold_run,
+                         hold_run_refused));
+        end
       end
     end
   end
@@ -692,6 +793,47 @@ module tb_fold;
     end
     table_pressure = 0;
     ready_percent = 100;
+  endtask
+
+  // Every vector twice, once with a member last and once with a child last where it has both,
+  // on the engine's slots, quiet and under table traffic. The hold monitor checks each offer.
+  task automatic test_hold();
+    hold_offers = 0;
+    hold_member_offers = 0;
+    hold_child_offers = 0;
+    hold_root_offers = 0;
+    hold_run_worst = 0;
+    hold_engine_worst = 0;
+    engine_lag = ENGINE_LAG;
+    foreach (cases[i]) begin
+      for (int child_last = 0; child_last < 2; child_last++) begin
+        int order[$];
+        int members[$];
+        int children[$];
+        random_order(i, order);
+        members.delete();
+        children.delete();
+        foreach (order[k]) begin
+          if (order[k] >= 0) members.push_back(order[k]);
+          else children.push_back(order[k]);
+        end
+        order = child_last ? {members, children} : {children, members};
+        table_pressure = $urandom_range(0, 1) ? 90 : 0;
+        ready_percent = $urandom_range(0, 1) ? 100 : 60;
+        void'(open_episode(i, free_group(), order));
+        run_until_idle();
+      end
+    end
+    engine_lag = 0;
+    table_pressure = 0;
+    ready_percent = 100;
+    $display("hold: %0d offers, %0d after a last member, %0d after a last child, %0d at a root",
+             hold_offers, hold_member_offers, hold_child_offers, hold_root_offers);
+    $display("hold: fold holds at most %0d cycles before an offer, leaves at most %0d to the engine",
+             hold_run_worst, hold_engine_worst);
+    if (hold_member_offers == 0 || hold_child_offers == 0 || hold_root_offers == 0) begin
+      fail("hold: an offer kind was not seen");
+    end
   endtask
 
   // sibling nodes finishing in the same cycle and close together
@@ -1098,6 +1240,10 @@ module tb_fold;
     if (test_name inside {"all", "random"}) begin
       $display("test random at cycle %0d", cycle);
       test_random();
+    end
+    if (test_name inside {"all", "hold"}) begin
+      $display("test hold at cycle %0d", cycle);
+      test_hold();
     end
     if (test_name inside {"all", "cancel"}) begin
       $display("test cancel at cycle %0d", cycle);

@@ -1078,6 +1078,52 @@ module tb_link;
     report_traffic();
   endtask
 
+  // A hold raised in the cycle a NULL falls due lets that NULL start, and a message handed to the
+  // link three cycles later still leaves undelayed, two cycles after it is offered. Two cycles
+  // of lead are too few, and the NULL then delays the message by a cycle.
+  task automatic test_hold_lead();
+    int unsigned first_beat;
+    int unsigned early;
+    int unsigned arrival;
+    int unsigned nulls;
+    msg_t msg;
+    start_test("link_hold_lead", 20000);
+    timing[END_A].keepalive = '0;
+    timing[END_B].keepalive = '0;
+    bring_up();
+    wait_cycles(50);
+
+    for (int lead = 3; lead >= 2; lead--) begin
+      for (int sample = 0; sample < 4; sample++) begin
+        send_one(END_B, msg);
+        while (!tx_owed[END_A]) begin
+          @(posedge clk);
+          #1;
+        end
+        nulls = g_end[END_A].u_phy.null_flits;
+        null_hold[END_A] = 1'b1;
+        wait_cycles(lead);
+        time_message(first_beat, early, arrival);
+        null_hold[END_A] = 1'b0;
+        wait_cycles(40);
+        $display("  lead %0d: first beat %0d cycles after the offer", lead, first_beat);
+        if (g_end[END_A].u_phy.null_flits != nulls + 1) begin
+          $fatal(1, "%s: %0d nulls, expected the one started with the hold", test_name,
+                 g_end[END_A].u_phy.null_flits - nulls);
+        end
+        if (first_beat != ((lead >= 3) ? 2 : 3)) begin
+          $fatal(1, "%s: lead %0d: first beat after %0d cycles", test_name, lead, first_beat);
+        end
+        if (tx_free[END_B] != SLOT_W'(REPLAY_DEPTH)) begin
+          $fatal(1, "%s: end B not acknowledged", test_name);
+        end
+      end
+    end
+    drain(500);
+    expect_no_downs();
+    report_traffic();
+  endtask
+
   // keep-alive interval of end A in the keep-alive hold tests
   localparam int unsigned HOLD_KEEPALIVE = 40;
 
@@ -2162,6 +2208,7 @@ module tb_link;
           "link_both_saturated_hold",
           "link_hold_credit_blocked",
           "link_hold_overdue",
+          "link_hold_lead",
           "link_hold_keepalive",
           "link_hold_keepalive_blocked",
           "link_streaming",
@@ -2198,6 +2245,7 @@ module tb_link;
         "link_both_saturated_hold": test_both_saturated(1'b1);
         "link_hold_credit_blocked": test_hold_credit_blocked();
         "link_hold_overdue": test_hold_overdue();
+        "link_hold_lead": test_hold_lead();
         "link_hold_keepalive": test_hold_keepalive();
         "link_hold_keepalive_blocked": test_hold_keepalive_blocked();
         "link_streaming": test_streaming();
