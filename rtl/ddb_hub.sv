@@ -745,7 +745,54 @@ module ddb_hub
   end
 
   `DDB_ASSERT(a_up_has_room, up_valid |-> (route ? tx_ready[PORT_BACKUP] : tx_ready[PORT_PARENT]))
-  // every message reaches its link under a hold that began at the latest in the cycle before
+  // NULL hold lead. The link registers its hold, so a NULL can still start in the first cycle of
+  // a hold and keeps the wire for four beats. An ARRIVE or RELEASE handed to a link must have
+  // found its port held in each of the NULL_HOLD_LEAD cycles before, so that such a NULL ends
+  // before the message could start. An ABORT is decided only in the cycle before it is handed
+  // on, so it is checked for that cycle alone and can meet a NULL.
+  localparam int unsigned NULL_HOLD_LEAD = 3;
+
+`ifndef SYNTHESIS
+  logic [NULL_HOLD_LEAD-1:0] parent_held_q;
+  logic [NULL_HOLD_LEAD-1:0][NUM_CHILDREN-1:0] child_held_q;
+  logic parent_lead;
+  logic [NUM_CHILDREN-1:0] child_lead;
+  logic [NUM_CHILDREN-1:0] child_tx_abort;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      parent_held_q <= '0;
+      child_held_q  <= '0;
+    end else begin
+      parent_held_q <= {parent_held_q[NULL_HOLD_LEAD-2:0], parent_hold};
+      child_held_q  <= {child_held_q[NULL_HOLD_LEAD-2:0], child_hold};
+    end
+  end
+
+  always_comb begin
+    parent_lead = &parent_held_q;
+    child_lead  = '1;
+    for (int k = 0; k < NULL_HOLD_LEAD; k++) begin
+      child_lead = child_lead & child_held_q[k];
+    end
+    for (int p = 0; p < NUM_CHILDREN; p++) begin
+      child_tx_abort[p] = child_tx_msg[p].ftype == FLIT_ABORT;
+    end
+  end
+
+  // lead per source, where each hands its message on
+  `DDB_ASSERT(a_engine_up_lead,
+              engine_up_valid && (engine_up_msg.ftype != FLIT_ABORT) |-> parent_lead)
+  `DDB_ASSERT(a_fold_up_lead, fold_up_valid && fold_out_ready |-> parent_lead)
+  `DDB_ASSERT(
+      a_engine_dj_lead,
+      engine_dj_valid && (engine_dj.kind == DJ_RELEASE) |-> (engine_dj.child_ports & ~child_lead) == '0)
+  `DDB_ASSERT(a_fold_dj_lead,
+              fold_dj_valid && fold_out_ready |-> (fold_dj.child_ports & ~child_lead) == '0)
+  `DDB_ASSERT(a_fanout_lead, (child_tx_valid & ~child_tx_abort & ~child_lead) == '0)
+`endif
+
+  // every message, an ABORT included, reaches its link under a hold set in the cycle before
   `DDB_ASSERT(a_up_held, up_valid |-> $past(parent_hold))
   `DDB_ASSERT(a_child_held, (child_tx_valid & ~$past(child_hold)) == '0)
   `DDB_ASSERT(a_known_wake, !$isunknown(wake_o))
