@@ -1564,6 +1564,40 @@ three figures and up to 2 cycles to the burst span. A result read takes the
 table's read port from the fold after TABLE_WAIT_MAX refused cycles, so for
 at most one cycle in five.
 
+The fold holds back NULL flits on the port of its offer (the parent port for
+an ARRIVE, the child ports of a root's release) only over the last steps of
+the fold. The hold begins when the last add of the local sum is issued, or
+when a complete local sum waits for delivery to the completion entry or is
+found in its fold row, and it stays up through the top-tree adds until the
+sum is handed on. A completion without local members is held from the cycle after
+its job. The engine holds the port up to and including the cycle of the job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Figure
+     - Bound
+     - Measured
+   * - Cycles of fold hold before the offer, most
+     - 8
+     - 8
+   * - Cycles of hold before the offer, least, the engine's included
+     - 3
+     - 3
+   * - Of those 3 cycles, most left to the engine
+     - 3
+     - 3
+
+Each fold read or write that the table refuses can add a cycle to the first
+figure. The second figure is the lead that `Transmit rules`_ require. A
+member last at a leaf gives the least hold of the fold alone (the last add,
+the delivery of the local sum, and the offer 3 cycles after the add). A
+completion by child port 0 alone at a hub without local members is offered
+in the cycle after its job, so all 3 cycles are the engine's. The figures
+were measured with make unit (fold testbench, test hold, which checks every
+offer of every vector with a member last and with a child last).
+
 The burst span for an idle sequencer is derived by enumeration. When the
 last eight arrivals begin, each block of eight holds the partials of its
 seven earlier members in fold rows (one each at levels 0, 1 and 2), so the
@@ -1780,16 +1814,26 @@ Transmit rules
 * A flit, once started, is sent whole. Beats of one flit may be separated by
   cycles in which ``phy_tx_ready_i`` is low.
 * Every flit carries the current ack and credit, a replayed one included.
-* While the hub holds an event that may send an ARRIVE, RELEASE or ABORT on
-  an ACTIVE port, from the second cycle after the event's grant until the
-  message is queued for the port, the port starts no NULL that is not
-  overdue, whether it is owed for an ack, a credit or a keep-alive. The
-  message carries the ack and credit and restarts the keep-alive count, in
-  place of a NULL that could hold up its first beat. The time the message
-  spends in the engine, the fold sequencer and the release fan-out counts.
-  The hold does not apply while the port has no credit or no free replay
-  entry for a new flit, or has not yet received a good non-TRAIN flit since
-  it came up on a TRAIN.
+* While a message decided for an ACTIVE port is on its way, from the cycle
+  of the decision until the message is queued for the port, the port starts
+  no NULL that is not overdue, whether it is owed for an ack, a credit or a
+  keep-alive. The message carries the ack and credit and restarts the
+  keep-alive count, in place of a NULL that could hold up its first beat.
+  An ARRIVE, RELEASE or ABORT is decided when its outcome is known: a
+  completion counted, a release forwarded, an abort decided or a timeout
+  check found expired. An event whose outcome is not yet known, such as a
+  timeout check that has not expired or an arrival that does not complete
+  its group, starts no hold. The sum of an FADD episode counts as decided
+  only once its local sum is complete or in its last add, at most 8 cycles
+  before the fold offers it, and not from the completion (see `FADD
+  latency`_). The hold does not apply while the port has no credit or no
+  free replay entry for a new flit, or has not yet received a good non-TRAIN
+  flit since it came up on a TRAIN.
+* A NULL can still start in the cycle of the decision. It has left the wire
+  before the message can start when the decision comes at least 3 cycles
+  before the message is queued for the port, which holds for every ARRIVE
+  and RELEASE. An ABORT is decided in the cycle before it is queued, so a
+  NULL can delay its first beat by up to 2 cycles.
 * A NULL is overdue once it has been owed for NULL_HOLD_MAX (12) cycles in a
   row with no flit taking the ack and credit. The count restarts in every
   cycle in which a flit takes them (as its beat 2 is formed) and in every

@@ -867,14 +867,15 @@ NULL hold
 
 A NULL that starts just before a message delays the message's first beat by
 up to 3 cycles. Each link therefore takes ``null_hold_i``, which is high
-while a unit of the hub holds an event or job that may still send a message
-on the port. The engine, the fold sequencer's completion entry
-(ddb_fold_top) and the release fan-out each drive a ``parent_hold_o`` bit
-and a ``child_hold_o`` bit per child port, as listed below. ddb_hub ORs them
-per port and wires the child bits to the child links and the parent bit to
-ddb_link_pair, which applies it to the routed port only. A bit may be set
-for an event that in the end sends nothing, but only while the event is in
-its unit, so each hold is bounded by that unit's latency.
+while a message decided for the port is on its way through the hub. The
+engine, the fold sequencer's completion entry (ddb_fold_top) and the release
+fan-out each drive a ``parent_hold_o`` bit and a ``child_hold_o`` bit per
+child port, as listed below. ddb_hub ORs them per port and wires the child
+bits to the child links and the parent bit to ddb_link_pair, which applies
+it to the routed port only. A unit raises a bit from the cycle it decides
+the message until it hands the message on, and the next unit takes the hold
+over in the cycle after. The engine may raise a bit a stage early for an
+event that can still send nothing, which the overdue rule bounds.
 
 .. list-table::
    :header-rows: 1
@@ -898,16 +899,26 @@ its unit, so each hold is bounded by that unit's latency.
      - The ports of the down job, or child_mask of a root completion that
        goes to the fold
    * - Fold completion entry
-     - The entry is valid, not a root and will send its ARRIVE
-     - The entry is valid and a root, its children
+     - The sum is near (below), the entry is not a root and will send its
+       ARRIVE
+     - The sum is near and the entry is a root, its children
    * - Release fan-out
      - Never
      - The ports of every queued job whose child flits have not gone
 
+The completion entry's sum is near once the rest of the fold is a fixed run
+of steps: the local sum has reached the entry, a fetch is pending or finds
+the local sum in its row, a work item of the episode holds the local sum at
+LEVEL_DONE, or the check stage issues the add that merges to LEVEL_DONE.
+ddb_fold_seq drives the last three as ``local_near_i``. The hold then begins
+at most 8 cycles before the offer and never for the whole member fold.
+
 The transmitter registers the hold (null_hold_q), so it takes effect one
-cycle after ``null_hold_i`` and stays off the beat and CRC path. A NULL that
-starts in the grant cycle ends before the message can start, so the
-register costs no latency. The registered hold is cleared whenever the port
+cycle after ``null_hold_i`` and stays off the beat and CRC path. A NULL can
+therefore start in the first cycle of a hold, and it keeps the wire for four
+beats. A message handed to the link 3 cycles after that still starts on
+time, so the register costs no latency when the hold leads the hand-off by
+NULL_HOLD_LEAD (3) cycles. The registered hold is cleared whenever the port
 holds no credit or no free replay entry for a new flit, is not on the route,
 or has not received a good non-TRAIN flit since it came up on a TRAIN,
 because the message then cannot go when it arrives and the NULL must not
@@ -922,9 +933,14 @@ keep-alive on time, so the mid hub keeps the link up.
 
 ddb_link_tx asserts that a NULL starts under the hold only when it is
 overdue, and that an overdue NULL or keep-alive starts as soon as the port
-is free. ddb_hub asserts that every up message and every child flit is
-offered under a hold that was set in the cycle before. The link testbench
-covers the hold with these tests.
+is free. ddb_hub asserts, for each source where it hands its message on,
+that every ARRIVE and RELEASE found its port held in each of the
+NULL_HOLD_LEAD cycles before (a_engine_up_lead, a_fold_up_lead,
+a_engine_dj_lead, a_fold_dj_lead, a_fanout_lead), and that every message,
+an ABORT included, found it held in the cycle before. An ABORT is decided
+only in the engine's S2, one cycle before it is handed on, and can meet a
+NULL. The fold testbench checks the fold's share of the lead at every offer
+(test hold), and the link testbench covers the hold with these tests.
 
 .. list-table::
    :header-rows: 1
@@ -947,6 +963,9 @@ covers the hold with these tests.
        NULL_HOLD_MAX cycles late, with the far end's REG_IDLE_DOWN at
        REG_KEEPALIVE + NULL_HOLD_MAX + 1, and a message offered while the
        keep-alive is held leaves with no NULL ahead of it
+   * - link_hold_lead
+     - A hold raised in the cycle a NULL falls due, with the message handed
+       on 3 cycles later (no delay) and 2 cycles later (one cycle late)
    * - link_hold_keepalive_blocked
      - DR-36's case: a message blocked for credit under the hold, with the
        keep-alive sent every REG_KEEPALIVE + 1 cycles for ten idle-down

@@ -1366,7 +1366,11 @@ are the episodes of dv/tests/cases/fold_vectors.txt, which
 dv/scripts/gen_fp32.py writes with softfloatpy in the fixed order.
 Every output is checked against its vector, every row write against the tag
 of an open episode that counted the row's member, and at the end no row is
-left valid and every completion has retired its output reservation once.
+left valid and every completion has retired its output reservation once. In
+every test, the NULL hold is checked at each offer: it must name exactly the
+ports of the message, reach back 3 cycles or to the cycle after the
+completion's job, and begin at most 8 cycles before the offer, one more for
+each refused fold access.
 
 .. list-table::
    :header-rows: 1
@@ -1411,6 +1415,11 @@ left valid and every completion has retired its output reservation once.
        read port busy under result traffic, so that the first read of the
        local sum is refused and retried. The test fails when no such read
        was refused.
+   * - hold
+     - Every vector twice on the engine's slots and lag, once with a member
+       last and once with a child last, quiet or under table traffic and
+       output back-pressure. The test fails unless offers after a last
+       member, after a last child and at a root were all seen.
 
 Coverage
 ========

@@ -332,8 +332,8 @@ module ddb_link_tx
   // A message on its way holds back NULLs only while it can be sent when it arrives, and never
   // past NULL_HOLD_MAX cycles of an owed acknowledgment, credit or keep-alive, so both loops keep
   // running and the far end never idles down. The hold is registered to keep it off the beat
-  // path. Taking null_hold_i a cycle late costs nothing, because a NULL started in the grant cycle
-  // ends before the message can start.
+  // path, so a NULL can still start in the first cycle of a hold. The hub raises the hold at least
+  // three cycles before it hands the message on, and such a NULL has left the wire by then.
   assign null_hold_d = null_hold_i && carry && peer_up_i && !blocked && !full &&
       (owed_age_d != OWED_W'(NULL_HOLD_MAX));
 
