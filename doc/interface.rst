@@ -1619,15 +1619,31 @@ This term is measured, not derived. With members polling their results the
 spans measured up to 38 cycles with up to 6 refused fold reads.
 
 The sequencer decides the node whose add was issued in the previous cycle
-first and then the waiting node nearest the root. An earlier release served
-the lowest level first with a margin for the node in the adder, which
-finished the last member's fold 2 to 4 cycles sooner but held the arrivals
-longer, and its burst span was 38 cycles for an idle sequencer. A fourth work
-item did not shorten the span, because the one adder, not the slots, limits
-the burst. The member burst completes 31 tree nodes on that adder. With a
-child last and all five top-tree leaves present, three adds follow the last
-input and the local sum is read from its fold row first, so 7 cycles is the
-least that one two-cycle adder allows.
+first and then the waiting node nearest the root. The sibling's row is read
+while the sum is still in the adder, so a node climbs one level every 2
+cycles with no row write and read between levels. The member burst completes
+31 tree nodes, but the adder's issue rate does not set the span. In the
+worst order of burst_orders the check stage issues 20 adds in the 34 cycles
+of the span, makes 4 claims and 1 delivery, and is empty for 9 cycles, each
+of them because every held node was in the adder or in the check stage. No
+fold access is refused in that test. Two serial terms make up the span instead.
+
+* The last member's node climbs six levels. Its first add comes 2 cycles
+  after its job at the earliest and the sum is offered 3 cycles after the
+  last add, so its fold takes at least 15 cycles. It takes 16 in the worst
+  order, because the chain of another node takes the decision once.
+* The last three arrivals are granted 14 cycles apart instead of 4, because
+  the three work items are held by nodes that wait for their own sums.
+
+A fourth work item lengthened the worst span to 36 cycles, with up to 22
+cycles after the last member, and deciding a waiting node nearer the root
+ahead of the node in the adder left it at 34. An earlier release served the
+lowest level first with a margin for the node in the adder, which held the
+arrivals longer, and its span was 38 cycles. Only an add with one cycle of
+latency or a second adder would shorten the climb. With a child last and all
+five top-tree leaves present, three adds follow the last input and the local
+sum is read from its fold row first, so 7 cycles is the least that one
+two-cycle adder allows.
 
 Flit format
 ===========
