@@ -1569,8 +1569,9 @@ an ARRIVE, the child ports of a root's release) only over the last steps of
 the fold. The hold begins when the last add of the local sum is issued, or
 when a complete local sum waits for delivery to the completion entry or is
 found in its fold row, and it stays up through the top-tree adds until the
-sum is handed on. A completion without local members is held from the cycle after
-its job. The engine holds the port up to and including the cycle of the job.
+sum is handed on. A completion without local members is held from the cycle
+after its job. The engine holds the port up to and including the cycle of
+the job.
 
 .. list-table::
    :header-rows: 1
@@ -1626,7 +1627,8 @@ cycles with no row write and read between levels. The member burst completes
 worst order of burst_orders the check stage issues 20 adds in the 34 cycles
 of the span, makes 4 claims and 1 delivery, and is empty for 9 cycles, each
 of them because every held node was in the adder or in the check stage. No
-fold access is refused in that test. Two serial terms make up the span instead.
+fold access is refused in that test. Two serial terms make up the span
+instead.
 
 * The last member's node climbs six levels. Its first add comes 2 cycles
   after its job at the earliest and the sum is offered 3 cycles after the
@@ -1840,9 +1842,8 @@ Transmit rules
   check found expired. An event whose outcome is not yet known, such as a
   timeout check that has not expired or an arrival that does not complete
   its group, starts no hold. The sum of an FADD episode counts as decided
-  only once its local sum is complete or in its last add, at most 8 cycles
-  before the fold offers it, and not from the completion (see `FADD
-  latency`_). The hold does not apply while the port has no credit or no
+  only once its local sum is complete or in its last add, and not from the
+  completion (see `FADD latency`_). The hold does not apply while the port has no credit or no
   free replay entry for a new flit, or has not yet received a good non-TRAIN
   flit since it came up on a TRAIN.
 * A NULL can still start in the cycle of the decision. It has left the wire
