@@ -361,6 +361,10 @@ module ddb_fold_top
   `DDB_ASSERT(a_out_one, !(up_valid_o && dj_valid_o))
   `DDB_ASSERT(a_up_hold, up_valid_o && !out_ready_i |=> up_valid_o || $past(cancel_valid_i))
   `DDB_ASSERT(a_dj_hold, dj_valid_o && !out_ready_i |=> dj_valid_o || $past(cancel_valid_i))
+  // the hold is up while the sum is offered, and the top tree alone never outlasts it
+  `DDB_ASSERT(a_up_offer_held, up_valid_o |-> parent_hold_o)
+  `DDB_ASSERT(a_dj_offer_held, dj_valid_o |-> child_hold_o == entry_q.children)
+  `DDB_ASSERT(a_top_held, valid_q && !plan_q.local_wait && !entry_q.root && entry_q.send |-> parent_hold_o)
   `DDB_ASSERT_KNOWN(a_known_valid, {up_valid_o, dj_valid_o, add_valid_o})
 
 endmodule
