@@ -428,24 +428,37 @@ One hub
      - passing (165 trials, the W beat from 10
        cycles before to 7 after the AR, 388
        reads of the own result and 107 of 0)
-   * - nonroot_waits
+   * - nonroot_parent_down
      - A non-root ADD group of two members with a deadline of 40 ticks, at
-       a hub whose parent port is down. Both members are counted and the
-       subtree completes, and long past the deadline both are still pending
-       and counted, the waiting member's wake line is low, the read-back
-       shows the group ACTIVE with count 0, armed 0 and the sum in acc, and
-       REG_TIMEOUT_COUNT and REG_FAULT are 0 (tree rules 3 and 6). A second
-       arrival is refused as busy, and CMD_QUIESCE is answered OKAY and
-       leaves the group ACTIVE with REG_STATUS bit 3 set.
-     - passing
-   * - quiesce_fifth_held
+       a hub whose parent port never came up. The completing arrival is
+       answered OKAY, and the hub aborts the group with cause LINK instead
+       of sending its ARRIVE (tree rule 5). Both members get
+       OUT_ABORT_LINK, the waiting member's wake line rises, the group is
+       ABORTED one epoch on, and REG_TIMEOUT_COUNT, REG_PROTO_COUNT and the
+       link bits of REG_FAULT stay 0, also long past the deadline. An
+       arrival is refused with OUT_REF_ABORTED, the re-armed episode ends
+       the same way, and a quiesce of the aborted group drains at once.
+     - STATUS_PARENT_DOWN
+   * - quiesce_parent_down
      - Four non-root groups of one member each complete at a hub whose
-       parent port is down, and each is quiesced, so four quiesces wait for
-       releases that never come. The REG_GCMD write of a fifth quiesce, of a
-       root group with one member counted, must get no B response in 3,000
-       cycles, and every member stays pending and counted. A hub reset then
-       frees the configuration port and a group runs two episodes.
-     - passing
+       parent port never came up and are aborted with cause LINK. A
+       quiesce of each, and a fifth of a root group with one member
+       counted, are all answered OKAY and drained, the root group's member
+       getting OUT_ABORT_RECONFIG. Every group is re-enabled and runs
+       again.
+     - STATUS_QUIESCE_DOWN
+   * - gcmd_readback
+     - REG_GCMD reads back a command that the engine refused (ENABLE of an
+       ACTIVE group, REARM of a DISABLED one, DISABLE of an ACTIVE one),
+       and keeps that value over a write refused at once (command code 12).
+       The group is unchanged and runs two episodes.
+     - STATUS_GCMD_READBACK
+   * - gcmd_nop_range
+     - In the pnr build, CMD_NOP and CMD_READ of groups 64 and 255 are
+       refused at once with SLVERR and leave REG_GCMD as it was, while
+       CMD_NOP of group 63 is answered OKAY. In the default build every
+       group index is in range and only the last part runs.
+     - STATUS_GCMD_NOP
    * - fadd_inf_zero
      - +inf with -inf, +0 with -0, -0 with -0 in member slots that meet at
        the first, a middle and the last level of the tree, a lone NaN, and
@@ -871,6 +884,64 @@ Five hubs
        releases the episode, and the group is drained and QUIESCED once,
        with bit 3 clear afterwards.
      - passing
+   * - mid_parent_down
+     - The link between the root and mid hub 1 is never enabled. A group
+       over the root, hub 1 and leaf 4 completes at the leaf first, then at
+       hub 1, which aborts it with cause LINK instead of sending its
+       ARRIVE. The members of hub 1 get OUT_ABORT_LINK and the leaf's
+       members, which the ABORT reaches, OUT_ABORT_REMOTE. The root is
+       untouched, no REG_FAULT link bit is set at hub 1, and a group over
+       the other hubs runs throughout. Re-armed from hub 1 down, the next
+       episode completes at hub 1 with the leaf's ARRIVE and ends the same
+       way. The root, still ACTIVE, is quiesced while the link is down, so
+       its ABORT is discarded. With the link enabled and the tree realigned
+       to one epoch, whole episodes run through the root.
+     - STATUS_MID
+   * - quiesce_fifth_held
+     - Four groups over the root and hub 1 complete at hub 1 while the
+       root holds one member back, and each is quiesced at hub 1, so four
+       quiesces wait for releases from a parent that is ACTIVE. The
+       REG_GCMD write of a fifth quiesce, of a group with one of its two
+       members counted at hub 1, gets no B response in 3,000 cycles, and
+       every member stays pending. The root's last member then releases
+       the first group, and the fifth quiesce is answered OKAY and aborts
+       its group with cause RECONFIG. The other three are released, all
+       five groups are drained and the tree runs again.
+     - STATUS_FIFTH
+   * - quiesce_repeat_four
+     - With four quiesces waiting for releases as in quiesce_fifth_held, a
+       repeated quiesce of each of the four is answered OKAY within 300
+       cycles and changes nothing.
+     - STATUS_REPEAT
+   * - abort_stale_unmapped
+     - Hub 2 runs a group that the root does not map, three epochs ahead
+       of the root, and quiesces it. Its ABORT reaches the root with an
+       old epoch on a child port outside child_mask and is counted in
+       REG_STALE_COUNT, not REG_PROTO_COUNT, with REG_FAULT bit 9 clear.
+       The root's episode is unchanged and is then released.
+     - STATUS_STALE
+   * - abort_cause_kept_state
+     - The root quiesces an open episode of a group over the root and hub
+       2 (cause RECONFIG). The re-armed leaf completes and its ARRIVE
+       aborts the QUIESCED root, which stays QUIESCED with cause REMOTE,
+       while the leaf's members get OUT_ABORT_REMOTE. The same again with
+       the root DISABLED after its quiesce.
+     - STATUS_CAUSE
+   * - quiesce_dropped_status
+     - Hub 1's quiesce waits for a release when the root's quiesce sends
+       ABORT down. CMD_DISABLE is written at hub 1 0 to 24 cycles after the
+       abort raises a member's wake line, in 12 rounds. Where the DISABLE
+       is taken before the hub repeats the quiesce, the quiesce is dropped
+       and the group is DISABLED, and otherwise the DISABLE is refused and
+       the group is QUIESCED. Either way REG_STATUS bit 3 reads 0 after the
+       root's drain. At least one round must drop the quiesce.
+     - STATUS_DROPPED
+   * - link_timers_zero
+     - REG_KEEPALIVE, REG_IDLE_DOWN and REG_REPLAY_TIMER are 0 at every
+       hub. Episodes of a group over all five hubs run, the links stay
+       ACTIVE through 4,096 silent cycles, and no port counts a replay or
+       sets a REG_FAULT link bit.
+     - STATUS_TIMERS
 
 One hub with far ends
 ---------------------

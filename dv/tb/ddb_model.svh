@@ -67,6 +67,9 @@ class ddb_model;
   // a link that the test has broken carries nothing until the model takes it down
   bit cut[MAX_HUBS][NUM_CHILDREN];
 
+  // the parent route of a hub is ACTIVE; a hub without a parent in the model has none
+  bit parent_active[MAX_HUBS];
+
   // hub registers that the model predicts
   logic [FAULT_W-1:0] fault[MAX_HUBS];
   int stale_count[MAX_HUBS];
@@ -87,6 +90,7 @@ class ddb_model;
     for (int h = 0; h < MAX_HUBS; h++) begin
       parent_hub[h] = -1;
       parent_port[h] = -1;
+      parent_active[h] = 0;
       for (int p = 0; p < NUM_CHILDREN; p++) begin
         child_hub[h][p] = -1;
         cut[h][p] = 0;
@@ -99,6 +103,7 @@ class ddb_model;
     child_hub[parent][port] = child;
     parent_hub[child] = parent;
     parent_port[child] = port;
+    parent_active[child] = 1;
   endfunction
 
   function void reset_hub(int h);
@@ -339,8 +344,10 @@ class ddb_model;
     grp[h][g].armed = 0;
     grp[h][g].complete = 1;
     value = (grp[h][g].op == OP_FADD) ? {32'h0, fadd_expected[h][g]} : grp[h][g].acc;
-    // a non-root hub without a parent link sends its ARRIVE nowhere and waits
+    // An ARRIVE offered to a parent route that is not ACTIVE would be discarded, so the group is aborted
+    // instead. Over a cut link the hub may still send it, and the loss aborts the group later either way.
     if (grp[h][g].root) release_group(h, g, value, now);
+    else if (!parent_active[h]) abort_group(h, g, CAUSE_LINK, -1, now);
     else if (parent_hub[h] >= 0 && !cut[parent_hub[h]][parent_port[h]])
       child_arrive(parent_hub[h], parent_port[h], g, grp[h][g].epoch, grp[h][g].sense, value,
                    grp[h][g].op == OP_FADD, now);
@@ -450,7 +457,8 @@ class ddb_model;
     for (int p = 0; p < NUM_CHILDREN; p++)
       if (p != from_port && grp[h][g].child_mask[p] && child_hub[h][p] >= 0 && !cut[h][p])
         remote_abort(child_hub[h][p], g, epoch, PORT_PARENT, now);
-    if (!grp[h][g].root && parent_hub[h] >= 0 && from_port != PORT_PARENT && !cut[parent_hub[h]][parent_port[h]])
+    if (!grp[h][g].root && parent_hub[h] >= 0 && parent_active[h] && from_port != PORT_PARENT &&
+        !cut[parent_hub[h]][parent_port[h]])
       remote_abort(parent_hub[h], g, epoch, parent_port[h], now);
 
     // a quiesce that waited for the end of the episode takes the group out of service now

@@ -1228,14 +1228,15 @@ task automatic test_reconfig_two_groups();
   check_all_groups();
 endtask
 
-// A non-root group at a hub whose parent port is down completes its subtree, sends its ARRIVE nowhere and
-// waits for a release that never comes. Its deadline is disarmed by the completion, so it never times
-// out, its members stay counted, and a quiesce of it is accepted and waits.
-task automatic test_nonroot_waits();
+// A non-root group at a hub whose parent port never came up completes its subtree. The ARRIVE would be
+// discarded, so the hub aborts the group with cause LINK instead, and the members see the abort. The group
+// stays ABORTED until re-armed, and every later episode ends the same way.
+task automatic test_nonroot_parent_down();
   logic [1:0] resp;
   logic [31:0] status;
   member_status_t seen;
   int g = 70;
+  logic [EPOCH_W-1:0] epoch;
   gcfg_t cfg = root_cfg(64'h30, OP_ADD, 4'h3);
   boot();
   env.reg_write(0, REG_PRESCALE, PRESCALE_MIN);
@@ -1243,47 +1244,59 @@ task automatic test_nonroot_waits();
   cfg.root = 1'b0;
   cfg.timeout_sel = 2'd1;
   env.configure(0, g, cfg);
+  epoch = env.model.grp[0][g].epoch;
 
+  // member 4 waits, member 5 completes the subtree
   env.arrive(0, 4, g, 64'h5, 1'b1, resp, 4'h3);
   env.check(resp == AXI_OKAY, "first arrival refused");
   env.arrive(0, 5, g, 64'h7, 1'b0, resp, 4'h3);
   env.check(resp == AXI_OKAY, "completing arrival refused");
-  env.check(env.model.mem[0][4].counted && env.model.grp[0][g].complete,
-            "the model did not hold the complete subtree for its release");
-
-  // far past the deadline that the first arrival armed
-  repeat (8 * NUM_GROUPS + 80 * PRESCALE_MIN) @(posedge clk);
-  for (int m = 4; m < 6; m++) begin
-    env.read_status(0, m, seen);
-    env.check(seen.pending && seen.counted, $sformatf("member %0d settled without a parent: %h", m, seen));
-  end
-  env.check(env.axi_vif[0].wake[4] === 1'b0, "wake of the waiting member rose");
+  env.check(env.model.grp[0][g].state == GS_ABORTED && env.model.grp[0][g].cause == CAUSE_LINK &&
+            env.model.mem[0][4].outcome == OUT_ABORT_LINK, "the model did not abort the group for its parent");
+  for (int m = 4; m < 6; m++) env.await_outcome(0, m, m == 4);
+  env.check(env.model.grp[0][g].epoch == epoch + 1'b1, "the model did not advance the epoch");
   env.check_group(0, g);
   env.reg_expect(0, REG_TIMEOUT_COUNT, 0);
+  env.reg_expect(0, REG_PROTO_COUNT, 0);
   env.reg_expect(0, REG_FAULT, 32'h0, 32'hfff);
 
-  // a busy arrival changes nothing, and a quiesce waits for the release
+  // long past the deadline nothing more happens
+  repeat (8 * NUM_GROUPS + 80 * PRESCALE_MIN) @(posedge clk);
+  env.reg_expect(0, REG_TIMEOUT_COUNT, 0);
+  env.check_group(0, g);
+
+  // refused until re-armed, and the next episode is aborted in the same way
   env.arrive(0, 4, g, 64'h9, 1'b1, resp, 4'h3);
-  env.check(resp == AXI_SLVERR, "second arrival of a counted member accepted");
-  env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g)}, resp);
-  env.check(resp == AXI_OKAY && env.model.command(0, g, CMD_QUIESCE, cfg, env.cycle), "quiesce refused");
-  env.wait_cycles(200);
+  env.check(resp == AXI_SLVERR, "arrival to the aborted group accepted");
+  env.read_status(0, 4, seen);
+  env.check(seen.outcome == OUT_REF_ABORTED, $sformatf("arrival to the aborted group: %s", seen.outcome.name()));
+  env.group_cmd(0, g, CMD_REARM);
+  env.arrive(0, 5, g, 64'h1, 1'b1, resp, 4'h3);
+  env.arrive(0, 4, g, 64'h2, 1'b1, resp, 4'h3);
+  for (int m = 4; m < 6; m++) env.await_outcome(0, m, 1'b1);
+  env.check(env.model.grp[0][g].epoch == epoch + 2'd2, "the model did not abort the re-armed episode");
+  env.check_group(0, g);
+
+  // an aborted group quiesces at once
+  env.group_cmd(0, g, CMD_QUIESCE);
   env.reg_read(0, REG_STATUS, status);
-  env.check(status[3], "REG_STATUS bit 3 clear while the quiesce waits for its release");
-  env.read_status(0, 5, seen);
-  env.check(seen.pending && seen.counted, $sformatf("member 5 settled by the quiesce: %h", seen));
+  env.check(!status[3], "REG_STATUS bit 3 set after the drain");
+  env.check_group(0, g);
+  env.group_cmd(0, g, CMD_REENABLE);
+  for (int m = 4; m < 6; m++) spawn_member(m, g, 2, 10, 2);
+  wait_workers();
+  env.reg_expect(0, REG_TIMEOUT_COUNT, 0);
+  env.reg_expect(0, REG_FAULT, 32'h0, 32'hfff);
   check_all_groups();
 endtask
 
-// Four quiesces in progress, each of a non-root group that waits for a release from a parent port that is
-// down, so that none of them ever ends. The REG_GCMD write of a fifth quiesce must be held with no B
-// response. A hub reset then frees the configuration port.
-task automatic test_quiesce_fifth_held();
+// Four non-root groups complete at a hub whose parent port never came up and are aborted with cause LINK,
+// so none of their quiesces waits for a release. Each quiesce and a fifth one of an open root group are
+// answered and drained at once.
+task automatic test_quiesce_parent_down();
   logic [1:0] resp;
   logic [31:0] status;
   gcfg_t cfg;
-  process fifth;
-  bit answered = 0;
   int g_open = 90;
   boot();
   for (int k = 0; k < 4; k++) begin
@@ -1296,38 +1309,90 @@ task automatic test_quiesce_fifth_held();
   env.configure(0, g_open, root_cfg(64'h30, OP_ADD, 4'h2));
   env.arrive(0, 4, g_open, 64'h3, 1'b1, resp, 4'h2);
   for (int k = 0; k < 4; k++) begin
+    env.await_outcome(0, k, 1'b1);
+    env.check(env.model.grp[0][80 + k].state == GS_ABORTED, $sformatf("group %0d not aborted in the model", 80 + k));
+  end
+
+  // every quiesce is answered, the fifth included, and all five drain
+  for (int k = 0; k < 4; k++) begin
     env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(80 + k)}, resp);
     env.check(resp == AXI_OKAY && env.model.command(0, 80 + k, CMD_QUIESCE, cfg, env.cycle),
               $sformatf("quiesce of group %0d refused", 80 + k));
   end
-  env.wait_cycles(100);
-  env.reg_read(0, REG_STATUS, status);
-  env.check(status[3], "REG_STATUS bit 3 clear with four quiesces waiting");
+  env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g_open)}, resp);
+  env.check(resp == AXI_OKAY && env.model.command(0, g_open, CMD_QUIESCE, cfg, env.cycle), "fifth quiesce refused");
+  env.wait_drain(0);
+  env.check(env.model.mem[0][4].outcome == OUT_ABORT_RECONFIG, "the model did not abort the open root group");
+  env.await_outcome(0, 4, 1'b1);
+  for (int k = 0; k < 4; k++) env.check_group(0, 80 + k);
+  env.check_group(0, g_open);
 
-  // the fifth waits for one of the four, which never ends
-  fork
-    begin
-      fifth = process::self();
-      env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g_open)}, resp);
-      answered = 1;
-    end
-  join_none
-  repeat (3000) begin
-    @(posedge clk);
-    if (env.lite_vif[0].bvalid === 1'b1) answered = 1;
-  end
-  env.check(!answered, $sformatf("the fifth quiesce was answered %0d", resp));
-  for (int m = 0; m < 5; m++) begin
-    member_status_t seen;
-    env.read_status(0, m, seen);
-    env.check(seen.pending && seen.counted, $sformatf("member %0d settled while the fifth quiesce waits: %h", m, seen));
-  end
-
-  fifth.kill();
-  hub_reset();
-  wait_init();
-  env.configure(0, g_open, root_cfg(64'h30, OP_ADD, 4'h2));
+  env.group_cmd(0, g_open, CMD_REENABLE);
   for (int m = 4; m < 6; m++) spawn_member(m, g_open, 2, 10, 2);
+  for (int k = 0; k < 4; k++) begin
+    env.group_cmd(0, 80 + k, CMD_REENABLE);
+    spawn_member(k, 80 + k, 1, 10, 2);
+  end
+  wait_workers();
+  env.reg_read(0, REG_STATUS, status);
+  env.check(!status[3], "REG_STATUS bit 3 set with no quiesce in progress");
+  check_all_groups();
+endtask
+
+// REG_GCMD reads back a command that the engine refused, and keeps its value over a write refused at once
+task automatic test_gcmd_readback();
+  logic [1:0] resp;
+  int g = 33;
+  boot();
+  env.configure(0, g, root_cfg(64'h3, OP_OR, 4'h1));
+  env.reg_expect(0, REG_GCMD, {20'h0, 4'(CMD_ENABLE), 8'(g)}, 32'hfff);
+
+  // refused by the engine: the group is ACTIVE
+  env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_ENABLE), 8'(g)}, resp);
+  env.check(resp == AXI_SLVERR, "ENABLE of an ACTIVE group accepted");
+  env.reg_expect(0, REG_GCMD, {20'h0, 4'(CMD_ENABLE), 8'(g)}, 32'hfff);
+  env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_REARM), 8'(g + 1)}, resp);
+  env.check(resp == AXI_SLVERR, "REARM of a DISABLED group accepted");
+  env.reg_expect(0, REG_GCMD, {20'h0, 4'(CMD_REARM), 8'(g + 1)}, 32'hfff);
+  env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_DISABLE), 8'(g)}, resp);
+  env.check(resp == AXI_SLVERR, "DISABLE of an ACTIVE group accepted");
+  env.reg_expect(0, REG_GCMD, {20'h0, 4'(CMD_DISABLE), 8'(g)}, 32'hfff);
+
+  // refused at once: command code above 8
+  env.lite[0].write(REG_GCMD, {20'h0, 4'hc, 8'(g)}, resp);
+  env.check(resp == AXI_SLVERR, "command code 12 accepted");
+  env.reg_expect(0, REG_GCMD, {20'h0, 4'(CMD_DISABLE), 8'(g)}, 32'hfff);
+
+  // nothing changed in the group
+  for (int m = 0; m < 2; m++) spawn_member(m, g, 2, 10, 2);
+  wait_workers();
+  check_all_groups();
+endtask
+
+// CMD_NOP is refused at once, like every command, when its group is not below NUM_GROUPS
+task automatic test_gcmd_nop_range();
+  logic [1:0] resp;
+  int g = NUM_GROUPS - 1;
+  boot();
+  env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_NOP), 8'(g)}, resp);
+  env.check(resp == AXI_OKAY, "CMD_NOP of the last group refused");
+  env.reg_expect(0, REG_GCMD, {20'h0, 4'(CMD_NOP), 8'(g)}, 32'hfff);
+  if (NUM_GROUPS < 256) begin
+    int beyond_groups[2] = '{NUM_GROUPS, 255};
+    foreach (beyond_groups[i]) begin
+      int beyond = beyond_groups[i];
+      env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_NOP), 8'(beyond)}, resp);
+      env.check(resp == AXI_SLVERR, $sformatf("CMD_NOP of group %0d answered %0d", beyond, resp));
+      env.check(!env.model.command(0, beyond, CMD_NOP, '0), "the model accepts CMD_NOP past NUM_GROUPS");
+      env.reg_expect(0, REG_GCMD, {20'h0, 4'(CMD_NOP), 8'(g)}, 32'hfff);
+      env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_READ), 8'(beyond)}, resp);
+      env.check(resp == AXI_SLVERR, $sformatf("CMD_READ of group %0d answered %0d", beyond, resp));
+    end
+  end else begin
+    $display("  every group index is below NUM_GROUPS in this build");
+  end
+  env.configure(0, g, root_cfg(64'h1, OP_ADD, 4'h0));
+  spawn_member(0, g, 2, 10, 2);
   wait_workers();
   check_all_groups();
 endtask
@@ -1371,8 +1436,10 @@ task automatic run_test(string name);
     "integer_under_fadd_load": test_integer_under_fadd_load();
     "fadd_op_change_race": test_fadd_op_change_race();
     "result_read_row_reuse": test_result_read_row_reuse();
-    "nonroot_waits": test_nonroot_waits();
-    "quiesce_fifth_held": test_quiesce_fifth_held();
+    "nonroot_parent_down": test_nonroot_parent_down();
+    "quiesce_parent_down": test_quiesce_parent_down();
+    "gcmd_readback": test_gcmd_readback();
+    "gcmd_nop_range": test_gcmd_nop_range();
     default: $fatal(1, "FAIL %s: no such test in tb_hub1", name);
   endcase
 endtask

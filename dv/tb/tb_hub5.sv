@@ -42,6 +42,7 @@ module tb_hub5;
   `include "tb_hub5_early_tests.svh"
   `include "tb_hub5_credit_tests.svh"
   `include "tb_hub5_race_tests.svh"
+  `include "tb_hub5_spec_tests.svh"
 
   initial begin
     u_tree.links_default();

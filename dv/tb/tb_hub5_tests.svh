@@ -363,6 +363,13 @@ task automatic run_test(string name);
     "link_both_credit_blocked": test_link_both_credit_blocked();
     "quiesce_while_draining": test_quiesce_while_draining();
     "abort_protocol_errors": test_abort_protocol_errors();
+    "mid_parent_down": test_mid_parent_down();
+    "quiesce_fifth_held": test_quiesce_fifth_held();
+    "quiesce_repeat_four": test_quiesce_repeat_four();
+    "abort_stale_unmapped": test_abort_stale_unmapped();
+    "abort_cause_kept_state": test_abort_cause_kept_state();
+    "quiesce_dropped_status": test_quiesce_dropped_status();
+    "link_timers_zero": test_link_timers_zero();
     default: $fatal(1, "FAIL %s: no such test in tb_hub5", name);
   endcase
 endtask
