@@ -908,7 +908,7 @@ Five hubs
        its group with cause RECONFIG. The other three are released, all
        five groups are drained and the tree runs again.
      - STATUS_FIFTH
-   * - quiesce_repeat_four
+   * - quiesce_repeat_at_limit
      - With four quiesces waiting for releases as in quiesce_fifth_held, a
        repeated quiesce of each of the four is answered OKAY within 300
        cycles and changes nothing.

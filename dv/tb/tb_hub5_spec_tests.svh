@@ -202,7 +202,7 @@ endtask
 
 // A repeated CMD_QUIESCE of a group whose quiesce is in progress is answered OKAY at once and changes
 // nothing, also while four quiesces are in progress.
-task automatic test_quiesce_repeat_four();
+task automatic test_quiesce_repeat_at_limit();
   int groups[4];
   logic [1:0] resp;
   bit answered;

@@ -107,7 +107,7 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - The parent pair keeps two CRC units. The unrouted port's TRAIN flits carry alignment flags and a session bit, so its content is not fixed and the units are not shared. A clock gate on the CRC state register, tried for area, made the transmit CRC miss the first word of the first TRAIN flit in the link testbench, because the testbench raises `phy_link_up_i` in the time step of a rising edge, which the flops on `clk_i` take at that edge while the gate's latch, already closed, does not.
 - The link replay model (`make model`, model link) runs at a bounded size: one fault before faults stop and three messages per session, without sequence-number wrap within a session. The pair model allows one flit per wire and one route change. doc/models.rst says what each leaves out.
 - The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The engine proofs keep every group integer, so the FADD holds are checked in simulation only.
-- A non-root group whose subtree completes while its parent port is not ACTIVE waits indefinitely, because its ARRIVE is discarded, no deadline runs while a group waits for its release and no link-fault sweep covers a port that never came up, so only a hub reset frees it. A quiesce of such a group never ends, and with four of them the REG_GCMD write of a fifth quiesce is held and stops the configuration port (nonroot_waits and quiesce_fifth_held pass, as doc/interface.rst gives it).
+- A non-root group whose subtree completes while its parent port is not ACTIVE waits indefinitely in this RTL, because its ARRIVE is discarded, no deadline runs while a group waits for its release and no link-fault sweep covers a port that never came up, so only a hub reset frees it, and a quiesce of it never ends. The tree protocol now aborts such a group with cause LINK (doc/interface.rst, Tree protocol, rule 3). nonroot_parent_down, quiesce_parent_down and mid_parent_down check that rule and fail on this RTL until the group engine implements it.
 - The allowance tests of hub1_latency read five signals inside the hub (the scheduler's check grant and forced check, the table's fold ready signals and the release ready) to tell the cause of each episode's figure.
 - CI time: `.ci/run` took 25 minutes 50 seconds on a clean clone on 8 cores (with a two-job unit test run beside it for its first ten minutes), over the 25 minutes it should take there. The tests ended after 19 minutes, and the mutant rows, run at the lowest priority beside everything else, ended last. On a 2-core machine it has not been run. doc/testplan.rst (Run time) gives the parts of the run.
 - Layout: `make pnr` has not completed on the whole hub, in four runs across sessions, each stopped by the session's time or the machine's memory before detailed routing ended. In this release's run (54,644 cells at the pnr size) placement, clock-tree synthesis (+282.4 ps) and global routing (no overflow, +201.2 ps, no hold violation) completed, and detailed routing on three threads reached 30 % of its first iteration after 19 minutes with 3,823 violations open and 15.4 GB in use. Hold repair adds 9,465 buffers (17 % of the cells), 4,406 of them behind the inputs, because the port delays are timed against the ideal clock while the hub's own clock arrives 123 to 339 ps later (doc/implementation.rst, Hold repair). The hub has not been split into units for layout, the full build has not been laid out, and the gate-level test ran on the synthesized netlist of the pnr build, not on a routed one.
