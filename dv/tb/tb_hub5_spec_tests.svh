@@ -162,6 +162,8 @@ task automatic test_quiesce_fifth_held();
   env.arrive(1, member, g_fifth, 64'h5, 1'b1, resp, 4'h7);
   env.check(resp == AXI_OKAY, "arrival to the fifth group refused");
 
+  // the abort of the fifth group can wake its member before the test sees the B response
+  env.model.abort_tolerated[1][g_fifth] = 1'b1;
   fork
     begin
       env.lite[1].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g_fifth)}, fifth_resp);
@@ -190,6 +192,7 @@ task automatic test_quiesce_fifth_held();
             $sformatf("the fifth quiesce answered %0d", fifth_resp));
   $display("  fifth quiesce answered %0d cycles after the first release", env.cycle - released);
   env.check(env.model.mem[1][member].outcome == OUT_ABORT_RECONFIG, "the model did not abort the fifth group");
+  env.model.abort_tolerated[1][g_fifth] = 1'b0;
 
   finish_waiting_quiesces(groups, 1);
   await_group(g_fifth);
