@@ -309,8 +309,10 @@ task automatic test_abort_cause_kept_state();
     // the root quiesces an open episode; the leaf gets the ABORT
     env.arrive(0, last_member(g, 0), g, 64'h7, 1'b1, resp, 4'hb);
     env.check(resp == AXI_OKAY, "the root's arrival refused");
+    tolerate_aborts(g, 1'b1);
     env.group_command(0, g, CMD_QUIESCE, cfg, ok);
     env.check(ok, "quiesce at the root refused");
+    tolerate_aborts(g, 1'b0);
     env.wait_cycles(100);
     await_group(g);
     env.check(env.model.grp[0][g].state == GS_QUIESCED && env.model.grp[0][g].cause == CAUSE_RECONFIG,
