@@ -438,7 +438,7 @@ One hub
        link bits of REG_FAULT stay 0, also long past the deadline. An
        arrival is refused with OUT_REF_ABORTED, the re-armed episode ends
        the same way, and a quiesce of the aborted group drains at once.
-     - new, not yet run
+     - fails on this RTL, where the group waits (known issue)
    * - quiesce_parent_down
      - Four non-root groups of one member each complete at a hub whose
        parent port never came up and are aborted with cause LINK. A
@@ -446,19 +446,19 @@ One hub
        counted, are all answered OKAY and drained, the root group's member
        getting OUT_ABORT_RECONFIG. Every group is re-enabled and runs
        again.
-     - new, not yet run
+     - fails on this RTL, where the group waits (known issue)
    * - gcmd_readback
      - REG_GCMD reads back a command that the engine refused (ENABLE of an
        ACTIVE group, REARM of a DISABLED one, DISABLE of an ACTIVE one),
        and keeps that value over a write refused at once (command code 12).
        The group is unchanged and runs two episodes.
-     - new, not yet run
+     - passing
    * - gcmd_nop_range
      - In the pnr build, CMD_NOP and CMD_READ of groups 64 and 255 are
        refused at once with SLVERR and leave REG_GCMD as it was, while
        CMD_NOP of group 63 is answered OKAY. In the default build every
        group index is in range and only the last part runs.
-     - new, not yet run
+     - not yet run
    * - fadd_inf_zero
      - +inf with -inf, +0 with -0, -0 with -0 in member slots that meet at
        the first, a middle and the last level of the tree, a lone NaN, and
@@ -896,7 +896,7 @@ Five hubs
        way. The root, still ACTIVE, is quiesced while the link is down, so
        its ABORT is discarded. With the link enabled and the tree realigned
        to one epoch, whole episodes run through the root.
-     - new, not yet run
+     - fails on this RTL, where hub 1 waits (known issue)
    * - quiesce_fifth_held
      - Four groups over the root and hub 1 complete at hub 1 while the
        root holds one member back, and each is quiesced at hub 1, so four
@@ -907,26 +907,26 @@ Five hubs
        the first group, and the fifth quiesce is answered OKAY and aborts
        its group with cause RECONFIG. The other three are released, all
        five groups are drained and the tree runs again.
-     - new, not yet run
+     - not rerun since a testbench fix (before it, the fifth quiesce was answered 155 cycles after the first release)
    * - quiesce_repeat_at_limit
      - With four quiesces waiting for releases as in quiesce_fifth_held, a
        repeated quiesce of each of the four is answered OKAY within 300
        cycles and changes nothing.
-     - new, not yet run
+     - passing (answered in 7 to 12 cycles)
    * - abort_stale_unmapped
      - Hub 2 runs a group that the root does not map, three epochs ahead
        of the root, and quiesces it. Its ABORT reaches the root with an
        old epoch on a child port outside child_mask and is counted in
        REG_STALE_COUNT, not REG_PROTO_COUNT, with REG_FAULT bit 9 clear.
        The root's episode is unchanged and is then released.
-     - new, not yet run
+     - passing
    * - abort_cause_kept_state
      - The root quiesces an open episode of a group over the root and hub
        2 (cause RECONFIG). The re-armed leaf completes and its ARRIVE
        aborts the QUIESCED root, which stays QUIESCED with cause REMOTE,
        while the leaf's members get OUT_ABORT_REMOTE. The same again with
        the root DISABLED after its quiesce.
-     - new, not yet run
+     - not rerun since a testbench fix (before it, the causes matched and only a wake raised early by the quiesce was reported)
    * - quiesce_dropped_status
      - Hub 1's quiesce waits for a release when the root's quiesce sends
        ABORT down. CMD_DISABLE is written at hub 1 0 to 24 cycles after the
@@ -935,13 +935,13 @@ Five hubs
        and the group is DISABLED, and otherwise the DISABLE is refused and
        the group is QUIESCED. Either way REG_STATUS bit 3 reads 0 after the
        root's drain. At least one round must drop the quiesce.
-     - new, not yet run
+     - passing (8 of 12 quiesces dropped)
    * - link_timers_zero
      - REG_KEEPALIVE, REG_IDLE_DOWN and REG_REPLAY_TIMER are 0 at every
        hub. Episodes of a group over all five hubs run, the links stay
        ACTIVE through 4,096 silent cycles, and no port counts a replay or
        sets a REG_FAULT link bit.
-     - new, not yet run
+     - passing
 
 One hub with far ends
 ---------------------
