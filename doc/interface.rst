@@ -1853,25 +1853,28 @@ Transmit rules
 * A flit, once started, is sent whole. Beats of one flit may be separated by
   cycles in which ``phy_tx_ready_i`` is low.
 * Every flit carries the current ack and credit, a replayed one included.
-* While a message decided for an ACTIVE port is on its way, from the cycle
-  of the decision until the message is queued for the port, the port starts
-  no NULL that is not overdue, whether it is owed for an ack, a credit or a
+* While a message for an ACTIVE port is on its way, the port starts no NULL
+  that is not overdue, whether it is owed for an ack, a credit or a
   keep-alive. The message carries the ack and credit and restarts the
-  keep-alive count, in place of a NULL that could hold up its first beat.
-  An ARRIVE, RELEASE or ABORT is decided when its outcome is known: a
-  completion counted, a release forwarded, an abort decided or a timeout
-  check found expired. An event whose outcome is not yet known, such as a
-  timeout check that has not expired or an arrival that does not complete
-  its group, starts no hold. The sum of an FADD episode counts as decided
-  only once its local sum is complete or in its last add, and not from the
-  completion (see `FADD latency`_). The hold does not apply while the port has no credit or no
-  free replay entry for a new flit, or has not yet received a good non-TRAIN
-  flit since it came up on a TRAIN.
-* A NULL can still start in the cycle of the decision. It has left the wire
-  before the message can start when the decision comes at least 3 cycles
-  before the message is queued for the port, which holds for every ARRIVE
-  and RELEASE. An ABORT is decided in the cycle before it is queued, so a
-  NULL can delay its first beat by up to 2 cycles.
+  keep-alive count, in place of a NULL that could hold up its first beat. A
+  message is on its way until it is queued for the port. An arrival or child
+  ARRIVE that the hub cannot rule out as completing its group, and a RELEASE
+  from the parent, hold the port from the cycle after their grant, and an
+  arrival that turns out not to complete its group releases the hold after
+  one cycle. Any other message is on its way from the cycle in which it is
+  decided: an abort decided or a timeout check found expired. An event that
+  sends nothing, such as a timeout check that has not expired or an arrival
+  ruled out by the count of its group, starts no hold. The sum of an FADD
+  episode is on its way only once its local sum is complete or in its last
+  add, and not from the completion (see `FADD latency`_). The hold does not
+  apply while the port has no credit or no free replay entry for a new
+  flit, or has not yet received a good non-TRAIN flit since it came up on a
+  TRAIN.
+* A NULL can still start in the first cycle of a hold. It has left the wire
+  before the message can start when the hold begins at least 3 cycles before
+  the message is queued for the port, which holds for every ARRIVE and
+  RELEASE. An ABORT is decided in the cycle before it is queued, so a NULL
+  can delay its first beat by up to 2 cycles.
 * A NULL is overdue once it has been owed for NULL_HOLD_MAX (12) cycles in a
   row with no flit taking the ack and credit. The count restarts in every
   cycle in which a flit takes them (as its beat 2 is formed) and in every
@@ -2082,7 +2085,10 @@ ABORT. The rules for one group at one hub are these.
    group is unchanged and nothing is counted.
 
 Cause REMOTE is recorded for a received ABORT and for an abort caused by an
-ARRIVE. The link-fault abort applies only to a group in state ACTIVE, so one
+ARRIVE. A DISABLED, QUIESCING or QUIESCED group can be aborted only by such
+a flit, so it records cause REMOTE and keeps its state. The abort of rule 3
+for a route that is not ACTIVE sets no REG_FAULT bit and starts no sweep.
+The link-fault abort applies only to a group in state ACTIVE, so one
 loss aborts a group at most once at each end.
 
 The following received flits are protocol errors. They are dropped, counted
@@ -2094,11 +2100,15 @@ in REG_PROTO_COUNT and set REG_FAULT bit 9.
 * An ARRIVE with the current epoch from a mapped child to an ACTIVE group
   whose operator differs from the group's, which also aborts the group
   (rule 5)
-* A RELEASE or ABORT on a parent port for a root group, and an ABORT from a
-  child port that is not in child_mask
+* A RELEASE or ABORT with the current epoch on a parent port for a root
+  group, and an ABORT with the current epoch from a child port that is not
+  in child_mask
 
-The port class and the group range are checked before the epoch, so these
-flits are not counted as stale. An ARRIVE with the current epoch is then
+The port class and the group range are checked before the epoch, so the
+flits of the first two items are not counted as stale. The map is checked
+after the epoch, so a RELEASE or ABORT on a parent port for a root group and
+an ABORT from a child port outside child_mask are counted as stale when
+their epoch differs from the group's (rule 1). An ARRIVE with the current epoch is then
 checked in this order: the sender in child_mask (rule 9), the state ACTIVE
 (rule 5), the operator (rule 5), a fault on a port of the group (rule 5,
 cause LINK), and the sense and a repeat from the same child (rule 2). The
@@ -2446,39 +2456,27 @@ members only at the leaves, no flit lost or corrupted, and a build with
 FP32_EN. The causes of the table above occur as follows.
 
 * Another event of the group granted ahead of the path's event costs its
-  slot, and the spacing rule above can add one more slot.
+  slot. The spacing rule adds no slot in a tree that carries one group,
+  because the count that the earlier event read is known in the slot after
+  its grant.
 * A timeout check is forced after SCAN_FORCE_CYCLES (64) cycles in which no
   check was granted, and it then takes a slot from every other source.
-  Other checks take only slots that no source wants and hold no event, so
+  Other checks take only slots that no source wants and hold no port, so
   they never delay the path.
-* A NULL flit that starts in the three cycles before a message could start
-  holds the message's first beat back. Only one NULL can be in progress, so
-  each transmission meets at most one. While its port is held for a message
-  (`Transmit rules`_), a NULL starts only once it is overdue, whether it is
-  owed for an acknowledgment, a credit or a keep-alive. Its age counts from
-  the tail beat of the port's last flit, so a NULL that falls due while a
-  flit ends just before the hold begins is overdue NULL_HOLD_MAX - 1 cycles
-  into the hold, and no NULL is overdue sooner. A NULL can therefore meet a
-  message only when the message could start NULL_HOLD_MAX or more cycles
-  after the hold on its port began. A blocked or full port is not held, but
-  the analysis' conditions exclude both.
+* A NULL flit delays a message only if it is still on the wire when the
+  message could start. Every ARRIVE and RELEASE holds its port for at least
+  3 cycles before it is queued (`Transmit rules`_), so a NULL that started
+  before the hold has left the wire in time, and during the hold a NULL
+  starts only once it is overdue. A NULL is overdue only after NULL_HOLD_MAX
+  (12) cycles in which it was owed and could not start, which needs the
+  port held or busy for that long. On this path no hold lasts that long, as
+  the hubs below show, and a port carries no other flit, so no NULL meets a
+  message of the path.
 * A fold read or write that the table refuses delays the member burst by up
   to 2 cycles, because a node whose read is refused in the adder's cycle
   returns to its slot and is decided again two cycles later. A result read
   takes the port after TABLE_WAIT_MAX refused cycles, so at most one fold
   access in five is refused.
-
-The hold on a port can begin well before the grant of the path's event.
-Every event that the engine grants at a hub whose parent route is active
-holds the parent port from the cycle after its grant through S2, because it
-may send an ARRIVE or an ABORT up, and a timeout check is such an event.
-The engine grants a check in every slot that no other source wants, so the
-parent port of a running leaf or mid hub is held without a break. A NULL
-owed there is sent NULL_HOLD_MAX cycles after it falls due, and one can
-start just before an ARRIVE. A child port is held by every event for one
-cycle in two. It is held without a break only while events of a group whose
-child_mask contains it pass S1 and S2, and from then by the down job, the
-fold's completion entry and the release fan-out until the RELEASE is queued.
 
 .. list-table:: Causes on the path
    :header-rows: 1
@@ -2490,11 +2488,9 @@ fold's completion entry and the release fan-out until the RELEASE is queued.
      - FADD
    * - First leaf
      - Another member's arrival waiting ahead of the last one (leaves of
-       more than one member, outside the burst). For FADD, the spacing
-       rule can hold the one ahead behind its predecessor and the last one
-       behind it
+       more than one member, outside the burst)
      - 1
-     - 5
+     - 1
    * -
      - The worst burst of 64 members, in place of the row above
      -
@@ -2504,10 +2500,6 @@ fold's completion entry and the release fan-out until the RELEASE is queued.
      - 2
      - 2
    * -
-     - A NULL on the parent port
-     - 3
-     - 3
-   * -
      - Fold reads refused during the burst
      -
      - 2 each
@@ -2515,19 +2507,11 @@ fold's completion entry and the release fan-out until the RELEASE is queued.
      - The other three child ARRIVEs of the group in the same cycles (every
        leaf completes in lockstep)
      - 6
-     - 8
-   * -
-     - A NULL on the parent port
-     - 3
-     - 3
+     - 6
    * - Root
      - The other three child ARRIVEs of the group in the same cycles
      - 6
-     - 8
-   * -
-     - A NULL on the port to the last mid hub
-     - 3
-     - 3
+     - 6
    * - Mid hub, down
      - None
      -
@@ -2547,38 +2531,40 @@ arrivals wait for a grant, so at most one arrival is ahead, and none at a
 one-member leaf. Only a leaf of more than 32 members arriving together can
 keep every slot busy for the 64 cycles that force a check, and a
 one-member leaf, whose engine is never full, meets none. The parent port is
-held without a break, so a keep-alive or the acknowledgment of the previous
-RELEASE can be the NULL ahead of the ARRIVE. The fold of a single member
-reads no row, so a one-member FADD leaf meets no refusal.
+held by the last arrival from the cycle after its grant until its ARRIVE is
+queued, 4 cycles for NONE and ADD. For FADD the engine holds it through S3
+and the fold from the cycle after its job (3 cycles with one member), or
+the fold from the issue of the last add of the burst, at most 8 cycles plus
+one per refused access before the offer. Each arrival of the burst that the
+count does not rule out holds the port for one cycle, and the slots of a
+burst are two cycles apart, so a due NULL finds a free cycle between them.
+The fold of a single member reads no row, so a one-member FADD leaf meets no
+refusal.
 
 At the mid hub on the way up, each child sends one ARRIVE per episode, so at
-most three events of the group can be ahead of the last. With no local
+most three events of the group can be ahead of the last. Lockstep ARRIVEs
+are granted 2 cycles apart, because each one reads the count that the one
+before it left. The first three cannot complete the group and hold nothing,
+and the last holds the parent port for 4 cycles (NONE, ADD) or through S3
+and the fold's top tree (at most 10 cycles for FADD). With no local
 members, the top tree of the fold reads no row and meets no refusal (a hub
 with local members counted earlier takes 7 cycles after the last child and
 can meet 2 refusals). A forced check needs a full engine for 64 cycles,
-which four ARRIVEs do not make. The parent port is held without a break, as
-at the leaf. No other completion can hold the group's completion entry.
+which four ARRIVEs do not make. No other completion can hold the group's
+completion entry.
 
-At the root the same holds, except for the NULL, because the RELEASE leaves
-on a child port. The hold on that port begins with the first of the child
-ARRIVEs, 2 cycles after its grant, or at its grant when a timeout check of
-the group took the slot before. Behind three queued ARRIVEs a NONE or ADD
-RELEASE can start 12 cycles after the grant of the first, so a NULL meets
-it only in the second case. An FADD RELEASE can start 12 cycles after the
-grant of the last ARRIVE, and 20 after the first in lockstep, so a NULL can
-meet it. A NONE or ADD RELEASE after a single ARRIVE starts 6 cycles after
-its grant and meets none. The acknowledgment of the last ARRIVE falls due
-in the cycle after that flit's last beat and is overdue 13 cycles after the
-beat. That is later than a NONE or ADD RELEASE can start (11 cycles) but
-within the time an FADD RELEASE can take (19 cycles behind three queued
-ARRIVEs).
+At the root the same holds, and the RELEASE leaves on the child port of the
+last mid hub. The acknowledgment of that hub's ARRIVE falls due in the cycle
+after the flit's last beat. The port is not held before the last ARRIVE is
+granted, so the acknowledgment leaves at once as a NULL, and from the grant
+the port is held until the RELEASE is queued, for less than NULL_HOLD_MAX
+cycles. A keep-alive that falls due in that time waits for the RELEASE.
 
 At the mid hub on the way down, the subtree has been complete since its
 ARRIVE went up, so the only events of the group are the RELEASE and timeout
-checks, and a check holds no event. The fan-out queue is empty, so the
-RELEASE is sent from S3, 6 cycles after its grant. The port to the last leaf
-is held for it from the grant at the earliest, which a check of the group in
-the slot before allows, so no NULL meets it.
+checks. The fan-out queue is empty, so the RELEASE is sent from S3, 6 cycles
+after its grant. The port to the last leaf is held for it from the cycle
+after the grant, so no NULL meets it.
 
 At the last leaf, every member of the group is counted and pending, and a
 second arrival of a pending member is refused as busy without the engine,
@@ -2596,25 +2582,25 @@ transmitted.
      - FADD, one-member leaves
      - FADD, 64-member leaves in the burst
    * - First leaf
-     - 8 + 3 = 11
-     - 8 + 1 + 2 + 3 = 14
-     - 11 + 3 = 14
-     - 37 + 2 + 3 = 42
+     - 8
+     - 8 + 1 + 2 = 11
+     - 11
+     - 37 + 2 = 39
    * - Four hops
      - 44
      - 44
      - 44
      - 44
    * - Mid hub, up
-     - 5 + 6 + 3 = 14
-     - 14
-     - 11 + 8 + 3 = 22
-     - 22
+     - 5 + 6 = 11
+     - 11
+     - 11 + 6 = 17
+     - 17
    * - Root
-     - 5 + 6 + 3 = 14
-     - 14
-     - 11 + 8 + 3 = 22
-     - 22
+     - 5 + 6 = 11
+     - 11
+     - 11 + 6 = 17
+     - 17
    * - Mid hub, down
      - 5
      - 5
@@ -2626,26 +2612,21 @@ transmitted.
      - 4
      - 4
    * - Path, against 120
-     - 92
-     - 95
-     - 111
-     - 139, and 2 more per refused fold read
+     - 83
+     - 86
+     - 98
+     - 126, and 2 more per refused fold read
 
-NONE and ADD are within the bound with 28 cycles to spare, or 25 with
-64-member leaves, and FADD with one-member leaves with 9. Without NULL flits
-the four columns come to 83, 86, 102 and 130. FADD with a 64-member leaf in
-its worst burst exceeds the bound: 128 cycles with no NULL flit, no forced
-check and no table refusal, and 139 with them. The excess comes from the
-burst at the first leaf, whose 64 member operands are summed on the one
-adder, and from the spacing of the lockstep FADD ARRIVEs (8 cycles at each
-of the mid hub and the root). The requirement is therefore not met for
-FADD at a leaf of 64 members in that burst.
-
-Of the four NULL terms, holding keep-alive NULLs as well as acknowledgment
-and credit NULLs removes only the one of the mid hub's RELEASE to the last
-leaf. The timeout checks hold the parent ports without a break, so both
-ARRIVEs keep theirs, and the root's RELEASE keeps its own in the lockstep
-case.
+NONE and ADD are within the bound with 37 cycles to spare, or 34 with
+64-member leaves, and FADD with one-member leaves with 22. FADD with a
+64-member leaf in its worst burst exceeds the bound: 124 cycles with no
+forced check and no table refusal, and 126 with the check. The excess comes
+from the burst at the first leaf, whose 64 member operands are summed on the
+one adder. Its span is set by the six-level climb of the last member's node
+and by the wait of the last three arrivals for the fold's work items
+(`FADD latency`_), and only an add with one cycle of latency or a second
+adder would shorten it. The requirement is therefore not met for FADD at a
+leaf of 64 members in that burst.
 
 Other groups
 ------------

@@ -1256,9 +1256,9 @@ measurement has started at the last accepted leaf arrival. Undisturbed, with
 every leaf completing in the same cycle, the path takes 71 + 6 + 6 = 83
 cycles for NONE and ADD, because the last of four child ARRIVEs waits three
 slots at the mid hub and at the root. For FADD the four child ARRIVEs are
-granted at *t*, *t* + 4, *t* + 6 and *t* + 8 (see `Event scheduler`_), or two
-cycles sooner when the hub's latest table write was to the group, so the last
-waits 8 or 6 cycles at each of the mid hub and the root. The measured figures
+granted at *t*, *t* + 2, *t* + 4 and *t* + 6 as well (see `Event scheduler`_),
+because each takes the count that the one before it read, so the last waits
+6 cycles at each of the mid hub and the root. The measured figures
 of each case are given with ``make latency`` in the README.
 
 Measured per hub
