@@ -8,8 +8,10 @@ the test or run that covers it. DR-18 to DR-23 come from a second review of
 the fixed plan, DR-24 to DR-29 from the review of the storage revision,
 DR-30 to DR-33 from the review of the second area pass (flat cell count,
 compact engine event, scheduler holds without operator state, member and
-fold budgets, timing margin), and DR-34 onwards from the review of the
-third area pass and the worst-case latency bound. Tests are top-level
+fold budgets, timing margin), DR-34 to DR-38 from the review of the
+third area pass and the worst-case latency bound, and DR-39 onwards from the
+review of the abort of an ARRIVE that cannot leave and of the NULL hold by
+decision. Tests are top-level
 tests unless a make target or a unit testbench is named, and each runs in
 the ``ci`` set of dv/tests.txt unless the row names another set. The unit
 tests that a row names run in ``ci``, by name or inside the ``all`` run of
@@ -438,4 +440,54 @@ says whether the covering test is in the suite yet.
        of the request at the head in the next cycle, so no read takes an
        extra cycle and the row index is still taken at the grant.
      - result_read_row_reuse, arrival testbench read_drop
+     - passes
+   * - DR-39
+     - A non-root group that completes while its parent route is not ACTIVE
+       is aborted with cause LINK, but its ABORT to the parent is discarded,
+       so the parent's group keeps its epoch while this hub moves on. If
+       software then re-arms this hub without aligning the epochs, its next
+       ARRIVE is stale at the parent and the group waits for a release
+       again, with no deadline.
+     - serious
+     - The specification says that the parent is not told and that software
+       recovers as after a link loss: quiesce the group where it is still
+       ACTIVE, write one epoch with CMD_SET_EPOCH at every hub and re-arm.
+       No fault bit was added, because the members' LINK outcome already
+       starts the recovery. A group left waiting by a skipped alignment is
+       freed by a quiesce at the parent once the parent has this hub's epoch.
+     - mid_parent_down, nonroot_parent_down, quiesce_parent_down
+     - passes
+   * - DR-40
+     - A hold raised only at the engine's decision in S2 comes too late for
+       an integer ARRIVE queued at S3, because the link registers the hold
+       and a NULL started in the meantime is still on the wire. NONE and
+       ADD ARRIVEs and RELEASEs would keep up to 3 cycles of NULL delay.
+     - minor
+     - An arrival or child ARRIVE that the scheduler cannot rule out as
+       completing, and a RELEASE from the parent, hold from the cycle after
+       the grant. The count read in S1 ends the hold of an arrival that
+       does not complete. ARRIVE and RELEASE get 5 cycles of lead to the
+       first beat, and an ABORT, decided one cycle before it is queued, can
+       meet a NULL.
+     - engine testbench null_hold, link testbench link_hold_lead, the
+       lead assertions of ddb_hub in every hub run
+     - passes
+   * - DR-41
+     - An FADD completion that needs no add (a one-member leaf) has no last
+       add to start the fold's hold, so nothing holds the port between the
+       engine's hand-off and the offer.
+     - minor
+     - The engine holds through S3 and the fold holds every completion
+       from the cycle after its job when the local sum is complete or no
+       members are counted, and otherwise from the issue of the last add.
+     - fold testbench hold, the fold's lead assertions in every hub run
+     - passes
+   * - DR-42
+     - Dropping the exception for a port that came up on a TRAIN and has
+       not yet received a good non-TRAIN flit would let a hold keep back the
+       NULLs that bring the link to where it can carry a message, and the
+       message would wait until they are overdue.
+     - minor
+     - The exception is kept.
+     - link testbench link_hold_bringup
      - passes

@@ -1124,6 +1124,39 @@ module tb_link;
     report_traffic();
   endtask
 
+  // Until a port that came up on a TRAIN has received a good non-TRAIN flit it can send no
+  // sequenced flit, so a hold must not keep back the NULLs that bring both ends that far. A message
+  // offered as the link comes up under a hold at both ends leaves as soon as without the hold, and
+  // not NULL_HOLD_MAX cycles later.
+  task automatic test_hold_bringup();
+    int unsigned worst[2];
+    int unsigned first_beat;
+    int unsigned early;
+    int unsigned arrival;
+    start_test("link_hold_bringup", 20000);
+    for (int hold = 0; hold < 2; hold++) begin
+      worst[hold] = 0;
+      for (int round = 0; round < 4; round++) begin
+        null_hold[END_A] = hold[0];
+        null_hold[END_B] = hold[0];
+        bring_up();
+        time_message(first_beat, early, arrival);
+        worst[hold] = (first_beat > worst[hold]) ? first_beat : worst[hold];
+        wait_cycles(50);
+        link_up[END_A] = 1'b0;
+        link_up[END_B] = 1'b0;
+        wait_cycles(50);
+      end
+    end
+    null_hold[END_A] = 1'b0;
+    null_hold[END_B] = 1'b0;
+    $display("  first beat at most %0d cycles after the offer free, %0d held", worst[0], worst[1]);
+    if (worst[1] > worst[0] + 3) begin
+      $fatal(1, "%s: first beat after %0d cycles under the hold against %0d", test_name, worst[1],
+             worst[0]);
+    end
+  endtask
+
   // keep-alive interval of end A in the keep-alive hold tests
   localparam int unsigned HOLD_KEEPALIVE = 40;
 
@@ -2209,6 +2242,7 @@ module tb_link;
           "link_hold_credit_blocked",
           "link_hold_overdue",
           "link_hold_lead",
+          "link_hold_bringup",
           "link_hold_keepalive",
           "link_hold_keepalive_blocked",
           "link_streaming",
@@ -2246,6 +2280,7 @@ module tb_link;
         "link_hold_credit_blocked": test_hold_credit_blocked();
         "link_hold_overdue": test_hold_overdue();
         "link_hold_lead": test_hold_lead();
+        "link_hold_bringup": test_hold_bringup();
         "link_hold_keepalive": test_hold_keepalive();
         "link_hold_keepalive_blocked": test_hold_keepalive_blocked();
         "link_streaming": test_streaming();
