@@ -1325,8 +1325,11 @@ task automatic test_quiesce_parent_down();
     env.check(resp == AXI_OKAY && env.model.command(0, 80 + k, CMD_QUIESCE, cfg, env.cycle),
               $sformatf("quiesce of group %0d refused", 80 + k));
   end
+  // the abort of the open group can wake its member before the test sees the B response
+  env.model.abort_tolerated[0][g_open] = 1'b1;
   env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g_open)}, resp);
   env.check(resp == AXI_OKAY && env.model.command(0, g_open, CMD_QUIESCE, cfg, env.cycle), "fifth quiesce refused");
+  env.model.abort_tolerated[0][g_open] = 1'b0;
   env.wait_drain(0);
   env.check(env.model.mem[0][4].outcome == OUT_ABORT_RECONFIG, "the model did not abort the open root group");
   env.await_outcome(0, 4, 1'b1);
