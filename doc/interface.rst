@@ -1423,9 +1423,9 @@ for example) drops the quiesce, which then is no longer in progress. The
 group is left as software set it.
 
 While the group is QUIESCING, local arrivals are refused with
-OUT_REF_QUIESCED. The hub then drains the group. It waits until the
-fan-out jobs queued at the start of the drain have left and the flits
-queued on the ports of the group's map (the child ports of child_mask
+OUT_REF_QUIESCED. The hub then drains the group. It waits until its fold
+work has ended, the fan-out jobs queued at that point have left, and the
+flits queued on the ports of the group's map (the child ports of child_mask
 and, for a non-root group, the parent port of the current route) have been
 acknowledged. A port that goes down or retrains during the drain counts as
 drained. The group is then QUIESCED. CMD_WRITE and CMD_SET_EPOCH may

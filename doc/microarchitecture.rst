@@ -1146,6 +1146,10 @@ in these steps.
 
    * - Step
      - Waits until
+   * - Fold
+     - The fold sequencer holds no work item, row write or completion of the
+       group. The abort's mark cancels them, and the scheduler holds a
+       quiesce while the group has a completion in the sequencer.
    * - Jobs
      - Every job in the fan-out queue at the start of the step has left. The
        queue is in order, so these jobs are gone once the queue holds no
@@ -1163,19 +1167,9 @@ in these steps.
 The steps run one after another so that the links are sampled only after
 the group's last jobs have handed their flits to the child links. The drain
 costs about one link round trip, 32 cycles on a link with 8-cycle PHY
-models. REG_STATUS bit 3 is set while any slot is in use.
-
-The drain has no fold step, because the fold sequencer never holds work of
-a group whose slot is READY. The answer that makes a slot READY either
-aborts the group, and the abort's mark cancels its work items, adds in
-flight and completion entry in the same cycle, or finds the group ABORTED
-after such a mark. A group that is QUIESCING or ABORTED counts no source,
-so it takes no new fold work. The scheduler also holds a quiesce while the
-group has a completion in the sequencer, so the mark never cancels a
-release that the entry has already recorded. The assertion
-a_drain_no_fold_work checks that the sequencer holds no work of the group
-for the whole drain, from the sequencer's answer to fold_group_o
-(fold_busy_i).
+models. REG_STATUS bit 3 is set while any slot is in use. The fold step
+asks the fold sequencer whether it holds work of the drained group
+(fold_group_o and fold_busy_i).
 
 Timeout and sweep
 =================

@@ -1868,27 +1868,19 @@ each now has a test that checks its outcome.
    * - ddb_reconfig: a quiesce of a group that already holds a slot
      - hub5 quiesce_repeated
 
-The remaining branch was the wait of the drain's fold step in ddb_reconfig
-(fold_busy_i set while the drain was in that step). It could not be
-reached, and the step has been removed. A slot becomes READY only from an
-engine answer to CMD_QUIESCE that has written the group QUIESCING, in one of
-two ways. From ACTIVE the command aborts the group, and the abort's mark
-cancels every work item, add in flight and completion entry of the group in
-the fold sequencer in the cycle of the answer. From ABORTED no mark is sent,
-but the abort that made the group ABORTED cancelled its fold work, and an
-ABORTED group counts no source. Fold jobs come only from a source counted
-in an ACTIVE group, so from the answer until the drain's own command writes
-QUIESCED the group takes no new fold work. No command can move a QUIESCING
-group elsewhere, and an abort of a QUIESCING group keeps its state. The
-drain therefore starts with the fold empty of the group, and the assertion
-a_drain_no_fold_work in ddb_reconfig checks this in every run, for the
-whole of every drain.
+The remaining branch is the wait of the drain's fold step in ddb_reconfig
+(fold_busy_i set while drain_q is DRAIN_FOLD). A slot becomes READY only
+from an engine answer that has aborted the group, whose mark cancels the
+group's fold work in the cycle of the answer, or that has found the group
+ABORTED, and a QUIESCING group takes no fold work. The fold sequencer
+therefore holds no work of the group when the step is reached, and the
+branch is not excluded because it is dead logic rather than a case.
 
 The new tests were run with coverage in the hub1, hub5, unit/link,
-unit/csr and unit/engine builds only, where the five files reached 100 % of
+unit/csr and unit/engine builds only, where the five files reach 100 % of
 their lines and every branch but that one. ``make test COVERAGE=1`` has not
 been run over the whole ``ci`` set since, so the figures above are those of
-the run before the new tests and before the fold step was removed.
+the run before the new tests.
 
 Run time
 --------

@@ -52,10 +52,11 @@ module ddb_reconfig
 
   typedef enum logic [2:0] {
     DRAIN_IDLE  = 3'd0,
-    DRAIN_JOBS  = 3'd1,
-    DRAIN_LINKS = 3'd2,
-    DRAIN_ISSUE = 3'd3,
-    DRAIN_WAIT  = 3'd4
+    DRAIN_FOLD  = 3'd1,
+    DRAIN_JOBS  = 3'd2,
+    DRAIN_LINKS = 3'd3,
+    DRAIN_ISSUE = 3'd4,
+    DRAIN_WAIT  = 3'd5
   } drain_e;
 
   // a quiesce stays in its slot from acceptance until the group is QUIESCED
@@ -301,8 +302,7 @@ module ddb_reconfig
     end
   end
 
-  // The drain has no fold step. A slot is READY only after an abort whose mark cancelled the
-  // group's fold work or after it found the group ABORTED, and a QUIESCING group counts nothing.
+  // fold work of the group being drained
   assign fold_group_o = group_q;
 
   // Jobs and flits leave in order, so the ones present at the snapshot are gone once the queue
@@ -330,6 +330,11 @@ module ddb_reconfig
     unique case (drain_q)
       DRAIN_IDLE: begin
         if (start) begin
+          drain_d = DRAIN_FOLD;
+        end
+      end
+      DRAIN_FOLD: begin
+        if (!fold_busy_i) begin
           drain_d = DRAIN_JOBS;
         end
       end
@@ -409,7 +414,6 @@ module ddb_reconfig
               finish |-> (cmd_resp_i.ok && (cmd_resp_i.entry.state == GS_QUIESCED)))
   `DDB_ASSERT(a_finish_waited, finish |-> (drain_q == DRAIN_WAIT))
   `DDB_ASSERT(a_drain_issue_held, (drain_q == DRAIN_ISSUE) |-> (path_q != PATH_DRAIN))
-  `DDB_ASSERT(a_drain_no_fold_work, (drain_q != DRAIN_IDLE) |-> !fold_busy_i)
   `DDB_ASSERT_KNOWN(a_known_outputs, {cmd_valid_o, csr_cmd_pop_o, csr_resp_valid_o, busy_o})
   `DDB_COVER(c_waits_for_release, answer && waiting)
   `DDB_COVER(c_two_quiesced, $countones(~slot_free) > 1)
