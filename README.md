@@ -73,7 +73,7 @@ make coverage-report formal mutants
 | `make throughput`, `make latency`, `make corruption` | the measured targets, each printing its figure |
 | `make model` | the Murphi models of model/ (needs rumur), not run in CI |
 | `make synth` | flat and hierarchical synthesis of the default build (doc/implementation.rst) |
-| `make pnr` | layout of the whole hub at the pnr size, `DDB_TOP=<unit>` for one unit (doc/implementation.rst) |
+| `make pnr` | layout of every unit of the hub alone at the pnr size, `DDB_TOP="<units>"` for a list and `DDB_TOP=ddb_hub` for the whole hub (doc/implementation.rst) |
 | `make gatesim` | the pnr build's flat netlist from X in Icarus Verilog, not run in CI |
 
 doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.ci/run`.
@@ -83,31 +83,31 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Figure | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
-| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 75 cycles over random episodes, 72 for a burst of sixteen members of one leaf, 83 when every leaf completes in the same cycle, 83 for one-member leaves in lockstep (85 under NULL load), 82 with every 64-member leaf bursting together and its last arrival held until every leaf has room, 84 with that under NULL load | at most 120 | `make test` (the short latency runs), `make latency` |
-| The same for FADD | worst 96 cycles over random episodes, 100 when every leaf completes in the same cycle, 98 for one-member leaves in lockstep (101 under NULL load), 108 for the adder's worst burst at one 64-member leaf, 110 with that leaf last, 112 with every 64-member leaf in the burst together and its last arrival held until every leaf has room, and 112 with that under NULL load. That case is milder than the worst burst, for which the path analysis gives up to 139, over the bound | at most 120 | `make test` (the short latency runs), `make latency` |
+| Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 75 cycles over random episodes, 72 for a burst of sixteen members of one leaf, 83 when every leaf completes in the same cycle, 83 for one-member leaves in lockstep (83 under NULL load), 82 with every 64-member leaf bursting together and its last arrival held until every leaf has room (82 under NULL load). The path analysis gives at most 83, or 86 with 64-member leaves | at most 120 | `make test` (the short latency runs) |
+| The same for FADD | worst 92 cycles over random episodes, 96 when every leaf completes in the same cycle, 97 for one-member leaves in lockstep (97 under NULL load), 108 for the adder's worst burst at one 64-member leaf, 104 with that leaf last, 108 with every 64-member leaf bursting together and its last arrival held until every leaf has room (108 under NULL load). The path analysis gives at most 98 with one-member leaves, and 126 for the worst burst at every 64-member leaf, over the bound | at most 120 | `make test` (the short latency runs) |
 | Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.2 % over 93 episodes each way (mean 73.1 against 72.3 cycles) in the short run of `make test`, which stops at 8 corrupted flits. The full run was not repeated on this release's RTL (0.9 % over 2,418 episodes on an earlier one). | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
-| Standard cells of the default build, flat synthesis, macros excluded | 59,232 | at most 60,000 | `make synth` |
-| Worst path at the slow corner after flat synthesis, with setup, without wires | 2,048.5 ps (slack 951.5 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
+| Standard cells of the default build, flat synthesis, macros excluded | 59,375 | at most 60,000 | `make synth` |
+| Worst path at the slow corner after flat synthesis, with setup, without wires | 2,361.5 ps (slack 638.5 ps), from the parent port's `phy_tx_ready_i` into its transmit CRC, with the input launched on the port clock's late edge (340 ps, syn/constraints.sdc) against the ideal clock of synthesis | at most 2,550 ps of the 3,000 ps clock | `make synth` |
 | RTL line and branch coverage over the `ci` runs, every exclusion with its reason in dv/coverage/exclusions.txt | 100.0 % of lines (2,190 of 2,190), 99.9 % of branches (927 of 928), every cover property of the test plan hit, from the `ci` runs of this release's `.ci/run`, with the two failed known runs passed over. The branch left is the drain's wait for fold work in ddb_reconfig (doc/testplan.rst, Coverage) | at least 90 % | `make coverage` |
 | Gate-level test of the pnr build's flat netlist from X in Icarus | passed, on this release's RTL (54,644 standard cells and fakeram7_64x256 after flat synthesis) | passes | `make gatesim` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | FP32 fold span of the worst burst at a 64-member hub, from the grant of the third-last arrival to the sum, idle sequencer, every order of the last eight arrivals | 34 cycles | at most 34 (specification) | `make unit` (fold burst_orders) |
 
-`make synth`, `make gatesim` and `make pnr` ran on this release's RTL before the retry-limit fix in ddb_link_tx, which changes one comparison. The latency figures are the worst of the short latency runs of `make test` and of the runs that `make latency` makes, each run on this release's RTL. The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, the child links and the parent pair) and the layout runs are in doc/implementation.rst. `make mutants` tries 31 deliberate test bugs drawn across the units, half in control logic, each caught by the test named for it, proved equivalent to the design by eqy, or waived with its reason in dv/mutants/mutants.tsv: 25 killed, 4 proved equivalent, 2 waived.
+`make synth`, `make gatesim` and the short latency and corruption runs of `make test` ran on this release's RTL. The long runs of `make latency` and `make corruption` were not repeated on it. The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, the child links and the parent pair) and the layout runs are in doc/implementation.rst. `make mutants` tries 31 deliberate test bugs drawn across the units, half in control logic, each caught by the test named for it, proved equivalent to the design by eqy, or waived with its reason in dv/mutants/mutants.tsv: 25 killed, 4 proved equivalent, 2 waived.
 
 ## Known issues
 
 Each line is a missed target, a feature not yet built, a failing test or a weakness found, with its reason.
 
-- FADD with every 64-member leaf in the fold's worst burst at once is not reached by any run. The lockstep runs (latency_burst_lockstep and latency_burst_null) hold the last W beat of every leaf until every leaf has room for it, which the B response of its write two before the last shows, and then present it at every leaf in one cycle. Every leaf accepts it in that cycle and the episodes take at most 112 cycles (seeds 1 and 2 of the long runs and the short runs, with and without NULL load). Waiting for that B response makes the burst milder: the last arrival follows the one before it by 16 to 22 cycles instead of 2, and the leaf's ARRIVE starts 22 to 29 cycles after it instead of up to 37. The path analysis in doc/interface.rst gives up to 139 cycles for the worst burst (130 without NULL flits), so the 120-cycle target is not met for FADD at 64-member leaves in that burst.
-- Area of the member state: 9,575 cells in the hierarchical run of `make synth` against its budget of 5,500, and the arrival port with it 13,485 against 9,500. The 64 release compares of group, epoch and sense, the row-drop compare and the 64-way read selection with the 2,048 flops and 320 clock gates come to about 5,750 cells before any other logic. Dropping the per-member tenant from the status word was tried and gave 9,747 cells for the unit alone against 9,095, so it was not taken. The flat total is within its target. The child links (5,315 to 5,370 against 5,300) and the parent pair (8,509 against 8,500) are also over their budgets.
-- NULL hold: a message on its way holds back every NULL flit, keep-alive included, for at most NULL_HOLD_MAX (12) cycles. Every event at a non-root hub holds the parent port, a timeout check included, and the engine grants a check in every idle slot, so the parent port of a leaf or mid hub is held without a break and its NULLs always leave 12 cycles late. An overdue NULL can then delay an ARRIVE by up to 3 cycles, as allowance_b measured on integer mid hub ARRIVEs, and the hold takes a NULL off the latency path only for the mid hub's RELEASE down (doc/interface.rst, Latency path).
+- FADD with every 64-member leaf in the fold's worst burst at once: the path analysis in doc/interface.rst (Latency path) gives up to 126 cycles against 120, and 2 more for each fold read that the table refuses in the burst. The burst at the first leaf takes 37 of them, set by the six-level climb of the last member's node on the one two-cycle adder and by the wait of the last three arrivals for the fold's three work items (doc/interface.rst, FADD latency). Only a one-cycle add or a second adder would shorten it. This release took the NULL flits and the spacing slots of the lockstep ARRIVEs off the path (139 before), and did not shorten the burst. No run reaches that case: the lockstep runs (latency_burst_lockstep and latency_burst_null, short runs in `ci`) hold each leaf's last W beat until every leaf has room for it, which makes the burst milder, and take at most 108 cycles.
+- Area of the member state: 10,097 cells in the hierarchical run of `make synth` against its budget of 5,500, and the arrival port with it 14,007 against 9,500. The 64 release compares of group, epoch and sense, the row-drop compare and the 64-way read selection with the 2,048 flops and 320 clock gates come to about 5,750 cells before any other logic. Dropping the per-member tenant from the status word was tried and gave 9,747 cells for the unit alone against 9,095, so it was not taken. The flat total is within its target. Child link 0 (5,332 against 5,300) is also over its budget, and the other links, the parent pair included, are within theirs in this run.
+- NULL hold: an ABORT is decided in the cycle before it is queued for its port, so a NULL already started can delay its first beat by up to 2 cycles. A fan-out job that waits for another port's full replay buffer, or an abort that waits for fold work, keeps its other ports held until the overdue rule lets a NULL out, for up to NULL_HOLD_MAX (12) cycles. The path from the group table through the count test and the fold into each link's hold register was timed only in the flat run of `make synth`.
 - The fold has one completion entry, so an FADD arrival that may complete its episode waits while another group's completion is in the fold. No completion waited for it in the latency cases, and a second entry was not added.
 - An early header is not covered by the CRC when the scheduler acts on it, so a corrupted first beat can take an engine slot and its reservations, and hold its group for a slot, before the link kills it. Nothing of it reaches the table or an output.
 - The parent pair keeps two CRC units. The unrouted port's TRAIN flits carry alignment flags and a session bit, so its content is not fixed and the units are not shared. A clock gate on the CRC state register, tried for area, made the transmit CRC miss the first word of the first TRAIN flit in the link testbench, because the testbench raises `phy_link_up_i` in the time step of a rising edge, which the flops on `clk_i` take at that edge while the gate's latch, already closed, does not.
 - The link replay model (`make model`, model link) runs at a bounded size: one fault before faults stop and three messages per session, without sequence-number wrap within a session. The pair model allows one flit per wire and one route change. doc/models.rst says what each leaves out.
 - The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The engine proofs keep every group integer, so the FADD holds are checked in simulation only.
-- A non-root group whose subtree completes while its parent port is not ACTIVE waits indefinitely in this RTL, because its ARRIVE is discarded, no deadline runs while a group waits for its release and no link-fault sweep covers a port that never came up, so only a hub reset frees it, and a quiesce of it never ends. The tree protocol now aborts such a group with cause LINK (doc/interface.rst, Tree protocol, rule 3). nonroot_parent_down, quiesce_parent_down and mid_parent_down check that rule and fail on this RTL until the group engine implements it.
+- A non-root group whose subtree completes while its parent route is not ACTIVE is aborted with cause LINK, and its ABORT to the parent is discarded, so the parent's group keeps the old epoch and is not told. Software must align the epochs of the tree as after a link loss (doc/interface.rst, Recovery after link loss). If it re-arms the group without doing so, the group's next ARRIVE is stale at the parent and the group waits for a release until a quiesce at the parent, once the parent has the group's new epoch, aborts it. That recovery follows from the tree protocol and has no test. mid_parent_down tests the aligned recovery.
 - The allowance tests of hub1_latency read five signals inside the hub (the scheduler's check grant and forced check, the table's fold ready signals and the release ready) to tell the cause of each episode's figure.
 - CI time: `.ci/run` took 25 minutes 50 seconds on a clean clone on 8 cores (with a two-job unit test run beside it for its first ten minutes), over the 25 minutes it should take there. The tests ended after 19 minutes, and the mutant rows, run at the lowest priority beside everything else, ended last. On a 2-core machine it has not been run. doc/testplan.rst (Run time) gives the parts of the run.
 - Layout: `make pnr` has not completed on the whole hub, in four runs across sessions, each stopped by the session's time or the machine's memory before detailed routing ended. In this release's run (54,644 cells at the pnr size) placement, clock-tree synthesis (+282.4 ps) and global routing (no overflow, +201.2 ps, no hold violation) completed, and detailed routing on three threads reached 30 % of its first iteration after 19 minutes with 3,823 violations open and 15.4 GB in use. Hold repair adds 9,465 buffers (17 % of the cells), 4,406 of them behind the inputs, because the port delays are timed against the ideal clock while the hub's own clock arrives 123 to 339 ps later (doc/implementation.rst, Hold repair). The hub has not been split into units for layout, the full build has not been laid out, and the gate-level test ran on the synthesized netlist of the pnr build, not on a routed one.
