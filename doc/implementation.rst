@@ -335,8 +335,19 @@ detailed routing, and the full build has not been laid out.
    * - Design
      - Cells after synthesis
      - Result
-   * - Whole hub, pnr size, this release's RTL before the retry-limit
-       fix (one comparison in ddb_link_tx)
+   * - Whole hub, pnr size, RTL of the previous release, earlier
+       constraints
+     - 54,373
+     - Placement at 46 % utilization, 53 % after clock-tree synthesis, whose
+       hold repair inserted 9,553 buffers for 5,781 endpoints. Worst setup
+       slack +237.0 ps after clock-tree synthesis. Global routing with no
+       overflow (M2 at 39.7 % and M3 at 34.4 %), 68,432 nets and +117.4 ps,
+       in 47 minutes on six threads, 38 of them in pin access. Detailed
+       routing with ``-no_pin_access`` on three threads reached 40 % of its
+       first iteration after 40 minutes with 3,991 violations open at
+       15.4 GB, and was stopped to free the machine for the unit layouts.
+   * - Whole hub, pnr size, RTL of the previous release before its
+       retry-limit fix (one comparison in ddb_link_tx)
      - 54,644
      - Placement at 46 % utilization, 53 % after clock-tree synthesis, whose
        hold repair inserted 9,465 buffers for 5,778 endpoints. Worst setup
@@ -349,7 +360,7 @@ detailed routing, and the full build has not been laid out.
        routing after 2 minutes. On three threads it reached 30 % of its first
        iteration after 19 minutes, with 3,823 violations open and 15.4 GB in
        use, and was stopped there to free the machine for the tests.
-   * - Whole hub, pnr size, an earlier build of this release's RTL
+   * - Whole hub, pnr size, an earlier build of the previous release's RTL
      - 54,933
      - Placement at 46 % utilization. Clock-tree synthesis with a worst
        setup slack of +294.4 ps at the slow corner. Global routing with no
@@ -359,7 +370,7 @@ detailed routing, and the full build has not been laid out.
        access and reached 60 % of its first iteration after 63 minutes,
        with 8,360 violations open and 17.0 GB in use. The session ended
        before the route finished.
-   * - Whole hub, pnr size, RTL of the previous release
+   * - Whole hub, pnr size, RTL of the release before the previous one
      - 56,685
      - Floorplan at 52 % utilization after global routing, placement, and
        clock-tree synthesis with a worst setup slack of +44.8 ps at the slow

@@ -1979,8 +1979,14 @@ the work it did. Less 1,080 s, that is 11,300 to 11,900 s, or 23.5 to 24.8
 minutes on 8 cores. The longest chain, the 21-hub build and
 latency_corrupt_short, lies inside the 1,093 s that the previous tests took,
 so it does not set the wall time. The estimate is inside the 25 minutes with
-little margin and above the 22 minutes aimed at, and it is to be confirmed by
-the next ``.ci/run``.
+little margin and above the 22 minutes aimed at.
+
+The ``.ci/run`` of this release took 25 minutes 31 seconds on a clean clone
+on an 8-core machine with nothing else running, over the 25 minutes by 31 s.
+Lint and elab took 33 s, the tests 1,158 s for 163 runs (150 and 2 known
+before, the new tests of this release included), the proofs 1,304 s and the
+mutant rows 1,521 s, which ended last. The estimate above left out the new
+tests and the reference runs of the rows, and came out a minute short.
 
 The ``.ci/run`` of the previous release took 25 minutes 50 seconds and 27
 minutes 9 seconds in two runs on a clean clone on an 8-core machine, over

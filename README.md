@@ -88,8 +88,8 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.2 % over 93 episodes each way (mean 73.1 against 72.3 cycles) in the short run of `make test`, which stops at 8 corrupted flits. The full run was not repeated on this release's RTL (0.9 % over 2,418 episodes on an earlier one). | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
 | Standard cells of the default build, flat synthesis, macros excluded | 59,375 | at most 60,000 | `make synth` |
 | Worst path at the slow corner after flat synthesis, with setup, without wires | 2,361.5 ps (slack 638.5 ps), from the parent port's `phy_tx_ready_i` into its transmit CRC, with the input launched on the port clock's late edge (340 ps, syn/constraints.sdc) against the ideal clock of synthesis | at most 2,550 ps of the 3,000 ps clock | `make synth` |
-| RTL line and branch coverage over the `ci` runs, every exclusion with its reason in dv/coverage/exclusions.txt | 100.0 % of lines (2,190 of 2,190), 99.9 % of branches (927 of 928), every cover property of the test plan hit, from the `ci` runs of this release's `.ci/run`, with the two failed known runs passed over. The branch left is the drain's wait for fold work in ddb_reconfig (doc/testplan.rst, Coverage) | at least 90 % | `make coverage` |
-| Gate-level test of the pnr build's flat netlist from X in Icarus | passed, on this release's RTL (54,644 standard cells and fakeram7_64x256 after flat synthesis) | passes | `make gatesim` |
+| RTL line and branch coverage over the `ci` runs, every exclusion with its reason in dv/coverage/exclusions.txt | 100.0 % of lines (2,213 of 2,213), 99.9 % of branches (928 of 929), every cover property of the test plan hit, from the `ci` runs of this release's `.ci/run`, with the two failed known runs passed over. The branch left is the drain's wait for fold work in ddb_reconfig (doc/testplan.rst, Coverage) | at least 90 % | `make coverage` |
+| Gate-level test of the pnr build's flat netlist from X in Icarus | passed, on this release's RTL (54,535 standard cells and fakeram7_64x256 after flat synthesis) | passes | `make gatesim` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | FP32 fold span of the worst burst at a 64-member hub, from the grant of the third-last arrival to the sum, idle sequencer, every order of the last eight arrivals | 34 cycles | at most 34 (specification) | `make unit` (fold burst_orders) |
 
@@ -109,5 +109,5 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The engine proofs keep every group integer, so the FADD holds are checked in simulation only.
 - A non-root group whose subtree completes while its parent route is not ACTIVE is aborted with cause LINK, and its ABORT to the parent is discarded, so the parent's group keeps the old epoch and is not told. Software must align the epochs of the tree as after a link loss (doc/interface.rst, Recovery after link loss). If it re-arms the group without doing so, the group's next ARRIVE is stale at the parent and the group waits for a release until a quiesce at the parent, once the parent has the group's new epoch, aborts it. That recovery follows from the tree protocol and has no test. mid_parent_down tests the aligned recovery.
 - The allowance tests of hub1_latency read five signals inside the hub (the scheduler's check grant and forced check, the table's fold ready signals and the release ready) to tell the cause of each episode's figure.
-- CI time: `.ci/run` took 25 minutes 50 seconds on a clean clone on 8 cores (with a two-job unit test run beside it for its first ten minutes), over the 25 minutes it should take there. The tests ended after 19 minutes, and the mutant rows, run at the lowest priority beside everything else, ended last. On a 2-core machine it has not been run. doc/testplan.rst (Run time) gives the parts of the run.
-- Layout: `make pnr` has not completed on the whole hub, in four runs across sessions, each stopped by the session's time or the machine's memory before detailed routing ended. In this release's run (54,644 cells at the pnr size) placement, clock-tree synthesis (+282.4 ps) and global routing (no overflow, +201.2 ps, no hold violation) completed, and detailed routing on three threads reached 30 % of its first iteration after 19 minutes with 3,823 violations open and 15.4 GB in use. Hold repair adds 9,465 buffers (17 % of the cells), 4,406 of them behind the inputs, because the port delays are timed against the ideal clock while the hub's own clock arrives 123 to 339 ps later (doc/implementation.rst, Hold repair). The hub has not been split into units for layout, the full build has not been laid out, and the gate-level test ran on the synthesized netlist of the pnr build, not on a routed one.
+- CI time: `.ci/run` took 25 minutes 31 seconds on a clean clone of this release on 8 cores, over the 25 minutes it should take there. The tests ended after 19 minutes 18 seconds and the proofs after 21 minutes 44 seconds, and the mutant rows, run at the lowest priority beside everything else, ended last. On a 2-core machine it has not been run. doc/testplan.rst (Run time) gives the parts of the run.
+- Layout: `make pnr` has not passed on this release. It lays out every unit of the hub alone at the pnr size, because the whole hub (about 54,400 cells) is over 40,000 and its detailed routing needs more than the 24 GB of the project's machines. ddb_reset_sync, ddb_failover, ddb_timeout and ddb_reconfig passed. ddb_link, ddb_link_pair, ddb_arrival_port, ddb_group_engine and ddb_fold_seq were in detailed routing when the session ended (ddb_link in its second iteration after 1,180 violations in the first), and ddb_csr, ddb_result_table, ddb_event_sched and ddb_release_fanout were not laid out. Output hold is timed against the ideal clock, so it is optimistic by up to the hub's sink skew. A whole-hub run of the previous release's RTL reached 40 % of the first detailed-routing iteration at 15.4 GB (doc/implementation.rst, Layout runs). The gate-level test ran on the synthesized netlist of the pnr build, not on a routed one.
