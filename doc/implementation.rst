@@ -317,10 +317,15 @@ a whole-hub layout), 80 % through its first iteration with 1,082
 violations open, after 17 minutes of routing and 35 minutes after
 synthesis, at 2.4 GB.
 
-ddb_csr, ddb_result_table, ddb_link_pair, ddb_event_sched,
-ddb_group_engine, ddb_fold_seq and ddb_release_fanout have not been laid
-out with this release's configuration and constraints, so ``make pnr`` has
-not passed on this release.
+A second round laid out ddb_link, ddb_arrival_port and ddb_link_pair
+from the merged RTL, three at a time on two threads each, and then
+ddb_group_engine and ddb_fold_seq, two at a time. Each reached detailed
+routing. ddb_link finished its first iteration with 1,180 violations,
+ddb_link_pair reached 90 % of it with 1,162 and ddb_arrival_port 80 % with
+1,082, and the group engine and the fold reached 40 and 50 % with 300 and
+282, when the session ended. ddb_csr, ddb_result_table, ddb_event_sched and
+ddb_release_fanout were not laid out. ``make pnr`` has therefore not passed
+on this release.
 
 
 The second table gives the earlier layout runs, of the whole hub at the
