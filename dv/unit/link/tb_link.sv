@@ -988,16 +988,21 @@ module tb_link;
     release_credit();
   endtask
 
-  // cycles from an owed acknowledgment at end A to the first beat of its NULL
-  task automatic time_owed_null(output int unsigned waited);
-    msg_t msg;
-    longint unsigned owed_at;
-    int unsigned nulls;
+  // a message from end B leaves end A owing its acknowledgment
+  task automatic owe_ack(output msg_t msg);
     send_one(END_B, msg);
     while (!tx_owed[END_A]) begin
       @(posedge clk);
       #1;
     end
+  endtask
+
+  // cycles from an owed acknowledgment at end A to the first beat of its NULL
+  task automatic time_owed_null(output int unsigned waited);
+    msg_t msg;
+    longint unsigned owed_at;
+    int unsigned nulls;
+    owe_ack(msg);
     owed_at = cycle;
     nulls   = g_end[END_A].u_phy.null_flits;
     while (!(phy_tx_valid[END_A] && phy_tx_ready[END_A] && phy_tx_data[END_A] == '0)) begin
@@ -1035,11 +1040,7 @@ module tb_link;
     for (int hold = 0; hold < 2; hold++) begin
       null_hold[END_A] = hold[0];
       for (int sample = 0; sample < 4; sample ++) begin
-        send_one(END_B, msg);
-        while (!tx_owed[END_A]) begin
-          @(posedge clk);
-          #1;
-        end
+        owe_ack(msg);
         nulls = g_end[END_A].u_phy.null_flits;
         wait_cycles(2);
         time_message(first_beat, early, arrival);
@@ -1095,11 +1096,7 @@ module tb_link;
 
     for (int lead = 3; lead >= 2; lead--) begin
       for (int sample = 0; sample < 4; sample++) begin
-        send_one(END_B, msg);
-        while (!tx_owed[END_A]) begin
-          @(posedge clk);
-          #1;
-        end
+        owe_ack(msg);
         nulls = g_end[END_A].u_phy.null_flits;
         null_hold[END_A] = 1'b1;
         wait_cycles(lead);
