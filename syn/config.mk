@@ -75,6 +75,14 @@ ifeq ($(DDB_TOP),ddb_arrival_port)
 export PLACE_PINS_ARGS = -min_distance 4 -min_distance_in_tracks
 endif
 
+# With the full buffer list, clock-tree synthesis drives the 16 member clock gates of the
+# arrival port through a cluster of BUFx16f and BUFx24 cells that brings one 5 um square to
+# 98 % cell density. Its tree is built from smaller buffers, which spread the same load over
+# more, narrower cells.
+ifeq ($(DDB_TOP),ddb_arrival_port)
+export CTS_BUF_LIST = BUFx4_ASAP7_75t_R BUFx6f_ASAP7_75t_R BUFx8_ASAP7_75t_R
+endif
+
 # Some units alone have more pins than the edge of a core at that utilization can take. Each
 # of these gets a square core instead, with a side in um that keeps its pins to less than half
 # of the M4 and M5 slots at the pin placer's spacing of two 48 nm tracks (side above pins / 20).
