@@ -1305,6 +1305,28 @@ the operator's identity. A reload keeps the epoch and the sense.
 The supported operators are listed in `Reduction operators`_. A refused
 command changes nothing.
 
+CMD_ENABLE, CMD_REENABLE, CMD_REARM and CMD_SET_EPOCH start an episode or set
+the epoch that the next one takes. Before the engine executes one of them,
+the hub waits until the fold sequencer holds no work of the group, and then
+until every fan-out job queued at that point has left the fan-out, with the
+check that the reconfiguration drain uses. This wait comes before the state
+test of the table above, so a command that is then refused waits as well.
+An abort that is still in the fan-out has not yet been applied to the
+members it counted, and without the wait it could match members counted
+under the same epoch after software sets the epoch back. With the wait,
+every such abort has been applied before the command is executed.
+
+The wait ends once the group's fold work has ended and at most DJ_DEPTH (4)
+fan-out jobs have left. Fold work of an aborted episode ends within the
+fold figures of `FADD latency`_. A fan-out job leaves once each of its child
+ports has a free replay entry, which a port gets when the far end
+acknowledges a flit or when the port goes down (`Link down`_), for example
+after REG_RETRY_LIMIT failed replays. An abort also waits for the fold work
+of its own group. The REG_GCMD write has
+no B response during the wait, and no other group command is executed, but
+the quiesce drain and the repeats of a waiting quiesce go on, and every
+other group keeps running.
+
 Read-back
 ---------
 
@@ -2263,6 +2285,12 @@ register or port.
        episode
      - The member is untouched, because the abort matches only the aborted
        epoch.
+   * - Abort still in the fan-out, CMD_SET_EPOCH back to the aborted
+       epoch, and CMD_REARM
+     - CMD_SET_EPOCH waits until the abort has left the fan-out (see
+       `Group commands`_), so the abort has been applied to the members it
+       counted before any member can be counted under that epoch again.
+       Every member of the re-armed episode is counted once.
    * - Quiesce and a release travelling down
      - A quiesce of a group whose subtree is complete is accepted and waits.
        The release reaches every child, and the group is then quiesced,

@@ -59,6 +59,14 @@ module ddb_reconfig
     DRAIN_WAIT  = 3'd5
   } drain_e;
 
+  // wait of a command that starts an episode, for the group's fold work and fan-out jobs
+  typedef enum logic [1:0] {
+    START_IDLE  = 2'd0,
+    START_FOLD  = 2'd1,
+    START_JOBS  = 2'd2,
+    START_READY = 2'd3
+  } start_e;
+
   // a quiesce stays in its slot from acceptance until the group is QUIESCED
   typedef enum logic [1:0] {
     SLOT_FREE  = 2'd0,
@@ -126,6 +134,16 @@ module ddb_reconfig
   logic    [   NUM_PORTS-1:0][SLOT_W-1:0] flits_after_d;
   logic    [   NUM_PORTS-1:0]             port_done;
 
+  // episode-start wait
+  start_e                                 start_q;
+  start_e                                 start_d;
+  logic                                   csr_starts;
+  logic                                   start_held;
+  logic                                   start_fold_query;
+  logic    [   DJ_FREE_W-1:0]             start_after_q;
+  logic    [   DJ_FREE_W-1:0]             start_after_d;
+  logic                                   start_jobs_done;
+
   // slot lookup
   always_comb begin
     free_index  = '0;
@@ -151,7 +169,7 @@ module ddb_reconfig
   // a second quiesce of a QUIESCING group for the drain's final command
   assign present_known = (path_q == PATH_IDLE) && csr_quiesce && |slot_known;
   // with every slot taken, a new quiesce waits for one to free instead of being refused
-  assign hold_csr = csr_quiesce && !(|slot_free);
+  assign hold_csr = (csr_quiesce && !(|slot_free)) || start_held;
   assign present_csr = (path_q == PATH_IDLE) && csr_cmd_valid_i && !present_known && !hold_csr;
   assign present_drain = (path_q == PATH_IDLE) && !present_csr && !present_known &&
       (drain_q == DRAIN_ISSUE);
@@ -302,8 +320,9 @@ module ddb_reconfig
     end
   end
 
-  // fold work of the group being drained
-  assign fold_group_o = group_q;
+  // fold work of the group being drained, or else of a command's group
+  assign start_fold_query = drain_q != DRAIN_FOLD;
+  assign fold_group_o = start_fold_query ? csr_cmd_event_i.group : group_q;
 
   // Jobs and flits leave in order, so the ones present at the snapshot are gone once the queue
   // holds no more than what was added after it. Neither the fan-out nor the links report pops.
@@ -394,6 +413,55 @@ module ddb_reconfig
     end
   end
 
+  // A command that starts an episode, or sets the epoch that the next one takes, waits until
+  // the group has no fold work and the fan-out jobs queued at that point have left. An abort
+  // that waits there still holds counted members, and after CMD_SET_EPOCH it would match
+  // members of the new episode.
+  assign csr_starts = csr_cmd_valid_i &&
+      (csr_cmd.cmd inside {CMD_ENABLE, CMD_REENABLE, CMD_REARM, CMD_SET_EPOCH});
+  assign start_held = csr_starts && (start_q != START_READY);
+
+  assign start_jobs_done = jobs_used <= start_after_q;
+  assign start_after_d = (start_after_q == DJ_FREE_W'(DJ_DEPTH)) ? start_after_q :
+      start_after_q + DJ_FREE_W'(dj_valid_i);
+
+  always_comb begin
+    start_d = start_q;
+    unique case (start_q)
+      START_IDLE: begin
+        if (csr_starts) begin
+          start_d = START_FOLD;
+        end
+      end
+      START_FOLD: begin
+        if (start_fold_query && !fold_busy_i) begin
+          start_d = START_JOBS;
+        end
+      end
+      START_JOBS: begin
+        if (start_jobs_done) begin
+          start_d = START_READY;
+        end
+      end
+      START_READY: begin
+        if (csr_cmd_pop_o) begin
+          start_d = START_IDLE;
+        end
+      end
+      default: start_d = START_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= START_IDLE;
+      start_after_q <= '0;
+    end else begin
+      start_q <= start_d;
+      start_after_q <= (start_q == START_JOBS) ? start_after_d : '0;
+    end
+  end
+
   assign busy_o = (drain_q != DRAIN_IDLE) || !(&slot_free);
 
   logic unused_csr_cmd;
@@ -414,11 +482,16 @@ module ddb_reconfig
               finish |-> (cmd_resp_i.ok && (cmd_resp_i.entry.state == GS_QUIESCED)))
   `DDB_ASSERT(a_finish_waited, finish |-> (drain_q == DRAIN_WAIT))
   `DDB_ASSERT(a_drain_issue_held, (drain_q == DRAIN_ISSUE) |-> (path_q != PATH_DRAIN))
+  `DDB_ASSERT(a_start_waited, (present_csr && csr_starts) |-> (start_q == START_READY))
+  `DDB_ASSERT(a_start_for_command, (start_q != START_IDLE) |-> csr_starts)
   `DDB_ASSERT_KNOWN(a_known_outputs, {cmd_valid_o, csr_cmd_pop_o, csr_resp_valid_o, busy_o})
   `DDB_COVER(c_waits_for_release, answer && waiting)
   `DDB_COVER(c_two_quiesced, $countones(~slot_free) > 1)
   `DDB_COVER(c_port_lost,
              (drain_q == DRAIN_LINKS) && |(ports_left_q & (~link_active_i | link_down_i)))
   `DDB_COVER(c_wait_acks, (drain_q == DRAIN_LINKS) && |(ports_left_q & ~port_done))
+  `DDB_COVER(c_start_waits_fold, (start_q == START_FOLD) && start_fold_query && fold_busy_i)
+  `DDB_COVER(c_start_waits_drain_query, (start_q == START_FOLD) && !start_fold_query)
+  `DDB_COVER(c_start_waits_jobs, (start_q == START_JOBS) && !start_jobs_done)
 
 endmodule
