@@ -1046,6 +1046,45 @@ is 255.
        13 for ADD, last beats in one cycle,
        none above the figure of the causes
        seen at the pins)
+   * - abort_fanout_set_epoch
+     - Group g (ADD) has members 0 to 3 at the hub, which is its root.
+       Members 0 and 2 are counted at epoch e and sense 0 when g's deadline
+       expires, while the filler RELEASEs of abort_fanout_rearm hold child
+       port 0, so the abort's job waits in the fan-out behind the last of
+       them. CMD_SET_EPOCH is written with epoch e and sense 0, followed by
+       CMD_REARM and arrivals of members 1 and 3, and the corruption ends
+       400 to 600 cycles later. The B response of CMD_SET_EPOCH must not
+       come before the corruption ends, and must come after the wake lines
+       of members 0 and 2 show the abort (OUT_ABORT_TIMEOUT). A member of
+       another group is counted during the wait. Members 1 and 3 must be
+       counted at epoch e and sense 0, before and after the fan-out drains.
+       Members 0 and 2 then arrive once more, and every member must be
+       released after the last of them, with exactly the four new
+       operands. Four trials, each with the aborted episode at sense 0.
+     - passing (abort held at the command in
+       4 of 4 trials)
+   * - abort_fanout_set_epoch_fadd
+     - As abort_fanout_set_epoch with g an FADD group and whole-number
+       operands. Member 1 is the sibling slot of member 0 in the fold, and
+       the fold state of the aborted episode carries the tag that the new
+       episode takes after CMD_SET_EPOCH. The released sum must be that of
+       the new operands.
+     - passing (abort held at the command in
+       4 of 4 trials)
+   * - abort_fanout_enable
+     - Group g (ADD) as in abort_fanout_set_epoch, in alternate trials.
+       In the first kind g's abort waits behind the held RELEASE, CMD_DISABLE
+       must be answered before the corruption ends, and the B response of
+       CMD_ENABLE written after it must come after the corruption ends and
+       after the abort has reached members 0 and 2. In the second kind g is
+       quiesced with members 0 and 2 counted (OUT_ABORT_RECONFIG), port 0
+       is then held by the fillers, and CMD_REENABLE must not be answered
+       before the corruption ends. In both kinds members 1 and 3 arrive after
+       the command, and the episode completes as in abort_fanout_set_epoch.
+       Eight trials.
+     - passing (abort held at CMD_ENABLE in
+       4 of 4 trials, a filler RELEASE held
+       at every command)
 
 21 hubs
 -------

@@ -349,6 +349,7 @@ module tb_hub1_latency;
   `include "tb_hub1_latency_steps.svh"
   `include "tb_hub1_latency_tests.svh"
   `include "tb_hub1_far_tests.svh"
+  `include "tb_hub1_epoch_wait_tests.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -358,6 +359,9 @@ module tb_hub1_latency;
       "abort_fanout_rearm": test_abort_fanout_rearm(OP_ADD);
       "abort_fanout_rearm_fadd": test_abort_fanout_rearm(OP_FADD);
       "four_children_together": test_four_children_together();
+      "abort_fanout_set_epoch": test_abort_fanout_set_epoch(OP_ADD);
+      "abort_fanout_set_epoch_fadd": test_abort_fanout_set_epoch(OP_FADD);
+      "abort_fanout_enable": test_abort_fanout_enable();
       default: $fatal(1, "FAIL %s: no such test in tb_hub1_latency", name);
     endcase
   endtask
