@@ -1,6 +1,3 @@
-// CMD_ENABLE, CMD_REENABLE, CMD_REARM and CMD_SET_EPOCH are held until the group's fold work has ended and the
-// fan-out jobs queued ahead of them have left. The fillers jam child port 0 as in abort_fanout_rearm, so that
-// the last filler RELEASE, and an abort queued behind it, stay in the fan-out while the command is written.
 localparam int WAIT_TRIALS = 4;
 localparam int JAM_HOLD = 400;
 
@@ -23,7 +20,8 @@ task automatic setup_fillers();
   end
 endtask
 
-// the fillers complete onto child port 0 while it delivers nothing
+// The fillers complete onto child port 0 while it delivers nothing, as in abort_fanout_rearm, so the last
+// filler RELEASE and any job behind it stay in the fan-out.
 task automatic jam_port();
   logic [1:0] resp;
   jam_inbox = far_inbox[0].size();
@@ -338,7 +336,7 @@ task automatic test_abort_fanout_enable();
     longint disabled = -1;
     logic [1:0] resp;
 
-    // ENABLE: the abort of g and a filler are held; REENABLE: g is quiesced first and a filler is held
+    // g's abort waits behind the held RELEASE, or g is quiesced before the port is held
     if (quiesce) begin
       foreach (old_members[i]) begin
         env.arrive(0, old_members[i], g, {$urandom, $urandom}, 1'b1, resp, tenant);
