@@ -9,9 +9,10 @@ the fixed plan, DR-24 to DR-29 from the review of the storage revision,
 DR-30 to DR-33 from the review of the second area pass (flat cell count,
 compact engine event, scheduler holds without operator state, member and
 fold budgets, timing margin), DR-34 to DR-38 from the review of the
-third area pass and the worst-case latency bound, and DR-39 onwards from the
+third area pass and the worst-case latency bound, DR-39 to DR-42 from the
 review of the abort of an ARRIVE that cannot leave and of the NULL hold by
-decision. Tests are top-level
+decision, and DR-43 to DR-47 from the review of the decision on the FADD
+worst-burst case and of the bfloat16 and binary16 sums. Tests are top-level
 tests unless a make target or a unit testbench is named, and each runs in
 the ``ci`` set of dv/tests.txt unless the row names another set. The unit
 tests that a row names run in ``ci``, by name or inside the ``all`` run of
@@ -491,3 +492,68 @@ says whether the covering test is in the suite yet.
      - The exception is kept.
      - link testbench link_hold_bringup
      - passes
+   * - DR-43
+     - The reason given for keeping the FADD worst-burst case as a missed
+       target overstated the floor of the fold. A schedule model that
+       served the deepest add first with five work items found 19 cycles
+       after the last grant and a path of about 116, but it let an add issue
+       at its grant and spaced the member arrivals like lockstep child
+       ARRIVEs.
+     - serious
+     - Rechecked with the hand-off of this design (job 4 cycles after the
+       grant, first add 2 cycles after the job, offer 3 cycles after the
+       last add), a grant in every slot and unlimited work items, over all
+       40,320 orders of the last eight blocks: deepest first gives 31
+       cycles from the third-last grant, oldest first 32 and nearest the
+       root first 35, against 34 with three work items, so the path stays
+       at about 121. The specification gives the listed figure as a number
+       with the refused fold reads bounded by the result-read rule.
+     - fold testbench burst_orders
+     - passes, the case stays a listed miss
+   * - DR-44
+     - An abort waiting in the fan-out is told from the next episode only by
+       its epoch, and CMD_SET_EPOCH can set the epoch back. Member 0 of an
+       ADD or FADD group is counted at epoch 0 when a timeout aborts the
+       group, and the abort waits behind another group's release on a
+       replaying port. Software sets the epoch to 0 and the sense to 0 and
+       re-arms. Member 1 is counted in the new episode, the delayed abort
+       then matches it, and it is refused, arrives again and is counted
+       twice. For FADD its add can read member 0's stale fold row.
+     - serious
+     - CMD_ENABLE, CMD_REENABLE, CMD_REARM and CMD_SET_EPOCH wait until
+       the fold holds no work of the group and the fan-out jobs queued at
+       that point have left, with the check of the reconfiguration drain,
+       and are answered after that.
+     - abort_fanout_set_epoch, abort_fanout_set_epoch_fadd,
+       abort_fanout_enable
+     - passes
+   * - DR-45
+     - A non-canonical NaN could pass a BADD or HADD fold unchanged where
+       every sibling on its path is empty (a one-member root, or a child hub
+       forwarding it), although any NaN result must be the format's
+       canonical NaN. FADD already makes a lone NaN canonical.
+     - minor
+     - The same rule for every fold format.
+     - a one-member NaN episode in each format at one hub and through a
+       child hub
+     - not built, the two formats are not in this release
+   * - DR-46
+     - The budget of the bfloat16 and binary16 sums spent the margin kept
+       for mapping variation. About 600 cells of headroom and 550 cells of
+       new logic would leave the flat total within one observed mapping
+       swing of 60,000.
+     - serious
+     - The feature lands with the flat total at most 59,500 and a named,
+       measured cut, and BMAX and HMAX share the FP32 maximum's compare on
+       the value in the upper half of the word.
+     - make synth
+     - not built, the two formats are not in this release
+   * - DR-47
+     - One FADD bit per receive store entry cannot tell FADD, BADD and HADD
+       apart, so an FADD child under an HADD parent would be summed as the
+       low 16 bits of its FP32 partial, with no abort.
+     - serious
+     - The receive stores keep the fold format in two bits, and the
+       engine's operator check compares it with the group's.
+     - an FADD child and a BADD child under an HADD parent
+     - not built, the two formats are not in this release
