@@ -2643,12 +2643,19 @@ transmitted.
      - 83
      - 86
      - 98
-     - 126, and 2 more per refused fold read
+     - 126, or 152 with fold reads refused
 
 NONE and ADD are within the bound with 37 cycles to spare, or 34 with
 64-member leaves, and FADD with one-member leaves with 22. FADD with a
 64-member leaf in its worst burst exceeds the bound: 124 cycles with no
-forced check and no table refusal, and 126 with the check. The excess comes
+forced check and no table refusal, and 126 with the check. Members that
+poll their results during the burst can take the table's read port from
+the fold. A refused fold read costs up to 2 cycles, and a result read takes
+the port only after TABLE_WAIT_MAX (4) refused cycles, so two refused fold
+reads are at least five cycles apart. The first leaf's segment of 39 cycles
+then holds at most 13 refusals and grows to 65 cycles, which gives 152
+cycles for the path. The fold testbench measured up to 6 refused reads in
+such a burst (`FADD latency`_). The excess comes
 from the burst at the first leaf, whose 64 member operands are summed on the
 one adder. Its span is set by the six-level climb of the last member's node
 and by the wait of the last three arrivals for the fold's work items
