@@ -637,12 +637,18 @@ Five hubs
    * - abort_delayed_rearm
      - Ten RELEASEs towards hub 2 wait on a link that loses every flit, so
        the root's abort job for a group that hub 1 quiesced queues behind
-       them. Software re-arms the root and a member that was not in the
-       aborted episode arrives. That member must stay counted when the late
-       job passes, and the next episode must include it. The test reports
-       in how many of three trials the abort reached the members after the
-       re-armed arrival, and fails if it never did.
-     - passing (case reached in 3 of 3 trials)
+       them. CMD_REARM is then written at the root. Its B response must not
+       come before the corruption ends 400 to 600 cycles later, and must come
+       after the wake lines of the root's counted members show the abort. A
+       member that was not in the aborted episode arrives during the wait
+       and must be refused with OUT_REF_ABORTED. After the B response it is
+       counted once, is still counted after hub 2 has been aborted, and the
+       next episode must include it. The links of the group must stay ACTIVE
+       with no REG_FAULT link bit set, and every outcome must match the model.
+       The test reports in how many of three trials the abort was still held
+       when CMD_REARM was written, and fails if it never was.
+     - passing (abort held at CMD_REARM in
+       3 of 3 trials)
    * - link_loss_realign
      - Link 0 is dropped with a group idle over hubs 0, 1, 2 and 4. While
        it is down, the root side is re-armed and quiesced, so the root and
@@ -1013,22 +1019,26 @@ is 255.
        port 0 complete, so their RELEASEs fill the port's eight replay
        entries and the ninth waits at the head of the fan-out. Member a is
        counted and g's deadline expires, so the abort's job queues behind
-       that RELEASE. Member b is then refused with OUT_REF_ABORTED, g is
-       re-armed, and b is counted in the new epoch. a must still be
-       counted at that point (the abort is still queued), and this must
-       happen in at least one trial. A third arrival of b is refused as
-       busy, before and after the corruption ends. Once the fan-out drains
-       a has OUT_ABORT_TIMEOUT, b is still pending and counted in the new
-       epoch, and the next episode, completed by a, has exactly a's and
-       b's new operands. Six trials with deadlines of 4 to 9 ticks (DR-34).
-     - passing (abort still queued at the
-       re-armed count in 6 of 6 trials)
+       that RELEASE. Member b is refused with OUT_REF_ABORTED, and CMD_REARM
+       is then written. Its B response must not come before the corruption
+       ends 400 to 600 cycles later, and must come after a's wake line shows
+       the abort (OUT_ABORT_TIMEOUT). An arrival of b during the wait must be
+       refused with OUT_REF_ABORTED, and a member of another group is counted
+       during the wait. After the B response b is counted in the new epoch
+       and a second arrival of b is refused as busy, before and after the
+       nine RELEASEs reach the far end in order. The next episode, completed
+       by a, must hold exactly a's and b's new operands. In at least one
+       trial the abort must still be queued when CMD_REARM is written. Six
+       trials with deadlines of 4 to 9 ticks (DR-34).
+     - passing (abort held at CMD_REARM in
+       6 of 6 trials)
    * - abort_fanout_rearm_fadd
-     - As abort_fanout_rearm with g an FADD group. b's operand in the
-       re-armed episode goes to the fold while the old abort waits, and
-       the released sum must include it (DR-34).
-     - passing (abort still queued at the
-       re-armed count in 6 of 6 trials)
+     - As abort_fanout_rearm with g an FADD group and whole-number operands.
+       a's operand of the aborted episode has gone to the fold when the
+       deadline expires, and the sum released in the re-armed episode must
+       be exactly that of a's and b's new operands (DR-34).
+     - passing (abort held at CMD_REARM in
+       6 of 6 trials)
    * - four_children_together
      - A mid-hub group with two local members and child ports 0 to 3.
        After the local members, the four far ends send their ARRIVEs in

@@ -500,6 +500,29 @@ class ddb_env;
                                                           cmd.name(), resp, ok ? "accepts" : "refuses"));
   endtask
 
+  // the cycle in which BVALID of a timed REG_GCMD write is first seen, -1 until then
+  longint gcmd_b_seen[MAX_HUBS];
+
+  task automatic timed_command(int h, int g, cmd_e cmd, gcfg_t cfg);
+    logic [1:0] resp;
+    logic [63:0] mask = 64'(cfg.member_mask);
+    bit ok;
+    reg_write(h, REG_GCFG_MASK_LO, mask[31:0]);
+    reg_write(h, REG_GCFG_MASK_HI, mask[63:32]);
+    reg_write(h, REG_GCFG, pack_cfg(cfg));
+    gcmd_b_seen[h] = -1;
+    fork
+      while (gcmd_b_seen[h] < 0) begin
+        @(negedge lite_vif[h].clk_i);
+        if (lite_vif[h].bvalid) gcmd_b_seen[h] = cycle;
+      end
+    join_none
+    lite[h].write(REG_GCMD, {20'h0, 4'(cmd), 8'(g)}, resp);
+    ok = model.command(h, g, cmd, cfg, cycle);
+    check(resp == (ok ? AXI_OKAY : AXI_SLVERR), $sformatf("hub %0d group %0d: %s answered %0d, model %s", h, g,
+                                                          cmd.name(), resp, ok ? "accepts" : "refuses"));
+  endtask
+
   // REG_STATUS bit 3 is set while a quiesce is in progress, and its groups are QUIESCED once it reads 0
   task automatic wait_drain(int h, int limit = 2000);
     logic [31:0] status;

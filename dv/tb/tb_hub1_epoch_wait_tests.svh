@@ -11,7 +11,6 @@ int     jam_inbox;
 int     held[$];
 int     queued_fillers;
 longint held_since;
-longint gcmd_b_seen;
 
 task automatic setup_fillers();
   foreach (jam_fillers[k]) begin
@@ -20,8 +19,8 @@ task automatic setup_fillers();
   end
 endtask
 
-// The fillers complete onto child port 0 while it delivers nothing, as in abort_fanout_rearm, so the last
-// filler RELEASE and any job behind it stay in the fan-out.
+// The fillers complete onto child port 0 while it delivers nothing, so the last filler RELEASE and any job
+// behind it stay in the fan-out.
 task automatic jam_port();
   logic [1:0] resp;
   jam_inbox = far_inbox[0].size();
@@ -65,34 +64,13 @@ task automatic snapshot_held(int members[$]);
   foreach (jam_fillers[k]) if (down_tx_start[0][jam_fillers[k]] < 0) queued_fillers++;
 endtask
 
-// the cycle in which BVALID of the REG_GCMD write is first seen goes to gcmd_b_seen
-task automatic timed_command(int g, cmd_e cmd, gcfg_t cfg);
-  logic [1:0] resp;
-  logic [63:0] mask = 64'(cfg.member_mask);
-  bit ok;
-  env.reg_write(0, REG_GCFG_MASK_LO, mask[31:0]);
-  env.reg_write(0, REG_GCFG_MASK_HI, mask[63:32]);
-  env.reg_write(0, REG_GCFG, ddb_env::pack_cfg(cfg));
-  gcmd_b_seen = -1;
-  fork
-    while (gcmd_b_seen < 0) begin
-      @(negedge clk);
-      if (u_hub0.lite.bvalid) gcmd_b_seen = env.cycle;
-    end
-  join_none
-  env.lite[0].write(REG_GCMD, {20'h0, 4'(cmd), 8'(g)}, resp);
-  ok = env.model.command(0, g, cmd, cfg, env.cycle);
-  env.check(resp == (ok ? AXI_OKAY : AXI_SLVERR), $sformatf("group %0d: %s answered %0d, model %s", g, cmd.name(),
-                                                            resp, ok ? "accepts" : "refuses"));
-endtask
-
 // every held member is a waiting one, so its wake line shows when its release or abort was applied
 task automatic expect_applied_first(string what);
   foreach (held[i]) begin
     longint rise = env.rise_cycle[0][held[i]];
-    env.check(rise > held_since && rise < gcmd_b_seen, $sformatf(
+    env.check(rise > held_since && rise < env.gcmd_b_seen[0], $sformatf(
               "%s: member %0d held at cycle %0d settled at cycle %0d, B response at cycle %0d", what, held[i],
-              held_since, rise, gcmd_b_seen));
+              held_since, rise, env.gcmd_b_seen[0]));
   end
 endtask
 
@@ -105,13 +83,13 @@ task automatic hold_then_clear(string what, input int bystander = -1);
     env.arrive(0, BYSTANDER_MEMBER, bystander, {$urandom, $urandom}, 1'b0, resp, BYSTANDER_TENANT);
     env.check(resp == AXI_OKAY, $sformatf("%s: bystander arrival answered %0d", what, resp));
     if (held.size() > 0 || queued_fillers > 0)
-      env.check(gcmd_b_seen < 0, $sformatf("%s: answered before the bystander arrival was counted", what));
+      env.check(env.gcmd_b_seen[0] < 0, $sformatf("%s: answered before the bystander arrival was counted", what));
   end
   env.wait_cycles(hold - hold / 2);
   if (held.size() > 0 || queued_fillers > 0)
-    env.check(gcmd_b_seen < 0, $sformatf(
+    env.check(env.gcmd_b_seen[0] < 0, $sformatf(
               "%s: B response at cycle %0d while %0d members and %0d filler RELEASEs were held in the fan-out", what,
-              gcmd_b_seen, held.size(), queued_fillers));
+              env.gcmd_b_seen[0], held.size(), queued_fillers));
   corrupt_ab[0] = 0;
 endtask
 
@@ -261,13 +239,13 @@ task automatic test_abort_fanout_set_epoch(op_e op);
     if (in_window) reached++;
     if (queued_fillers > 0) jammed++;
 
-    gcmd_b_seen = -1;
+    env.gcmd_b_seen[0] = -1;
     fork
       begin
         gcfg_t set = cfg;
         set.epoch = old_epoch;
         set.sense = 1'b0;
-        timed_command(g, CMD_SET_EPOCH, set);
+        env.timed_command(0, g, CMD_SET_EPOCH, set);
         env.group_cmd(0, g, CMD_REARM);
         foreach (new_members[i]) begin
           new_whole.push_back($urandom_range(1000, 1));
@@ -361,14 +339,14 @@ task automatic test_abort_fanout_enable();
     if (!quiesce && held.size() > 0 && held[0] == old_members[0]) reached++;
     if (queued_fillers > 0) jammed++;
 
-    gcmd_b_seen = -1;
+    env.gcmd_b_seen[0] = -1;
     fork
       begin
         if (!quiesce) begin
           env.group_cmd(0, g, CMD_DISABLE);
           disabled = env.cycle;
         end
-        timed_command(g, cmd, cfg);
+        env.timed_command(0, g, cmd, cfg);
         foreach (new_members[i]) begin
           new_whole.push_back($urandom_range(1000, 1));
           new_operand.push_back(wait_operand(OP_ADD, new_whole[i]));
@@ -400,6 +378,105 @@ task automatic test_abort_fanout_enable();
            reached, WAIT_TRIALS, jammed);
   env.check(reached > 0, "the abort never waited in the fan-out when CMD_ENABLE was written");
   env.check(jammed == 2 * WAIT_TRIALS, "a command was written with no filler held in the fan-out");
+  foreach (jam_fillers[k]) env.check_group(0, jam_fillers[k]);
+  env.check_wakes(0);
+endtask
+
+// Group g has members a and b. a is counted when the deadline runs out, so the abort waits in the fan-out
+// behind the last filler RELEASE, and CMD_REARM is written while it waits. The group stays ABORTED until the
+// abort has reached a, and b is counted in the new episode only after the B response.
+task automatic test_abort_fanout_rearm(op_e op);
+  int g;
+  int bystander;
+  int a = 3;
+  int b = 4;
+  int reached = 0;
+  int jammed = 0;
+  int trials = 6;
+  logic [TENANT_W-1:0] tenant = 4'h9;
+  gcfg_t cfg;
+  boot(1'b1);
+  env.lag_window = 20000;
+  env.reg_write(0, REG_PRESCALE, PRESCALE_MIN);
+  env.reg_write(0, REG_TIMEOUT0, TIMEOUT_MAX);
+  g = pick_group();
+  cfg = group_cfg((64'(1) << a) | (64'(1) << b), '0, 1'b1, op, tenant);
+  cfg.timeout_sel = 2'd1;
+  env.configure(0, g, cfg);
+  bystander = pick_group();
+  env.configure(0, bystander, group_cfg(64'h3 << BYSTANDER_MEMBER, '0, 1'b1, OP_ADD, BYSTANDER_TENANT));
+  setup_fillers();
+
+  for (int trial = 0; trial < trials; trial++) begin
+    string what = $sformatf("trial %0d %s", trial, op.name());
+    logic [EPOCH_W-1:0] old_epoch = env.model.grp[0][g].epoch;
+    int unsigned whole_b = $urandom_range(1000, 1);
+    logic [DATA_W-1:0] operand_b = wait_operand(op, whole_b);
+    member_status_t seen;
+    logic [1:0] resp;
+
+    // a is counted and the deadline runs out while the fillers hold port 0
+    jam_port();
+    env.wait_cycles(10 * trial);
+    abort_by_timeout(g, op, tenant, '{a}, 4 + trial);
+
+    env.arrive(0, b, g, {$urandom, $urandom}, 1'b0, resp, tenant);
+    env.check(resp == AXI_SLVERR, $sformatf("%s: b's arrival to the aborted group answered %0d", what, resp));
+    env.peek_status(0, b, seen);
+    env.check(!seen.pending && seen.outcome == OUT_REF_ABORTED, $sformatf(
+              "%s: b after its refused arrival: %h", what, seen));
+
+    snapshot_held('{a});
+    if (held.size() > 0) reached++;
+    if (queued_fillers > 0) jammed++;
+
+    // b is refused while CMD_REARM waits, because the group is still ABORTED
+    env.gcmd_b_seen[0] = -1;
+    fork
+      env.timed_command(0, g, CMD_REARM, cfg);
+      hold_then_clear("CMD_REARM", bystander);
+      if (held.size() > 0 || queued_fillers > 0) begin
+        env.wait_cycles(JAM_HOLD / 4);
+        env.arrive(0, b, g, {$urandom, $urandom}, 1'b0, resp, tenant);
+        env.check(resp == AXI_SLVERR, $sformatf("%s: b's arrival while CMD_REARM waits answered %0d", what, resp));
+        env.read_status(0, b, seen);
+        env.check(!seen.pending && seen.outcome == OUT_REF_ABORTED, $sformatf(
+                  "%s: b after its arrival while CMD_REARM waits: %h", what, seen));
+      end
+    join
+    $display("%s: %0d members and %0d filler RELEASEs held when CMD_REARM was written", what, held.size(),
+             queued_fillers);
+
+    // the abort reaches a before the re-arm is answered
+    expect_applied_first("CMD_REARM");
+    expect_outcome(a, OUT_ABORT_TIMEOUT, old_epoch, what);
+
+    // b is counted once in the re-armed episode, before and after the fan-out drains
+    env.arrive(0, b, g, operand_b, 1'b1, resp, tenant);
+    env.check(resp == AXI_OKAY, $sformatf("%s: b's arrival after the re-arm answered %0d", what, resp));
+    expect_counted(b, old_epoch + 3'd1, what);
+    env.arrive(0, b, g, {$urandom, $urandom}, 1'b0, resp, tenant);
+    env.check(resp == AXI_SLVERR, $sformatf("%s: b's second arrival in the episode answered %0d", what, resp));
+    drain_port();
+    env.wait_cycles(100);
+    expect_counted(b, old_epoch + 3'd1, {what, ", after the drain"});
+    env.arrive(0, b, g, {$urandom, $urandom}, 1'b0, resp, tenant);
+    env.check(resp == AXI_SLVERR, $sformatf("%s: b's arrival after the drain answered %0d", what, resp));
+    env.check_group(0, g);
+
+    // a completes the episode, which holds exactly b's operand and a's new one
+    complete_episode(g, op, tenant, '{a}, '{b}, '{whole_b}, '{operand_b}, old_epoch + 3'd1, what);
+    env.arrive(0, BYSTANDER_MEMBER + 1, bystander, {$urandom, $urandom}, 1'b0, resp, BYSTANDER_TENANT);
+    env.check(resp == AXI_OKAY, $sformatf("%s: second bystander member refused", what));
+    env.await_outcome(0, BYSTANDER_MEMBER, 1'b0);
+    env.await_outcome(0, BYSTANDER_MEMBER + 1, 1'b0);
+    env.check_group(0, g);
+    expect_links_up();
+  end
+  $display("abort_fanout_rearm %s: the abort was held at CMD_REARM in %0d of %0d trials, a filler in %0d", op.name(),
+           reached, trials, jammed);
+  env.check(reached > 0, "the abort never waited in the fan-out when CMD_REARM was written");
+  env.check_group(0, bystander);
   foreach (jam_fillers[k]) env.check_group(0, jam_fillers[k]);
   env.check_wakes(0);
 endtask

@@ -183,6 +183,9 @@ task automatic test_abort_protocol_errors();
   for (int h = 0; h < hub_count; h++) env.reg_expect(h, REG_STALE_COUNT, env.model.stale_count[h]);
 endtask
 
+// the least time for which CMD_REARM must stay unanswered while the root's abort job is held
+localparam int REARM_HOLD = 400;
+
 // abort job held in the fan-out past a re-arm
 task automatic test_abort_delayed_rearm();
   int g;
@@ -208,8 +211,13 @@ task automatic test_abort_delayed_rearm();
 
   for (int trial = 0; trial < 3; trial++) begin
     int root_waiting[$];
+    int held[$];
     int released[10];
-    longint late_accept;
+    int hold = REARM_HOLD + $urandom_range(200, 0);
+    longint held_since;
+    longint cleared;
+    gcfg_t cfg = '0;
+    member_status_t status;
     late_member = last_member(g, 0);
 
     // the root's members but one are counted, hub 1 and hub 2 stay open
@@ -235,32 +243,59 @@ task automatic test_abort_delayed_rearm();
     tolerate_aborts(g, 1'b1);
     env.group_cmd(1, g, CMD_QUIESCE);
     wait_group_state(0, g, GS_ABORTED);
-    env.group_cmd(0, g, CMD_REARM);
-    env.arrive(0, late_member, g, 64'h1000, 1'b0, resp, 4'h9);
-    late_accept = env.accept_cycle[0][late_member];
-    env.wait_cycles(50);
-    u_tree.corrupt_ab[LINK_ROOT_HUB2] = 0;
-    foreach (root_waiting[i]) env.wait_wake(0, root_waiting[i]);
-    foreach (root_waiting[i])
-      if (env.rise_cycle[0][root_waiting[i]] > late_accept) begin
-        hits++;
-        break;
-      end
-    $display("trial %0d: abort reached the root members %0d cycles after the re-armed arrival", trial,
-             env.rise_cycle[0][root_waiting[0]] - late_accept);
 
+    // a root member whose wake line is still low has not been reached by the abort
+    held_since = env.cycle;
+    foreach (root_waiting[i]) if (env.axi_vif[0].wake[root_waiting[i]] !== 1'b1) held.push_back(root_waiting[i]);
+    if (held.size() > 0) hits++;
+
+    // CMD_REARM waits for the held abort, and the late member is refused while the group is ABORTED
+    cfg.epoch = env.model.grp[0][g].epoch;
+    cfg.sense = env.model.grp[0][g].sense;
+    env.gcmd_b_seen[0] = -1;
+    fork
+      env.timed_command(0, g, CMD_REARM, cfg);
+      begin
+        env.wait_cycles(hold / 2);
+        if (held.size() > 0) begin
+          env.arrive(0, late_member, g, 64'h2000, 1'b0, resp, 4'h9);
+          env.check(resp == AXI_SLVERR, $sformatf("trial %0d: arrival while CMD_REARM waits answered %0d", trial,
+                                                  resp));
+          env.read_status(0, late_member, status);
+          env.check(!status.pending && status.outcome == OUT_REF_ABORTED, $sformatf(
+                    "trial %0d: member %0d after its arrival while CMD_REARM waits: %h", trial, late_member, status));
+        end
+        env.wait_cycles(hold - hold / 2);
+        if (held.size() > 0)
+          env.check(env.gcmd_b_seen[0] < 0, $sformatf(
+                    "trial %0d: CMD_REARM answered at cycle %0d while the abort was held for %0d root members", trial,
+                    env.gcmd_b_seen[0], held.size()));
+        u_tree.corrupt_ab[LINK_ROOT_HUB2] = 0;
+        cleared = env.cycle;
+      end
+    join
+    foreach (held[i])
+      env.check(env.rise_cycle[0][held[i]] > held_since && env.rise_cycle[0][held[i]] < env.gcmd_b_seen[0], $sformatf(
+                "trial %0d: root member %0d held at cycle %0d woke at cycle %0d, CMD_REARM answered at cycle %0d",
+                trial, held[i], held_since, env.rise_cycle[0][held[i]], env.gcmd_b_seen[0]));
+    $display("trial %0d: %0d of %0d root members held at CMD_REARM, answered %0d cycles after the corruption ended",
+             trial, held.size(), root_waiting.size(), env.gcmd_b_seen[0] - cleared);
+
+    // the late member is counted once in the re-armed episode
+    env.arrive(0, late_member, g, 64'h1000, 1'b0, resp, 4'h9);
+    env.check(resp == AXI_OKAY, $sformatf("trial %0d: arrival after CMD_REARM answered %0d", trial, resp));
+    env.arrive(0, late_member, g, 64'h3000, 1'b0, resp, 4'h9);
+    env.check(resp == AXI_SLVERR, $sformatf("trial %0d: second arrival after CMD_REARM answered %0d", trial, resp));
     wait_workers();
     wait_group_state(2, g, GS_ABORTED);
     tolerate_aborts(g, 1'b0);
     foreach (root_waiting[i]) env.await_outcome(0, root_waiting[i], 1'b1);
-    begin
-      member_status_t status;
-      env.read_status(0, late_member, status);
-      env.check(status.pending && status.counted, $sformatf("re-armed member %0d lost its arrival: %h", late_member,
-                                                            status));
-    end
+    env.read_status(0, late_member, status);
+    env.check(status.pending && status.counted && status.epoch == env.model.grp[0][g].epoch, $sformatf(
+              "trial %0d: re-armed member %0d lost its arrival: %h", trial, late_member, status));
+    check_groups(g);
 
-    // the new episode completes with the late member in it
+    // the new episode completes with the late member in it, over links that stayed up
     env.group_cmd(1, g, CMD_REENABLE);
     env.group_cmd(2, g, CMD_REARM);
     for (int h = 0; h < 3; h++)
@@ -269,10 +304,20 @@ task automatic test_abort_delayed_rearm();
     env.await_outcome(0, late_member, 1'b0);
     wait_workers();
     check_groups(g);
+    for (int l = LINK_ROOT_HUB1; l <= LINK_ROOT_HUB2; l++) begin
+      link_state_e parent_end, child_end;
+      env.link_state(LINK_PARENT[l], LINK_PARENT_PORT[l], parent_end);
+      env.link_state(LINK_CHILD[l], LINK_CHILD_PORT[l], child_end);
+      env.check(parent_end == LINK_ACTIVE && child_end == LINK_ACTIVE, $sformatf(
+                "trial %0d: link %0d is %s at hub %0d and %s at hub %0d", trial, l, parent_end.name(), LINK_PARENT[l],
+                child_end.name(), LINK_CHILD[l]));
+    end
+    for (int h = 0; h < 3; h++) env.reg_expect(h, REG_FAULT, 32'h0, 32'h3f);
   end
-  $display("abort job behind the re-armed arrival in %0d of 3 trials", hits);
-  env.check(hits > 0, "the abort never waited past the re-arm, so the case was not reached");
+  $display("abort job held in the fan-out at CMD_REARM in %0d of 3 trials", hits);
+  env.check(hits > 0, "the abort was never held in the fan-out when CMD_REARM was written");
   check_tree();
+  for (int h = 0; h < hub_count; h++) env.reg_expect(h, REG_STALE_COUNT, env.model.stale_count[h]);
 endtask
 
 // epochs split across link 0 and realigned
