@@ -204,9 +204,11 @@ says whether the covering test is in the suite yet.
      - serious
      - The fan-out applies an abort only to members counted at the aborted
        epoch and a release only to members counted in its epoch and sense.
+       Since DR-44 the re-arm itself also waits until the abort has left
+       the fan-out.
      - abort_delayed_rearm
-     - passes (the abort reached the members after the re-armed arrival in
-       every trial)
+     - passes (the re-arm was answered only after the abort reached the
+       old episode's members, in every trial)
    * - DR-20
      - A RELEASE from the parent meets a down child port. Aborting for that
        port needs an up slot, which events from the parent ports do not

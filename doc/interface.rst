@@ -2281,16 +2281,18 @@ register or port.
        marked and refused with OUT_REF_MARKED. An arrival granted before the
        abort was written and decided after it is refused with
        OUT_REF_ABORTED.
-   * - Abort still in the fan-out and a member counted in the re-armed
-       episode
-     - The member is untouched, because the abort matches only the aborted
-       epoch.
+   * - Abort still in the fan-out and CMD_REARM, CMD_ENABLE or
+       CMD_REENABLE of the group
+     - The command waits until the abort has left the fan-out (see
+       `Group commands`_). An arrival meanwhile is refused as the group's
+       state says, so no member is counted in the next episode while the
+       abort waits. The abort also matches only the aborted epoch.
    * - Abort still in the fan-out, CMD_SET_EPOCH back to the aborted
        epoch, and CMD_REARM
-     - CMD_SET_EPOCH waits until the abort has left the fan-out (see
-       `Group commands`_), so the abort has been applied to the members it
-       counted before any member can be counted under that epoch again.
-       Every member of the re-armed episode is counted once.
+     - CMD_SET_EPOCH waits until the abort has left the fan-out, so the
+       abort has been applied to the members it counted before any member
+       can be counted under that epoch again. Every member of the re-armed
+       episode is counted once.
    * - Quiesce and a release travelling down
      - A quiesce of a group whose subtree is complete is accepted and waits.
        The release reaches every child, and the group is then quiesced,
