@@ -38,7 +38,7 @@ def main():
     grt = json.loads(read(grt_path))
     drc = read(f"{reports}/5_route_drc.rpt")
 
-    synthesized = re.search(r"^\s*(\d+)\s+[\d.]+\s+cells$", read(f"{reports}/synth_stat.txt"), re.M)
+    synthesized = re.search(r"^\s*(\d+)\s+[\d.]+(?:[eE][+-]?\d+)?\s+cells$", read(f"{reports}/synth_stat.txt"), re.M)
     if not synthesized:
         fail("no cell count in synth_stat.txt")
     cells = metric(final, "finish__design__instance__count__stdcell", final_path)
