@@ -490,10 +490,14 @@ class ddb_env;
   task automatic group_command(int h, int g, cmd_e cmd, gcfg_t cfg, output bit ok);
     logic [1:0] resp;
     logic [63:0] mask = 64'(cfg.member_mask);
+    bit tolerated = model.abort_tolerated[h][g];
     reg_write(h, REG_GCFG_MASK_LO, mask[31:0]);
     reg_write(h, REG_GCFG_MASK_HI, mask[63:32]);
     reg_write(h, REG_GCFG, pack_cfg(cfg));
+    // the abort of a quiesce can reach the members before the B response, which the model waits for
+    if (cmd == CMD_QUIESCE) model.abort_tolerated[h][g] = 1'b1;
     lite[h].write(REG_GCMD, {20'h0, 4'(cmd), 8'(g)}, resp);
+    model.abort_tolerated[h][g] = tolerated;
     ok = model.command(h, g, cmd, cfg, cycle);
     if (cmd == CMD_QUIESCE && resp == AXI_OKAY) wait_drain(h);
     check(resp == (ok ? AXI_OKAY : AXI_SLVERR), $sformatf("hub %0d group %0d: %s answered %0d, model %s", h, g,
