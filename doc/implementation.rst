@@ -36,10 +36,11 @@ Cells per unit
 --------------
 
 The table gives the cells of each unit in the hierarchical run of the
-default build, from ``make synth`` on this release, which came to 65,209
-cells against the flat run's 59,232. The two macros are left out of both
-counts. The failover unit is below the size at which the hierarchical run
-keeps a module, so its cells are counted in the top level.
+default build, from ``make synth`` on cdae3f7, whose RTL is that of
+release 1.0. It came to 65,934 cells against the flat run's 59,188. The
+two macros are left out of both counts. The failover unit is below the
+size at which the hierarchical run keeps a module, so its cells are counted
+in the top level.
 
 .. list-table::
    :header-rows: 1
@@ -49,52 +50,52 @@ keeps a module, so its cells are counted in the top level.
      - Cells
      - Budget
    * - Child link 0
-     - 5,370
+     - 5,332
      - 5,300
    * - Child link 1
-     - 5,315
+     - 5,294
      - 5,300
    * - Child link 2
-     - 5,315
+     - 5,294
      - 5,300
    * - Child link 3
-     - 5,315
+     - 5,294
      - 5,300
    * - Parent and backup pair
-     - 8,509
+     - 8,455
      - 8,500
    * - Arrival port with the member state and the table's arbitration
-     - 13,485
+     - 14,007
      - 9,500
    * - The member state alone
-     - 9,575
+     - 10,097
      - 5,500
    * - Fold sequencer with the FP32 adder
-     - 5,618
+     - 5,804
      - 6,000
    * - The FP32 adder alone
      - 1,742
      - 2,300
    * - Engine with ALU, update and port map
-     - 6,431
+     - 6,418
      - 7,000
    * - Event scheduler
-     - 2,323
+     - 2,421
      - 3,000
    * - Configuration registers
-     - 3,571
+     - 3,551
      - 3,800
    * - Release fan-out
      - 1,674
      - 1,700
    * - Timeout, failover and reconfiguration
-     - 1,906
+     - 2,013
      - 2,100
    * - Top level
      - 377
      - 500
    * - Total
-     - 65,209
+     - 65,934
      -
 
 The timing of the synthesized netlist leaves out the paths from the reset
@@ -107,7 +108,7 @@ Layout
 16 members, ``DDB_SIZE_PNR``). Every unit instantiated in ddb_hub goes
 through the OpenROAD flow alone, from the same syn/config.mk and
 syn/constraints.sdc, with DDB_TOP naming the unit as the top of the flow.
-The hub at this size is 54,644 cells after synthesis, over the 40,000 above
+The hub at this size is 54,339 cells after flat synthesis, over the 40,000 above
 which the requirements allow a block to be laid out unit by unit, and its
 detailed routing needs more memory than the 24 GB machines of the project
 have (15 to 17 GB at 30 to 60 % of the first iteration, see Layout runs).
@@ -186,9 +187,10 @@ above a third of its tracks. In that floorplan the pin placer packs 115
 pins at the minimum spacing into the first 12 um of one edge, and after
 hold and repair buffering some 5 um squares of the core are above 90 %
 cell density. Both leave the router little room in a few spots. The
-present floorplan halves the densest pin spacing, but the densest spot of
-the core stays above 90 %, and its detailed routing has not completed
-(Layout runs).
+present floorplan halves the densest pin spacing. With it alone the
+densest spot of the core stayed above 90 % and detailed routing did not
+complete, and with the clock tree built from smaller buffers as well the
+layout passes (Layout runs).
 
 .. list-table::
    :header-rows: 1
@@ -225,20 +227,24 @@ runs.
 Layout runs
 -----------
 
-The first table gives the runs of ``make pnr`` on this release, one
-``make pnr DDB_TOP=<unit> NUM_CORES=2`` each, on a machine shared with other
-builds and with a whole-hub layout. Cells are counted after synthesis and
-after layout, where tap cells and repair buffers are included and fill is
-not. Slack is the worst of each corner after detailed routing, in ps, and
-hold buffers are those inserted after clock-tree synthesis and in global
-routing. Time runs from synthesis to the final report, and memory is the
-peak of the flow.
+The first table gives the layout of every unit of release 1.0, one
+``make pnr DDB_TOP=<unit>`` each on a copy of the commit named in the
+table, six units at a time on two threads each and the small ones on one,
+on a machine shared with other builds. The units laid out from 72f5e25
+have the RTL of the release, and ddb_reconfig, ddb_timeout, ddb_failover
+and ddb_reset_sync were laid out from cdae3f7, whose RTL is the release's
+in every file. Cells are counted after synthesis and after layout, where tap
+cells and repair buffers are included and fill is not. Slack is the worst
+of each corner after detailed routing, in ps, and hold buffers are those
+inserted after clock-tree synthesis and in global routing. Time runs from
+synthesis to the final report, and memory is the peak of the flow.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 13 9 15 15 9 8 13
+   :widths: 16 9 12 8 14 14 8 7 12
 
    * - Unit
+     - Commit
      - Cells
      - Utilization
      - WC setup / hold
@@ -247,86 +253,146 @@ peak of the flow.
      - Router violations
      - Time, memory
    * - ddb_reset_sync
+     - cdae3f7
      - 5 / 84
      - 3.6 %
      - +2,217.5 / +74.1
      - +2,315.3 / +33.7
      - 0 + 0
      - 0
-     - 20 min, 0.9 GB
+     - 3 min, 0.9 GB
    * - ddb_failover
+     - cdae3f7
      - 24 / 113
      - 6.7 %
      - +1,937.3 / +120.9
      - +2,007.6 / +54.3
      - 0 + 0
      - 0
-     - 4 min, 0.9 GB
+     - 2 min, 0.9 GB
    * - ddb_timeout
+     - cdae3f7
      - 497 / 739
      - 53.2 %
      - +1,367.2 / +77.0
      - +1,416.9 / +34.5
      - 0 + 0
      - 0
-     - 7 min, 1.1 GB
+     - 5 min, 0.9 GB
    * - ddb_reconfig
-     - 1,211 / 2,300
-     - 16.7 %
-     - +848.6 / +71.8
-     - +1,190.8 / +38.8
+     - cdae3f7
+     - 1,237 / 2,323
+     - 16.9 %
+     - +853.5 / +67.3
+     - +1,188.2 / +37.5
      - 0 + 0
      - 0
-     - 13 min, 1.8 GB
+     - 8 min, 1.3 GB
+   * - ddb_csr
+     - 72f5e25
+     - 3,132 / 4,308
+     - 52.5 %
+     - +1,374.2 / +17.9
+     - +1,767.2 / +35.7
+     - 1 + 0
+     - 0
+     - 35 min, 1.8 GB
+   * - ddb_result_table
+     - 72f5e25
+     - 6,582 / 8,135
+     - 22.8 %
+     - +1,173.2 / +33.8
+     - +1,344.9 / +53.2
+     - 194 + 0
+     - 0
+     - 119 min, 4.4 GB
+   * - ddb_release_fanout
+     - 72f5e25
+     - 1,652 / 2,411
+     - 22.1 %
+     - +943.3 / +16.0
+     - +1,203.1 / +44.6
+     - 214 + 13
+     - 0
+     - 18 min, 1.7 GB
+   * - ddb_event_sched
+     - 72f5e25
+     - 1,780 / 3,483
+     - 11.4 %
+     - +583.7 / +49.6
+     - +1,062.4 / +30.9
+     - 0 + 0
+     - 0
+     - 57 min, 2.5 GB
+   * - ddb_fold_seq
+     - 72f5e25
+     - 4,880 / 5,757
+     - 49.8 %
+     - +55.2 / +14.7
+     - +821.0 / +30.9
+     - 237 + 43
+     - 0
+     - 94 min, 2.2 GB
+   * - ddb_group_engine
+     - 72f5e25
+     - 5,531 / 7,079
+     - 47.2 %
+     - +729.0 / +31.2
+     - +1,085.5 / +20.2
+     - 129 + 0
+     - 0
+     - 94 min, 3.2 GB
+   * - ddb_link
+     - 72f5e25
+     - 5,068 / 6,571
+     - 51.9 %
+     - +917.2 / +21.4
+     - +1,428.7 / +36.4
+     - 297 + 0
+     - 0
+     - 130 min, 3.5 GB
+   * - ddb_link_pair
+     - 72f5e25
+     - 8,155 / 10,202
+     - 50.9 %
+     - +688.2 / +28.6
+     - +1,294.6 / +35.6
+     - 363 + 0
+     - 0
+     - 140 min, 3.7 GB
+   * - ddb_arrival_port
+     - 72f5e25
+     - 5,273 / 7,208
+     - 41.4 %
+     - +1,346.3 / +26.1
+     - +1,584.7 / +21.4
+     - 424 + 0
+     - 0
+     - 172 min, 3.1 GB
 
-Every unit in the table passed. ddb_reset_sync ran while every call of
-the flow's make still took half a minute to read the configuration, which
-accounts for most of its time.
+Every unit passed, with every net routed, no router violation and no
+negative setup or hold slack at either corner. The reports of
+ddb_group_engine, ddb_link_pair and ddb_result_table were read again after
+their runs, because syn/pnr_report.py did not take a synthesis
+cell count whose area is printed in exponent form. The reader was mended
+and the layouts were not repeated. ddb_result_table, ddb_link and
+ddb_link_pair had more than a thousand router violations open after their
+first iteration of detailed routing, and later iterations cleared them
+all. The arrival port's clock tree is built from BUFx4 to BUFx8
+buffers (syn/config.mk), because with the full list the tree drove the
+member clock gates from a cluster of BUFx16f and BUFx24 cells that brought
+one 5 um square to 98 % density, and that floorplan had not finished
+detailed routing in two earlier runs.
 
-ddb_link (5,068 cells after synthesis) was stopped in detailed routing to
-free the machine, 60 % through the first iteration with 452 violations
-open, 25 minutes after synthesis. Up to that point its core was 52 %
-used after clock-tree synthesis, which inserted 297 hold buffers (global
-routing none), and the worst slow-corner setup slack after global routing
-was +884.7 ps with hold met at +12.1 ps. Global routing used 29.6 % of M2
-and 25.7 % of M3.
-
-ddb_arrival_port (5,273 cells) was first run to global routing with a
-45 % core and the default pin spacing, to find why it routes slowly.
-Clock-tree synthesis inserted 358 hold buffers and left a worst setup slack
-of +1,359.6 ps, global routing used 32.2 % of M2 and 29.6 % of M3 with no
-overflow, and pin access took 4 minutes. The pin and density figures of
-Floorplan come from this run, where the densest 2 um of edge held 21 pins
-and the densest 5 um square of the core was at 96 % cell density.
-
-It was then run with its present floorplan (35 %, pins four tracks apart,
-a 51.4 um die). Clock-tree synthesis inserted 377 hold buffers and left
-+1,342.1 ps of setup slack at the slow corner, and global routing used
-26.8 % of M2 and 22.1 % of M3, with +1,338.3 ps of setup and +11.7 ps of
-hold slack and no further hold buffer. The densest 2 um of edge held 11
-pins, but the densest 5 um square of the core was still at 98 % cell
-density, so the lower utilization did not remove the local hot spot. That
-square holds 26 BUFx16f and BUFx24 clock buffers beside six clock gates
-and 32 flops. They are the first two levels of the trees behind the 16
-member clock gates (entry_clk of u_members) and two leaf buffers of clk_i,
-so the spot is where clock-tree synthesis drives the gated member state,
-not logic. Smaller clock buffers (CTS_BUF_LIST) or clock gates spread
-next to their members have not been tried.
-Detailed routing was stopped when the machine ran short of memory (beside
-a whole-hub layout), 80 % through its first iteration with 1,082
-violations open, after 17 minutes of routing and 35 minutes after
-synthesis, at 2.4 GB.
-
-A second round laid out ddb_link, ddb_arrival_port and ddb_link_pair
-from the merged RTL, three at a time on two threads each, and then
-ddb_group_engine and ddb_fold_seq, two at a time. Each reached detailed
-routing. ddb_link finished its first iteration with 1,180 violations,
-ddb_link_pair reached 90 % of it with 1,162 and ddb_arrival_port 80 % with
-1,082, and the group engine and the fold reached 40 and 50 % with 300 and
-282, when the session ended. ddb_csr, ddb_result_table, ddb_event_sched and
-ddb_release_fanout were not laid out. ``make pnr`` has therefore not passed
-on this release.
-
+The unit layouts leave out the hub's own logic, the wires between the units
+and the hub's clock tree. The hub's own logic is 360 cells in the
+hierarchical run of ``DDB_SIZE=pnr make synth`` on cdae3f7, whose flat run
+gives 54,339 cells. The outputs of a unit are timed against the ideal
+clock, so their hold is optimistic by up to the hub's sink skew, 60 ps at
+BC and 112 ps at WC. The worst hold slack in the table, +14.7 ps in
+ddb_fold_seq at WC, is below that skew, so these runs do not show that every
+output of a unit meets hold in the hub. Only a layout of the whole hub
+checks it.
 
 The second table gives the earlier layout runs, of the whole hub at the
 pnr size and of single units with the earlier constraints, which timed

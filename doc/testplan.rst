@@ -1736,7 +1736,8 @@ Exclusions
 dv/coverage/exclusions.txt holds every exclusion as a file, a line range or a
 pattern (a pair of patterns for a block) and its reason. Only code that
 cannot be part of the measured design is excluded: assertion-only code that
-is left out of synthesis. An exclusion that no longer matches a coverage
+is left out of synthesis, and the default arm of a case statement whose
+states fill their encoding, which no input can reach. An exclusion that no longer matches a coverage
 point fails the report, and the report lists each exclusion with the number
 of points it removes.
 
@@ -1786,9 +1787,11 @@ Results
 -------
 
 The figures below were measured by ``make test COVERAGE=1`` and
-``make coverage-report`` in one ``.ci/run`` of this release, over every
-``ci`` run and the passing ``known`` runs, in the default, nofp32, nobackup,
-minimal and pnr builds.
+``make coverage-report`` in the ``.ci/run`` of 7a2ad79, the RTL and tests of
+release 1.0, over every ``ci`` run and the passing ``known`` runs, in the
+default, nofp32, nobackup, minimal and pnr builds. latency_corrupt_short was
+run again alone in that run's folder, with the same command and seed, after
+it missed its wall-time limit under load (see `Run time`_).
 
 .. list-table::
    :header-rows: 1
@@ -1798,7 +1801,7 @@ minimal and pnr builds.
      - Lines
      - Branches
    * - rtl/ddb_arrival_port.sv
-     - 100.0 % (161 of 161)
+     - 100.0 % (170 of 170)
      - 100.0 % (54 of 54)
    * - rtl/ddb_clock_gate.sv
      - 100.0 % (3 of 3)
@@ -1810,32 +1813,32 @@ minimal and pnr builds.
      - 100.0 % (13 of 13)
      - 100.0 % (6 of 6)
    * - rtl/ddb_csr.sv
-     - 99.7 % (290 of 291)
-     - 99.3 % (145 of 146)
+     - 100.0 % (291 of 291)
+     - 100.0 % (146 of 146)
    * - rtl/ddb_engine_update.sv
-     - 98.7 % (235 of 238)
-     - 98.8 % (85 of 86)
+     - 100.0 % (243 of 243)
+     - 100.0 % (88 of 88)
    * - rtl/ddb_event_sched.sv
-     - 100.0 % (188 of 188)
-     - 100.0 % (48 of 48)
+     - 100.0 % (195 of 195)
+     - 100.0 % (44 of 44)
    * - rtl/ddb_failover.sv
      - 100.0 % (27 of 27)
      - 100.0 % (13 of 13)
    * - rtl/ddb_fold_seq.sv
-     - 100.0 % (182 of 182)
-     - 100.0 % (66 of 66)
+     - 100.0 % (158 of 158)
+     - 100.0 % (60 of 60)
    * - rtl/ddb_fold_top.sv
-     - 100.0 % (110 of 110)
-     - 100.0 % (58 of 58)
+     - 100.0 % (92 of 92)
+     - 100.0 % (52 of 52)
    * - rtl/ddb_fp32_add.sv
-     - 100.0 % (54 of 54)
-     - 100.0 % (36 of 36)
+     - 100.0 % (48 of 48)
+     - 100.0 % (30 of 30)
    * - rtl/ddb_group_engine.sv
-     - 100.0 % (125 of 125)
-     - 100.0 % (21 of 21)
+     - 100.0 % (136 of 136)
+     - 100.0 % (28 of 28)
    * - rtl/ddb_hub.sv
-     - 100.0 % (34 of 34)
-     - 100.0 % (6 of 6)
+     - 100.0 % (48 of 48)
+     - 100.0 % (8 of 8)
    * - rtl/ddb_link.sv
      - 100.0 % (8 of 8)
      - 100.0 % (0 of 0)
@@ -1844,28 +1847,28 @@ minimal and pnr builds.
      - 100.0 % (14 of 14)
    * - rtl/ddb_link_rx.sv
      - 100.0 % (152 of 152)
-     - 98.7 % (78 of 79)
+     - 100.0 % (79 of 79)
    * - rtl/ddb_link_store.sv
      - 100.0 % (35 of 35)
      - 100.0 % (6 of 6)
    * - rtl/ddb_link_tx.sv
-     - 98.8 % (163 of 165)
-     - 97.7 % (84 of 86)
+     - 100.0 % (177 of 177)
+     - 100.0 % (89 of 89)
    * - rtl/ddb_member_regs.sv
-     - 100.0 % (86 of 86)
+     - 100.0 % (76 of 76)
      - 100.0 % (32 of 32)
    * - rtl/ddb_port_map.sv
      - 100.0 % (1 of 1)
      - 100.0 % (2 of 2)
    * - rtl/ddb_reconfig.sv
-     - 98.7 % (148 of 150)
-     - 97.5 % (78 of 80)
+     - 100.0 % (175 of 175)
+     - 99.0 % (99 of 100)
    * - rtl/ddb_regfile.sv
      - 100.0 % (11 of 11)
      - 100.0 % (6 of 6)
    * - rtl/ddb_release_fanout.sv
-     - 100.0 % (42 of 42)
-     - 100.0 % (14 of 14)
+     - 100.0 % (53 of 53)
+     - 100.0 % (16 of 16)
    * - rtl/ddb_reset_sync.sv
      - 100.0 % (5 of 5)
      - 100.0 % (2 of 2)
@@ -1879,8 +1882,8 @@ minimal and pnr builds.
      - 100.0 % (48 of 48)
      - 100.0 % (23 of 23)
    * - Total
-     - 99.6 % (2,194 of 2,202)
-     - 99.3 % (928 of 935)
+     - 100.0 % (2,238 of 2,238)
+     - 99.9 % (948 of 949)
 
 Every cover property of the corner cases was hit. c_integer_without_room
 (ddb_event_sched) is hit by integer_under_fadd_load and the fold tests.
@@ -1889,47 +1892,20 @@ drain's record of lost ports, which a port leaves in the cycle the record is
 set, so it could never be hit. It now tests a port of the map that goes down
 while the drain waits for its acknowledgments.
 
-The 8 lines and 7 branches left uncovered in this run, in ddb_csr,
-ddb_engine_update, ddb_link_rx, ddb_link_tx and ddb_reconfig, have since
-been read one by one. All but one branch are cases that no test drove, and
-each now has a test that checks its outcome.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Case left uncovered
-     - Test
-   * - ddb_csr: a link register offset that is not a multiple of 4
-     - unit/csr all (link_offsets), read and write refused with nothing
-       changed
-   * - ddb_link_rx: the idle count at its top value
-     - unit/link link_idle_down_longest, down 65,535 to 65,539 cycles after
-       the last beat with REG_IDLE_DOWN at 65,535
-   * - ddb_link_tx: the keep-alive count at its top value
-     - unit/link link_keepalive_after_silence, a NULL within 4 cycles of a
-       keep-alive turned on after 65,540 silent cycles
-   * - ddb_link_tx: the replay timer at its top value
-     - unit/link link_replay_timer_longest, with REG_REPLAY_TIMER at 65,535
-   * - ddb_engine_update: a child's ARRIVE to a group that uses a port
-       under fault
-     - hub5 link_loss_child_arrive
-   * - ddb_reconfig: a quiesce of a group that already holds a slot
-     - hub5 quiesce_repeated
-
-The remaining branch is the wait of the drain's fold step in ddb_reconfig
-(fold_busy_i set while drain_q is DRAIN_FOLD). A slot becomes READY only
-from an engine answer that has aborted the group, whose mark cancels the
-group's fold work in the cycle of the answer, or that has found the group
-ABORTED, and a QUIESCING group takes no fold work. The fold sequencer
-therefore holds no work of the group when the step is reached, and the
-branch is not excluded because it is dead logic rather than a case.
-
-The new tests were run with coverage in the hub1, hub5, unit/link,
-unit/csr and unit/engine builds only, where the five files reach 100 % of
-their lines and every branch but that one. ``make test COVERAGE=1`` has not
-been run over the whole ``ci`` set since, so the figures above are those of
-the run before the new tests.
+One branch of ddb_reconfig is left uncovered in this run, and the annotated
+source shows an arm that never ran in each of the file's two fold steps. The
+first is the wait of the drain's fold step (fold_busy_i set while drain_q is
+DRAIN_FOLD). A slot becomes READY only from an engine answer that has aborted
+the group, whose mark cancels the group's fold work in the cycle of the
+answer, or that has found the group ABORTED, and a QUIESCING group takes no
+fold work. The fold sequencer therefore holds no work of the group when the
+step is reached, and the branch is not excluded because it is dead logic
+rather than a case. The second is the fold step of the episode-start wait,
+whose wait for the group's fold work (c_start_waits_fold) and whose wait
+while the drain queries the fold (c_start_waits_drain_query) no test
+reached. Whether the fold can still hold work of the group when such a
+command reaches the step has not been analysed, and it is listed as a
+weakness.
 
 Run time
 --------
@@ -2044,6 +2020,19 @@ time, and the proofs, the simulated mutant rows and the eqy rows, which all
 started with the tests, ended after 1,272 s, 1,538 s and 1,490 s. The eqy row
 of the arrival port alone took 837 s of processor time then and 166 s with
 the boxes.
+
+The processor time of a whole ``.ci/run`` was measured with
+``/usr/bin/time`` on a clean clone of 7a2ad79, the RTL and tests of release
+1.0, on the 8-core machine while unit layouts and a second run kept it
+loaded: 6,692 s of user and 422 s of system time, 119 core-minutes, over
+2,287 s of wall time. latency_corrupt_short missed its 600 s wall-time
+limit under that load (it takes about 300 s of one core on an idle
+machine), so it was run again alone with the same command and seed, passed
+in 154 s, and its coverage data joined the others for the coverage report.
+A 2-core machine needs at least an hour for that work, inside the 120
+minutes that CI allows, so no run was moved to the full set. Under the load
+of a 2-core machine the longest runs can come near their 600 s limit,
+latency_corrupt_short first.
 
 The proofs together use at most 0.45 GB, so memory does not limit
 ``FORMAL_JOBS``. On a 2-core machine the same processor time needs about an

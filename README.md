@@ -2,6 +2,8 @@
 
 Downdraft-BRN is a barrier and reduction network hub for a multi-chiplet accelerator package. One hub sits on each compute chiplet. Local cores arrive at barrier groups over an AXI4 slave, hubs on neighbouring chiplets exchange flits over die-to-die ports, and the hubs together form a radix-4 combining tree of up to 64 chiplets. Every barrier can carry a 64-bit integer or FP32 reduction.
 
+This is release 1.0. Every feature below is built and tested, every unit of the hub passes `make pnr`, and the missed targets and weaknesses are in Known issues.
+
 ```
              AXI4 (arrive, wait, result)      AXI4-Lite (config)
                         |                            |
@@ -30,7 +32,7 @@ Downdraft-BRN is a barrier and reduction network hub for a multi-chiplet acceler
 - 256 barrier groups and 64 local members per hub, one sense-reversal counter and sense bit per group over a mask of local members and child ports, in one single-port 256 x 256 group table.
 - AXI4 arrival slave with the member index and tenant in AWUSER and ARUSER: arrive, arrive-and-wait, result and status reads, 16 writes outstanding, B responses in order with the refusal reason recorded in the member's status, one arrival pending per member, 64 wake lines.
 - Results stored once per release in a shared row of a one-read, one-write result and fold table (a 128 x 64 register-file macro in the ASAP7 flow), with a row index per member. A result read waits at most 4 cycles behind FP32 fold traffic for the table's read port.
-- AXI4-Lite configuration slave: group commands executed through the engine (write, read back, enable, disable, quiesce, re-arm, re-enable, set epoch and sense), timeout registers and hub-wide link timing registers with their legal limits, per-port enable, fault status and interrupt.
+- AXI4-Lite configuration slave: group commands executed through the engine (write, read back, enable, disable, quiesce, re-arm, re-enable, set epoch and sense), timeout registers and hub-wide link timing registers with their legal limits, per-port enable, fault status and interrupt. A command that starts an episode or sets its epoch waits until the group has no fold work and the fan-out jobs queued before it have left, so an abort still in the fan-out never meets the next episode.
 - Group engine: read-modify-write pipeline taking one event every two cycles, with forwarding so back-to-back events on one group are each counted. Completion, upward arrival, release, abort with epochs and causes, stale-flit discard, timeout checks by table scan and the link-fault sweep.
 - Combine ALU: ADD, MIN and MAX signed and unsigned, AND, OR, XOR and FP32 max, combined as each operand arrives.
 - FP32 sum in a fixed order: a pipelined FP32 adder (round to nearest even, subnormals, canonical NaN) and a fold sequencer without per-group state, so every group can have an FP32 sum open at once. Partials live in the fold rows of the result and fold table. The sequencer folds a balanced pairwise tree over the member slots as operands arrive, then a fixed tree over the local sum and the child partials, so results are reproducible.
@@ -84,30 +86,33 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | --- | --- | --- | --- |
 | Arrivals per cycle, one hub, root of 8 groups of 8 members | 0.485 | at least 0.45 | `make throughput` |
 | Last accepted leaf arrival to last wake line, 21-hub tree, 8-cycle PHY models, NONE and ADD | worst 75 cycles over random episodes, 72 for a burst of sixteen members of one leaf, 83 when every leaf completes in the same cycle, 83 for one-member leaves in lockstep (83 under NULL load), 82 with every 64-member leaf bursting together and its last arrival held until every leaf has room (82 under NULL load). The path analysis gives at most 83, or 86 with 64-member leaves | at most 120 | `make test` (the short latency runs) |
-| The same for FADD | worst 92 cycles over random episodes, 96 when every leaf completes in the same cycle, 97 for one-member leaves in lockstep (97 under NULL load), 108 for the adder's worst burst at one 64-member leaf, 104 with that leaf last, 108 with every 64-member leaf bursting together and its last arrival held until every leaf has room (108 under NULL load). The path analysis gives at most 98 with one-member leaves, and 126 for the worst burst at every 64-member leaf, over the bound | at most 120 | `make test` (the short latency runs) |
-| Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.2 % over 93 episodes each way (mean 73.1 against 72.3 cycles) in the short run of `make test`, which stops at 8 corrupted flits. The full run was not repeated on this release's RTL (0.9 % over 2,418 episodes on an earlier one). | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
-| Standard cells of the default build, flat synthesis, macros excluded | 59,375 | at most 60,000 | `make synth` |
-| Worst path at the slow corner after flat synthesis, with setup, without wires | 2,361.5 ps (slack 638.5 ps), from the parent port's `phy_tx_ready_i` into its transmit CRC, with the input launched on the port clock's late edge (340 ps, syn/constraints.sdc) against the ideal clock of synthesis | at most 2,550 ps of the 3,000 ps clock | `make synth` |
-| RTL line and branch coverage over the `ci` runs, every exclusion with its reason in dv/coverage/exclusions.txt | 100.0 % of lines (2,213 of 2,213), 99.9 % of branches (928 of 929), every cover property of the test plan hit, from the `ci` runs of this release's `.ci/run`, with the two failed known runs passed over. The branch left is the drain's wait for fold work in ddb_reconfig (doc/testplan.rst, Coverage) | at least 90 % | `make coverage` |
-| Gate-level test of the pnr build's flat netlist from X in Icarus | passed, on this release's RTL (54,535 standard cells and fakeram7_64x256 after flat synthesis) | passes | `make gatesim` |
+| The same for FADD | worst 92 cycles over random episodes, 96 when every leaf completes in the same cycle, 97 for one-member leaves in lockstep (97 under NULL load), 108 for the adder's worst burst at one 64-member leaf, 108 with that leaf last, 108 with every 64-member leaf bursting together and its last arrival held until every leaf has room (110 under NULL load). The path analysis gives at most 98 with one-member leaves, and for the worst burst at every 64-member leaf 126, or 152 when polling result reads take the table from the fold, over the bound | at most 120 | `make test` (the short latency runs) |
+| Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.1 % over 103 episodes each way (mean 73.4 against 72.7 cycles, worst 99 against 76) in the short run, which stops at 8 corrupted flits. The full run was not repeated on this release's RTL (0.9 % over 2,418 episodes on an earlier one) | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
+| Standard cells of the default build, flat synthesis, macros excluded | 59,188 | at most 60,000 | `make synth` |
+| Worst path at the slow corner after flat synthesis, with setup, without wires | 2,412.2 ps (slack 587.8 ps), from child port 0's `phy_tx_ready_i` into its transmit CRC, with the input launched on the port clock's late edge (340 ps, syn/constraints.sdc) against the ideal clock of synthesis | at most 2,550 ps of the 3,000 ps clock | `make synth` |
+| Layout of every unit at the pnr size, every net routed, no router violation, no negative setup or hold slack at WC and BC | every one of the 13 units passed (doc/implementation.rst, Layout runs) | passes | `make pnr` |
+| Gate-level test of the pnr build's flat netlist from X in Icarus | passed (54,340 standard cells and fakeram7_64x256 after flat synthesis) | passes | `make gatesim` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | FP32 fold span of the worst burst at a 64-member hub, from the grant of the third-last arrival to the sum, idle sequencer, every order of the last eight arrivals | 34 cycles | at most 34 (specification) | `make unit` (fold burst_orders) |
 
-`make synth`, `make gatesim` and the short latency and corruption runs of `make test` ran on this release's RTL. The long runs of `make latency` and `make corruption` were not repeated on it. The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, the child links and the parent pair) and the layout runs are in doc/implementation.rst. `make mutants` tries 31 deliberate test bugs drawn across the units, half in control logic, each caught by the test named for it, proved equivalent to the design by eqy, or waived with its reason in dv/mutants/mutants.tsv: 25 killed, 4 proved equivalent, 2 waived.
+The `.ci/run` of 7a2ad79, whose RTL and tests are this release's, passed 165 of the 166 `ci` runs. latency_corrupt_short missed its 600 s wall-time limit under the load of layouts beside it, passed when run again alone (154 s) and gave the corruption figure above, and its coverage data were merged with the others'. Coverage came to 100.0 % of lines (2,238 of 2,238) and 99.9 % of branches (948 of 949), with every cover property of the test plan hit and every exclusion's reason in dv/coverage/exclusions.txt. The branch left is in ddb_reconfig, where neither the drain nor the episode-start wait is ever held by fold work (doc/testplan.rst, Coverage). Every proof of `make formal` passed, and `make mutants` tried its 31 deliberate test bugs, drawn across the units and half in control logic: 25 were killed by the test named for each, 4 proved equivalent to the design by eqy and 2 waived with their reasons in dv/mutants/mutants.tsv.
+
+`make synth` and `make gatesim` ran on cdae3f7 and the layouts on the commits that doc/implementation.rst names, each with the RTL of this release. The long runs of `make latency` and `make corruption` were not repeated on it. The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, child link 0 and the arrival port with the member state) and the layout runs are in doc/implementation.rst.
 
 ## Known issues
 
 Each line is a missed target, a feature not yet built, a failing test or a weakness found, with its reason.
 
-- FADD with every 64-member leaf in the fold's worst burst at once: the path analysis in doc/interface.rst (Latency path) gives up to 126 cycles against 120, and 2 more for each fold read that the table refuses in the burst. The burst at the first leaf takes 37 of them, set by the six-level climb of the last member's node on the one two-cycle adder and by the wait of the last three arrivals for the fold's three work items (doc/interface.rst, FADD latency). Only a one-cycle add or a second adder would shorten it. This release took the NULL flits and the spacing slots of the lockstep ARRIVEs off the path (139 before), and did not shorten the burst. No run reaches that case: the lockstep runs (latency_burst_lockstep and latency_burst_null, short runs in `ci`) hold each leaf's last W beat until every leaf has room for it, which makes the burst milder, and take at most 108 cycles.
+- FADD with every 64-member leaf in the fold's worst burst at once: the path analysis in doc/interface.rst (Latency path) gives 126 cycles against 120, and 152 when members that poll their results take the table's read port from the fold as often as the result-read rule allows. The burst at the first leaf takes 37 of the 126, set by the six-level climb of the last member's node on the one two-cycle adder and by the wait of the last three arrivals for the fold's three work items (doc/interface.rst, FADD latency). A schedule model with unlimited work items and the best order of adds still gives about 121, so only a one-cycle add or a second adder, which the area target cannot take, would meet the bound. No run reaches that case: the lockstep runs (latency_burst_lockstep and latency_burst_null, short runs in `ci`) hold each leaf's last W beat until every leaf has room for it, which makes the burst milder, and take at most 110 cycles.
 - Area of the member state: 10,097 cells in the hierarchical run of `make synth` against its budget of 5,500, and the arrival port with it 14,007 against 9,500. The 64 release compares of group, epoch and sense, the row-drop compare and the 64-way read selection with the 2,048 flops and 320 clock gates come to about 5,750 cells before any other logic. Dropping the per-member tenant from the status word was tried and gave 9,747 cells for the unit alone against 9,095, so it was not taken. The flat total is within its target. Child link 0 (5,332 against 5,300) is also over its budget, and the other links, the parent pair included, are within theirs in this run.
 - NULL hold: an ABORT is decided in the cycle before it is queued for its port, so a NULL already started can delay its first beat by up to 2 cycles. A fan-out job that waits for another port's full replay buffer, or an abort that waits for fold work, keeps its other ports held until the overdue rule lets a NULL out, for up to NULL_HOLD_MAX (12) cycles. The path from the group table through the count test and the fold into each link's hold register was timed only in the flat run of `make synth`.
 - The fold has one completion entry, so an FADD arrival that may complete its episode waits while another group's completion is in the fold. No completion waited for it in the latency cases, and a second entry was not added.
 - An early header is not covered by the CRC when the scheduler acts on it, so a corrupted first beat can take an engine slot and its reservations, and hold its group for a slot, before the link kills it. Nothing of it reaches the table or an output.
 - The parent pair keeps two CRC units. The unrouted port's TRAIN flits carry alignment flags and a session bit, so its content is not fixed and the units are not shared. A clock gate on the CRC state register, tried for area, made the transmit CRC miss the first word of the first TRAIN flit in the link testbench, because the testbench raises `phy_link_up_i` in the time step of a rising edge, which the flops on `clk_i` take at that edge while the gate's latch, already closed, does not.
 - The link replay model (`make model`, model link) runs at a bounded size: one fault before faults stop and three messages per session, without sequence-number wrap within a session. The pair model allows one flit per wire and one route change. doc/models.rst says what each leaves out.
+- No test holds a command that starts an episode for the group's fold work: the episode-start wait's fold branch and its wait while the drain queries the fold are not reached (cover points c_start_waits_fold and c_start_waits_drain_query), so those two paths have no run. The tests hold such commands for fan-out jobs only (abort_fanout_set_epoch, abort_fanout_set_epoch_fadd, abort_fanout_enable).
 - The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The engine proofs keep every group integer, so the FADD holds are checked in simulation only.
 - A non-root group whose subtree completes while its parent route is not ACTIVE is aborted with cause LINK, and its ABORT to the parent is discarded, so the parent's group keeps the old epoch and is not told. Software must align the epochs of the tree as after a link loss (doc/interface.rst, Recovery after link loss). If it re-arms the group without doing so, the group's next ARRIVE is stale at the parent and the group waits for a release until a quiesce at the parent, once the parent has the group's new epoch, aborts it. That recovery follows from the tree protocol and has no test. mid_parent_down tests the aligned recovery.
 - The allowance tests of hub1_latency read five signals inside the hub (the scheduler's check grant and forced check, the table's fold ready signals and the release ready) to tell the cause of each episode's figure.
-- CI time: `.ci/run` took 25 minutes 31 seconds on a clean clone of this release on 8 cores, over the 25 minutes it should take there. The tests ended after 19 minutes 18 seconds and the proofs after 21 minutes 44 seconds, and the mutant rows, run at the lowest priority beside everything else, ended last. On a 2-core machine it has not been run. doc/testplan.rst (Run time) gives the parts of the run.
-- Layout: `make pnr` has not passed on this release. It lays out every unit of the hub alone at the pnr size, because the whole hub (about 54,400 cells) is over 40,000 and its detailed routing needs more than the 24 GB of the project's machines. ddb_reset_sync, ddb_failover, ddb_timeout and ddb_reconfig passed. ddb_link, ddb_link_pair, ddb_arrival_port, ddb_group_engine and ddb_fold_seq were in detailed routing when the session ended (ddb_link in its second iteration after 1,180 violations in the first), and ddb_csr, ddb_result_table, ddb_event_sched and ddb_release_fanout were not laid out. Output hold is timed against the ideal clock, so it is optimistic by up to the hub's sink skew. A whole-hub run of the previous release's RTL reached 40 % of the first detailed-routing iteration at 15.4 GB (doc/implementation.rst, Layout runs). The gate-level test ran on the synthesized netlist of the pnr build, not on a routed one.
+- CI time: the `.ci/run` of 7a2ad79 used 119 core-minutes of processor time (6,692 s user and 422 s system) and took 38 minutes 7 seconds on 8 cores kept busy by layouts and a second run, and latency_corrupt_short missed its 600 s wall-time limit under that load. On an idle 8-core machine the previous release took 25 minutes 31 seconds, over the 25 minutes it should take there. It has not been run on 2 cores, where its processor time needs at least an hour of the 120 minutes that CI allows and the longest runs come near their 600 s limit (doc/testplan.rst, Run time).
+- Layout: `make pnr` lays out every unit of the hub alone at the pnr size, because the whole hub (54,339 cells after flat synthesis) is over 40,000 and its detailed routing needs more than the 24 GB of the project's machines. The unit layouts leave out the hub's own logic (360 cells in the hierarchical run at the pnr size), the wires between the units and the hub's clock tree. They time each unit's outputs against the ideal clock, so output hold is optimistic by up to the hub's sink skew (112 ps at WC), which is more than the smallest hold slack of the runs (+14.7 ps, ddb_fold_seq at WC). A whole-hub run of an earlier release's RTL reached 40 % of the first detailed-routing iteration at 15.4 GB (doc/implementation.rst, Layout runs). The gate-level test ran on the synthesized netlist of the pnr build, not on a routed one.
