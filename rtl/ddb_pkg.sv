@@ -190,12 +190,42 @@ package ddb_pkg;
     OP_OR    = 4'd7,
     OP_XOR   = 4'd8,
     OP_FADD  = 4'd9,
-    OP_FMAX  = 4'd10
+    OP_FMAX  = 4'd10,
+    OP_BADD  = 4'd11,
+    OP_BMAX  = 4'd12,
+    OP_HADD  = 4'd13,
+    OP_HMAX  = 4'd14
   } op_e;
+
+  // format of a fold operator's operands, partials and sums
+  typedef enum logic [1:0] {
+    FOLD_NONE = 2'd0,
+    FOLD_F32  = 2'd1,
+    FOLD_BF16 = 2'd2,
+    FOLD_F16  = 2'd3
+  } fold_fmt_e;
 
   localparam logic [FP_W-1:0] FP_QNAN = 32'h7FC0_0000;
   localparam logic [FP_W-1:0] FP_NEG_ZERO = 32'h8000_0000;
   localparam logic [FP_W-1:0] FP_NEG_INF = 32'hFF80_0000;
+
+  // bfloat16 and binary16 values sit in operand bits [15:0]
+  localparam int unsigned HALF_W = 16;
+  localparam logic [HALF_W-1:0] HALF_NEG_ZERO = 16'h8000;
+  localparam logic [HALF_W-1:0] BF16_QNAN = 16'h7FC0;
+  localparam logic [HALF_W-1:0] BF16_NEG_INF = 16'hFF80;
+  localparam logic [HALF_W-1:0] F16_QNAN = 16'h7E00;
+  localparam logic [HALF_W-1:0] F16_NEG_INF = 16'hFC00;
+
+  // the operator of a group or a flit names the fold format, whatever the build
+  function automatic fold_fmt_e op_fold_fmt(op_e op);
+    unique case (op)
+      OP_FADD: op_fold_fmt = FOLD_F32;
+      OP_BADD: op_fold_fmt = FOLD_BF16;
+      OP_HADD: op_fold_fmt = FOLD_F16;
+      default: op_fold_fmt = FOLD_NONE;
+    endcase
+  endfunction
 
   function automatic logic [DATA_W-1:0] op_identity(op_e op);
     unique case (op)
@@ -205,6 +235,9 @@ package ddb_pkg;
       OP_AND:   op_identity = '1;
       OP_FADD:  op_identity = {{(DATA_W - FP_W) {1'b0}}, FP_NEG_ZERO};
       OP_FMAX:  op_identity = {{(DATA_W - FP_W) {1'b0}}, FP_NEG_INF};
+      OP_BADD, OP_HADD: op_identity = {{(DATA_W - HALF_W) {1'b0}}, HALF_NEG_ZERO};
+      OP_BMAX:  op_identity = {{(DATA_W - HALF_W) {1'b0}}, BF16_NEG_INF};
+      OP_HMAX:  op_identity = {{(DATA_W - HALF_W) {1'b0}}, F16_NEG_INF};
       default:  op_identity = '0;
     endcase
   endfunction
@@ -213,7 +246,7 @@ package ddb_pkg;
     unique case (op)
       OP_NONE, OP_ADD, OP_MIN_S, OP_MIN_U, OP_MAX_S, OP_MAX_U, OP_AND, OP_OR, OP_XOR:
       op_supported = 1'b1;
-      OP_FADD, OP_FMAX: op_supported = FP32_EN;
+      OP_FADD, OP_FMAX, OP_BADD, OP_BMAX, OP_HADD, OP_HMAX: op_supported = FP32_EN;
       default: op_supported = 1'b0;
     endcase
   endfunction
