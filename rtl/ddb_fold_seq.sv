@@ -199,6 +199,7 @@ module ddb_fold_seq
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (add_valid),
+      .fmt_i      (FOLD_F32),
       .a_i        (add_a),
       .b_i        (add_b),
       .tag_i      (1'b0),

@@ -11,6 +11,7 @@ module ddb_fp32_add
     input  logic             rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  logic             in_valid_i,
+    input  fold_fmt_e        fmt_i,
     input  logic [ FP_W-1:0] a_i,
     input  logic [ FP_W-1:0] b_i,
     input  logic [TAG_W-1:0] tag_i,
@@ -37,6 +38,10 @@ module ddb_fp32_add
       end
     end
   endfunction
+
+  // format input not yet used, every add is FP32
+  logic unused_fmt;
+  assign unused_fmt = ^fmt_i;
 
   // stage 1: classify, align, add
 

@@ -226,6 +226,7 @@ module tb_alu;
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .in_valid_i (add_valid),
+      .fmt_i      (FOLD_F32),
       .a_i        (add_a),
       .b_i        (add_b),
       .tag_i      (add_tag),
