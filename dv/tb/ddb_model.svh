@@ -79,7 +79,8 @@ class ddb_model;
   // events the model cannot time, accepted in a window
   bit abort_tolerated[MAX_HUBS][NUM_GROUPS];
 
-  // FADD is not computed here: the test sets each episode's sum from the generated episodes
+  // The sums of FADD, BADD and HADD are not computed here. The test sets each episode's sum from the
+  // generated episodes, in bits [15:0] for BADD and HADD.
   logic [FP_W-1:0] fadd_expected[MAX_HUBS][NUM_GROUPS];
 
   // release and abort log for the exactly-once checks
@@ -168,6 +169,56 @@ class ddb_model;
     return (fp_key(a) >= fp_key(b)) ? a : b;
   endfunction
 
+  // bfloat16 and binary16 values sit in operand bits [15:0]
+  static function bit half_is_nan(logic [15:0] x, fold_fmt_e fmt);
+    if (fmt == FOLD_BF16) return (x[14:7] == 8'hff) && (x[6:0] != 0);
+    return (x[14:10] == 5'h1f) && (x[9:0] != 0);
+  endfunction
+
+  static function logic [15:0] half_qnan(fold_fmt_e fmt);
+    return (fmt == FOLD_BF16) ? 16'h7fc0 : 16'h7e00;
+  endfunction
+
+  static function logic [15:0] half_max(logic [15:0] a, logic [15:0] b, fold_fmt_e fmt);
+    logic [15:0] key_a = a[15] ? ~a : (a | 16'h8000);
+    logic [15:0] key_b = b[15] ? ~b : (b | 16'h8000);
+    if (half_is_nan(a, fmt) || half_is_nan(b, fmt)) return half_qnan(fmt);
+    return (key_a >= key_b) ? a : b;
+  endfunction
+
+  // the format of the operands and partials of a fold operator, which a child's ARRIVE must share
+  static function fold_fmt_e fold_format(op_e op);
+    case (op)
+      OP_FADD: return FOLD_F32;
+      OP_BADD: return FOLD_BF16;
+      OP_HADD: return FOLD_F16;
+      default: return FOLD_NONE;
+    endcase
+  endfunction
+
+  static function bit floating(op_e op);
+    return op inside {OP_FADD, OP_FMAX, OP_BADD, OP_BMAX, OP_HADD, OP_HMAX};
+  endfunction
+
+  static function bit supported(op_e op);
+    if (op inside {OP_NONE, OP_ADD, OP_MIN_S, OP_MIN_U, OP_MAX_S, OP_MAX_U, OP_AND, OP_OR, OP_XOR}) return 1;
+    return floating(op) && FP32_EN;
+  endfunction
+
+  static function logic [DATA_W-1:0] identity(op_e op);
+    case (op)
+      OP_MIN_S: return {1'b0, {(DATA_W - 1) {1'b1}}};
+      OP_MIN_U, OP_AND: return '1;
+      OP_MAX_S: return {1'b1, {(DATA_W - 1) {1'b0}}};
+      OP_FADD: return 64'h8000_0000;
+      OP_FMAX: return 64'hff80_0000;
+      OP_BADD, OP_HADD: return 64'h8000;
+      OP_BMAX: return 64'hff80;
+      OP_HMAX: return 64'hfc00;
+      default: return '0;
+    endcase
+  endfunction
+
   static function logic [DATA_W-1:0] combine(op_e op, logic [DATA_W-1:0] a, logic [DATA_W-1:0] b);
     case (op)
       OP_ADD: return a + b;
@@ -179,6 +230,8 @@ class ddb_model;
       OP_OR: return a | b;
       OP_XOR: return a ^ b;
       OP_FMAX: return {32'h0, fmax32(a[31:0], b[31:0])};
+      OP_BMAX: return {48'h0, half_max(a[15:0], b[15:0], FOLD_BF16)};
+      OP_HMAX: return {48'h0, half_max(a[15:0], b[15:0], FOLD_F16)};
       default: return a;
     endcase
   endfunction
@@ -201,7 +254,7 @@ class ddb_model;
   function void reload(int h, int g);
     grp[h][g].counter = popcount(grp[h][g].member_mask, grp[h][g].child_mask);
     grp[h][g].child_arrived = '0;
-    grp[h][g].acc = op_identity(grp[h][g].op);
+    grp[h][g].acc = identity(grp[h][g].op);
     grp[h][g].armed = 0;
     grp[h][g].complete = 0;
     grp[h][g].episode_known = 1;
@@ -219,7 +272,7 @@ class ddb_model;
     case (cmd)
       CMD_NOP, CMD_READ: return 1;
       CMD_WRITE: begin
-        if (!settable || !op_supported(cfg.op)) return 0;
+        if (!settable || !supported(cfg.op)) return 0;
         grp[h][g].member_mask = cfg.member_mask;
         grp[h][g].child_mask = cfg.child_mask;
         grp[h][g].root = cfg.root;
@@ -329,33 +382,39 @@ class ddb_model;
     mem[h][m].settles++;
   endfunction
 
+  // a fold operator's acc parks the partials of child ports 0 and 1, each in the bits of its format
   function void count_source(int h, int g, logic [DATA_W-1:0] operand, longint now, int port = -1);
     logic [DATA_W-1:0] value;
+    fold_fmt_e fmt = fold_format(grp[h][g].op);
+    logic [31:0] parked = (fmt == FOLD_F32) ? operand[31:0] : {16'h0, operand[15:0]};
     if (!grp[h][g].armed && grp[h][g].timeout_sel != 0 && !grp[h][g].complete) begin
       grp[h][g].armed = 1;
       grp[h][g].armed_cycle = now;
     end
-    if (grp[h][g].op != OP_FADD) grp[h][g].acc = combine(grp[h][g].op, grp[h][g].acc, operand);
-    else if (port == 0) grp[h][g].acc[31:0] = operand[31:0];
-    else if (port == 1) grp[h][g].acc[63:32] = operand[31:0];
+    if (fmt == FOLD_NONE) grp[h][g].acc = combine(grp[h][g].op, grp[h][g].acc, operand);
+    else if (port == 0) grp[h][g].acc[31:0] = parked;
+    else if (port == 1) grp[h][g].acc[63:32] = parked;
     grp[h][g].counter--;
     if (grp[h][g].counter > 0) return;
 
     grp[h][g].armed = 0;
     grp[h][g].complete = 1;
-    value = (grp[h][g].op == OP_FADD) ? {32'h0, fadd_expected[h][g]} : grp[h][g].acc;
+    case (fmt)
+      FOLD_NONE: value = grp[h][g].acc;
+      FOLD_F32: value = {32'h0, fadd_expected[h][g]};
+      default: value = {48'h0, fadd_expected[h][g][15:0]};
+    endcase
     // An ARRIVE offered to a parent route that is not ACTIVE would be discarded, so the group is aborted
     // instead. Over a cut link the hub may still send it, and the loss aborts the group later either way.
     if (grp[h][g].root) release_group(h, g, value, now);
     else if (!parent_active[h]) abort_group(h, g, CAUSE_LINK, -1, now);
     else if (parent_hub[h] >= 0 && !cut[parent_hub[h]][parent_port[h]])
-      child_arrive(parent_hub[h], parent_port[h], g, grp[h][g].epoch, grp[h][g].sense, value,
-                   grp[h][g].op == OP_FADD, now);
+      child_arrive(parent_hub[h], parent_port[h], g, grp[h][g].epoch, grp[h][g].sense, value, fmt, now);
   endfunction
 
-  // ARRIVE flit from child port p at hub h; fadd is the FADD bit of the sender's operator
+  // ARRIVE flit from child port p at hub h; fmt is the fold format of the sender's operator
   function void child_arrive(int h, int p, int g, logic [EPOCH_W-1:0] epoch, bit sense,
-                             logic [DATA_W-1:0] operand, bit fadd, longint now);
+                             logic [DATA_W-1:0] operand, fold_fmt_e fmt, longint now);
     if (epoch != grp[h][g].epoch) begin
       stale_count[h]++;
       return;
@@ -369,7 +428,7 @@ class ddb_model;
       return;
     end
     // an operator mismatch aborts as an ARRIVE to a group that is not ACTIVE does, sender included
-    if (fadd != (grp[h][g].op == OP_FADD)) begin
+    if (fmt != fold_format(grp[h][g].op)) begin
       protocol_error(h);
       abort_group(h, g, CAUSE_REMOTE, -1, now);
       return;

@@ -83,7 +83,7 @@ task automatic send_arrive(int p, int g, logic [DATA_W-1:0] operand);
   msg.epoch = env.model.grp[0][g].epoch;
   msg.op = env.model.grp[0][g].op;
   msg.operand = operand;
-  env.model.child_arrive(0, p, g, msg.epoch, msg.sense, operand, msg.op == OP_FADD, env.cycle);
+  env.model.child_arrive(0, p, g, msg.epoch, msg.sense, operand, ddb_model::fold_format(msg.op), env.cycle);
   far_outbox[p].push_back(msg);
 endtask
 
@@ -99,7 +99,7 @@ task automatic send_release(int g, int member, output logic [DATA_W-1:0] result)
   msg.sense = env.model.grp[0][g].sense;
   msg.epoch = env.model.grp[0][g].epoch;
   env.model.child_arrive(1, 1, g, env.model.grp[1][g].epoch, env.model.grp[1][g].sense, extra,
-                         env.model.grp[1][g].op == OP_FADD, env.cycle);
+                         ddb_model::fold_format(env.model.grp[1][g].op), env.cycle);
   env.check(env.model.mem[0][member].outcome == OUT_RELEASED, $sformatf("group %0d: model did not release", g));
   result = env.model.mem[0][member].result;
   msg.operand = result;

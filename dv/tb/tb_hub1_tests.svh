@@ -1445,6 +1445,10 @@ task automatic run_test(string name);
     "quiesce_parent_down": test_quiesce_parent_down();
     "gcmd_readback": test_gcmd_readback();
     "gcmd_nop_range": test_gcmd_nop_range();
-    default: $fatal(1, "FAIL %s: no such test in tb_hub1", name);
+    default: begin
+      bit found;
+      run_half_test(name, found);
+      if (!found) $fatal(1, "FAIL %s: no such test in tb_hub1", name);
+    end
   endcase
 endtask

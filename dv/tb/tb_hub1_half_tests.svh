@@ -1,0 +1,402 @@
+class half_case;
+  string       name;
+  fold_fmt_e   fmt;
+  logic [63:0] mask;
+  logic [15:0] expected;
+  logic [15:0] operand[64];
+endclass
+
+half_case half_cases[$];
+localparam fold_fmt_e HALF_FORMATS[2] = '{FOLD_BF16, FOLD_F16};
+
+// generated sums and maxima
+
+task automatic load_half_cases();
+  string path = "dv/tests/cases/half_hub1_cases.txt";
+  int fd;
+  if (half_cases.size() > 0) return;
+  env.check(NUM_MEMBERS == 64, "the generated cases are for 64 member slots");
+  fd = $fopen(path, "r");
+  if (fd == 0) $fatal(1, "FAIL %s: cannot open %s", test_name, path);
+  while (!$feof(fd)) begin
+    string line;
+    string fmt;
+    half_case entry;
+    int offset;
+    void'($fgets(line, fd));
+    if (line.len() < 32 || line[0] == "#") continue;
+    entry = new();
+    void'($sscanf(line, "%s %s %h %h", entry.name, fmt, entry.mask, entry.expected));
+    entry.fmt = (fmt == "bf16") ? FOLD_BF16 : FOLD_F16;
+    offset = entry.name.len() + fmt.len() + 24;
+    for (int i = 0; i < 64; i++) begin
+      void'($sscanf(line.substr(offset, offset + 3), "%h", entry.operand[i]));
+      offset += 5;
+    end
+    half_cases.push_back(entry);
+  end
+  $fclose(fd);
+endtask
+
+function automatic half_case find_half_case(string name, fold_fmt_e fmt, int index);
+  int seen = 0;
+  foreach (half_cases[i])
+    if (half_cases[i].name == name && half_cases[i].fmt == fmt) begin
+      if (seen == index) return half_cases[i];
+      seen++;
+    end
+  $fatal(1, "FAIL %s: no case %s %s %0d", test_name, name, fmt.name(), index);
+  return null;
+endfunction
+
+function automatic int count_half_cases(string name, fold_fmt_e fmt);
+  int count = 0;
+  foreach (half_cases[i]) count += (half_cases[i].name == name && half_cases[i].fmt == fmt);
+  return count;
+endfunction
+
+function automatic op_e half_sum_op(fold_fmt_e fmt);
+  return (fmt == FOLD_BF16) ? OP_BADD : OP_HADD;
+endfunction
+
+function automatic op_e half_max_op(fold_fmt_e fmt);
+  return (fmt == FOLD_BF16) ? OP_BMAX : OP_HMAX;
+endfunction
+
+function automatic fold_fmt_e half_fmt(op_e op);
+  return (op inside {OP_BADD, OP_BMAX}) ? FOLD_BF16 : FOLD_F16;
+endfunction
+
+// a value of the format in bits [15:0], with random bits above it
+function automatic logic [DATA_W-1:0] half_operand(logic [15:0] value);
+  return {$urandom, 16'($urandom), value};
+endfunction
+
+// random maxima operands: specials, subnormals, close pairs and now and then a NaN
+function automatic logic [15:0] half_random(fold_fmt_e fmt);
+  logic [15:0] inf = (fmt == FOLD_BF16) ? 16'h7f80 : 16'h7c00;
+  logic [15:0] value = 16'($urandom);
+  case ($urandom % 16)
+    0: return inf;
+    1: return inf | 16'h8000;
+    2: return 16'h0000;
+    3: return 16'h8000;
+    4: return (fmt == FOLD_BF16) ? {1'($urandom), 8'h00, 7'($urandom)} : {1'($urandom), 5'h00, 10'($urandom)};
+    5: if ($urandom % 4 == 0) return (fmt == FOLD_BF16) ? {1'($urandom), 8'hff, 7'($urandom_range(127, 1))} :
+                                                           {1'($urandom), 5'h1f, 10'($urandom_range(1023, 1))};
+    default: ;
+  endcase
+  if (ddb_model::half_is_nan(value, fmt)) value[14] = 1'b0;
+  return value;
+endfunction
+
+function automatic logic [NUM_MEMBERS-1:0] half_mask(logic [NUM_MEMBERS-1:0] allowed);
+  logic [NUM_MEMBERS-1:0] mask;
+  case ($urandom % 4)
+    0: mask = allowed;
+    1: mask = allowed & {$urandom, $urandom} & {$urandom, $urandom};
+    default: mask = allowed & {$urandom, $urandom};
+  endcase
+  if (mask == '0) mask = allowed & -allowed;
+  return mask;
+endfunction
+
+// common steps
+
+// every member of the case arrives once with its operand, in random order with random waiting, then every
+// result is read; expected is the value the members must read
+task automatic run_half_episode(int g, half_case entry, int gap_max, string what);
+  int members[$];
+  int remaining;
+  if (ddb_model::fold_format(env.model.grp[0][g].op) != FOLD_NONE) env.model.fadd_expected[0][g] = {16'h0, entry.expected};
+  for (int m = 0; m < member_count; m++) if (entry.mask[m]) members.push_back(m);
+  members.shuffle();
+  remaining = members.size();
+  foreach (members[k])
+    fork
+      automatic int member = members[k];
+      begin
+        logic [1:0] resp;
+        bit waiting = 1'($urandom);
+        repeat ($urandom_range(gap_max, 0)) @(posedge clk);
+        env.arrive(0, member, g, half_operand(entry.operand[member]), waiting, resp, env.model.grp[0][g].tenant);
+        env.check(resp == AXI_OKAY, $sformatf("%s: arrival of member %0d answered %0d", what, member, resp));
+        if (resp == AXI_OKAY) env.await_outcome(0, member, waiting, 50000);
+        remaining--;
+      end
+    join_none
+  while (remaining > 0) @(posedge clk);
+  foreach (members[k]) expect_result(members[k], {48'h0, entry.expected}, what);
+endtask
+
+// one episode of a maximum group with random operands, checked against the model's maximum
+task automatic run_max_episode(int g, int gap_max, string what);
+  int members[$];
+  int remaining;
+  logic [15:0] top;
+  fold_fmt_e fmt = half_fmt(env.model.grp[0][g].op);
+  logic [15:0] value[NUM_MEMBERS];
+  for (int m = 0; m < member_count; m++)
+    if (env.model.grp[0][g].member_mask[m]) begin
+      members.push_back(m);
+      value[m] = half_random(fmt);
+      top = (members.size() == 1) ? value[m] : ddb_model::half_max(top, value[m], fmt);
+    end
+  members.shuffle();
+  remaining = members.size();
+  foreach (members[k])
+    fork
+      automatic int member = members[k];
+      begin
+        logic [1:0] resp;
+        bit waiting = 1'($urandom);
+        repeat ($urandom_range(gap_max, 0)) @(posedge clk);
+        env.arrive(0, member, g, half_operand(value[member]), waiting, resp, env.model.grp[0][g].tenant);
+        env.check(resp == AXI_OKAY, $sformatf("%s: arrival of member %0d answered %0d", what, member, resp));
+        if (resp == AXI_OKAY) env.await_outcome(0, member, waiting, 50000);
+        remaining--;
+      end
+    join_none
+  while (remaining > 0) @(posedge clk);
+  env.check(env.model.row_value(0, members[0]) == {48'h0, top}, $sformatf("%s: the model's maximum %h, expected %h", what,
+            env.model.row_value(0, members[0]), top));
+  foreach (members[k]) expect_result(members[k], {48'h0, top}, what);
+endtask
+
+// tests
+
+// Sums of random masks against the generated cases, then maxima of random operands on random masks, then
+// BADD, HADD, BMAX, HMAX and FADD groups on disjoint members running episodes side by side.
+task automatic test_half_ops(int sum_masks, int max_episodes, int mixed_episodes);
+  int g = 0;
+  int sum_group[2];
+  int threads = 0;
+  boot();
+  load_half_cases();
+  load_fadd_cases();
+
+  // sums, three episodes of each mask, the two formats in turn
+  for (int k = 0; k < 3 * sum_masks; k++)
+    foreach (HALF_FORMATS[f]) begin
+      half_case entry = find_half_case("random", HALF_FORMATS[f], k);
+      if (k % 3 == 0) begin
+        sum_group[f] = ++g;
+        env.configure(0, g, root_cfg(entry.mask, half_sum_op(HALF_FORMATS[f]), TENANT_W'(g)));
+      end
+      env.check(env.model.grp[0][sum_group[f]].member_mask == entry.mask, "a case changes the mask of its group");
+      run_half_episode(sum_group[f], entry, 20, $sformatf("%s case %0d", HALF_FORMATS[f].name(), k));
+    end
+
+  // maxima
+  foreach (HALF_FORMATS[f])
+    for (int i = 0; i < 3; i++) begin
+      op_e op = half_max_op(HALF_FORMATS[f]);
+      g++;
+      env.configure(0, g, root_cfg(half_mask('1), op, TENANT_W'(g)));
+      for (int e = 0; e < max_episodes; e++) run_max_episode(g, 20, $sformatf("%s group %0d episode %0d", op.name(), g, e));
+      env.check_group(0, g);
+    end
+
+  // every operator beside the others: BADD on members 0 to 15, HADD on 16 to 31, BMAX on 32 to 39, HMAX on
+  // 40 to 47 and FADD on 48 to 63
+  env.configure(0, 100, root_cfg(64'hffff, OP_BADD, 4'h1));
+  env.configure(0, 101, root_cfg(64'hffff << 16, OP_HADD, 4'h1));
+  env.configure(0, 102, root_cfg(64'hff << 32, OP_BMAX, 4'h1));
+  env.configure(0, 103, root_cfg(64'hff << 40, OP_HMAX, 4'h1));
+  for (int t = 0; t < 2; t++) env.configure(0, 104 + t, fadd_cfg(find_fadd_case($sformatf("traffic%0d", 2 + t), 0).mask, 4'h1));
+  for (int t = 0; t < 6; t++)
+    fork
+      automatic int thread = t;
+      begin
+        threads++;
+        for (int e = 0; e < mixed_episodes; e++) begin
+          string what = $sformatf("group %0d episode %0d beside the others", 100 + thread, e);
+          case (thread)
+            0: run_half_episode(100, find_half_case("mixed", FOLD_BF16, e % 8), 3, what);
+            1: run_half_episode(101, find_half_case("mixed", FOLD_F16, e % 8), 3, what);
+            2, 3: run_max_episode(100 + thread, 3, what);
+            default: run_fadd_episode(100 + thread, find_fadd_case($sformatf("traffic%0d", thread - 2), e % 16), 3, what);
+          endcase
+        end
+        threads--;
+      end
+    join_none
+  #0;
+  while (threads > 0) @(posedge clk);
+  check_all_groups();
+endtask
+
+// +inf with -inf, +0 with -0 and -0 with -0 in one episode, summed and maximized in both formats
+task automatic test_half_inf_zero();
+  int g = 0;
+  boot();
+  load_half_cases();
+  foreach (HALF_FORMATS[f]) begin
+    fold_fmt_e fmt = HALF_FORMATS[f];
+    env.check(count_half_cases("inf_zero", fmt) == count_half_cases("max_inf_zero", fmt), "sum and maximum cases differ");
+    for (int k = 0; k < count_half_cases("inf_zero", fmt); k++) begin
+      half_case sum_case = find_half_case("inf_zero", fmt, k);
+      half_case max_case = find_half_case("max_inf_zero", fmt, k);
+      env.configure(0, 10 + g, root_cfg(sum_case.mask, half_sum_op(fmt), 4'h6));
+      run_half_episode(10 + g, sum_case, 6, $sformatf("%s inf_zero sum %0d", fmt.name(), k));
+      env.configure(0, 11 + g, root_cfg(max_case.mask, half_max_op(fmt), 4'h6));
+      run_half_episode(11 + g, max_case, 6, $sformatf("%s inf_zero maximum %0d", fmt.name(), k));
+      g += 2;
+    end
+  end
+  $display("half_inf_zero: %0d episodes", g);
+  check_all_groups();
+endtask
+
+// one member with a NaN that is not canonical, passed on without an add, in every operator
+task automatic test_half_nan();
+  int g = 0;
+  boot();
+  load_half_cases();
+  foreach (HALF_FORMATS[f]) begin
+    fold_fmt_e fmt = HALF_FORMATS[f];
+    for (int k = 0; k < count_half_cases("nan", fmt); k++) begin
+      half_case sum_case = find_half_case("nan", fmt, k);
+      half_case max_case = find_half_case("max_nan", fmt, k);
+      env.check(sum_case.expected == ddb_model::half_qnan(fmt) && max_case.expected == ddb_model::half_qnan(fmt),
+                "a lone NaN case does not expect the canonical NaN");
+      env.configure(0, 20 + g, root_cfg(sum_case.mask, half_sum_op(fmt), 4'h2));
+      run_half_episode(20 + g, sum_case, 0, $sformatf("%s lone NaN sum %0d", fmt.name(), k));
+      env.configure(0, 21 + g, root_cfg(max_case.mask, half_max_op(fmt), 4'h2));
+      run_half_episode(21 + g, max_case, 0, $sformatf("%s lone NaN maximum %0d", fmt.name(), k));
+      g += 2;
+    end
+  end
+  check_all_groups();
+endtask
+
+// A quiesce aborts a BADD burst of 63 members while its fold work is queued, the aborted members enter
+// another BADD group at once, and the re-enabled group then sums a whole episode exactly.
+task automatic test_badd_abort_fold(int trials);
+  int g = 200;
+  int g_next = 201;
+  boot();
+  load_half_cases();
+  for (int trial = 0; trial < trials; trial++) begin
+    half_case burst = find_half_case("fold_burst", FOLD_BF16, trial % 8);
+    half_case next = find_half_case("fold_next", FOLD_BF16, trial % 8);
+    int late = $urandom_range(member_count - 1, 0);
+    int delay = (trial < 8) ? 2 * trial : $urandom_range(20, 0);
+    ddb_axi_req writes[$];
+    ddb_axi_req movers[$];
+    logic [1:0] resp;
+    gcfg_t cfg = root_cfg(burst.mask, OP_BADD, 4'h9);
+    bit ok;
+    int moved = 0;
+
+    env.axi[0].quiet_timing();
+    if (trial == 0) begin
+      env.configure(0, g, cfg);
+      env.configure(0, g_next, root_cfg(next.mask, OP_BADD, 4'h9));
+    end
+    env.model.fadd_expected[0][g_next] = {16'h0, next.expected};
+    cfg.epoch = env.model.grp[0][g].epoch;
+    cfg.sense = env.model.grp[0][g].sense;
+    stage_command(cfg);
+
+    // the burst, every member but one, waiting
+    for (int m = 0; m < member_count; m++) begin
+      ddb_axi_req req;
+      if (m == late) continue;
+      submit_arrival(m, g, half_operand(burst.operand[m]), 1'b1, 4'h9, req);
+      writes.push_back(req);
+    end
+    wait_requests(writes);
+    foreach (writes[i]) env.check(writes[i].bresp == AXI_OKAY, $sformatf("trial %0d: burst arrival refused", trial));
+
+    // each member moves to the next group as soon as its wake shows the abort
+    for (int m = 0; m < member_count; m++) begin
+      if (m == late) continue;
+      fork
+        automatic int member = m;
+        begin
+          ddb_axi_req req;
+          while (env.axi_vif[0].wake[member] !== 1'b1) @(negedge clk);
+          submit_arrival(member, g_next, half_operand(next.operand[member]), 1'b0, 4'h9, req);
+          movers.push_back(req);
+          moved++;
+        end
+      join_none
+    end
+
+    // the abort, a few cycles after the last B response
+    env.wait_cycles(delay);
+    fork
+      env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g)}, resp);
+      ok = env.model.command(0, g, CMD_QUIESCE, cfg, env.cycle);
+    join
+    env.check(ok && resp == AXI_OKAY, $sformatf("trial %0d: quiesce answered %0d", trial, resp));
+    env.wait_drain(0);
+    while (moved < member_count - 1) @(posedge clk);
+    wait_requests(movers);
+    foreach (movers[i])
+      env.check(movers[i].bresp == AXI_OKAY, $sformatf("trial %0d: member %0d refused by the next group", trial,
+                                                       movers[i].member));
+
+    // the late member completes the next group, then the aborted group runs a whole episode
+    env.arrive(0, late, g_next, half_operand(next.operand[late]), 1'b0, resp, 4'h9);
+    for (int m = 0; m < member_count; m++) env.await_outcome(0, m, 1'b0);
+    for (int m = 0; m < member_count; m++)
+      expect_result(m, {48'h0, next.expected}, $sformatf("trial %0d next group", trial));
+    env.group_cmd(0, g, CMD_REENABLE);
+    env.axi[0].random_timing();
+    run_half_episode(g, burst, 4, $sformatf("trial %0d after the abort", trial));
+    env.check_group(0, g);
+  end
+  check_all_groups();
+endtask
+
+// CMD_WRITE of each floating-point operator: accepted with FP32_EN, refused without it, the group unchanged
+task automatic test_fp_op_refusal();
+  op_e ops[6] = '{OP_FADD, OP_FMAX, OP_BADD, OP_BMAX, OP_HADD, OP_HMAX};
+  boot();
+  foreach (ops[i]) begin
+    int g = 30 + i;
+    bit ok;
+    gcfg_t previous = root_cfg(64'h3 << (2 * i), OP_ADD, 4'h3);
+    gcfg_t cfg = root_cfg(64'hf0 << (4 * i), ops[i], 4'h5);
+    env.group_command(0, g, CMD_WRITE, previous, ok);
+    env.check(ok, $sformatf("group %0d: WRITE of ADD refused by the model", g));
+    env.group_command(0, g, CMD_WRITE, cfg, ok);
+    env.check(ok == FP32_EN, $sformatf("group %0d: the model %s WRITE of %s with FP32_EN %0b", g,
+                                       ok ? "accepts" : "refuses", ops[i].name(), FP32_EN));
+    env.check_group(0, g);
+    env.check(env.model.grp[0][g].op == (FP32_EN ? ops[i] : OP_ADD), $sformatf("group %0d: operator %s after the WRITE",
+                                                                              g, env.model.grp[0][g].op.name()));
+
+    // the group runs with what it holds
+    env.group_cmd(0, g, CMD_ENABLE);
+    if (FP32_EN) begin
+      logic [NUM_MEMBERS-1:0] mask = env.model.grp[0][g].member_mask;
+      for (int m = 0; m < member_count; m++)
+        if (mask[m]) env.spawn_arrival(0, m, g, {$urandom, 32'h0}, 4, 1'($urandom));
+      // +0 in every format, summed or maximized
+      if (ddb_model::fold_format(ops[i]) != FOLD_NONE) env.model.fadd_expected[0][g] = '0;
+      wait_workers();
+      for (int m = 0; m < member_count; m++) if (mask[m]) expect_result(m, 64'h0, ops[i].name());
+    end else begin
+      for (int m = 2 * i; m < 2 * i + 2; m++) env.spawn_member(0, m, g, 2, 0, 6, 2);
+      wait_workers();
+    end
+  end
+  check_all_groups();
+endtask
+
+task automatic run_half_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "half_ops": test_half_ops(2, 3, 4);
+    "half_ops_long": test_half_ops(8, 8, 24);
+    "half_inf_zero": test_half_inf_zero();
+    "half_nan": test_half_nan();
+    "badd_abort_fold": test_badd_abort_fold(8);
+    "badd_abort_fold_long": test_badd_abort_fold(24);
+    "fp_op_refusal": test_fp_op_refusal();
+    default: found = 0;
+  endcase
+endtask
