@@ -30,7 +30,7 @@ task automatic timed_episode(int g, output int latency, input bit fixed_operands
   foreach (todo[i]) begin
     int h = todo[i] / NUM_MEMBERS;
     int m = todo[i] % NUM_MEMBERS;
-    if (fixed_operands) spawn_timed_arrival(h, m, g, {32'h0, fadd_operand[h][m]}, delay[h][m]);
+    if (fixed_operands) spawn_timed_arrival(h, m, g, worst_operand(g, h, m), delay[h][m]);
     else env.spawn_member(h, m, g, 1, delay[h][m], delay[h][m], 1);
   end
   wait_workers();
@@ -271,8 +271,8 @@ function automatic string after_word(string text);
   return text.substr(i, text.len() - 1);
 endfunction
 
-task automatic fadd_group(int g, fadd_kind_e kind, logic [TENANT_W-1:0] tenant);
-  mask_group(g, OP_FADD, tenant, fadd_mask[kind]);
+task automatic fadd_group(int g, fadd_kind_e kind, logic [TENANT_W-1:0] tenant, op_e op = OP_FADD);
+  mask_group(g, op, tenant, fadd_mask[kind]);
 endtask
 
 function automatic void fadd_episode(int g, fadd_kind_e kind, int episode);
@@ -282,16 +282,17 @@ function automatic void fadd_episode(int g, fadd_kind_e kind, int episode);
   end
 endfunction
 
-// the FADD groups and their cases, every leaf together and the adder's worst burst included
-task automatic fadd_latency_cases();
+// the groups of a fold operator and their cases, every leaf together and the adder's worst burst included
+task automatic fadd_latency_cases(op_e op = OP_FADD);
   int g_random, g_single, g_burst, latency;
   int burst_leaf = -1;
+  string name = op_label(op);
   g_random = pick_group();
-  fadd_group(g_random, FADD_RANDOM, 4'h3);
+  fadd_group(g_random, FADD_RANDOM, 4'h3, op);
   g_single = pick_group();
-  fadd_group(g_single, FADD_SINGLE, 4'h3);
+  fadd_group(g_single, FADD_SINGLE, 4'h3, op);
   g_burst = pick_group();
-  fadd_group(g_burst, FADD_BURST, 4'h3);
+  fadd_group(g_burst, FADD_BURST, 4'h3, op);
   for (int h = FIRST_LEAF; h < hub_count; h++) if (fadd_mask[FADD_BURST][h] == '1) burst_leaf = h;
   env.check(burst_leaf >= 0, "no leaf with every member in the FADD burst group");
   env.check(fadd_count[FADD_RANDOM] >= fadd_random_episodes && fadd_count[FADD_SINGLE] >= burst_episodes &&
@@ -302,18 +303,18 @@ task automatic fadd_latency_cases();
     fadd_episode(g_random, FADD_RANDOM, e);
     random_delays(g_random, 60);
     timed_episode(g_random, latency, 1'b1);
-    check_latency($sformatf("FADD random arrivals episode %0d", e), latency);
+    check_latency($sformatf("%s random arrivals episode %0d", name, e), latency);
   end
-  report("FADD random arrivals", latencies);
+  report({name, " random arrivals"}, latencies);
 
   latencies.delete();
   for (int e = 0; e < burst_episodes && e < fadd_count[FADD_SINGLE]; e++) begin
     fadd_episode(g_single, FADD_SINGLE, e);
     same_delays(g_single, 20);
     timed_episode(g_single, latency, 1'b1);
-    check_latency("FADD every leaf together", latency);
+    check_latency({name, " every leaf together"}, latency);
   end
-  report("FADD every leaf together", latencies);
+  report({name, " every leaf together"}, latencies);
 
   // the adder's worst burst: the last eight arrivals at the full leaf each close a block of eight
   latencies.delete();
@@ -326,10 +327,10 @@ task automatic fadd_latency_cases();
       delay[burst_leaf][late[block]] = 300;
     end
     timed_episode(g_burst, latency, 1'b1);
-    check_latency("FADD burst at a full leaf", latency);
+    check_latency({name, " burst at a full leaf"}, latency);
     check_burst_order(burst_leaf, late);
   end
-  report("FADD burst of 8 at a 64-member leaf", latencies);
+  report({name, " burst of 8 at a 64-member leaf"}, latencies);
 endtask
 
 // each late member was accepted after every other member of the leaf
@@ -346,10 +347,15 @@ task automatic check_burst_order(int h, int late[NUM_MEMBERS / 8]);
               env.accept_cycle[h][late[block]], last_early));
 endtask
 
-task automatic load_fadd_cases();
+// the episodes of a fold operator, each from its own file in the layout of the FADD one
+task automatic load_fadd_cases(op_e op = OP_FADD);
   string path;
   if (!FP32_EN) $fatal(1, "FAIL %s: the build has no FP32 operators", test_name);
-  if (!$value$plusargs("FADD_TREE=%s", path)) path = "dv/tests/cases/fadd_tree_episodes.txt";
+  case (op)
+    OP_BADD: path = "dv/tests/cases/badd_tree_episodes.txt";
+    OP_HADD: path = "dv/tests/cases/hadd_tree_episodes.txt";
+    default: if (!$value$plusargs("FADD_TREE=%s", path)) path = "dv/tests/cases/fadd_tree_episodes.txt";
+  endcase
   read_fadd_tree(path);
 endtask
 
@@ -358,6 +364,19 @@ task automatic test_latency_fadd();
   boot_tree();
   for (int h = 0; h < hub_count; h++) env.axi[h].quiet_timing();
   fadd_latency_cases();
+  report_worst();
+  check_tree();
+endtask
+
+// the FADD cases of latency_fadd for BADD and then HADD
+task automatic test_latency_half();
+  op_e ops[2] = '{OP_BADD, OP_HADD};
+  boot_tree();
+  for (int h = 0; h < hub_count; h++) env.axi[h].quiet_timing();
+  foreach (ops[i]) begin
+    load_fadd_cases(ops[i]);
+    fadd_latency_cases(ops[i]);
+  end
   report_worst();
   check_tree();
 endtask
@@ -479,6 +498,15 @@ task automatic run_test(string name);
       burst_episodes = 2;
       test_latency_fadd();
     end
+    "latency_half": begin
+      burst_episodes = 8;
+      test_latency_half();
+    end
+    "latency_half_short": begin
+      fadd_random_episodes = 6;
+      burst_episodes = 2;
+      test_latency_half();
+    end
     "latency_corrupt": test_latency_corrupt();
     "tree_fp32": test_tree_fp32("hub21");
     "link_fault_during_release": test_link_fault_during_release();
@@ -490,7 +518,8 @@ task automatic run_test(string name);
     "link_drop": test_link_drop();
     default: begin
       bit found;
-      run_worst_test(name, found);
+      run_tree_half_test(name, found);
+      if (!found) run_worst_test(name, found);
       if (!found) $fatal(1, "FAIL %s: no such test in tb_hub21", name);
     end
   endcase

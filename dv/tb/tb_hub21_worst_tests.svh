@@ -295,9 +295,13 @@ task automatic spawn_outcome(int h, int m, ddb_axi_req req);
   #0;
 endtask
 
+// the operand of a fold operator's episode, a BADD or HADD one with random bits above its format
 function automatic logic [DATA_W-1:0] worst_operand(int g, int h, int m);
-  if (env.model.grp[h][g].op == OP_FADD) return {32'h0, fadd_operand[h][m]};
-  return env.random_operand(env.model.grp[h][g].op);
+  case (ddb_model::fold_format(env.model.grp[h][g].op))
+    FOLD_NONE: return env.random_operand(env.model.grp[h][g].op);
+    FOLD_F32: return {32'h0, fadd_operand[h][m]};
+    default: return {$urandom, 16'($urandom), fadd_operand[h][m][15:0]};
+  endcase
 endfunction
 
 // the fold's worst burst: the last eight arrivals are slots 7, 15, ..., 63, one closing each block of eight
@@ -512,7 +516,7 @@ task automatic burst_lockstep_cases(op_e op);
   latencies.delete();
   clear_null_ahead();
   for (int e = 0; e < worst_episodes; e++) begin
-    if (op == OP_FADD) fadd_episode(g, FADD_FULL, e % fadd_count[FADD_FULL]);
+    if (ddb_model::fold_format(op) != FOLD_NONE) fadd_episode(g, FADD_FULL, e % fadd_count[FADD_FULL]);
     if (null_load) set_null_load(1'b1);
     env.wait_cycles($urandom_range(40, 1));
     worst_episode(g, LEAF_HUBS, latency, 1'b1);
@@ -534,7 +538,7 @@ task automatic leaves_lockstep_cases(op_e op);
   latencies.delete();
   clear_null_ahead();
   for (int e = 0; e < worst_episodes; e++) begin
-    if (op == OP_FADD) fadd_episode(g, FADD_SINGLE, e % fadd_count[FADD_SINGLE]);
+    if (ddb_model::fold_format(op) != FOLD_NONE) fadd_episode(g, FADD_SINGLE, e % fadd_count[FADD_SINGLE]);
     if (null_load) set_null_load(1'b1);
     env.wait_cycles($urandom_range(40, 1));
     worst_episode(g, LEAF_HUBS, latency);
@@ -565,7 +569,7 @@ task automatic burst_last_cases(op_e op);
     logic [NUM_HUBS-1:0] burst_hubs = '0;
     int lead = $urandom_range(60, 6);
     burst_hubs[burst_leaf] = 1'b1;
-    if (op == OP_FADD) fadd_episode(g, FADD_BURST, e % fadd_count[FADD_BURST]);
+    if (ddb_model::fold_format(op) != FOLD_NONE) fadd_episode(g, FADD_BURST, e % fadd_count[FADD_BURST]);
     for (int h = 0; h < hub_count; h++)
       for (int m = 0; m < member_count; m++)
         delay[h][m] = tree_members[g][h][m] ? $urandom_range(burst_span - lead, burst_span - lead - 40) : 0;
@@ -579,38 +583,46 @@ task automatic burst_last_cases(op_e op);
   report_null_ahead(what);
 endtask
 
-task automatic test_latency_worst(string which);
+// FADD and ADD, or with half set BADD and HADD, each with the masks and sums of its own episode file
+task automatic test_latency_worst(string which, bit half = 0);
   op_e ops[2] = '{OP_FADD, OP_ADD};
+  if (half) ops = '{OP_BADD, OP_HADD};
   // every episode over the bound is reported, and the run goes on to the other operator
   env.max_errors = 100;
-  load_fadd_cases();
+  load_fadd_cases(ops[0]);
   boot_tree();
   for (int h = 0; h < hub_count; h++) env.axi[h].quiet_timing();
   watch_sequenced();
   watch_sent_flits();
-  foreach (ops[i])
+  foreach (ops[i]) begin
+    if (i > 0 && ddb_model::fold_format(ops[i]) != FOLD_NONE) load_fadd_cases(ops[i]);
     case (which)
       "burst": burst_lockstep_cases(ops[i]);
       "leaves": leaves_lockstep_cases(ops[i]);
       default: burst_last_cases(ops[i]);
     endcase
+  end
   report_worst();
   check_tree();
 endtask
 
-// latency_<case> and latency_<case>_short, which runs fewer episodes of each operator
+// latency_<case> and latency_<case>_short, which runs fewer episodes of each operator, and the same with
+// _half after the case for BADD and HADD
 task automatic run_worst_test(string name, output bit found);
   string cases[5] = '{"burst_lockstep", "leaves_lockstep", "burst_null", "leaves_null", "burst_last"};
   string kinds[5] = '{"burst", "leaves", "burst", "leaves", "last"};
   string which;
+  bit half;
   found = 0;
-  foreach (cases[i]) begin
-    string full = {"latency_", cases[i]};
-    if (name != full && name != {full, "_short"}) continue;
-    found = 1;
-    which = kinds[i];
-    null_load = (i == 2 || i == 3);
-    if (name != full) worst_episodes = (which == "leaves") ? 3 : 2;
-  end
-  if (found) test_latency_worst(which);
+  foreach (cases[i])
+    for (int variant = 0; variant < 2; variant++) begin
+      string full = {"latency_", cases[i], variant ? "_half" : ""};
+      if (name != full && name != {full, "_short"}) continue;
+      found = 1;
+      half = variant;
+      which = kinds[i];
+      null_load = (i == 2 || i == 3);
+      if (name != full) worst_episodes = (which == "leaves") ? 3 : 2;
+    end
+  if (found) test_latency_worst(which, half);
 endtask

@@ -370,6 +370,10 @@ task automatic run_test(string name);
     "abort_cause_kept_state": test_abort_cause_kept_state();
     "quiesce_dropped_status": test_quiesce_dropped_status();
     "link_timers_zero": test_link_timers_zero();
-    default: $fatal(1, "FAIL %s: no such test in tb_hub5", name);
+    default: begin
+      bit found;
+      run_half_test(name, found);
+      if (!found) $fatal(1, "FAIL %s: no such test in tb_hub5", name);
+    end
   endcase
 endtask

@@ -1,0 +1,221 @@
+class half_tree_episode;
+  logic [15:0] value[NUM_HUBS];
+  logic [15:0] operand[NUM_HUBS][64];
+endclass
+
+class half_tree_config;
+  string                   name;
+  fold_fmt_e               fmt;
+  logic [NUM_HUBS-1:0]     hubs;
+  logic [63:0]             member_mask[NUM_HUBS];
+  logic [NUM_CHILDREN-1:0] child_mask[NUM_HUBS];
+  half_tree_episode        episodes[$];
+endclass
+
+half_tree_config half_tree_configs[$];
+
+localparam fold_fmt_e TREE_HALF_FORMATS[2] = '{FOLD_BF16, FOLD_F16};
+
+// generated sums
+
+task automatic load_half_tree(string bench);
+  string path = "dv/tests/cases/half_tree_cases.txt";
+  half_tree_config entry;
+  half_tree_episode episode;
+  bit mine = 0;
+  int fd;
+  if (half_tree_configs.size() > 0) return;
+  env.check(NUM_MEMBERS == 64, "the generated sums are for 64 member slots");
+  fd = $fopen(path, "r");
+  if (fd == 0) $fatal(1, "FAIL %s: cannot open %s", test_name, path);
+  while (!$feof(fd)) begin
+    string line;
+    string word;
+    void'($fgets(line, fd));
+    if (line.len() < 5 || line[0] == "#") continue;
+    void'($sscanf(line, "%s", word));
+    if (word == "config") begin
+      string name_bench;
+      string fmt;
+      void'($sscanf(line, "%s %s", word, name_bench));
+      mine = (name_bench == bench);
+      if (!mine) continue;
+      entry = new();
+      void'($sscanf(line, "%s %s %s %s", word, name_bench, entry.name, fmt));
+      entry.fmt = (fmt == "bf16") ? FOLD_BF16 : FOLD_F16;
+      entry.hubs = '0;
+      half_tree_configs.push_back(entry);
+    end else if (!mine) continue;
+    else if (word == "hub") begin
+      int h;
+      logic [63:0] mask;
+      logic [3:0] children;
+      void'($sscanf(line, "%s %d %h %h", word, h, mask, children));
+      entry.hubs[h] = 1'b1;
+      entry.member_mask[h] = mask;
+      entry.child_mask[h] = children;
+    end else if (word == "episode") begin
+      episode = new();
+      entry.episodes.push_back(episode);
+    end else if (word == "value") begin
+      int h;
+      logic [15:0] value;
+      int offset;
+      string prefix;
+      void'($sscanf(line, "%s %d %h", word, h, value));
+      episode.value[h] = value;
+      prefix = $sformatf("value %0d %04h ", h, value);
+      offset = prefix.len();
+      for (int i = 0; i < 64; i++) begin
+        void'($sscanf(line.substr(offset, offset + 3), "%h", episode.operand[h][i]));
+        offset += 5;
+      end
+    end
+  end
+  $fclose(fd);
+  env.check(half_tree_configs.size() > 0, $sformatf("no bfloat16 or binary16 cases for %s", bench));
+endtask
+
+function automatic half_tree_config find_half_tree(string name, fold_fmt_e fmt);
+  foreach (half_tree_configs[i])
+    if (half_tree_configs[i].name == name && half_tree_configs[i].fmt == fmt) return half_tree_configs[i];
+  $fatal(1, "FAIL %s: no case %s %s", test_name, name, fmt.name());
+  return null;
+endfunction
+
+function automatic op_e tree_sum_op(fold_fmt_e fmt);
+  return (fmt == FOLD_BF16) ? OP_BADD : OP_HADD;
+endfunction
+
+function automatic op_e tree_max_op(fold_fmt_e fmt);
+  return (fmt == FOLD_BF16) ? OP_BMAX : OP_HMAX;
+endfunction
+
+// a value of the format in bits [15:0], with random bits above it
+function automatic logic [DATA_W-1:0] tree_half_operand(logic [15:0] value);
+  return {$urandom, 16'($urandom), value};
+endfunction
+
+// random maxima operands: specials, subnormals and now and then a NaN
+function automatic logic [15:0] tree_half_random(fold_fmt_e fmt);
+  logic [15:0] inf = (fmt == FOLD_BF16) ? 16'h7f80 : 16'h7c00;
+  logic [15:0] value = 16'($urandom);
+  case ($urandom % 24)
+    0: return inf;
+    1: return inf | 16'h8000;
+    2: return 16'h0000;
+    3: return 16'h8000;
+    4: return (fmt == FOLD_BF16) ? {1'($urandom), 8'h00, 7'($urandom)} : {1'($urandom), 5'h00, 10'($urandom)};
+    5: return (fmt == FOLD_BF16) ? {1'($urandom), 8'hff, 7'($urandom_range(127, 1))} :
+                                   {1'($urandom), 5'h1f, 10'($urandom_range(1023, 1))};
+    default: ;
+  endcase
+  if (ddb_model::half_is_nan(value, fmt)) value[14] = 1'b0;
+  return value;
+endfunction
+
+// the group on every hub of the case with the given operator, or odd_op at odd_hub, with the bookkeeping of
+// tree_group
+task automatic half_tree_group(int g, half_tree_config entry, op_e op, logic [TENANT_W-1:0] tenant,
+                               int odd_hub = -1, op_e odd_op = OP_NONE);
+  used_groups[g] = 1'b1;
+  tree_groups.push_back(g);
+  tree_hubs[g] = entry.hubs;
+  for (int h = 0; h < hub_count; h++) begin
+    gcfg_t cfg = '0;
+    tree_members[g][h] = '0;
+    if (!entry.hubs[h]) continue;
+    tree_members[g][h] = entry.member_mask[h];
+    cfg.member_mask = entry.member_mask[h];
+    cfg.child_mask = entry.child_mask[h];
+    cfg.root = (h == 0);
+    cfg.op = (h == odd_hub) ? odd_op : op;
+    cfg.tenant = tenant;
+    env.configure(h, g, cfg);
+  end
+endtask
+
+// every member of g arrives with its operand of the episode, then every result is read against expected
+task automatic run_half_tree(int g, half_tree_episode episode, logic [15:0] expected, int gap_max, string what);
+  for (int h = 0; h < hub_count; h++)
+    if (tree_hubs[g][h]) env.model.fadd_expected[h][g] = {16'h0, episode.value[h]};
+  for (int h = 0; h < hub_count; h++)
+    for (int m = 0; m < member_count; m++)
+      if (tree_members[g][h][m])
+        env.spawn_arrival(h, m, g, tree_half_operand(episode.operand[h][m]), gap_max, 1'($urandom));
+  wait_workers();
+  for (int h = 0; h < hub_count; h++)
+    for (int m = 0; m < member_count; m++)
+      if (tree_members[g][h][m]) tree_expect_result(h, m, {48'h0, expected}, what);
+endtask
+
+// every member of a maximum group runs its episodes with random operands
+task automatic spawn_max_members(int g, int episodes, int gap_max);
+  fold_fmt_e fmt = (env.model.grp[0][g].op == OP_BMAX) ? FOLD_BF16 : FOLD_F16;
+  for (int h = 0; h < hub_count; h++)
+    for (int m = 0; m < member_count; m++)
+      if (tree_members[g][h][m]) begin
+        env.active_workers++;
+        fork
+          automatic int hub = h;
+          automatic int member = m;
+          begin
+            env.workers.push_back(process::self());
+            for (int e = 0; e < episodes; e++) begin
+              logic [1:0] resp;
+              bit waiting = 1'($urandom);
+              repeat ($urandom_range(gap_max, 0)) @(posedge clk);
+              env.arrive(hub, member, g, tree_half_operand(tree_half_random(fmt)), waiting, resp,
+                         env.model.grp[hub][g].tenant);
+              env.check(resp == AXI_OKAY, $sformatf("hub %0d member %0d: arrival to group %0d answered %0d", hub,
+                                                    member, g, resp));
+              if (resp == AXI_OKAY) env.await_outcome(hub, member, waiting, 50000);
+            end
+            env.active_workers--;
+          end
+        join_none
+        #0;
+      end
+endtask
+
+// tests
+
+// BMAX and HMAX groups on random subtrees against the model, then the generated BADD and HADD cases
+task automatic test_half_tree_ops(string bench);
+  int max_groups[$];
+  boot_tree();
+  load_half_tree(bench);
+  foreach (TREE_HALF_FORMATS[f])
+    for (int i = 0; i < 2; i++) begin
+      int g = pick_group();
+      tree_group(g, tree_max_op(TREE_HALF_FORMATS[f]), 4'($urandom), random_subtree(), 5);
+      max_groups.push_back(g);
+    end
+  foreach (max_groups[i]) spawn_max_members(max_groups[i], 4, 30);
+  wait_workers();
+  foreach (max_groups[i])
+    for (int h = 0; h < hub_count; h++)
+      for (int m = 0; m < member_count; m++)
+        if (tree_members[max_groups[i]][h][m])
+          tree_expect_result(h, m, env.model.row_value(h, m), env.model.grp[0][max_groups[i]].op.name());
+
+  foreach (half_tree_configs[i]) begin
+    half_tree_config entry = half_tree_configs[i];
+    int g;
+    if (entry.name.substr(0, 5) != "random") continue;
+    g = pick_group();
+    half_tree_group(g, entry, tree_sum_op(entry.fmt), 4'($urandom));
+    foreach (entry.episodes[e])
+      run_half_tree(g, entry.episodes[e], entry.episodes[e].value[0], 30, $sformatf("%s %s episode %0d",
+                    entry.name, entry.fmt.name(), e));
+  end
+  check_tree();
+endtask
+
+task automatic run_tree_half_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "half_tree_ops": test_half_tree_ops(NUM_HUBS == 5 ? "hub5" : "hub21");
+    default: found = 0;
+  endcase
+endtask
