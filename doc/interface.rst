@@ -39,7 +39,8 @@ define at compile time.
    * - FP32_EN
      - 1
      - 1
-     - FMAX and FADD are available. Cleared by ``DDB_NO_FP32``.
+     - The floating-point operators FADD, FMAX, BADD, BMAX, HADD and HMAX
+       are available. Cleared by ``DDB_NO_FP32``.
    * - BACKUP_EN
      - 1
      - 1
@@ -732,7 +733,8 @@ or 0 while the member holds none.
    * - Arrival refused by the engine, as busy or on a decode error
      - Unchanged, so the last released result stays readable
 
-For FP32 operators the result is in bits [31:0] and bits [63:32] are 0.
+A floating-point result holds its value in the low bits of the word, with
+every bit above the format at 0 (see `Floating-point formats`_).
 
 The table has one read port, shared by result reads and the fold sequencer,
 and one write port, shared by release writes and the fold sequencer. The
@@ -1344,34 +1346,48 @@ until the next CMD_READ.
      - deadline, in ticks
    * - REG_GRD_ACC_LO, HI
      - [31:0]
-     - acc, the combined value of the open episode (for FADD, see below)
+     - acc, the combined value of the open episode (for the fold
+       operators, see below)
 
-For FADD the entry's acc field holds no running sum, because the fold
-sequencer keeps the local sum and the partials of child ports 2 and 3 in
-the fold rows. The field parks the FP32 partials of child ports 0 and 1
-instead, and software reads them as follows.
+For FMAX, BMAX and HMAX, acc holds the maximum of the operands counted so
+far, or the identity, in the bits of the format with every bit above them
+at 0.
+
+For the fold operators FADD, BADD and HADD (see `Fold order`_) the entry's
+acc field holds no running sum, because the fold sequencer keeps the local
+sum and the partials of child ports 2 and 3 in the fold rows. The field
+parks the partials of child ports 0 and 1 instead, and software reads them
+as follows.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 18 41 41
 
    * - Register
-     - Value for an FADD group
+     - FADD group
+     - BADD or HADD group
    * - REG_GRD_ACC_LO
      - The operand [31:0] of the ARRIVE counted from child port 0 in the
        open episode, or 0x80000000 (-0) when none has been counted since
        the last reload
+     - The operand [15:0] of the ARRIVE counted from child port 0 in the
+       open episode in bits [15:0], with bits [31:16] at 0, or 0x00008000
+       (-0) when none has been counted since the last reload
    * - REG_GRD_ACC_HI
      - The operand [31:0] of the ARRIVE counted from child port 1 in the
        open episode, or 0 when none has been counted since the last reload
+     - The operand [15:0] of the ARRIVE counted from child port 1 in the
+       open episode in bits [15:0], with bits [31:16] at 0, or 0 when none
+       has been counted since the last reload
 
-A reload sets acc to op_identity(OP_FADD), which is 0x80000000 in
-REG_GRD_ACC_LO and 0 in REG_GRD_ACC_HI. Local arrivals and the ARRIVEs of
-child ports 2 and 3 leave both registers unchanged. A non-root hub whose
-subtree is complete therefore still shows the two partials, not the value
-it sent up, until the release reloads the episode. Neither register ever
-holds the sum of the hub, and nothing that software can read shows the sum
-of an open FADD episode.
+A reload sets acc to the operator's identity, so REG_GRD_ACC_LO reads
+0x80000000 for FADD and 0x00008000 for BADD and HADD, and REG_GRD_ACC_HI
+reads 0. Local arrivals and the ARRIVEs of child ports 2 and 3 leave both
+registers unchanged. A non-root hub whose subtree is complete therefore
+still shows the two partials, not the value it sent up, until the release
+reloads the episode. Neither register ever holds the sum of the hub, and
+nothing that software can read shows the sum of an open episode of a fold
+operator.
 
 Deadlines and timeouts
 ----------------------
@@ -1452,9 +1468,8 @@ aborted hubs from the root down and re-enables the quiesced hub last.
 Reduction operators
 ===================
 
-Operands and results are 64 bits wide. FP32 operators use operand bits
-[31:0], ignore bits [63:32] and return a result with bits [63:32] at 0. acc
-starts each episode at the operator's identity (op_identity in the package).
+Operands and results are 64 bits wide. acc starts each episode at the
+operator's identity (op_identity in the package).
 
 .. list-table::
    :header-rows: 1
@@ -1502,30 +1517,102 @@ starts each episode at the operator's identity (op_identity in the package).
      - 0
    * - OP_FADD
      - 9
-     - FP32 sum, round to nearest even, in the fixed order below
+     - FP32 sum in the fold order
      - 0x0000000080000000 (-0)
    * - OP_FMAX
      - 10
      - FP32 maximum
      - 0x00000000FF800000 (-inf)
+   * - OP_BADD
+     - 11
+     - bfloat16 sum in the fold order
+     - 0x0000000000008000 (-0)
+   * - OP_BMAX
+     - 12
+     - bfloat16 maximum
+     - 0x000000000000FF80 (-inf)
+   * - OP_HADD
+     - 13
+     - binary16 sum in the fold order
+     - 0x0000000000008000 (-0)
+   * - OP_HMAX
+     - 14
+     - binary16 maximum
+     - 0x000000000000FC00 (-inf)
 
-Codes 11 to 15 are not operators. CMD_WRITE refuses an op that the build does
-not support, which means OP_FMAX and OP_FADD when FP32_EN is 0, and codes 11
-to 15.
+Code 15 is not an operator. CMD_WRITE refuses an op that the build does not
+support, which means code 15 in every build and the six floating-point
+operators (FADD, FMAX, BADD, BMAX, HADD and HMAX) when FP32_EN is 0.
 
-Every operator but FADD is associative and commutative, so its result does
-not depend on arrival order. FMAX returns the canonical quiet NaN FP_QNAN
-(0x7FC00000) when any input is a NaN. Otherwise it returns the largest input,
-with -0 ordered below +0. Subnormal inputs are compared by value.
+Every operator but the three sums FADD, BADD and HADD is associative and
+commutative and is combined into acc as each operand is counted, so its
+result does not depend on arrival order. The three sums are the fold
+operators. They add in the fixed order of `Fold order`_.
 
-FADD order
+Floating-point formats
+----------------------
+
+Each floating-point operator works in one format and takes its value from
+the low bits of the operand, as the table below gives. It ignores the bits
+above them in every operand, whether from a local arrival or from a child's
+ARRIVE. Every value it produces has those bits at 0. This holds for the
+result that members read, the operand of a RELEASE and the operand of an
+ARRIVE sent to the parent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 9 21 14 12 14
+
+   * - Format
+     - Operators
+     - Bits
+     - Sign, exponent, fraction
+     - Canonical NaN
+     - -0
+     - -inf
+   * - FP32 (IEEE binary32)
+     - FADD, FMAX
+     - [31:0]
+     - [31], [30:23], [22:0]
+     - 0x7FC00000
+     - 0x80000000
+     - 0xFF800000
+   * - bfloat16
+     - BADD, BMAX
+     - [15:0]
+     - [15], [14:7], [6:0]
+     - 0x7FC0
+     - 0x8000
+     - 0xFF80
+   * - IEEE binary16
+     - HADD, HMAX
+     - [15:0]
+     - [15], [14:10], [9:0]
+     - 0x7E00
+     - 0x8000
+     - 0xFC00
+
+A NaN is a value whose exponent is all ones and whose fraction is not 0,
+quiet or signalling. Every NaN that an operator produces is the canonical
+quiet NaN of its format (FP_QNAN, BF16_QNAN or F16_QNAN in the package),
+whatever NaN it received. Subnormal inputs and results are kept and are
+never flushed to zero.
+
+FMAX, BMAX and HMAX return the canonical NaN when any input is a NaN.
+Otherwise they return the largest input by value, with -0 ordered below +0,
+so the maximum of +0 and -0 is +0. Subnormals are compared by value. Apart
+from +0 and -0, inputs of equal value have equal encodings, so a result that
+is not a NaN is exactly one of the inputs.
+
+Fold order
 ----------
 
-FADD adds in an order fixed by member slot and port, never by arrival time.
-Every addition rounds to nearest even. Subnormals are kept. Any NaN result is
-returned as FP_QNAN, so +inf plus -inf gives 0x7FC00000. A NaN that is the
-only input present, and so is passed on without an add, is also returned as
-FP_QNAN. The sum of +0 and -0 is +0.
+FADD, BADD and HADD add in an order fixed by member slot and port, never by
+arrival time. Each add rounds the exact sum of its two operands once, to
+nearest even in the operator's own format. A sum that rounds beyond the
+largest finite value of the format (0x7F7FFFFF, 0x7F7F or 0x7BFF) is
+infinity of its sign. The sum of +inf and -inf, like any add with a NaN
+input, is the canonical NaN. The sum of +0 and -0 is +0.
 
 1. The local sum is a balanced pairwise tree over member slots 0 to
    NUM_MEMBERS - 1. Level 1 adds slots 2\ *i* and 2\ *i* + 1, and each
@@ -1537,15 +1624,23 @@ FP_QNAN. The sum of +0 and -0 is +0.
    that is not in child_mask is -0.
 
 -0 is an exact identity of this addition, so an absent input may be skipped.
-A root hub releases its value. A non-root hub sends it up as its ARRIVE.
+A NaN that is the only input present, and so is passed on without an add,
+is still returned as the canonical NaN. This holds at a hub whose only
+input is a member and at a hub whose only input is a child's partial. A
+root hub releases its value. A non-root hub sends it up as its ARRIVE.
 
-FADD latency
+Fold latency
 ------------
 
-Every FADD group can have an episode open at once, and no arrival is
-refused for lack of fold resources. An FADD arrival may wait in the arrival
-queue while the fold sequencer's work items or its completion entry are
-taken, and the arrivals behind it in the queue wait with it.
+Every group of a fold operator can have an episode open at once, and no
+arrival is refused for lack of fold resources. An arrival to such a group
+may wait in the arrival queue while the fold sequencer's work items or its
+completion entry are taken, and the arrivals behind it in the queue wait
+with it.
+
+The three fold operators share the fold sequencer and its adder, whose
+latency does not depend on the format, so every figure of this section
+holds for each of them. The figures were measured with FADD.
 
 The fold runs as members are counted. The table below gives the fold's
 figures in cycles. The first three count from the engine's fold job for the
@@ -1712,9 +1807,9 @@ are filled last.
      - Epoch of the group
    * - [15:12]
      - op
-     - OP_FADD for a group whose operator is FADD, OP_NONE otherwise.
-       A hub sends and keeps only this bit of the operator (see `Tree
-       protocol`_)
+     - The group's operator when it is a fold operator (OP_FADD, OP_BADD
+       or OP_HADD), OP_NONE otherwise. A hub sends and keeps only the fold
+       format that this field names (see `Tree protocol`_)
    * - [11:8]
      - seq
      - Sequence number, modulo 16
@@ -1772,8 +1867,8 @@ are filled last.
        defined and are ignored by the receiver.
 
 Codes 6 to 15 are not used. A flit with an unused code is handled as a flit
-with a bad CRC. A message delivered by a link has op OP_FADD when the flit's
-op field is OP_FADD and OP_NONE otherwise.
+with a bad CRC. A message delivered by a link has op OP_FADD, OP_BADD or
+OP_HADD when the flit's op field holds that code, and OP_NONE otherwise.
 
 .. list-table:: TRAIN beat 1
    :header-rows: 1
@@ -1864,12 +1959,12 @@ Transmit rules
   one cycle. Any other message is on its way from the cycle in which it is
   decided: an abort decided or a timeout check found expired. An event that
   sends nothing, such as a timeout check that has not expired or an arrival
-  ruled out by the count of its group, starts no hold. The sum of an FADD
-  episode is on its way only once its local sum is complete or in its last
-  add, and not from the completion (see `FADD latency`_). The hold does not
-  apply while the port has no credit or no free replay entry for a new
-  flit, or has not yet received a good non-TRAIN flit since it came up on a
-  TRAIN.
+  ruled out by the count of its group, starts no hold. The sum of an episode
+  of a fold operator is on its way only once its local sum is complete or in
+  its last add, and not from the completion (see `Fold latency`_). The hold
+  does not apply while the port has no credit or no free replay entry for a
+  new flit, or has not yet received a good non-TRAIN flit since it came up
+  on a TRAIN.
 * A NULL can still start in the first cycle of a hold. It has left the wire
   before the message can start when the hold begins at least 3 cycles before
   the message is queued for the port, which holds for every ARRIVE and
@@ -2034,9 +2129,9 @@ ABORT. The rules for one group at one hub are these.
    epoch is stale. It is dropped, counted in REG_STALE_COUNT and changes
    nothing.
 2. An ARRIVE from a child port in child_mask, with the current epoch and
-   sense and the group's operator, in state ACTIVE, is counted once and its
-   operand combined. A second ARRIVE from the same child in one episode, or
-   one with the wrong sense, is a protocol error.
+   sense and an operator that matches the group's, in state ACTIVE, is
+   counted once and its operand combined. A second ARRIVE from the same
+   child in one episode, or one with the wrong sense, is a protocol error.
 3. When the count reaches zero the subtree is complete and the deadline is
    disarmed. A root hub releases at once. A non-root hub sends an ARRIVE with
    its value to the current parent route and waits. If the route port is not
@@ -2045,10 +2140,10 @@ ABORT. The rules for one group at one hub are these.
    group with cause LINK instead (rule 5). The completing source is counted
    first, so a local member that completes the subtree gets OKAY and then the
    abort outcome with the other counted members, and a child that completes it
-   gets the ABORT. For FADD this is decided at the count, and the fold gets no
-   completion. The ABORT towards the parent route is discarded, so the parent
-   is not told, and software recovers the tree as in `Recovery after link
-   loss`_.
+   gets the ABORT. For a fold operator this is decided at the count, and the
+   fold gets no completion. The ABORT towards the parent route is discarded,
+   so the parent is not told, and software recovers the tree as in
+   `Recovery after link loss`_.
 4. A RELEASE from the current parent route, with the current epoch and
    sense, at a non-root hub whose subtree is complete releases the episode.
    The hub flips the sense, reloads the episode, releases its counted members
@@ -2060,15 +2155,15 @@ ABORT. The rules for one group at one hub are these.
    cause: a timeout, a link fault, a quiesce of an incomplete episode, an
    ARRIVE with the current epoch from a mapped child to a group that is not
    ACTIVE, and an ARRIVE with the current epoch from a mapped child to an
-   ACTIVE group whose operator differs from the group's. The hub sets state ABORTED with the cause (a DISABLED, QUIESCING or
-   QUIESCED group keeps its state), advances the epoch by one modulo 8, sets
-   the sense to 0 and applies the abort to its counted members. It then sends
-   ABORT with the old epoch to every neighbour of the group, which means
-   every port of child_mask and, for a non-root group, the current parent
-   route. Only a received ABORT skips the port it came from. An abort caused
-   by an ARRIVE is also sent back to that ARRIVE's sender. Hubs already past
-   that epoch drop the ABORT, so the broadcast ends with every hub one epoch
-   further and sense 0.
+   ACTIVE group whose operator does not match the group's. The hub sets state
+   ABORTED with the cause (a DISABLED, QUIESCING or QUIESCED group keeps its
+   state), advances the epoch by one modulo 8, sets the sense to 0 and applies
+   the abort to its counted members. It then sends ABORT with the old epoch to
+   every neighbour of the group, which means every port of child_mask and, for
+   a non-root group, the current parent route. Only a received ABORT skips the
+   port it came from. An abort caused by an ARRIVE is also sent back to that
+   ARRIVE's sender. Hubs already past that epoch drop the ABORT, so the
+   broadcast ends with every hub one epoch further and sense 0.
 6. A deadline runs only while the episode is open at this hub and its
    subtree is incomplete. A hub that waits for a release cannot time out.
 7. Arrivals to an ABORTED group are refused until software re-arms it. REARM
@@ -2098,7 +2193,7 @@ in REG_PROTO_COUNT and set REG_FAULT bit 9.
 * A flit whose group is not below NUM_GROUPS
 * The cases named in rules 2 and 4
 * An ARRIVE with the current epoch from a mapped child to an ACTIVE group
-  whose operator differs from the group's, which also aborts the group
+  whose operator does not match the group's, which also aborts the group
   (rule 5)
 * A RELEASE or ABORT with the current epoch on a parent port for a root
   group, and an ABORT with the current epoch from a child port that is not
@@ -2111,10 +2206,18 @@ an ABORT from a child port outside child_mask are counted as stale when
 their epoch differs from the group's (rule 1). An ARRIVE with the current epoch is then
 checked in this order: the sender in child_mask (rule 9), the state ACTIVE
 (rule 5), the operator (rule 5), a fault on a port of the group (rule 5,
-cause LINK), and the sense and a repeat from the same child (rule 2). The
-receiver compares only the FADD bit of the operator field, that is whether
-op is OP_FADD on both sides, because a receive buffer keeps no more of it.
-Any two other operators, for example OP_ADD and OP_MAX_U, match.
+cause LINK), and the sense and a repeat from the same child (rule 2).
+
+The operator check compares fold formats, because a receive buffer keeps no
+more of the op field. The fold format of an ARRIVE is FP32 for op OP_FADD,
+bfloat16 for OP_BADD, binary16 for OP_HADD and none for every other code,
+and that of the group follows from its operator in the same way. The two
+operators match when their fold formats are equal. An FADD or a BADD ARRIVE
+to an HADD group therefore aborts the group, and so does an ARRIVE without
+a fold format to a group of a fold operator, or the reverse. Any two
+operators without a fold format match, for example OP_ADD and OP_MAX_U, or
+OP_FMAX and OP_BMAX, and the parent then combines the child's operand by
+its own operator.
 
 Recovery after link loss
 ------------------------
@@ -2293,8 +2396,9 @@ register or port.
    * - Arrivals of several members, or ARRIVEs from several child ports, to
        one group in the same cycle
      - The grant order is free. The outcome does not depend on it, because
-       counting and every operator but FADD are order independent and FADD
-       adds in the fixed order of `FADD order`_.
+       counting and every operator but the fold operators are order
+       independent, and FADD, BADD and HADD add in the fixed order of `Fold
+       order`_.
    * - A read and a write on the arrival slave
      - The R and B channels are independent, and the order between their
        responses is free.
@@ -2313,8 +2417,8 @@ register or port.
        route is as written and neither REG_FAULT bit 10 nor bit 11 is set.
    * - Loss of port 5 while a decision on the loss of port 4 waits
      - Route lost. The route stays at port 4 and REG_FAULT bit 11 is set.
-   * - Local FADD arrival while the fold's completion entry or its work
-       items are taken
+   * - Local arrival to a group of a fold operator while the fold's
+       completion entry or its work items are taken
      - The arrival waits at the head of the arrival queue until a work item
        is free, and until the completion entry is free unless it cannot
        complete the episode. It is never refused for it.
@@ -2348,6 +2452,9 @@ the hub's own pins, at the clock edge that samples them. The first table
 gives the figure of an undisturbed event, which finds the engine, the port
 and the result and fold table free. It includes the cycle the event can
 lose to the phase of the engine, which takes an event every second cycle.
+BADD and HADD run the fold of FADD with the same figures (`Fold latency`_),
+so every FADD allowance and every FADD figure of `Latency path`_ and
+`Other groups`_ holds for them as well.
 
 .. list-table::
    :header-rows: 1
@@ -2415,25 +2522,26 @@ A hop takes 11 cycles from the first beat sent to the last beat received
 
 An undisturbed integer arrival is granted 2 cycles after its W beat at
 worst, and its ARRIVE starts 6 cycles after the grant, 2 cycles after the
-engine's S3. The FADD figures add the fold's figure (`FADD latency`_),
+engine's S3. The FADD figures add the fold's figure (`Fold latency`_),
 counted from S3, to the integer ones: 3 cycles for one member, and 6 or 7
 cycles after a last child. The figure of A in the worst burst is derived
-under `FADD latency`_. It is the burst span of 36 cycles plus one, because
+under `Fold latency`_. It is the burst span of 36 cycles plus one, because
 the last W beat is accepted in the cycle after the grant of the third last
 arrival at the earliest and the sum leaves 2 cycles after the fold offers
 it, so that A is the span plus 2 minus 1.
 
-The events of one FADD group are spaced by one rule. An event that can abort
-or release an FADD episode, an FADD arrival or child ARRIVE included, waits
-one engine slot behind an arrival or child ARRIVE of its group granted in the
-slot before, unless the count that the earlier one read had two or more
-sources missing, so that it cannot have completed the episode. The hub takes
-that count from the earlier event's group table read, which includes the
-write of the event before it, in the slot after its grant. Four child ARRIVEs
-of one FADD group that arrive together are therefore granted at *t*,
-*t* + 2, *t* + 4 and *t* + 6, whatever group the latest table write was to.
-The same count decides whether an FADD arrival or ARRIVE takes the fold's
-completion entry, which only one that may complete the episode needs. In the
+The events of one group of a fold operator are spaced by one rule. An event
+that can abort or release an episode of the group, an arrival or child
+ARRIVE of the group included, waits one engine slot behind an arrival or
+child ARRIVE of its group granted in the slot before, unless the count that
+the earlier one read had two or more sources missing, so that it cannot have
+completed the episode. The hub takes that count from the earlier event's
+group table read, which includes the write of the event before it, in the
+slot after its grant. Four child ARRIVEs of one such group that arrive
+together are therefore granted at *t*, *t* + 2, *t* + 4 and *t* + 6,
+whatever group the latest table write was to. The same count decides
+whether an arrival or ARRIVE of such a group takes the fold's completion
+entry, which only one that may complete the episode needs. In the
 slot after a counting event of its group it takes the entry unless that event
 read three or more missing, and in any other slot unless the latest table
 write was to its group and left two or more missing. Timeout checks, sweep
@@ -2624,9 +2732,9 @@ forced check and no table refusal, and 126 with the check. The excess comes
 from the burst at the first leaf, whose 64 member operands are summed on the
 one adder. Its span is set by the six-level climb of the last member's node
 and by the wait of the last three arrivals for the fold's work items
-(`FADD latency`_), and only an add with one cycle of latency or a second
-adder would shorten it. The requirement is therefore not met for FADD at a
-leaf of 64 members in that burst.
+(`Fold latency`_), and only an add with one cycle of latency or a second
+adder would shorten it. The requirement is therefore not met for FADD, BADD
+and HADD at a leaf of 64 members in that burst.
 
 Other groups
 ------------
@@ -2654,14 +2762,14 @@ fairness of the scheduler bounds the number of such events:
 Other groups also share the units after the engine. A flit of another group
 ahead of the path's message in the same replay buffer adds 4 cycles, and a
 message waits for a credit while the far end's receive buffer is full. An
-FADD event that can complete its episode waits while another group's
-completion is in the fold, up to that completion's fold figure, and an FADD
-arrival waits while other groups' work holds the fold's three work items,
-for which no bound is derived. A release write waits behind fold writes as
-the allowance table gives, and a release that finds another job in the
-fan-out queue is sent from the head of the queue after that job. Events of
-other groups also hold child ports, so the mid hub's RELEASE down can meet
-a NULL when they keep its port held.
+event of a fold operator's group that can complete its episode waits while
+another group's completion is in the fold, up to that completion's fold
+figure, and an arrival to such a group waits while other groups' work holds
+the fold's three work items, for which no bound is derived. A release write
+waits behind fold writes as the allowance table gives, and a release that
+finds another job in the fan-out queue is sent from the head of the queue
+after that job. Events of other groups also hold child ports, so the mid
+hub's RELEASE down can meet a NULL when they keep its port held.
 
 Measured figures
 ----------------

@@ -39,12 +39,13 @@ Units
        counting, completion, deadlines, aborts and state changes
    * - Combine ALU
      - ddb_combine_alu, ddb_fp32_add
-     - Integer, logical and FP32 max operators, and the two-stage FP32
-       adder
+     - Integer and logical operators, the FP32, bfloat16 and binary16
+       maxima, and the two-stage adder of the three sums
    * - Fold sequencer
      - ddb_fold_seq, ddb_fold_top
-     - FADD member tree folded in the fold rows of the result and fold table,
-       and the top tree of the completed episode, on the shared adder
+     - Member tree of FADD, BADD and HADD folded in the fold rows of the
+       result and fold table, and the top tree of the completed episode, on
+       the shared adder
    * - Event scheduler
      - ddb_event_sched
      - Merges the event sources, holds output reservations and keeps the
@@ -615,15 +616,53 @@ or the table reaches a member clock gate except through registers of the
 engine and the fan-out and the table's write grant, which the fold
 sequencer drives from registers.
 
+Combine ALU
+===========
+
+ddb_combine_alu combines an operand into acc in S2 for every operator that
+is not folded. It is combinational. FMAX, BMAX and HMAX share one compare
+on a 32-bit word that holds the FP32 value as it is, or the 16-bit value in
+its upper half ({x[15:0], 16'h0}), where a bfloat16 or binary16 value orders
+exactly as it does in its own format. The word is mapped from sign and
+magnitude onto an unsigned key, so one compare covers every sign and puts -0
+below +0. Only the NaN test and the canonical NaN depend on the format. The
+larger input is returned in the bits of its format with the bits above
+cleared. Without FP32_EN the maxima are left out.
+
+Adder
+-----
+
+ddb_fp32_add is the one adder of the fold sequencer. It takes one add per
+cycle and returns the sum two cycles later, and the format (``fmt_i``)
+travels with each add, so adds of different formats can be in flight
+together. Values of the 16-bit formats sit in bits 15:0 of the 32-bit
+operands and sum, and the bits above are ignored on input and 0 on output.
+
+Both narrow formats fit the 24-bit significand datapath. A bfloat16 value
+widens to FP32 by appending 16 zero bits. A binary16 value is unpacked with
+its exponent rebiased, and a subnormal becomes an unnormalized significand
+at the exponent of binary16's smallest normal. The sum before rounding is
+exact with its guard and sticky bits, so the adder rounds once at the LSB of
+the format (bit 16 of the FP32 fraction for bfloat16, bit 13 for binary16),
+with guard and sticky taken from every bit below it, and no sum is rounded
+twice. The normalization shift stops at the smallest normal exponent of the
+format, so a subnormal sum comes out unnormalized. Such a sum is always
+exact. Overflow goes to infinity at the largest exponent of the format, and
+a NaN result is the canonical NaN of the format.
+
+Unpacking and packing are multiplexers on the format. The rounding
+increment and the shifters are shared, and only masks and exponent
+constants are selected by format, so the adder keeps its two stages.
+
 Fold sequencer
 ==============
 
-ddb_fold_seq keeps no per-group state. The partial sums of open FADD
-episodes live in the fold rows of the result and fold table, one 64-bit row
-per member slot, and every FADD group can have an episode open at once. One
-two-stage FP32 adder (ddb_fp32_add) serves all groups, and one completion
-entry (ddb_fold_top) evaluates the top tree of the episode that has
-completed.
+ddb_fold_seq keeps no per-group state. The partial sums of open episodes
+of the fold operators (FADD, BADD and HADD) live in the fold rows of the
+result and fold table, one 64-bit row per member slot, and every such group
+can have an episode open at once. One two-stage adder (ddb_fp32_add) serves
+all groups and formats, and one completion entry (ddb_fold_top) evaluates
+the top tree of the episode that has completed.
 
 .. list-table::
    :header-rows: 1
@@ -634,9 +673,10 @@ completed.
      - Contents
    * - Fold row (table)
      - 64 bits
-     - FP32 partial in bits 31:0, the level at which its node meets its
-       sibling in bits 34:32 (6 for a finished local sum), episode tag
-       (group, epoch, sense) above it
+     - Partial in bits 31:0 (bits 15:0 for bfloat16 and binary16, with
+       31:16 at 0), the level at which its node meets its sibling in bits
+       34:32 (6 for a finished local sum), episode tag (group, epoch,
+       sense) above it
    * - Row valid
      - 1 bit per slot
      - The row holds a partial that waits for its sibling
@@ -645,20 +685,26 @@ completed.
      - One finished node each, from its job to its last claim or delivery
    * - Completion entry
      - FOLD_DONE (1)
-     - Tag, root, send, child mask, home row, the adds still to issue and
-       three FP32 registers
+     - Tag, format, root, send, child mask, home row, the adds still to
+       issue and three 32-bit value registers
 
 The valid bits sit on one ddb_clock_gate per slot, and the work item slots
 and the registers of the completion entry are loaded through clock gates as
 well. A node is represented by the lowest member of the group inside it (its
 home), so the rows of different groups never collide.
 
-When the engine counts an FADD member operand it hands the sequencer a
-fold_job_t with the group's member mask. The sequencer computes the member's
-sibling path once, by halving the mask around the member level by level:
-for every level, whether the sibling subtree holds a member and the low bits
-of its lowest member. The work item carries that path (21 bits at 64
-members), and the mask is not kept.
+When the engine counts a member operand of a fold operator it hands the
+sequencer a fold_job_t with the group's member mask. The sequencer computes
+the member's sibling path once, by halving the mask around the member level
+by level: for every level, whether the sibling subtree holds a member and
+the low bits of its lowest member. The work item carries that path (21 bits
+at 64 members), and the mask is not kept.
+
+The work item and the completion entry carry the fold format of their
+group, and every add issued to the adder takes the format of its item or
+entry. A row keeps no format, because a row whose tag matches belongs to the
+same episode. Every value enters the fold with the bits above its format
+cleared, so a value that passes up without an add carries no stray bits.
 
 A work item is a finished node. Its level is the lowest level at or above
 its own whose sibling subtree holds a member, so levels with an empty
@@ -698,26 +744,28 @@ that cycle then claims its own row, and the two meet when the refused item
 reads it. A read that the table refuses is retried.
 
 At completion the engine hands the sequencer the parked child partials
-(children 0 and 1 in acc, 2 and 3 in park). The completion entry evaluates
-((L + C0) + (C1 + C2)) + C3 with absent leaves skipped. It keeps three FP32
-registers: the left value (C0, or -0 without child 0, then L + C0, the join
-and the result), the right value (C1 + C2, or the one of them present) and
-C3. C1 + C2 is issued from the job in the cycle the entry opens. A sum from
-the adder can be used in the cycle it arrives. The local sum is read from
-the group's home row, with the first priority in the decision stage, from
-the cycle the completion comes until the read is granted, and the check
-stage takes it only at level 6. A completion that counts a member itself
-skips this read, because its local sum cannot be finished yet. When the row
-is not valid, or holds a lower level, the local sum comes later from the
-decision stage. L + C0 is issued in the cycle the local sum arrives. A
-top-tree add always takes the adder, and a member add in the check stage
-in that cycle goes back to its slot and is decided again, so the entry
-never waits for the adder. Without local members and child 0 the join adds
-the right value to -0, which costs one add. The finished sum is offered on
-the engine's free output cycles, with its tag, child mask and value, and
-the hub forms the ARRIVE to the parent route or the down job from them, on
-the reservations of the completing event. A lone NaN that reaches the
-output without an add is replaced by FP_QNAN.
+(children 0 and 1 in acc, 2 and 3 in park, each in the low bits of a 32-bit
+half). The completion entry evaluates ((L + C0) + (C1 + C2)) + C3 with
+absent leaves skipped. It keeps three value registers: the left value (C0,
+or -0 without child 0, then L + C0, the join and the result), the right
+value (C1 + C2, or the one of them present) and C3. C1 + C2 is issued from
+the job in the cycle the entry opens. A sum from the adder can be used in
+the cycle it arrives. The local sum is read from the group's home row, with
+the first priority in the decision stage, from the cycle the completion
+comes until the read is granted, and the check stage takes it only at level
+6. A completion that counts a member itself skips this read, because its
+local sum cannot be finished yet. When the row is not valid, or holds a
+lower level, the local sum comes later from the decision stage. L + C0 is
+issued in the cycle the local sum arrives. A top-tree add always takes the
+adder, and a member add in the check stage in that cycle goes back to its
+slot and is decided again, so the entry never waits for the adder. Without
+local members and child 0 the join adds the right value to -0 of the format,
+which costs one add. The finished sum is offered on the engine's free output
+cycles, with its tag, child mask and value, and the hub forms the ARRIVE to
+the parent route or the down job from them, on the reservations of the
+completing event, with the group's own operator code. A lone NaN that
+reaches the output without an add is replaced by the canonical NaN of the
+format (FP_QNAN, BF16_QNAN or F16_QNAN).
 
 An abort's mark cancels the group's work items, adds in flight and
 completion entry in the same cycle. A cancelled completion returns its
@@ -754,24 +802,25 @@ member, so a partial never outlives its episode, even after the group's
      - 36
      - 36
 
-The figures come from the fold unit testbench, whose engine model grants
-an arrival in each engine slot with a free work item, counting the items
-reserved by grants that have not reached the sequencer, and hands the job
-to the sequencer 4 cycles after the grant, as the scheduler and the engine
-do. Test burst_orders runs every order of the last eight arrivals up to the
-symmetry of the tree from an idle sequencer, and test burst runs 24 rounds
-per seed, half of them with the 64 arrivals back to back and two thirds of
-them with members polling their results on the table's read port. Each fold
-read or write that the table refuses adds up to 2 cycles to the span. In
-the burst, the last member's job is followed by up to 20 cycles of fold
-without table traffic (23 with polling reads), and its arrival waits up to
-14 cycles beyond its slot for a work item. The span is the figure that
-matters for the leaf (interface, Per-hub allowances), because the two waits
-trade against each other: the previous order, the lowest level first with a
-margin for the node in the adder, finished the last member's fold 2 to 4
-cycles sooner and gave a span of 38. A fourth work item, tried with that order,
-left the span at 41 to 42 cycles with polling reads, because the one adder
-limits the burst.
+The figures come from the fold unit testbench with FADD. The format does not
+change the fold's schedule, so they hold for BADD and HADD as well. The
+testbench's engine model grants an arrival in each engine slot with a free
+work item, counting the items reserved by grants that have not reached the
+sequencer, and hands the job to the sequencer 4 cycles after the grant, as
+the scheduler and the engine do. Test burst_orders runs every order of the
+last eight arrivals up to the symmetry of the tree from an idle sequencer,
+and test burst runs 24 rounds per seed, half of them with the 64 arrivals
+back to back and two thirds of them with members polling their results on
+the table's read port. Each fold read or write that the table refuses adds
+up to 2 cycles to the span. In the burst, the last member's job is followed
+by up to 20 cycles of fold without table traffic (23 with polling reads),
+and its arrival waits up to 14 cycles beyond its slot for a work item. The
+span is the figure that matters for the leaf (interface, Per-hub
+allowances), because the two waits trade against each other: the previous
+order, the lowest level first with a margin for the node in the adder,
+finished the last member's fold 2 to 4 cycles sooner and gave a span of 38.
+A fourth work item, tried with that order, left the span at 41 to 42 cycles
+with polling reads, because the one adder limits the burst.
 
 With five top-tree leaves and a child last, three adds are in sequence after
 the last input, and the local sum, which waits in its home row, is read

@@ -188,6 +188,10 @@
 #define DDB_OP_XOR 8u
 #define DDB_OP_FADD 9u
 #define DDB_OP_FMAX 10u
+#define DDB_OP_BADD 11u
+#define DDB_OP_BMAX 12u
+#define DDB_OP_HADD 13u
+#define DDB_OP_HMAX 14u
 
 /* group state read back in GRD_STATE */
 #define DDB_GRD_STATE_STATE_SHIFT 0
