@@ -5,19 +5,19 @@ module ddb_fp32_add
 #(
     parameter int unsigned TAG_W = 1
 ) (
-    input  logic             clk_i,
+    input  logic                  clk_i,
     // the assertions sample the asynchronous reset synchronously
     /* verilator lint_off SYNCASYNCNET */
-    input  logic             rst_ni,
+    input  logic                  rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic             in_valid_i,
-    input  fold_fmt_e        fmt_i,
-    input  logic [ FP_W-1:0] a_i,
-    input  logic [ FP_W-1:0] b_i,
-    input  logic [TAG_W-1:0] tag_i,
-    output logic             out_valid_o,
-    output logic [ FP_W-1:0] sum_o,
-    output logic [TAG_W-1:0] tag_o
+    input  logic                  in_valid_i,
+    input  fold_fmt_e             fmt_i,
+    input  logic      [ FP_W-1:0] a_i,
+    input  logic      [ FP_W-1:0] b_i,
+    input  logic      [TAG_W-1:0] tag_i,
+    output logic                  out_valid_o,
+    output logic      [ FP_W-1:0] sum_o,
+    output logic      [TAG_W-1:0] tag_o
 );
 
   localparam int unsigned EXP_W = 8;
@@ -29,6 +29,15 @@ module ddb_fp32_add
   localparam int unsigned SHIFT_W = 5;
   localparam int unsigned LZ_W = 5;
   localparam logic [EXP_W-1:0] EXP_ONES = '1;
+  // binary16 in the FP32 fields: exponent width and the fraction bits below its LSB
+  localparam int unsigned F16_EXP_W = 5;
+  localparam int unsigned F16_FRAC_W = 10;
+  localparam int unsigned F16_LOW_W = FRAC_W - F16_FRAC_W;
+  localparam int unsigned BF16_LOW_W = FP_W - HALF_W;
+  // LSB of each narrow format in the normalized sum, above guard, round and sticky
+  localparam int unsigned BF16_LSB = BF16_LOW_W + 3;
+  localparam int unsigned F16_LSB = F16_LOW_W + 3;
+  localparam logic [EXP_W-1:0] F16_EXP_ONES = EXP_W'(2 ** F16_EXP_W - 1);
 
   function automatic logic [LZ_W-1:0] leading_zeros(logic [EXT_W-1:0] value);
     leading_zeros = LZ_W'(EXT_W);
@@ -39,11 +48,32 @@ module ddb_fp32_add
     end
   endfunction
 
-  // format input not yet used, every add is FP32
-  logic unused_fmt;
-  assign unused_fmt = ^fmt_i;
+  // stage 1: unpack, classify, align, add
 
-  // stage 1: classify, align, add
+  logic [FP_W-1:0] a_wide;
+  logic [FP_W-1:0] b_wide;
+  logic            short_exp;
+
+  // Narrow operands are placed in the FP32 fields. binary16 keeps its own exponent bias, so the
+  // floor of the normalization shift at exponent 1 is its smallest normal exponent as well.
+  always_comb begin
+    unique case (fmt_i)
+      FOLD_BF16: begin
+        a_wide = {a_i[HALF_W-1:0], {(FP_W - HALF_W) {1'b0}}};
+        b_wide = {b_i[HALF_W-1:0], {(FP_W - HALF_W) {1'b0}}};
+      end
+      FOLD_F16: begin
+        a_wide = {a_i[HALF_W-1], 3'b000, a_i[HALF_W-2:0], {F16_LOW_W{1'b0}}};
+        b_wide = {b_i[HALF_W-1], 3'b000, b_i[HALF_W-2:0], {F16_LOW_W{1'b0}}};
+      end
+      default: begin
+        a_wide = a_i;
+        b_wide = b_i;
+      end
+    endcase
+  end
+
+  assign short_exp = fmt_i == FOLD_F16;
 
   logic              a_sign;
   logic              b_sign;
@@ -55,20 +85,25 @@ module ddb_fp32_add
   logic              b_nan;
   logic              a_inf;
   logic              b_inf;
+  logic              a_exp_max;
+  logic              b_exp_max;
   logic              subtract;
 
-  // unpack, subnormals take exponent 1 without the hidden bit
-  assign a_sign = a_i[FP_W-1];
-  assign b_sign = b_i[FP_W-1];
-  assign a_exp = {a_i[FP_W-2-:EXP_W-1], a_i[FRAC_W] | ~|a_i[FP_W-2-:EXP_W]};
-  assign b_exp = {b_i[FP_W-2-:EXP_W-1], b_i[FRAC_W] | ~|b_i[FP_W-2-:EXP_W]};
-  assign a_mant = {|a_i[FP_W-2-:EXP_W], a_i[FRAC_W-1:0]};
-  assign b_mant = {|b_i[FP_W-2-:EXP_W], b_i[FRAC_W-1:0]};
+  // subnormals take exponent 1 without the hidden bit
+  assign a_sign = a_wide[FP_W-1];
+  assign b_sign = b_wide[FP_W-1];
+  assign a_exp = {a_wide[FP_W-2-:EXP_W-1], a_wide[FRAC_W] | ~|a_wide[FP_W-2-:EXP_W]};
+  assign b_exp = {b_wide[FP_W-2-:EXP_W-1], b_wide[FRAC_W] | ~|b_wide[FP_W-2-:EXP_W]};
+  assign a_mant = {|a_wide[FP_W-2-:EXP_W], a_wide[FRAC_W-1:0]};
+  assign b_mant = {|b_wide[FP_W-2-:EXP_W], b_wide[FRAC_W-1:0]};
 
-  assign a_nan = (a_i[FP_W-2-:EXP_W] == EXP_ONES) && (|a_i[FRAC_W-1:0]);
-  assign b_nan = (b_i[FP_W-2-:EXP_W] == EXP_ONES) && (|b_i[FRAC_W-1:0]);
-  assign a_inf = (a_i[FP_W-2-:EXP_W] == EXP_ONES) && !(|a_i[FRAC_W-1:0]);
-  assign b_inf = (b_i[FP_W-2-:EXP_W] == EXP_ONES) && !(|b_i[FRAC_W-1:0]);
+  assign a_exp_max = (&a_wide[FRAC_W+:F16_EXP_W]) && (short_exp || (&a_wide[FP_W-2-:3]));
+  assign b_exp_max = (&b_wide[FRAC_W+:F16_EXP_W]) && (short_exp || (&b_wide[FP_W-2-:3]));
+
+  assign a_nan = a_exp_max && (|a_wide[FRAC_W-1:0]);
+  assign b_nan = b_exp_max && (|b_wide[FRAC_W-1:0]);
+  assign a_inf = a_exp_max && !(|a_wide[FRAC_W-1:0]);
+  assign b_inf = b_exp_max && !(|b_wide[FRAC_W-1:0]);
 
   assign subtract = a_sign ^ b_sign;
 
@@ -114,15 +149,16 @@ module ddb_fp32_add
 
   assign sum = {1'b0, big_mant, 3'b000} + ({1'b0, aligned} ^ {SUM_W{subtract}}) + SUM_W'(subtract);
 
-  logic             s1_valid_q;
-  logic [SUM_W-1:0] s1_sum_q;
-  logic [EXP_W-1:0] s1_exp_q;
-  logic             s1_sign_q;
-  logic             s1_subtract_q;
-  logic             s1_nan_q;
-  logic             s1_inf_q;
-  logic             s1_inf_sign_q;
-  logic [TAG_W-1:0] s1_tag_q;
+  logic                  s1_valid_q;
+  logic      [SUM_W-1:0] s1_sum_q;
+  logic      [EXP_W-1:0] s1_exp_q;
+  logic                  s1_sign_q;
+  logic                  s1_subtract_q;
+  logic                  s1_nan_q;
+  logic                  s1_inf_q;
+  logic                  s1_inf_sign_q;
+  fold_fmt_e             s1_fmt_q;
+  logic      [TAG_W-1:0] s1_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,6 +176,7 @@ module ddb_fp32_add
     s1_nan_q <= a_nan || b_nan || (a_inf && b_inf && subtract);
     s1_inf_q <= a_inf || b_inf;
     s1_inf_sign_q <= a_inf ? a_sign : b_sign;
+    s1_fmt_q <= fmt_i;
     s1_tag_q <= tag_i;
   end
 
@@ -169,35 +206,83 @@ module ddb_fp32_add
   logic [ EXT_W-1:0] norm;
   logic [   EXP_W:0] norm_exp;
   logic [MANT_W-1:0] mant;
+  logic [ EXP_W-1:0] exp_max;
+  logic              lsb;
+  logic              guard;
+  logic              sticky;
+  logic [  FP_W-2:0] below_lsb;
   logic              round_up;
   logic [  FP_W-2:0] magnitude;
   logic              overflow;
   logic              result_sign;
+  logic [  FP_W-1:0] wide;
   logic [  FP_W-1:0] result;
 
   assign norm = carry ? norm_right : norm_left;
   assign norm_exp = carry ? exp_right : exp_left;
   assign mant = norm[EXT_W-1-:MANT_W];
+  assign exp_max = (s1_fmt_q == FOLD_F16) ? F16_EXP_ONES : EXP_ONES;
+
+  // Each format rounds once at its own LSB. The bits below it are forced to ones, so that the
+  // one increment at bit 0 carries into the LSB, and packing drops them.
+  always_comb begin
+    unique case (s1_fmt_q)
+      FOLD_BF16: begin
+        lsb = norm[BF16_LSB];
+        guard = norm[BF16_LSB-1];
+        sticky = |norm[BF16_LSB-2:0];
+        below_lsb = (FP_W - 1)'({BF16_LOW_W{1'b1}});
+      end
+      FOLD_F16: begin
+        lsb = norm[F16_LSB];
+        guard = norm[F16_LSB-1];
+        sticky = |norm[F16_LSB-2:0];
+        below_lsb = (FP_W - 1)'({F16_LOW_W{1'b1}});
+      end
+      default: begin
+        lsb = mant[0];
+        guard = norm[2];
+        sticky = norm[1] || norm[0];
+        below_lsb = '0;
+      end
+    endcase
+  end
 
   // round to nearest even, carries run into the exponent field
-  assign round_up = norm[2] && (norm[1] || norm[0] || mant[0]);
-  assign magnitude = {(mant[MANT_W-1] ? norm_exp[EXP_W-1:0] : EXP_W'(0)), mant[FRAC_W-1:0]}
-      + (FP_W - 1)'(round_up);
-  assign overflow = norm_exp[EXP_W] || (norm_exp[EXP_W-1:0] == EXP_ONES);
+  assign round_up = guard && (sticky || lsb);
+  assign magnitude = ({(mant[MANT_W-1] ? norm_exp[EXP_W-1:0] : EXP_W'(0)), mant[FRAC_W-1:0]}
+      | below_lsb) + (FP_W - 1)'(round_up);
+  assign overflow = norm_exp >= {1'b0, exp_max};
 
   // exact cancellation gives +0
   assign result_sign = s1_sign_q && !(s1_subtract_q && (s1_sum_q == '0));
 
   always_comb begin
-    if (s1_nan_q) begin
-      result = FP_QNAN;
-    end else if (s1_inf_q) begin
-      result = {s1_inf_sign_q, EXP_ONES, {FRAC_W{1'b0}}};
+    if (s1_inf_q) begin
+      wide = {s1_inf_sign_q, exp_max, {FRAC_W{1'b0}}};
     end else if (overflow) begin
-      result = {s1_sign_q, EXP_ONES, {FRAC_W{1'b0}}};
+      wide = {s1_sign_q, exp_max, {FRAC_W{1'b0}}};
     end else begin
-      result = {result_sign, magnitude};
+      wide = {result_sign, magnitude};
     end
+  end
+
+  // pack
+  always_comb begin
+    unique case (s1_fmt_q)
+      FOLD_BF16: begin
+        result = {{(FP_W - HALF_W) {1'b0}}, s1_nan_q ? BF16_QNAN : wide[FP_W-1-:HALF_W]};
+      end
+      FOLD_F16: begin
+        result = {
+          {(FP_W - HALF_W) {1'b0}},
+          s1_nan_q ? F16_QNAN : {wide[FP_W-1], wide[FRAC_W+:F16_EXP_W], wide[F16_LOW_W+:F16_FRAC_W]}
+        };
+      end
+      default: begin
+        result = s1_nan_q ? FP_QNAN : wide;
+      end
+    endcase
   end
 
   logic             s2_valid_q;
@@ -223,11 +308,23 @@ module ddb_fp32_add
 
   // checks
   `DDB_ASSERT_KNOWN(a_in_valid_known, in_valid_i)
-  `DDB_ASSERT(a_in_known, in_valid_i |-> !$isunknown({a_i, b_i, tag_i}))
+  `DDB_ASSERT(a_in_known, in_valid_i |-> !$isunknown({fmt_i, a_i, b_i, tag_i}))
+  `DDB_ASSERT(a_fmt_float, in_valid_i |-> fmt_i inside {FOLD_F32, FOLD_BF16, FOLD_F16})
   `DDB_ASSERT(a_out_known, out_valid_o |-> !$isunknown({sum_o, tag_o}))
   `DDB_ASSERT(a_latency, in_valid_i |-> ##2 out_valid_o)
   `DDB_ASSERT(a_no_spurious, out_valid_o |-> $past(in_valid_i, 2))
   `DDB_ASSERT(a_nan_canonical,
-              out_valid_o && (&sum_o[FP_W-2-:EXP_W]) && (|sum_o[FRAC_W-1:0]) |-> sum_o == FP_QNAN)
+              out_valid_o && ($past(fmt_i, 2)
+              == FOLD_F32) && (&sum_o[FP_W-2-:EXP_W]) && (|sum_o[FRAC_W-1:0]) |-> sum_o == FP_QNAN)
+  `DDB_ASSERT(
+      a_bf16_nan_canonical,
+      out_valid_o && ($past(fmt_i, 2)
+      == FOLD_BF16) && (&sum_o[HALF_W-2-:EXP_W]) && (|sum_o[HALF_W-EXP_W-2:0]) |-> sum_o[HALF_W-1:0] == BF16_QNAN)
+  `DDB_ASSERT(
+      a_f16_nan_canonical,
+      out_valid_o && ($past(fmt_i, 2)
+      == FOLD_F16) && (&sum_o[HALF_W-2-:F16_EXP_W]) && (|sum_o[F16_FRAC_W-1:0]) |-> sum_o[HALF_W-1:0] == F16_QNAN)
+  `DDB_ASSERT(a_half_upper_zero, out_valid_o && ($past(fmt_i, 2)
+                                 inside {FOLD_BF16, FOLD_F16}) |-> sum_o[FP_W-1:HALF_W] == '0)
 
 endmodule
