@@ -5,6 +5,7 @@ module tb_alu;
   localparam longint unsigned WATCHDOG_CYCLES = 200_000;
   localparam int unsigned RANDOM_PAIRS = 4000;
   localparam int unsigned BUBBLE_VECTORS = 4000;
+  localparam int unsigned ROTATE_VECTORS = 6000;
   localparam int unsigned MAX_ERRORS_SHOWN = 10;
 
   logic clk = 1'b0;
@@ -30,6 +31,7 @@ module tb_alu;
 
   // vector files
   typedef struct {
+    fold_fmt_e       fmt;
     logic [FP_W-1:0] a;
     logic [FP_W-1:0] b;
     logic [FP_W-1:0] expected;
@@ -37,10 +39,22 @@ module tb_alu;
 
   vector_t add_vectors[$];
   vector_t max_vectors[$];
+  vector_t half_max_vectors[$];
 
-  task automatic load(string path, ref vector_t vectors[$]);
+  function automatic string format_name(fold_fmt_e fmt);
+    unique case (fmt)
+      FOLD_BF16: return "bf16";
+      FOLD_F16: return "f16";
+      default: return "f32";
+    endcase
+  endfunction
+
+  // FP32 files hold "a b expected", the others "format a b expected"
+  task automatic load(string path, bit with_format, ref vector_t vectors[$]);
     int    file;
+    int    fields;
     string line;
+    string name;
     vector_t vector;
     file = $fopen(path, "r");
     if (file == 0) begin
@@ -50,7 +64,17 @@ module tb_alu;
         line, file
     ) > 0) begin
       if (line.len() == 0 || line[0] == "#") continue;
-      if ($sscanf(line, "%h %h %h", vector.a, vector.b, vector.expected) != 3) begin
+      vector.fmt = FOLD_F32;
+      if (with_format) begin
+        fields = $sscanf(line, "%s %h %h %h", name, vector.a, vector.b, vector.expected);
+        if (name == "bf16") vector.fmt = FOLD_BF16;
+        else if (name == "f16") vector.fmt = FOLD_F16;
+        else if (name != "f32") fields = 0;
+        fields--;
+      end else begin
+        fields = $sscanf(line, "%h %h %h", vector.a, vector.b, vector.expected);
+      end
+      if (fields != 3) begin
         $fatal(1, "bad line in %s: %s", path, line);
       end
       vectors.push_back(vector);
@@ -176,13 +200,13 @@ module tb_alu;
     $display("integer operators: %0d checks", checked);
   endtask
 
-  // operators without an arrival combine give zero, FADD included
+  // operators without an arrival combine give zero, FADD, BADD and HADD included
   task automatic test_no_combine();
     logic [DATA_W-1:0] a;
     logic [DATA_W-1:0] b;
     for (int unsigned code = 0; code < 2 ** OP_W; code++) begin
       if (op_e'(code) inside {OP_ADD, OP_MIN_S, OP_MIN_U, OP_MAX_S, OP_MAX_U, OP_AND, OP_OR,
-                              OP_XOR, OP_FMAX}) begin
+                              OP_XOR, OP_FMAX, OP_BMAX, OP_HMAX}) begin
         continue;
       end
       for (int unsigned n = 0; n < 64; n++) begin
@@ -211,8 +235,32 @@ module tb_alu;
     end
   endtask
 
-  // fp32 adder
+  // the upper 48 bits of a narrow operand must be ignored
+  task automatic test_half_max();
+    logic [DATA_W-1:0] a;
+    logic [DATA_W-1:0] b;
+    logic [DATA_W-1:0] expected;
+    op_e op;
+    int unsigned count[fold_fmt_e];
+    foreach (half_max_vectors[i]) begin
+      op = (half_max_vectors[i].fmt == FOLD_F16) ? OP_HMAX : OP_BMAX;
+      a = {(i % 4 == 0) ? 48'h0 : {16'($urandom()), $urandom()}, half_max_vectors[i].a[15:0]};
+      b = {(i % 5 == 0) ? 48'h0 : {16'($urandom()), $urandom()}, half_max_vectors[i].b[15:0]};
+      expected = FP32_EN ? {48'h0, half_max_vectors[i].expected[15:0]} : '0;
+      check_alu(op, a, b, expected);
+      count[half_max_vectors[i].fmt]++;
+    end
+    if (FP32_EN) begin
+      $display("bmax: %0d vectors, hmax: %0d vectors", count[FOLD_BF16], count[FOLD_F16]);
+    end else begin
+      $display("bmax: %0d vectors, hmax: %0d vectors, fp32 disabled so every result is 0",
+               count[FOLD_BF16], count[FOLD_F16]);
+    end
+  endtask
+
+  // adder in every format
   logic             add_valid;
+  fold_fmt_e        add_fmt;
   logic [ FP_W-1:0] add_a;
   logic [ FP_W-1:0] add_b;
   logic [TAG_W-1:0] add_tag;
@@ -226,7 +274,7 @@ module tb_alu;
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .in_valid_i (add_valid),
-      .fmt_i      (FOLD_F32),
+      .fmt_i      (add_fmt),
       .a_i        (add_a),
       .b_i        (add_b),
       .tag_i      (add_tag),
@@ -260,7 +308,8 @@ module tb_alu;
           fail($sformatf("adder tag %0d, expected %0d", sum_tag, model_tag[1]));
         end else if (sum !== add_vectors[sum_tag].expected) begin
           fail($sformatf(
-               "fadd %h + %h = %h, expected %h",
+               "%s add %h + %h = %h, expected %h",
+               format_name(add_vectors[sum_tag].fmt),
                add_vectors[sum_tag].a,
                add_vectors[sum_tag].b,
                sum,
@@ -272,15 +321,22 @@ module tb_alu;
     end
   end
 
+  // narrow operands get random upper halves, which the sum must not show
   task automatic issue(int index);
+    logic [FP_W-1:0] upper_a;
+    logic [FP_W-1:0] upper_b;
+    upper_a = (add_vectors[index].fmt == FOLD_F32) ? '0 : {16'($urandom()), 16'h0};
+    upper_b = (add_vectors[index].fmt == FOLD_F32) ? '0 : {16'($urandom()), 16'h0};
     add_valid <= 1'b1;
-    add_a <= add_vectors[index].a;
-    add_b <= add_vectors[index].b;
+    add_fmt <= add_vectors[index].fmt;
+    add_a <= add_vectors[index].a | upper_a;
+    add_b <= add_vectors[index].b | upper_b;
     add_tag <= TAG_W'(index);
   endtask
 
   task automatic idle();
     add_valid <= 1'b0;
+    add_fmt <= fold_fmt_e'($urandom_range(0, 3));
     add_a <= $urandom();
     add_b <= $urandom();
     add_tag <= TAG_W'($urandom());
@@ -291,8 +347,17 @@ module tb_alu;
     repeat (4) @(negedge clk);
   endtask
 
+  int format_index[fold_fmt_e][$];
+
   task automatic test_fadd();
     int unsigned start_count;
+
+    foreach (add_vectors[i]) begin
+      format_index[add_vectors[i].fmt].push_back(i);
+    end
+    if (format_index.size() != 3) begin
+      $fatal(1, "add vectors in %0d formats, expected 3", format_index.size());
+    end
 
     // back to back
     start_count = sums_checked;
@@ -327,6 +392,23 @@ module tb_alu;
            "with gaps: %0d sums for %0d vectors", sums_checked - start_count, BUBBLE_VECTORS));
     end
 
+    // every add in another format than the one before it
+    start_count = sums_checked;
+    for (int i = 0; i < ROTATE_VECTORS; i++) begin
+      fold_fmt_e fmt;
+      int index;
+      fmt = fold_fmt_e'(1 + (i + i / 3) % 3);
+      index = format_index[fmt][$urandom_range(0, format_index[fmt].size() - 1)];
+      @(negedge clk);
+      issue(index);
+    end
+    @(negedge clk);
+    drain();
+    if (sums_checked - start_count != ROTATE_VECTORS) begin
+      fail($sformatf(
+           "rotating formats: %0d sums for %0d vectors", sums_checked - start_count, ROTATE_VECTORS));
+    end
+
     // reset with work in flight, then an input in the first cycle after it
     for (int i = 0; i < 2; i++) begin
       @(negedge clk);
@@ -352,7 +434,9 @@ module tb_alu;
       fail($sformatf("after reset: %0d sums for 1 vector", sums_checked - start_count));
     end
 
-    $display("fadd: %0d sums checked", sums_checked);
+    $display("adder: %0d sums checked, %0d f32, %0d bf16 and %0d f16 vectors", sums_checked,
+             format_index[FOLD_F32].size(), format_index[FOLD_BF16].size(),
+             format_index[FOLD_F16].size());
   endtask
 
   initial begin
@@ -362,8 +446,10 @@ module tb_alu;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("VECTORS=%s", vector_dir)) vector_dir = "dv/tests/cases";
-    load({vector_dir, "/fp32_add_vectors.txt"}, add_vectors);
-    load({vector_dir, "/fp32_max_vectors.txt"}, max_vectors);
+    load({vector_dir, "/fp32_add_vectors.txt"}, 1'b0, add_vectors);
+    load({vector_dir, "/fp_formats_add_vectors.txt"}, 1'b1, add_vectors);
+    load({vector_dir, "/fp32_max_vectors.txt"}, 1'b0, max_vectors);
+    load({vector_dir, "/fp_formats_max_vectors.txt"}, 1'b1, half_max_vectors);
     if (add_vectors.size() >= 2 ** TAG_W) begin
       $fatal(1, "%0d add vectors do not fit the tag", add_vectors.size());
     end
@@ -378,6 +464,7 @@ module tb_alu;
     test_integer();
     test_no_combine();
     test_fmax();
+    test_half_max();
     test_fadd();
 
     if (errors != 0) begin
