@@ -31,6 +31,7 @@ module ddb_fp32_add
   localparam logic [EXP_W-1:0] EXP_ONES = '1;
   // binary16 in the FP32 fields: exponent width and the fraction bits below its LSB
   localparam int unsigned F16_EXP_W = 5;
+  localparam int unsigned F16_PAD_W = EXP_W - F16_EXP_W;
   localparam int unsigned F16_FRAC_W = 10;
   localparam int unsigned F16_LOW_W = FRAC_W - F16_FRAC_W;
   localparam int unsigned BF16_LOW_W = FP_W - HALF_W;
@@ -50,30 +51,29 @@ module ddb_fp32_add
 
   // stage 1: unpack, classify, align, add
 
+  logic            fmt_bf16;
+  logic            fmt_f16;
+  logic            fmt_f32;
+  logic [FP_W-1:0] a_bf16;
+  logic [FP_W-1:0] b_bf16;
+  logic [FP_W-1:0] a_f16;
+  logic [FP_W-1:0] b_f16;
   logic [FP_W-1:0] a_wide;
   logic [FP_W-1:0] b_wide;
-  logic            short_exp;
+
+  assign fmt_bf16 = fmt_i == FOLD_BF16;
+  assign fmt_f16 = fmt_i == FOLD_F16;
+  assign fmt_f32 = !(fmt_bf16 || fmt_f16);
 
   // Narrow operands are placed in the FP32 fields. binary16 keeps its own exponent bias, so the
   // floor of the normalization shift at exponent 1 is its smallest normal exponent as well.
-  always_comb begin
-    unique case (fmt_i)
-      FOLD_BF16: begin
-        a_wide = {a_i[HALF_W-1:0], {(FP_W - HALF_W) {1'b0}}};
-        b_wide = {b_i[HALF_W-1:0], {(FP_W - HALF_W) {1'b0}}};
-      end
-      FOLD_F16: begin
-        a_wide = {a_i[HALF_W-1], 3'b000, a_i[HALF_W-2:0], {F16_LOW_W{1'b0}}};
-        b_wide = {b_i[HALF_W-1], 3'b000, b_i[HALF_W-2:0], {F16_LOW_W{1'b0}}};
-      end
-      default: begin
-        a_wide = a_i;
-        b_wide = b_i;
-      end
-    endcase
-  end
+  assign a_bf16 = {a_i[HALF_W-1:0], {BF16_LOW_W{1'b0}}};
+  assign b_bf16 = {b_i[HALF_W-1:0], {BF16_LOW_W{1'b0}}};
+  assign a_f16 = {a_i[HALF_W-1], {F16_PAD_W{1'b0}}, a_i[HALF_W-2:0], {F16_LOW_W{1'b0}}};
+  assign b_f16 = {b_i[HALF_W-1], {F16_PAD_W{1'b0}}, b_i[HALF_W-2:0], {F16_LOW_W{1'b0}}};
 
-  assign short_exp = fmt_i == FOLD_F16;
+  assign a_wide = ({FP_W{fmt_f32}} & a_i) | ({FP_W{fmt_bf16}} & a_bf16) | ({FP_W{fmt_f16}} & a_f16);
+  assign b_wide = ({FP_W{fmt_f32}} & b_i) | ({FP_W{fmt_bf16}} & b_bf16) | ({FP_W{fmt_f16}} & b_f16);
 
   logic              a_sign;
   logic              b_sign;
@@ -97,8 +97,8 @@ module ddb_fp32_add
   assign a_mant = {|a_wide[FP_W-2-:EXP_W], a_wide[FRAC_W-1:0]};
   assign b_mant = {|b_wide[FP_W-2-:EXP_W], b_wide[FRAC_W-1:0]};
 
-  assign a_exp_max = (&a_wide[FRAC_W+:F16_EXP_W]) && (short_exp || (&a_wide[FP_W-2-:3]));
-  assign b_exp_max = (&b_wide[FRAC_W+:F16_EXP_W]) && (short_exp || (&b_wide[FP_W-2-:3]));
+  assign a_exp_max = (&a_wide[FRAC_W+:F16_EXP_W]) && (fmt_f16 || (&a_wide[FP_W-2-:F16_PAD_W]));
+  assign b_exp_max = (&b_wide[FRAC_W+:F16_EXP_W]) && (fmt_f16 || (&b_wide[FP_W-2-:F16_PAD_W]));
 
   assign a_nan = a_exp_max && (|a_wide[FRAC_W-1:0]);
   assign b_nan = b_exp_max && (|b_wide[FRAC_W-1:0]);
@@ -307,6 +307,24 @@ module ddb_fp32_add
   assign tag_o = s2_tag_q;
 
   // checks
+`ifndef SYNTHESIS
+  function automatic logic is_nan(logic [FP_W-2:0] bits, fold_fmt_e fmt);
+    unique case (fmt)
+      FOLD_BF16: return (&bits[HALF_W-2-:EXP_W]) && (|bits[HALF_W-EXP_W-2:0]);
+      FOLD_F16:  return (&bits[HALF_W-2-:F16_EXP_W]) && (|bits[F16_FRAC_W-1:0]);
+      default:   return (&bits[FP_W-2-:EXP_W]) && (|bits[FRAC_W-1:0]);
+    endcase
+  endfunction
+
+  function automatic logic [FP_W-1:0] quiet_nan(fold_fmt_e fmt);
+    unique case (fmt)
+      FOLD_BF16: return FP_W'(BF16_QNAN);
+      FOLD_F16:  return FP_W'(F16_QNAN);
+      default:   return FP_QNAN;
+    endcase
+  endfunction
+`endif
+
   `DDB_ASSERT_KNOWN(a_in_valid_known, in_valid_i)
   `DDB_ASSERT(a_in_known, in_valid_i |-> !$isunknown({fmt_i, a_i, b_i, tag_i}))
   `DDB_ASSERT(a_fmt_float, in_valid_i |-> fmt_i inside {FOLD_F32, FOLD_BF16, FOLD_F16})
@@ -314,17 +332,9 @@ module ddb_fp32_add
   `DDB_ASSERT(a_latency, in_valid_i |-> ##2 out_valid_o)
   `DDB_ASSERT(a_no_spurious, out_valid_o |-> $past(in_valid_i, 2))
   `DDB_ASSERT(a_nan_canonical,
-              out_valid_o && ($past(fmt_i, 2)
-              == FOLD_F32) && (&sum_o[FP_W-2-:EXP_W]) && (|sum_o[FRAC_W-1:0]) |-> sum_o == FP_QNAN)
-  `DDB_ASSERT(
-      a_bf16_nan_canonical,
-      out_valid_o && ($past(fmt_i, 2)
-      == FOLD_BF16) && (&sum_o[HALF_W-2-:EXP_W]) && (|sum_o[HALF_W-EXP_W-2:0]) |-> sum_o[HALF_W-1:0] == BF16_QNAN)
-  `DDB_ASSERT(
-      a_f16_nan_canonical,
-      out_valid_o && ($past(fmt_i, 2)
-      == FOLD_F16) && (&sum_o[HALF_W-2-:F16_EXP_W]) && (|sum_o[F16_FRAC_W-1:0]) |-> sum_o[HALF_W-1:0] == F16_QNAN)
-  `DDB_ASSERT(a_half_upper_zero, out_valid_o && ($past(fmt_i, 2)
-                                 inside {FOLD_BF16, FOLD_F16}) |-> sum_o[FP_W-1:HALF_W] == '0)
+              out_valid_o && is_nan(sum_o[FP_W-2:0], $past(fmt_i, 2))
+              |-> sum_o == quiet_nan($past(fmt_i, 2)))
+  `DDB_ASSERT(a_half_upper_zero,
+              out_valid_o && ($past(fmt_i, 2) != FOLD_F32) |-> sum_o[FP_W-1:HALF_W] == '0)
 
 endmodule
