@@ -64,16 +64,16 @@ module tb_alu;
         line, file
     ) > 0) begin
       if (line.len() == 0 || line[0] == "#") continue;
-      vector.fmt = FOLD_F32;
+      name = "f32";
       if (with_format) begin
-        fields = $sscanf(line, "%s %h %h %h", name, vector.a, vector.b, vector.expected);
-        if (name == "bf16") vector.fmt = FOLD_BF16;
-        else if (name == "f16") vector.fmt = FOLD_F16;
-        else if (name != "f32") fields = 0;
-        fields--;
+        fields = $sscanf(line, "%s %h %h %h", name, vector.a, vector.b, vector.expected) - 1;
       end else begin
         fields = $sscanf(line, "%h %h %h", vector.a, vector.b, vector.expected);
       end
+      vector.fmt = FOLD_F32;
+      if (name == "bf16") vector.fmt = FOLD_BF16;
+      else if (name == "f16") vector.fmt = FOLD_F16;
+      else if (name != "f32") fields = 0;
       if (fields != 3) begin
         $fatal(1, "bad line in %s: %s", path, line);
       end
