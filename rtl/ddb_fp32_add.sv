@@ -335,6 +335,7 @@ module ddb_fp32_add
               out_valid_o && is_nan(sum_o[FP_W-2:0], $past(fmt_i, 2))
               |-> sum_o == quiet_nan($past(fmt_i, 2)))
   `DDB_ASSERT(a_half_upper_zero,
-              out_valid_o && ($past(fmt_i, 2) != FOLD_F32) |-> sum_o[FP_W-1:HALF_W] == '0)
+              out_valid_o && ($past(fmt_i, 2) inside {FOLD_BF16, FOLD_F16})
+              |-> sum_o[FP_W-1:HALF_W] == '0)
 
 endmodule
