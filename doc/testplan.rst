@@ -96,31 +96,39 @@ Components
    * - ddb_model
      - Reference model of barrier and reduction semantics over a tree of
        hubs: group configuration and commands per hub, episodes, every
-       integer operator and FMAX, the outcome of every arrival, result and
-       status per member, wakes, aborts with their causes, epochs and sense.
+       integer operator, FMAX, BMAX and HMAX, the outcome of every arrival,
+       result and status per member, wakes, aborts with their causes, epochs
+       and sense.
        It is zero-delay: an ARRIVE, RELEASE or ABORT crosses the tree in the
        call that causes it. A quiesce of a non-root group whose subtree is
        complete is accepted and held until the release or abort that ends
        the episode, and is then applied at once, where the hub repeats it at
        least 32 cycles later. A quiesced group is QUIESCING until a read of
        REG_STATUS shows bit 3 at 0 (ddb_env::wait_drain), and QUIESCED from
-       then on. A child's ARRIVE whose operator differs from
-       the group's in the FADD bit is a protocol error and aborts the group
-       as an ARRIVE to a group that is not ACTIVE does, sender included.
+       then on. A child's ARRIVE whose fold format (none, FP32, bfloat16 or
+       binary16) differs from the group's is a protocol error and aborts the
+       group as an ARRIVE to a group that is not ACTIVE does, sender
+       included.
        An ABORT with the current epoch from a child port outside child_mask,
        or from the parent for a root group, is a protocol error and changes
        nothing. A non-root group at a hub that the model joins to no parent
        completes its subtree and waits for a release that never comes.
-   * - FP32 sums
-     - The model does not add FP32 values. A test sets the expected value of
-       each hub for each FADD episode from a generated file.
+   * - Floating-point sums
+     - The model does not add floating-point values. A test sets the
+       expected value of each hub for each FADD, BADD or HADD episode from a
+       generated file.
        dv/scripts/gen_fp32.py writes fadd_episodes.txt, fadd_hub1_cases.txt
        (named one-hub cases) and fadd_tree_cases.txt (group configurations
        of the five-hub and 21-hub benches with the value of every hub), all
        with softfloatpy in the fixed order. dv/scripts/check_generated.sh
-       regenerates them and compares. Tests that need no fixed case use
-       whole-number operands below 1,000, whose sums are exact in any order,
-       and compute the expected values themselves (ddb_model::fp32_whole).
+       regenerates them and compares. dv/scripts/gen_fp16.py writes the
+       bfloat16 and binary16 cases in the same way (half_hub1_cases.txt,
+       half_tree_cases.txt, badd_tree_episodes.txt and
+       hadd_tree_episodes.txt), adding binary16 values with f16_add and
+       bfloat16 values with f32_add and f32_to_bf16. Tests that need no
+       fixed case use whole-number operands below 1,000, whose sums are
+       exact in any order, and compute the expected values themselves
+       (ddb_model::fp32_whole).
    * - ddb_axi_master
      - AXI4 master of one hub. Members submit arrivals and reads, and the
        five channels run independently with random valid delays and
@@ -169,9 +177,9 @@ Checking rules
 * CMD_READ fills the read-back registers, which are compared field by field.
   The deadline is never compared. After an abort the count, child_arrived
   and acc are not compared until the next reload, because the specification
-  leaves them open. For FADD the model's acc holds the partials of child
-  ports 0 and 1 as the specification's read-back rule gives them, and is
-  compared while the episode is open.
+  leaves them open. For FADD, BADD and HADD the model's acc holds the
+  partials of child ports 0 and 1 as the specification's read-back rule
+  gives them, and is compared while the episode is open.
 * A timeout or link-fault abort cannot be timed by the model. The test
   tolerates wake lines rising on the affected group, waits past the bound,
   then applies the abort to the model and checks every member.
@@ -540,6 +548,48 @@ One hub
        result of the new operator (DR-31).
      - passing (counted in 19 trials, refused
        in 5)
+   * - half_ops
+     - BADD and HADD sums of random member masks, three episodes of each
+       mask, against dv/tests/cases/half_hub1_cases.txt, which
+       dv/scripts/gen_fp16.py writes with softfloatpy in the fold order.
+       BMAX and HMAX groups of random masks with random operands
+       (infinities, zeros, subnormals, close values and now and then a NaN)
+       against the model. Then BADD, HADD, BMAX, HMAX and FADD groups on
+       disjoint members run episodes side by side, so that adds of three
+       formats meet in the adder. Every operand has random bits above its
+       format, and every member reads its result. half_ops_long runs 8
+       masks of each format, 8 episodes of each maximum group and 24
+       episodes side by side.
+     - STATUS_half_ops
+   * - half_inf_zero
+     - +inf with -inf, +0 with -0, -0 with -0 and -0 with +0 in member
+       slots that meet at the first, a middle and the last level of the
+       tree, and alternating +inf and -0 over all 64 slots, each summed with
+       BADD and HADD and maximized with BMAX and HMAX. The maxima are
+       checked against generated values as well as against the model.
+     - STATUS_half_inf_zero
+   * - half_nan
+     - One member of a group whose operand is a NaN that is not canonical
+       (signalling, quiet with a payload, negative), in four member slots,
+       for BADD, BMAX, HADD and HMAX. Every result must be the canonical NaN
+       of the format, 0x7FC0 or 0x7E00.
+     - STATUS_half_nan
+   * - badd_abort_fold
+     - As fadd_abort_chain for BADD. A burst of 63 arrivals to a 64-member
+       BADD group, all counted, then a quiesce 0 to 14 cycles after the last
+       B response while the fold works on them. Each member enters a second
+       BADD group as soon as its wake line shows the abort, and that group
+       must give the generated sum. The aborted group is re-enabled and
+       must sum a whole episode exactly. Eight trials, and 24 in
+       badd_abort_fold_long.
+     - STATUS_badd_abort_fold
+   * - fp_op_refusal
+     - CMD_WRITE of FADD, FMAX, BADD, BMAX, HADD and HMAX to a group written
+       with ADD. With FP32_EN each is accepted and the group releases an
+       episode of +0 operands as +0. In the nofp32 build each is refused
+       with SLVERR, and the group reads back its ADD configuration and runs
+       ADD episodes.
+     - STATUS_fp_op_refusal
 
 Five hubs
 ---------
@@ -947,6 +997,44 @@ Five hubs
        ACTIVE through 4,096 silent cycles, and no port counts a replay or
        sets a REG_FAULT link bit.
      - passing
+   * - half_tree_ops
+     - Two BMAX and two HMAX groups on random subtrees with members at
+       every hub, four episodes of random operands each, against the model.
+       Then the generated BADD and HADD configurations of the bench (random
+       subtrees, four of each format), four episodes each, against the
+       generated sum of every hub.
+     - STATUS_half_tree_ops5
+   * - half_nan_tree
+     - A NaN that is not canonical at one member of hub 1 below a root
+       without members, and at one member of hub 4 below hubs 1 and 0
+       without members, so that every hub passes the NaN on without an
+       add. Four NaNs of each format, for BADD, BMAX, HADD and HMAX, and
+       every member must read the canonical NaN.
+     - STATUS_half_nan_tree
+   * - half_op_mismatch
+     - A group over the root, hub 1 and hub 4, with hub 4 on another
+       operator. The root and hub 1 have one member counted each when hub
+       4 completes. An FADD, a BADD or an HMAX child under HADD must abort
+       the group at every hub with cause REMOTE, each counted member getting
+       OUT_ABORT_REMOTE, with one protocol error at hub 1 (REG_PROTO_COUNT
+       and REG_FAULT bit 9), none elsewhere and no stale flit. Hub 4 is then
+       written to HADD, the tree is re-armed from the root down, and two
+       HADD episodes must give the generated sums. An HMAX child under ADD
+       matches, because neither operator has a fold format, and the root
+       releases the ADD sum with hub 4's maximum as one operand.
+     - STATUS_half_op_mismatch
+   * - half_rewrite_after_abort
+     - An FADD group over the root and hub 1, with all 64 members at hub 1.
+       Sixty-three of them arrive, and a quiesce at the root 0 to 22 cycles
+       after the last B response sends ABORT to hub 1 while its fold may
+       still hold their operands. In the cycle after the abort wakes a
+       member, hub 1 is written to HADD and re-armed, and the 63 members
+       arrive again with HADD operands. The root is written to HADD and
+       re-enabled after its drain, the last members arrive, and every
+       member must read the generated HADD sum. The group goes back to FADD
+       before the next trial. Six trials, and 24 in
+       half_rewrite_after_abort_long.
+     - STATUS_half_rewrite_after_abort
 
 One hub with far ends
 ---------------------
@@ -1235,6 +1323,26 @@ is 255.
        SET_EPOCH and REARM, the group completes three episodes. A group on
        other links runs throughout and is never aborted.
      - passing
+   * - half_tree_ops
+     - As in the five-hub bench, over random subtrees of the 21 hubs, with
+       three generated configurations of each format
+     - STATUS_half_tree_ops21
+   * - latency_half
+     - The cases of latency_fadd for BADD and then HADD, with the operands
+       and every hub's expected sum from dv/tests/cases/badd_tree_episodes.txt
+       and hadd_tree_episodes.txt, which dv/scripts/gen_fp16.py writes in the
+       layout of fadd_tree_episodes.txt. Every operand has random bits above
+       its format. latency_half_short runs 6, 2 and 2 episodes of each
+       operator, as latency_fadd_short does for FADD.
+     - STATUS_latency_half
+   * - latency_burst_lockstep_half, latency_leaves_lockstep_half,
+       latency_burst_null_half, latency_leaves_null_half,
+       latency_burst_last_half
+     - The five worst-case tests with BADD and HADD in place of FADD and
+       ADD, over the masks and sums of the two episode files above. Each
+       short run (latency_burst_lockstep_half_short and so on) runs as many
+       episodes of each operator as the FADD short run of its case.
+     - STATUS_latency_worst_half
 
 ``make latency`` runs latency and then the full runs of the five
 worst-case tests above, one test after another, and prints one summary with
@@ -1402,6 +1510,13 @@ Corner cases of the requirements
      - fadd_order (the first episodes of the generated file), fadd_inf_zero
        at one hub and in the five-hub tree
      - passing
+   * - bfloat16 and binary16 members summing +inf with -inf, or +0 with -0,
+       and their maxima
+     - half_inf_zero
+     - STATUS_corner_inf
+   * - A NaN that is the only input present, passed on without an add
+     - half_nan at one hub, half_nan_tree through hubs without members
+     - STATUS_corner_nan
 
 Design-review findings
 ======================
