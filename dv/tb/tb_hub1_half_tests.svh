@@ -295,9 +295,6 @@ task automatic test_badd_abort_fold(int trials);
       env.configure(0, g_next, root_cfg(next.mask, OP_BADD, 4'h9));
     end
     env.model.fadd_expected[0][g_next] = {16'h0, next.expected};
-    cfg.epoch = env.model.grp[0][g].epoch;
-    cfg.sense = env.model.grp[0][g].sense;
-    stage_command(cfg);
 
     // the burst, every member but one, waiting
     for (int m = 0; m < member_count; m++) begin
