@@ -382,18 +382,17 @@ class ddb_model;
     mem[h][m].settles++;
   endfunction
 
-  // a fold operator's acc parks the partials of child ports 0 and 1, each in the bits of its format
+  // a fold operator's acc parks operand [31:0] of the ARRIVEs of child ports 0 and 1, whatever its format
   function void count_source(int h, int g, logic [DATA_W-1:0] operand, longint now, int port = -1);
     logic [DATA_W-1:0] value;
     fold_fmt_e fmt = fold_format(grp[h][g].op);
-    logic [31:0] parked = (fmt == FOLD_F32) ? operand[31:0] : {16'h0, operand[15:0]};
     if (!grp[h][g].armed && grp[h][g].timeout_sel != 0 && !grp[h][g].complete) begin
       grp[h][g].armed = 1;
       grp[h][g].armed_cycle = now;
     end
     if (fmt == FOLD_NONE) grp[h][g].acc = combine(grp[h][g].op, grp[h][g].acc, operand);
-    else if (port == 0) grp[h][g].acc[31:0] = parked;
-    else if (port == 1) grp[h][g].acc[63:32] = parked;
+    else if (port == 0) grp[h][g].acc[31:0] = operand[31:0];
+    else if (port == 1) grp[h][g].acc[63:32] = operand[31:0];
     grp[h][g].counter--;
     if (grp[h][g].counter > 0) return;
 
