@@ -78,7 +78,8 @@ module ddb_engine_update
   assign parent_in_map = from_parent && !entry_i.root && (event_i.port == parent_port_i);
   assign group_in_range = !msg.out_of_range;
   assign current_epoch = msg.epoch == entry_i.epoch;
-  assign op_mismatch = msg.fadd != (entry_i.op == OP_FADD);
+  // of a flit's operator only the fold format is kept, so two integer operators always match
+  assign op_mismatch = msg.fmt != op_fold_fmt(entry_i.op);
 
   assign config_state = (entry_i.state == GS_DISABLED) || (entry_i.state == GS_ABORTED) ||
       (entry_i.state == GS_QUIESCED);
@@ -90,8 +91,9 @@ module ddb_engine_update
 
   assign counter_next = entry_i.counter - COUNT_W'(1);
 
-  // FADD keeps child partials apart for the fold: children 0 and 1 in acc, 2 and 3 in park
-  assign fold_group = FP32_EN && (entry_i.op == OP_FADD);
+  // a fold operator keeps child partials apart for the fold: children 0 and 1 in acc, 2 and 3 in
+  // park
+  assign fold_group = FP32_EN && (op_fold_fmt(entry_i.op) != FOLD_NONE);
 
   always_comb begin
     parked_acc  = entry_i.acc;
@@ -340,7 +342,7 @@ module ddb_engine_update
         end
       end else if (!entry_i.root && !parent_open_i) begin
         // The ARRIVE cannot leave, and no deadline runs once the subtree is complete, so the group
-        // is aborted here instead. An FADD member's work item is dropped with it.
+        // is aborted here instead. The work item of a fold group's member is dropped with it.
         undeliverable = 1'b1;
         fold_o = 1'b0;
         abort = 1'b1;
@@ -402,10 +404,10 @@ module ddb_engine_update
     end
   end
 
-  // the engine has already put the operand of an early message in place, and the FADD bit is
+  // the engine has already put the operand of an early message in place, and the fold bit is
   // checked against the entry at s2
   logic unused_early;
-  assign unused_early = ^{event_i.early, arrival.waiting, arrival.fadd};
+  assign unused_early = ^{event_i.early, arrival.waiting, arrival.fold};
 
   // the update has no clock, so its checks are deferred immediate assertions
 `ifndef SYNTHESIS
@@ -428,7 +430,7 @@ module ddb_engine_update
       else $error("%m: quiesce without an abort of an active group");
       a_fold_counted :
       assert final (!fold_o || (count && fold_group))
-      else $error("%m: fold job without a counted FADD source");
+      else $error("%m: fold job without a counted source of a fold group");
     end
   end
 `endif

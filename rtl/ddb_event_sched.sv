@@ -84,11 +84,11 @@ module ddb_event_sched
   localparam int unsigned SRC_CHECK = SRC_PARENT + NUM_PARENTS;
   localparam int unsigned NUM_GROUPED = SRC_CHECK + 1;
   localparam int unsigned FOLD_RESV_W = $clog2(FOLD_LAG + 1);
-  // FADD bits in rows of 16, each row written through its own clock gate
-  localparam int unsigned FADD_ROW_W = (NUM_GROUPS < 16) ? NUM_GROUPS : 16;
-  localparam int unsigned FADD_ROWS = NUM_GROUPS / FADD_ROW_W;
-  localparam int unsigned FADD_BIT_W = $clog2(FADD_ROW_W);
-  localparam int unsigned FADD_ROW_IDX_W = (FADD_ROWS > 1) ? $clog2(FADD_ROWS) : 1;
+  // fold bits in rows of 16, each row written through its own clock gate
+  localparam int unsigned FOLD_ROW_W = (NUM_GROUPS < 16) ? NUM_GROUPS : 16;
+  localparam int unsigned FOLD_ROWS = NUM_GROUPS / FOLD_ROW_W;
+  localparam int unsigned FOLD_BIT_W = $clog2(FOLD_ROW_W);
+  localparam int unsigned FOLD_ROW_IDX_W = (FOLD_ROWS > 1) ? $clog2(FOLD_ROWS) : 1;
 
   typedef struct packed {
     logic valid;
@@ -159,16 +159,17 @@ module ddb_event_sched
   logic        [   FOLD_DONE-1:0]                done_pending;
   logic        [   FOLD_DONE-1:0][  GROUP_W-1:0] done_group;
 
-  // FADD bit of every group, read only for the arrival at the head of the queue
+  // fold bit of every group (FADD, BADD or HADD), read only for the arrival at the head of the
+  // queue
   cmd_track_t  [    FOLD_LAG-1:0]                cmd_track_q;
   cmd_track_t                                    cmd_track_d;
-  logic                                          fadd_write_q;
-  logic                                          arr_fadd;
+  logic                                          fold_write_q;
+  logic                                          arr_fold;
   logic                                          arr_behind_write;
   ev_arrival_t                                   arr_fields;
   ev_cmd_t                                       cmd_fields;
-  logic        [ NUM_SOURCES-1:0]                source_fadd;
-  logic                                          prev_fadd;
+  logic        [ NUM_SOURCES-1:0]                source_fold;
+  logic                                          prev_fold;
   logic        [ NUM_SOURCES-1:0]                source_item;
   logic        [ NUM_SOURCES-1:0]                source_done;
 
@@ -261,7 +262,7 @@ module ddb_event_sched
     end
   end
 
-  // The arrival's FADD bit is exact only once every WRITE granted before it has its response in
+  // The arrival's fold bit is exact only once every WRITE granted before it has its response in
   // the array. A WRITE may yet be refused, so the arrival waits for the response instead of
   // guessing the outcome. A WRITE at s3 that was accepted is the reported event, and one that was
   // refused changes no bit.
@@ -276,30 +277,30 @@ module ddb_event_sched
   // its falling edge, which never comes when reset starts low.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fadd_write_q <= 1'b0;
+      fold_write_q <= 1'b0;
     end else begin
-      fadd_write_q <= FP32_EN && cmd_resp_valid_i && cmd_resp_i.ok && cmd_track_q[FOLD_LAG-1].write;
+      fold_write_q <= FP32_EN && cmd_resp_valid_i && cmd_resp_i.ok && cmd_track_q[FOLD_LAG-1].write;
     end
   end
 
-  if (FP32_EN) begin : g_fadd
+  if (FP32_EN) begin : g_fold
     logic [       GROUP_W-1:0] write_group_q;
     logic                      write_bit_q;
     logic [       GROUP_W-1:0] address;
-    logic [FADD_ROW_IDX_W-1:0] row_index;
-    logic [    FADD_BIT_W-1:0] bit_index;
-    logic [    FADD_ROW_W-1:0] rows          [FADD_ROWS];
-    logic [    FADD_ROW_W-1:0] row_read;
-    logic [    FADD_ROW_W-1:0] row_write;
+    logic [FOLD_ROW_IDX_W-1:0] row_index;
+    logic [    FOLD_BIT_W-1:0] bit_index;
+    logic [    FOLD_ROW_W-1:0] rows          [FOLD_ROWS];
+    logic [    FOLD_ROW_W-1:0] row_read;
+    logic [    FOLD_ROW_W-1:0] row_write;
 
     always_ff @(posedge clk_i) begin
       write_group_q <= report_group_i;
-      write_bit_q   <= cmd_resp_i.entry.op == OP_FADD;
+      write_bit_q   <= op_fold_fmt(cmd_resp_i.entry.op) != FOLD_NONE;
     end
 
-    assign address   = fadd_write_q ? write_group_q : arr_event_i.group;
-    assign row_index = FADD_ROW_IDX_W'(address >> FADD_BIT_W);
-    assign bit_index = FADD_BIT_W'(address);
+    assign address   = fold_write_q ? write_group_q : arr_event_i.group;
+    assign row_index = FOLD_ROW_IDX_W'(address >> FOLD_BIT_W);
+    assign bit_index = FOLD_BIT_W'(address);
     assign row_read  = rows[row_index];
 
     always_comb begin
@@ -307,13 +308,13 @@ module ddb_event_sched
       row_write[bit_index] = write_bit_q;
     end
 
-    for (genvar row = 0; row < FADD_ROWS; row++) begin : g_row
+    for (genvar row = 0; row < FOLD_ROWS; row++) begin : g_row
       logic                  row_clk;
-      logic [FADD_ROW_W-1:0] row_q;
+      logic [FOLD_ROW_W-1:0] row_q;
 
       ddb_clock_gate u_gate (
           .clk_i    (clk_i),
-          .en_i     ((fadd_write_q && (row_index == FADD_ROW_IDX_W'(row))) || !rst_ni),
+          .en_i     ((fold_write_q && (row_index == FOLD_ROW_IDX_W'(row))) || !rst_ni),
           .test_en_i(1'b0),
           .clk_o    (row_clk)
       );
@@ -329,33 +330,35 @@ module ddb_event_sched
       assign rows[row] = row_q;
     end
 
-    assign arr_fadd = row_read[bit_index];
-  end else begin : g_no_fadd
-    assign arr_fadd = 1'b0;
+    assign arr_fold = row_read[bit_index];
+  end else begin : g_no_fold
+    assign arr_fold = 1'b0;
   end
 
-  // a child ARRIVE brings its own FADD bit
+  // a child ARRIVE brings its own fold bit, from the format its receive store kept
   always_comb begin
-    source_fadd = '0;
-    source_fadd[SRC_ARRIVE] = arr_fadd;
+    source_fold = '0;
+    source_fold[SRC_ARRIVE] = arr_fold;
     for (int child = 0; child < NUM_CHILDREN; child++) begin
-      source_fadd[SRC_CHILD+child] = FP32_EN && (rx_msg_i[child].op == OP_FADD);
+      source_fold[SRC_CHILD+child] = FP32_EN && (op_fold_fmt(rx_msg_i[child].op) != FOLD_NONE);
     end
   end
 
-  // An event can complete an FADD group only when it carries the FADD bit itself, because the
+  // An event can complete a fold group only when it carries the fold bit itself, because the
   // local arrival's bit is the group's own and a child ARRIVE without it aborts the group. The bit
-  // of the latest grant therefore tells whether its group may be FADD.
+  // of the latest grant therefore tells whether its group may be a fold group.
   assign prev_arrival = ev_arrival_t'(ev_q.ctrl[EV_ARRIVAL_W-1:0]);
-  assign prev_fadd = (ev_q.kind == EV_ARRIVE) ? prev_arrival.fadd : prev_msg.fadd;
+  assign prev_fold = (ev_q.kind == EV_ARRIVE) ? prev_arrival.fold :
+      (prev_msg.fmt != FOLD_NONE);
 
   // An event waits while its group has a completion in the fold sequencer, so that nothing
-  // overtakes the fold's output. Completion entries exist only for FADD groups, so the match needs
+  // overtakes the fold's output. Completion entries exist only for fold groups, so the match needs
   // no operator. The completion becomes visible in the sequencer only a cycle after s3, so the
-  // completing job itself is matched too. Every event also waits behind an FADD event granted two
-  // cycles earlier on its group, which the engine may have found complete without the sequencer
-  // knowing yet. That covers an integer ARRIVE, which aborts an FADD group for its operator, and
-  // an arrival from outside the group. Work items never hold a group.
+  // completing job itself is matched too. Every event also waits behind an event with the fold bit
+  // granted two cycles earlier on its group, which the engine may have found complete without the
+  // sequencer knowing yet. That covers an integer ARRIVE or one of another format, which aborts a
+  // fold group for its operator, and an arrival from outside the group. Work items never hold a
+  // group.
   // A completing job at s3 always has an entry free for it, so it is matched in place of a free one.
   always_comb begin
     for (int e = 0; e < FOLD_DONE; e++) begin
@@ -375,15 +378,15 @@ module ddb_event_sched
           complete_hit = 1'b1;
         end
       end
-      behind = granted_q[1] && after_prev[source] && prev_fadd && !prev_open;
+      behind = granted_q[1] && after_prev[source] && prev_fold && !prev_open;
       source_held[source] = FP32_EN && (complete_hit || behind);
     end
     source_held[SRC_ARRIVE] = source_held[SRC_ARRIVE] || (FP32_EN && arr_behind_write);
   end
 
-  // A counted FADD member needs a work item, and a counted FADD source that may complete the
-  // episode needs a completion entry. Both are reserved from the grant until the job reaches the
-  // sequencer at s3.
+  // A counted member of a fold group needs a work item, and a counted source with the fold bit
+  // that may complete the episode needs a completion entry. Both are reserved from the grant until
+  // the job reaches the sequencer at s3.
   // In the last stage the job is at the sequencer, and only a completing job keeps its entry.
   always_comb begin
     item_resv = '0;
@@ -403,10 +406,10 @@ module ddb_event_sched
   always_comb begin
     source_item = '0;
     source_done = '0;
-    source_item[SRC_ARRIVE] = arr_fadd;
-    source_done[SRC_ARRIVE] = arr_fadd && !source_open[SRC_ARRIVE];
+    source_item[SRC_ARRIVE] = arr_fold;
+    source_done[SRC_ARRIVE] = arr_fold && !source_open[SRC_ARRIVE];
     for (int child = 0; child < NUM_CHILDREN; child++) begin
-      source_done[SRC_CHILD+child] = source_fadd[SRC_CHILD+child] &&
+      source_done[SRC_CHILD+child] = source_fold[SRC_CHILD+child] &&
           (rx_msg_i[child].ftype == FLIT_ARRIVE) && !source_open[SRC_CHILD+child];
     end
   end
@@ -461,7 +464,7 @@ module ddb_event_sched
 
   always_comb begin
     arr_fields = ev_arrival_t'(arr_event_i.ctrl[EV_ARRIVAL_W-1:0]);
-    arr_fields.fadd = arr_fadd;
+    arr_fields.fold = arr_fold;
   end
 
   // granted event, an and-or over one-hot selects because ev_q loads only in a grant
@@ -633,10 +636,10 @@ module ddb_event_sched
   `DDB_ASSERT(a_done_resv_bounded, 32'(done_resv) <= FOLD_LAG / 2)
   `DDB_ASSERT(a_cmd_resp_tracked, cmd_resp_valid_i |-> cmd_track_q[FOLD_LAG-1].valid)
   `DDB_ASSERT(a_cmd_tracked_resp, cmd_track_q[FOLD_LAG-1].valid |-> cmd_resp_valid_i)
-  `DDB_ASSERT(a_fold_only_fadd, done_need |-> (|(other_pick & source_fadd)))
+  `DDB_ASSERT(a_done_only_fold, done_need |-> (|(other_pick & source_fold)))
   `DDB_ASSERT(a_fold_no_grant_held, grant_other |-> !(|(other_pick & source_held[NUM_SOURCES-1:0])))
   `DDB_ASSERT(a_arrival_not_behind_write, arr_pop_o |-> !(FP32_EN && arr_behind_write))
-  `DDB_ASSERT(a_fadd_write_off_slot, fadd_write_q |-> !slot_q)
+  `DDB_ASSERT(a_fold_write_off_slot, fold_write_q |-> !slot_q)
   // the prediction never lets a completing source go without its entry
   `DDB_ASSERT(a_completion_reserved,
               (fold_job_valid_i && fold_job_complete_i) |-> done_resv_q[FOLD_LAG-1])
@@ -655,16 +658,16 @@ module ddb_event_sched
   `DDB_COVER(c_fold_item_room, slot && arr_valid_i && !item_room)
   `DDB_COVER(c_fold_done_room, slot && arr_valid_i && !done_room)
   `DDB_COVER(c_integer_without_room,
-             grant_other && other_pick[SRC_ARRIVE] && !item_room && !arr_fadd)
+             grant_other && other_pick[SRC_ARRIVE] && !item_room && !arr_fold)
   `DDB_COVER(c_arrival_behind_write, slot && arr_valid_i && arr_behind_write)
   `DDB_COVER(
       c_behind_released,
-      slot && granted_q[1] && prev_counts && prev_fadd && prev_open && (|(other_request & after_prev[NUM_SOURCES-1:0])))
-  `DDB_COVER(c_completion_not_reserved, grant_other && (|(other_pick & source_fadd & source_open)))
+      slot && granted_q[1] && prev_counts && prev_fold && prev_open && (|(other_request & after_prev[NUM_SOURCES-1:0])))
+  `DDB_COVER(c_completion_not_reserved, grant_other && (|(other_pick & source_fold & source_open)))
   `DDB_COVER(c_child_abort_behind,
              slot && rx_offered[0] && (rx_msg_i[0].ftype == FLIT_ABORT) && source_held[SRC_CHILD])
   `DDB_COVER(
       c_integer_arrive_behind,
-      slot && rx_offered[0] && (rx_msg_i[0].ftype == FLIT_ARRIVE) && !source_fadd[SRC_CHILD] && source_held[SRC_CHILD])
+      slot && rx_offered[0] && (rx_msg_i[0].ftype == FLIT_ARRIVE) && !source_fold[SRC_CHILD] && source_held[SRC_CHILD])
 
 endmodule

@@ -48,6 +48,7 @@ module ddb_fold_seq
     output fold_tag_t                    out_tag_o,
     output logic      [NUM_CHILDREN-1:0] out_children_o,
     output logic      [        FP_W-1:0] out_result_o,
+    output fold_fmt_e                    out_fmt_o,
     output logic                         retire_up_o,
     output logic                         retire_dj_o,
 
@@ -113,6 +114,23 @@ module ddb_fold_seq
     cancelled = cancel_valid_i && (group == cancel_group_i);
   endfunction
 
+  // The bits above a narrow value are cleared as it enters, because a value that meets no sibling
+  // reaches the output as it came.
+  function automatic logic [FP_W-1:0] entry_value(fold_fmt_e fmt, logic [FP_W-1:0] value);
+    entry_value = (fmt == FOLD_F32) ? value : {{(FP_W - HALF_W) {1'b0}}, value[HALF_W-1:0]};
+  endfunction
+
+  fold_job_t job;
+
+  always_comb begin
+    job = job_i;
+    job.operand = entry_value(job_i.fmt, job_i.operand);
+    for (int half = 0; half < DATA_W / FP_W; half++) begin
+      job.acc[FP_W*half+:FP_W]  = entry_value(job_i.fmt, job_i.acc[FP_W*half+:FP_W]);
+      job.park[FP_W*half+:FP_W] = entry_value(job_i.fmt, job_i.park[FP_W*half+:FP_W]);
+    end
+  end
+
   // sibling path of a counted member: each level halves the block that holds the member
   fold_item_t                job_item;
   logic       [MEMBER_W-1:0] job_home;
@@ -143,7 +161,8 @@ module ddb_fold_seq
     job_item.present = path_present;
     job_item.level = target(path_present, '0);
     job_item.home = job_i.member;
-    job_item.value = job_i.operand;
+    job_item.fmt = job_i.fmt;
+    job_item.value = job.operand;
 
     job_home = '0;
     for (int i = NUM_MEMBERS - 1; i >= 0; i--) begin
@@ -180,6 +199,7 @@ module ddb_fold_seq
   logic       [       FP_W-1:0] top_a;
   logic       [       FP_W-1:0] top_b;
   logic                         top_right;
+  fold_fmt_e                    top_fmt;
   logic       [    GROUP_W-1:0] group_q;
   fold_tag_t                    entry_tag;
   logic                         entry_cancel;
@@ -187,6 +207,7 @@ module ddb_fold_seq
 
   // adder
   logic                         add_valid;
+  fold_fmt_e                    add_fmt;
   logic       [       FP_W-1:0] add_a;
   logic       [       FP_W-1:0] add_b;
   logic                         sum_valid;
@@ -199,7 +220,7 @@ module ddb_fold_seq
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (add_valid),
-      .fmt_i      (FOLD_F32),
+      .fmt_i      (add_fmt),
       .a_i        (add_a),
       .b_i        (add_b),
       .tag_i      (1'b0),
@@ -242,14 +263,17 @@ module ddb_fold_seq
   assign local_value = fetch_done ? row_data.value : own_value;
 
   // A top add takes the adder from a member add, which goes back to its slot and is decided
-  // again, so that the completion entry never waits for the adder.
+  // again, so that the completion entry never waits for the adder. Every add carries the format of
+  // its own group, so adds of different formats follow each other through the adder.
   always_comb begin
     add_valid = check_add || top_valid;
     // the sum rounds once and is commutative, so the halves need no order at the adder input
     if (check_add) begin
+      add_fmt = slot_q[step_slot_q].fmt;
       add_a = own_value;
       add_b = row_data.value;
     end else begin
+      add_fmt = top_fmt;
       add_a = top_a;
       add_b = top_b;
     end
@@ -434,6 +458,7 @@ module ddb_fold_seq
     fold_tag_t                   tag_q;
     logic      [     LEVELS-1:0] present_q;
     logic      [FOLD_REPS_W-1:0] reps_q;
+    fold_fmt_e                   fmt_q;
     logic      [    LEVEL_W-1:0] level_q;
     logic      [   MEMBER_W-1:0] home_q;
     logic      [       FP_W-1:0] value_q;
@@ -442,6 +467,7 @@ module ddb_fold_seq
       tag_q <= job_item.tag;
       present_q <= job_item.present;
       reps_q <= job_item.reps;
+      fmt_q <= job_item.fmt;
     end
 
     always_ff @(posedge node_clk) begin
@@ -456,6 +482,7 @@ module ddb_fold_seq
     assign slot_q[i].tag = tag_q;
     assign slot_q[i].present = present_q;
     assign slot_q[i].reps = reps_q;
+    assign slot_q[i].fmt = fmt_q;
     assign slot_q[i].level = level_q;
     assign slot_q[i].home = home_q;
     assign slot_q[i].value = value_q;
@@ -556,7 +583,7 @@ module ddb_fold_seq
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .alloc_valid_i (job_valid_i && job_i.complete),
-      .alloc_job_i   (job_i),
+      .alloc_job_i   (job),
       .alloc_home_i  (job_home),
       .lookup_tag_i  (lookup_tag),
       .lookup_hit_o  (lookup_hit),
@@ -571,6 +598,7 @@ module ddb_fold_seq
       .add_a_o       (top_a),
       .add_b_o       (top_b),
       .add_right_o   (top_right),
+      .add_fmt_o     (top_fmt),
       .sum_valid_i   (flight2_q.top && !entry_cancel),
       .sum_right_i   (flight2_q.right),
       .sum_i         (sum),
@@ -586,6 +614,7 @@ module ddb_fold_seq
       .out_tag_o     (out_tag_o),
       .out_children_o(out_children_o),
       .out_result_o  (out_result_o),
+      .out_fmt_o     (out_fmt_o),
       .retire_up_o   (retire_up_o),
       .retire_dj_o   (retire_dj_o),
       .parent_hold_o (parent_hold_o),
@@ -620,9 +649,11 @@ module ddb_fold_seq
 
   // checks
   logic unused_seq;
-  assign unused_seq = ^{sum_tag, row_data.unused, step_q.item.reps, step_q.item.value};
+  assign unused_seq = ^{sum_tag, row_data.unused, step_q.item.reps, step_q.item.fmt,
+                        step_q.item.value};
 
   `DDB_ASSERT(a_job_member, job_valid_i && job_i.count |-> job_i.member_mask[job_i.member])
+  `DDB_ASSERT(a_job_format, job_valid_i |-> job_i.fmt != FOLD_NONE)
   `DDB_ASSERT(a_job_cancel, !(job_valid_i && cancel_valid_i))
   `DDB_ASSERT(a_job_room, job_valid_i && job_i.count |-> held < FOLD_ITEM_FREE_W'(FOLD_ITEMS))
   `DDB_ASSERT(a_slot_room, job_item_valid |-> !(&slot_used_q))
@@ -640,7 +671,12 @@ module ddb_fold_seq
   `DDB_ASSERT(
       a_done_at_open,
       job_valid_i && job_i.complete && pick_slot && !pick_fetch && pick_done |-> pick.tag != {job_i.group, job_i.epoch, job_i.sense})
+  // a local sum reaches the entry of its own episode, so of its own format
+  `DDB_ASSERT(a_local_format,
+              step_live && (step_kind_q == STEP_DELIVER) |-> slot_q[step_slot_q].fmt == out_fmt_o)
   `DDB_COVER(c_fetch_refused, fetch_read && !fold_rd_ready_i)
+  `DDB_COVER(c_narrow_add, add_valid && (add_fmt inside {FOLD_BF16, FOLD_F16}))
+  `DDB_COVER(c_formats_in_flight, add_valid && $past(add_valid) && (add_fmt != $past(add_fmt)))
   `DDB_ASSERT_KNOWN(a_known_ports, {fold_rd_valid_o, fold_wr_valid_o, up_valid_o, dj_valid_o})
 
 endmodule

@@ -34,6 +34,7 @@ module ddb_fold_top
     output logic [FP_W-1:0] add_a_o,
     output logic [FP_W-1:0] add_b_o,
     output logic            add_right_o,
+    output fold_fmt_e       add_fmt_o,
     input  logic            sum_valid_i,
     input  logic            sum_right_i,
     input  logic [FP_W-1:0] sum_i,
@@ -55,6 +56,7 @@ module ddb_fold_top
     output fold_tag_t                    out_tag_o,
     output logic      [NUM_CHILDREN-1:0] out_children_o,
     output logic      [        FP_W-1:0] out_result_o,
+    output fold_fmt_e                    out_fmt_o,
     output logic                         retire_up_o,
     output logic                         retire_dj_o,
 
@@ -63,11 +65,9 @@ module ddb_fold_top
     output logic [NUM_CHILDREN-1:0] child_hold_o
 );
 
-  localparam int unsigned EXP_W = 8;
-  localparam int unsigned FRAC_W = 23;
-
   typedef struct packed {
     fold_tag_t               tag;
+    fold_fmt_e               fmt;
     logic                    root;
     logic                    send;
     logic [NUM_CHILDREN-1:0] children;
@@ -95,11 +95,23 @@ module ddb_fold_top
   logic   [FP_W-1:0] right_q;
   logic   [FP_W-1:0] c3_q;
 
-  // a lone NaN passes up without an add, so the result is made canonical here
-  function automatic logic [FP_W-1:0] canonical(logic [FP_W-1:0] value);
-    logic nan;
-    nan = (&value[FP_W-2-:EXP_W]) && (|value[FRAC_W-1:0]);
-    canonical = nan ? FP_QNAN : value;
+  // a lone NaN passes up without an add, so the result is made canonical here (DR-45)
+  function automatic logic [FP_W-1:0] canonical(fold_fmt_e fmt, logic [FP_W-1:0] value);
+    unique case (fmt)
+      FOLD_BF16: begin
+        canonical = ((&value[14:7]) && (|value[6:0])) ? FP_W'(BF16_QNAN) : value;
+      end
+      FOLD_F16: begin
+        canonical = ((&value[14:10]) && (|value[9:0])) ? FP_W'(F16_QNAN) : value;
+      end
+      default: begin
+        canonical = ((&value[30:23]) && (|value[22:0])) ? FP_QNAN : value;
+      end
+    endcase
+  endfunction
+
+  function automatic logic [FP_W-1:0] neg_zero(fold_fmt_e fmt);
+    neg_zero = (fmt == FOLD_F32) ? FP_NEG_ZERO : FP_W'(HALF_NEG_ZERO);
   endfunction
 
   // new entry
@@ -109,6 +121,7 @@ module ddb_fold_top
   logic                      member_any;
 
   assign alloc_entry.tag = {alloc_job_i.group, alloc_job_i.epoch, alloc_job_i.sense};
+  assign alloc_entry.fmt = alloc_job_i.fmt;
   assign alloc_entry.root = alloc_job_i.root;
   assign alloc_entry.send = alloc_job_i.send;
   assign alloc_entry.children = alloc_job_i.child_mask;
@@ -197,6 +210,7 @@ module ddb_fold_top
       add_valid_o = 1'b0;
     end
     add_right_o = add_kind == ADD_RIGHT;
+    add_fmt_o = valid_q ? entry_q.fmt : alloc_entry.fmt;
 
     // the adds are commutative, so one operand comes from the left or the right value
     if (add_kind == ADD_RIGHT) begin
@@ -220,7 +234,7 @@ module ddb_fold_top
   logic            free_now;
 
   assign finished = valid_q && left_done && !plan.join_add && !plan.last_add;
-  assign result = canonical(left);
+  assign result = canonical(entry_q.fmt, left);
 
   // an ARRIVE whose parent link was down at completion is dropped, as the engine drops its own
   assign out_valid = finished && !cancel_hit;
@@ -237,6 +251,7 @@ module ddb_fold_top
   assign out_tag_o = entry_q.tag;
   assign out_children_o = entry_q.children;
   assign out_result_o = result;
+  assign out_fmt_o = entry_q.fmt;
 
   // entry state
   logic take;
@@ -320,7 +335,7 @@ module ddb_fold_top
 
   always_ff @(posedge left_clk) begin
     if (!valid_q) begin
-      left_q <= child[0] ? alloc_job_i.acc[FP_W-1:0] : FP_NEG_ZERO;
+      left_q <= child[0] ? alloc_job_i.acc[FP_W-1:0] : neg_zero(alloc_entry.fmt);
     end else if (local_valid_i) begin
       left_q <= local_value_i;
     end else begin
@@ -365,6 +380,9 @@ module ddb_fold_top
   `DDB_ASSERT(a_up_offer_held, up_valid_o |-> parent_hold_o)
   `DDB_ASSERT(a_dj_offer_held, dj_valid_o |-> child_hold_o == entry_q.children)
   `DDB_ASSERT(a_top_held, valid_q && !plan_q.local_wait && !entry_q.root && entry_q.send |-> parent_hold_o)
+  `DDB_ASSERT(a_narrow_result,
+              out_valid && (entry_q.fmt != FOLD_F32) |-> result[FP_W-1:HALF_W] == '0)
+  `DDB_COVER(c_narrow_lone_nan, out_valid && (entry_q.fmt != FOLD_F32) && (result != left))
   `DDB_ASSERT_KNOWN(a_known_valid, {up_valid_o, dj_valid_o, add_valid_o})
 
 endmodule

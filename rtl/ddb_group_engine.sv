@@ -457,6 +457,7 @@ module ddb_group_engine
     fold_o.epoch = s3_epoch_q;
     fold_o.sense = s3_sense_q;
     fold_o.member_mask = s3_entry_q.member_mask;
+    fold_o.fmt = op_fold_fmt(s3_entry_q.op);
     fold_o.count = s3_arr_q;
     fold_o.member = s3_dec_q.member[MEMBER_W-1:0];
     fold_o.operand = s3_fold_operand_q;
@@ -528,11 +529,13 @@ module ddb_group_engine
       ({NUM_CHILDREN{fold_keeps_dj}} & s3_entry_q.child_mask);
 
   ev_arrival_t s2_arrival;
+  ev_msg_t     s2_msg;
   assign s2_arrival = ev_arrival_t'(s2_event_q.ctrl[EV_ARRIVAL_W-1:0]);
+  assign s2_msg = ev_msg_t'(s2_event_q.ctrl[EV_MSG_W-1:0]);
 
   logic unused_engine;
   assign unused_engine = ^{sram_rdata[SRAM_W-1:ENTRY_W], s1_parent_valid, s1_arrival, s2_arrival,
-                          ev_msg};
+                          s2_msg, ev_msg};
 
   // pipeline checks
   logic s3_output;
@@ -551,10 +554,11 @@ module ddb_group_engine
               fold_valid_o && fold_o.count |-> arr_dec_valid_o && arr_dec_o.counted)
   `DDB_ASSERT(a_early_only_msg, (ev_valid_i && ev_i.early) |-> (ev_i.kind == EV_MSG))
   `DDB_ASSERT(a_early_port_onehot, $onehot0(s2_early_port_q))
-  // the scheduler reads an arrival's FADD bit after every earlier WRITE has its response
+  // the scheduler reads an arrival's fold bit after every earlier WRITE has its response
   `DDB_ASSERT(
-      a_arrival_fadd_agrees,
-      (s2_valid_q && (s2_event_q.kind == EV_ARRIVE)) |-> (s2_arrival.fadd == (FP32_EN && (s2_entry_q.op == OP_FADD))))
+      a_arrival_fold_agrees,
+      (s2_valid_q && (s2_event_q.kind == EV_ARRIVE)) |-> (s2_arrival.fold == (FP32_EN && (op_fold_fmt(s2_entry_q.op) != FOLD_NONE))))
+  `DDB_ASSERT(a_fold_job_format, fold_valid_o |-> fold_o.fmt != FOLD_NONE)
   `DDB_ASSERT(a_killed_writes_nothing, s3_kill_q |-> !s3_write_q && !s1_forward)
   `DDB_ASSERT(a_killed_emits_nothing, s3_kill_q |-> !s3_output)
   `DDB_ASSERT(a_killed_returns_slots,
@@ -597,5 +601,10 @@ module ddb_group_engine
   `DDB_COVER(c_early_commit, s2_valid_q && s2_early && !s2_kill)
   `DDB_COVER(c_early_kill, s2_valid_q && s2_kill)
   `DDB_COVER(c_kill_between_forwards, s3_kill_q && s1_valid_q && (ev_i.group == s3_group_q))
+  `DDB_COVER(c_narrow_fold_job, fold_valid_o && (fold_o.fmt inside {FOLD_BF16, FOLD_F16}))
+  // a child ARRIVE of a fold operator under a fold group of another format, aborted as a mismatch
+  `DDB_COVER(
+      c_format_mismatch,
+      s2_live && (s2_event_q.kind == EV_MSG) && (s2_msg.ftype == FLIT_ARRIVE) && next_mark && next_proto && (s2_msg.fmt != FOLD_NONE) && (op_fold_fmt(s2_entry_q.op) != FOLD_NONE))
 
 endmodule

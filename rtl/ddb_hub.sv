@@ -464,13 +464,14 @@ module ddb_hub
       .child_hold_o    (engine_child_hold)
   );
 
-  // FADD sums, which leave only in cycles the engine leaves free
+  // fold sums, which leave only in cycles the engine leaves free
   assign fold_out_ready = !engine_up_valid && !engine_dj_valid;
 
   if (FP32_EN) begin : g_fold
     fold_tag_t fold_out_tag;
     logic [NUM_CHILDREN-1:0] fold_out_children;
     logic [FP_W-1:0] fold_out_result;
+    fold_fmt_e fold_out_fmt;
 
     ddb_fold_seq u_fold (
         .clk_i           (clk_i),
@@ -503,6 +504,7 @@ module ddb_hub
         .out_tag_o       (fold_out_tag),
         .out_children_o  (fold_out_children),
         .out_result_o    (fold_out_result),
+        .out_fmt_o       (fold_out_fmt),
         .retire_up_o     (fold_retire_up),
         .retire_dj_o     (fold_retire_dj),
         .parent_hold_o   (fold_parent_hold),
@@ -515,7 +517,7 @@ module ddb_hub
       fold_up_msg.group = FLIT_GROUP_W'(fold_out_tag.group);
       fold_up_msg.sense = fold_out_tag.sense;
       fold_up_msg.epoch = fold_out_tag.epoch;
-      fold_up_msg.op = OP_FADD;
+      fold_up_msg.op = fold_op(fold_out_fmt);
       fold_up_msg.operand = {{(DATA_W - FP_W) {1'b0}}, fold_out_result};
 
       fold_dj = '0;
@@ -526,7 +528,7 @@ module ddb_hub
       fold_dj.outcome = OUT_RELEASED;
       fold_dj.local_members = 1'b1;
       fold_dj.child_ports = fold_out_children;
-      fold_dj.op = OP_FADD;
+      fold_dj.op = fold_op(fold_out_fmt);
       fold_dj.result = {{(DATA_W - FP_W) {1'b0}}, fold_out_result};
     end
   end else begin : g_no_fold

@@ -27,10 +27,11 @@ module ddb_link_store
   localparam int unsigned KIND_W = 2;
   localparam int unsigned GATES = BEAT_WRITE ? LANES : 1;
 
-  // type bits 2 and 0 tell ARRIVE, RELEASE and ABORT apart, and of the operator only FADD is kept
+  // type bits 2 and 0 tell ARRIVE, RELEASE and ABORT apart, and of the operator only the fold
+  // format is kept
   typedef struct packed {
     logic [KIND_W-1:0]       kind;
-    logic                    fadd;
+    fold_fmt_e               fmt;
     logic [FLIT_GROUP_W-1:0] group;
     logic                    sense;
     logic [EPOCH_W-1:0]      epoch;
@@ -59,7 +60,7 @@ module ddb_link_store
   always_comb begin
     {data.high, data.mid, data.head.low} = wr_msg_i.operand;
     data.head.header.kind = {wr_msg_i.ftype[2], wr_msg_i.ftype[0]};
-    data.head.header.fadd = wr_msg_i.op == OP_FADD;
+    data.head.header.fmt = op_fold_fmt(wr_msg_i.op);
     data.head.header.group = wr_msg_i.group;
     data.head.header.sense = wr_msg_i.sense;
     data.head.header.epoch = wr_msg_i.epoch;
@@ -136,7 +137,7 @@ module ddb_link_store
     rd_msg_o = '0;
     rd_msg_o.operand = {read.high, read.mid, read.head.low};
     rd_msg_o.ftype = unpack_kind(read.head.header.kind);
-    rd_msg_o.op = read.head.header.fadd ? OP_FADD : OP_NONE;
+    rd_msg_o.op = fold_op(read.head.header.fmt);
     rd_msg_o.group = read.head.header.group;
     rd_msg_o.sense = read.head.header.sense;
     rd_msg_o.epoch = read.head.header.epoch;

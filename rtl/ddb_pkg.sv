@@ -483,15 +483,15 @@ package ddb_pkg;
     logic                    waiting;
     logic                    marked;
     logic [ARR_TAG_W-1:0]    tag;
-    logic                    fadd;
+    logic                    fold;
   } ev_arrival_t;
 
-  // a receive store keeps only the FADD bit of a flit's operator
+  // a receive store keeps only the fold format of a flit's operator
   typedef struct packed {
     flit_type_e         ftype;
     logic               sense;
     logic [EPOCH_W-1:0] epoch;
-    logic               fadd;
+    fold_fmt_e          fmt;
     logic               out_of_range;
   } ev_msg_t;
 
@@ -559,6 +559,16 @@ package ddb_pkg;
     return event_out;
   endfunction
 
+  // the operator that a link store or the fold sequencer gives back for a fold format
+  function automatic op_e fold_op(fold_fmt_e fmt);
+    unique case (fmt)
+      FOLD_F32: fold_op = OP_FADD;
+      FOLD_BF16: fold_op = OP_BADD;
+      FOLD_F16: fold_op = OP_HADD;
+      default: fold_op = OP_NONE;
+    endcase
+  endfunction
+
   // a group beyond GROUP_W is kept as a flag, so the engine can refuse it
   function automatic event_t msg_event(logic [PORT_W-1:0] port, logic early, msg_t msg);
     ev_msg_t fields;
@@ -566,7 +576,7 @@ package ddb_pkg;
     fields.ftype = msg.ftype;
     fields.sense = msg.sense;
     fields.epoch = msg.epoch;
-    fields.fadd = msg.op == OP_FADD;
+    fields.fmt = op_fold_fmt(msg.op);
     fields.out_of_range = 32'(msg.group) >= NUM_GROUPS;
     event_out = '0;
     event_out.kind = EV_MSG;
@@ -619,6 +629,7 @@ package ddb_pkg;
     logic [EPOCH_W-1:0]      epoch;
     logic                    sense;
     logic [NUM_MEMBERS-1:0]  member_mask;
+    fold_fmt_e               fmt;
     logic                    count;
     logic [MEMBER_W-1:0]     member;
     logic [FP_W-1:0]         operand;
@@ -644,6 +655,7 @@ package ddb_pkg;
     logic [MEMBER_W-1:0]     home;
     logic [FOLD_LEVELS-1:0]  present;
     logic [FOLD_REPS_W-1:0]  reps;
+    fold_fmt_e               fmt;
     logic [FP_W-1:0]         value;
   } fold_item_t;
 
