@@ -98,15 +98,9 @@ module ddb_fold_top
   // a lone NaN passes up without an add, so the result is made canonical here (DR-45)
   function automatic logic [FP_W-1:0] canonical(fold_fmt_e fmt, logic [FP_W-1:0] value);
     unique case (fmt)
-      FOLD_BF16: begin
-        canonical = ((&value[14:7]) && (|value[6:0])) ? FP_W'(BF16_QNAN) : value;
-      end
-      FOLD_F16: begin
-        canonical = ((&value[14:10]) && (|value[9:0])) ? FP_W'(F16_QNAN) : value;
-      end
-      default: begin
-        canonical = ((&value[30:23]) && (|value[22:0])) ? FP_QNAN : value;
-      end
+      FOLD_BF16: canonical = ((&value[14:7]) && (|value[6:0])) ? FP_W'(BF16_QNAN) : value;
+      FOLD_F16: canonical = ((&value[14:10]) && (|value[9:0])) ? FP_W'(F16_QNAN) : value;
+      default: canonical = ((&value[30:23]) && (|value[22:0])) ? FP_QNAN : value;
     endcase
   endfunction
 

@@ -398,7 +398,7 @@ module ddb_formal_engine
       a_arrival_not_pending : assume (!arr_valid_i || !pending_q[arrival_member]);
       a_command_kind : assume (!cmd_valid_i || (cmd_event_i.kind == EV_CMD));
       a_one_child : assume (command_fields.child_mask[NUM_CHILDREN-1:1] == '0);
-      a_no_fadd : assume (command_fields.op != OP_FADD);
+      a_no_fadd : assume (op_fold_fmt(command_fields.op) == FOLD_NONE);
       a_ports_used : assume ((rx_valid_i & ~PORTS_USED) == '0);
       a_early_valid : assume ((rx_early_i & ~rx_valid_i) == '0);
       a_early_sequenced : assume (&early_sequenced);
@@ -515,11 +515,11 @@ module ddb_formal_engine
   end
 `endif
 
-  // The FADD rows of the scheduler hold zero, so their clock gate can be left out (see
+  // The fold rows of the scheduler hold zero, so their clock gate can be left out (see
   // ddb_formal_engine_gate.sv). The formal size keeps every group in one row.
   always_comb begin
     if (started_q) begin
-      p_fadd_rows_clear : assert (u_sched.g_fadd.rows[0] == '0);
+      p_fadd_rows_clear : assert (u_sched.g_fold.rows[0] == '0);
     end
   end
 

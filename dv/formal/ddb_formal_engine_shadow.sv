@@ -161,7 +161,7 @@ module ddb_formal_engine_shadow
         member_mask_q[group] <= s3_event_o.payload[NUM_MEMBERS-1:0];
         child_mask_q[group] <= command.child_mask;
         root_q[group] <= command.root;
-        fadd_q[group] <= command.op == OP_FADD;
+        fadd_q[group] <= op_fold_fmt(command.op) != FOLD_NONE;
       end
       if (command_ok && (command.cmd == CMD_SET_EPOCH)) begin
         epoch_q[group] <= command.epoch;
@@ -171,7 +171,8 @@ module ddb_formal_engine_shadow
       members_counted_q[group]  <= members_after;
       children_counted_q[group] <= children_after;
 
-      // an FADD root releases through the fold sequencer, so the engine sends no job for it
+      // a root of a fold operator releases through the fold sequencer, so the engine sends no job
+      // for it
       if ((dj_valid_i && (dj_i.kind == DJ_RELEASE)) ||
           (fadd_o && root_o && (count_member_o || count_child_o) && complete_o)) begin
         sense_q[group] <= !sense_o;

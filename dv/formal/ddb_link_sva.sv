@@ -34,11 +34,11 @@ module ddb_link_sva
   logic        head_valid;
   msg_t        head_msg;
 
-  // of the operator the link carries only FADD
+  // of the operator the link carries only the fold format
   function automatic msg_t carried(msg_t msg);
     msg_t value;
     value = msg;
-    value.op = (msg.op == OP_FADD) ? OP_FADD : OP_NONE;
+    value.op = fold_op(op_fold_fmt(msg.op));
     return value;
   endfunction
 

@@ -3,7 +3,9 @@
 
 fp32_add_vectors.txt and fp32_max_vectors.txt hold operand pairs of the combine
 ALU with the softfloatpy sum and the FMAX result. fold_vectors.txt holds the
-episodes of the fold sequencer testbench. fadd_episodes.txt, fadd_tree_episodes.txt,
+FP32 episodes of the fold sequencer testbench and fold_format_vectors.txt its
+bfloat16 and binary16 episodes, with the episodes that pass a value up without
+an add in every format. fadd_episodes.txt, fadd_tree_episodes.txt,
 fadd_hub1_cases.txt, fadd_tree_cases.txt, fadd_audit_hub1.txt and
 fadd_audit_tree.txt hold the FADD episodes of the top-level tests. Every sum
 is taken in the fixed FADD order of fp32_fold.py. Each file has its own seed,
@@ -336,15 +338,55 @@ def alu_vectors(out):
 
 FOLD_KINDS = ["random", "subnormal", "zeros", "neg_zeros", "nan", "inf", "cancel", "large", "single",
               "full_no_children", "full_all_children", "children_only", "small", "quad", "block8"]
+# episodes without an add: one member or child port 0 alone, a NaN or any other value
+PASS_KINDS = ["lone_nan", "pass"]
+
+# per format: exponent and fraction widths, and the exponent ranges of mixed, cancelling and large
+# operands
+FOLD_FIELDS = {
+    fold.F32: (8, 23, (100, 154), (120, 140), (250, 254)),
+    fold.BF16: (8, 7, (100, 154), (120, 140), (250, 254)),
+    fold.F16: (5, 10, (8, 22), (12, 18), (29, 30)),
+}
 
 
-def fold_mixed(rng):
+def fold_sign(fmt):
+    return 1 << (FOLD_FIELDS[fmt][0] + FOLD_FIELDS[fmt][1])
+
+
+def fold_normal(rng, fmt, exp):
+    _, frac_w, _, _, _ = FOLD_FIELDS[fmt]
+    return (fold_sign(fmt) if rng.random() < 0.5 else 0) | (exp << frac_w) | rng.getrandbits(frac_w)
+
+
+def fold_subnormal(rng, fmt):
+    return (fold_sign(fmt) if rng.random() < 0.5 else 0) | rng.randint(1, (1 << FOLD_FIELDS[fmt][1]) - 1)
+
+
+def fold_inf(fmt):
+    exp_w, frac_w, _, _, _ = FOLD_FIELDS[fmt]
+    return ((1 << exp_w) - 1) << frac_w
+
+
+def fold_nan(rng, fmt):
+    """A NaN other than the canonical one, quiet or signalling, of either sign."""
+    _, frac_w, _, _, _ = FOLD_FIELDS[fmt]
+    while True:
+        x = (fold_sign(fmt) if rng.random() < 0.5 else 0) | fold_inf(fmt) | rng.randint(1, (1 << frac_w) - 1)
+        if x != fold.FORMATS[fmt][0]:
+            return x
+
+
+def fold_mixed(rng, fmt=fold.F32):
+    exp_w, frac_w, mixed, _, _ = FOLD_FIELDS[fmt]
     pick = rng.random()
     if pick < 0.7:
-        return random_normal(rng, rng.randint(100, 154))
+        return fold_normal(rng, fmt, rng.randint(*mixed))
     if pick < 0.85:
-        return random_subnormal(rng)
-    return rng.choice([0, SIGN, MAX_FINITE, MAX_FINITE | SIGN, random_normal(rng)])
+        return fold_subnormal(rng, fmt)
+    max_finite = fold_inf(fmt) - 1
+    sign = fold_sign(fmt)
+    return rng.choice([0, sign, max_finite, max_finite | sign, fold_normal(rng, fmt, rng.randint(1, (1 << exp_w) - 2))])
 
 
 def fold_mask(rng, shape):
@@ -371,7 +413,9 @@ def fold_mask(rng, shape):
     return mask
 
 
-def fold_episode(rng, kind):
+def fold_episode(rng, kind, fmt=fold.F32):
+    exp_w, frac_w, _, cancel, large = FOLD_FIELDS[fmt]
+    sign = fold_sign(fmt)
     shape = rng.choice(["full", "single", "range", "dense", "half", "sparse", "sparse"])
     children = rng.randrange(1 << NUM_CHILDREN) if rng.random() < 0.6 else 0
     if kind == "children_only":
@@ -382,6 +426,8 @@ def fold_episode(rng, kind):
         children = 0 if kind == "full_no_children" else (1 << NUM_CHILDREN) - 1
     elif kind in ("single", "small", "quad", "block8"):
         shape = kind
+    elif kind in PASS_KINDS:
+        shape, children = ("single", 0) if rng.random() < 0.5 else ("empty", 1)
     if kind in ("quad", "block8"):
         children = 0
     mask = fold_mask(rng, shape)
@@ -392,48 +438,75 @@ def fold_episode(rng, kind):
     inputs += [("c", p) for p in range(NUM_CHILDREN) if children >> p & 1]
     for source in inputs:
         if kind == "subnormal":
-            slots[source] = random_subnormal(rng) if rng.random() < 0.8 else fold_mixed(rng)
+            slots[source] = fold_subnormal(rng, fmt) if rng.random() < 0.8 else fold_mixed(rng, fmt)
         elif kind == "zeros":
-            slots[source] = rng.choice([0, SIGN, SIGN])
+            slots[source] = rng.choice([0, sign, sign])
         elif kind == "neg_zeros":
-            slots[source] = SIGN
+            slots[source] = sign
         elif kind == "nan":
             if rng.random() < 0.1:
-                payload = rng.randint(1, FRAC_MASK)
-                slots[source] = (SIGN if rng.random() < 0.5 else 0) | EXP_MASK | payload
+                payload = rng.randint(1, (1 << frac_w) - 1)
+                slots[source] = (sign if rng.random() < 0.5 else 0) | fold_inf(fmt) | payload
             else:
-                slots[source] = fold_mixed(rng)
+                slots[source] = fold_mixed(rng, fmt)
+        elif kind == "lone_nan":
+            slots[source] = fold_nan(rng, fmt)
         else:
-            slots[source] = fold_mixed(rng)
+            slots[source] = fold_mixed(rng, fmt)
     if kind == "inf" and inputs:
-        slots[rng.choice(inputs)] = POS_INF
-        slots[rng.choice(inputs)] = NEG_INF
+        slots[rng.choice(inputs)] = fold_inf(fmt)
+        slots[rng.choice(inputs)] = fold_inf(fmt) | sign
     if kind == "cancel" and len(inputs) >= 2:
         # opposite pairs, so sums collapse to zero or to the small remainders
         rng.shuffle(inputs)
         for first, second in zip(inputs[0::2], inputs[1::2]):
-            v = random_normal(rng, rng.randint(120, 140))
+            v = fold_normal(rng, fmt, rng.randint(*cancel))
             slots[first] = v
-            slots[second] = v ^ SIGN if rng.random() < 0.7 else (v ^ SIGN) + 1
+            slots[second] = v ^ sign if rng.random() < 0.7 else (v ^ sign) + 1
     if kind == "large":
         for source in inputs:
-            slots[source] = random_normal(rng, rng.randint(250, 254))
+            slots[source] = fold_normal(rng, fmt, rng.randint(*large))
+    # bits 31:16 of a narrow value are ignored, so half of the episodes, and every one without an
+    # add, fill them
+    if fmt != fold.F32 and (kind == "pass" or rng.random() < 0.5):
+        for source in inputs:
+            slots[source] |= rng.getrandbits(16) << 16
     operands = [slots["m", m] for m in range(NUM_MEMBERS)]
     partials = [slots["c", p] for p in range(NUM_CHILDREN)]
     return mask, children, operands, partials
 
 
+def fold_value(x, fmt):
+    return x if fmt == fold.F32 else x & 0xFFFF
+
+
+def fold_lines(rng, cases, name=None):
+    lines = []
+    for fmt, (mask, children, operands, partials) in cases:
+        root = rng.randrange(2)
+        expected = fold.fold(mask, [fold_value(x, fmt) for x in operands], children,
+                             [fold_value(x, fmt) for x in partials], fmt)
+        line = f"{mask:016x} {children:x} {root} {hexwords(operands)} {hexwords(partials)} {expected:08x}"
+        lines.append(line if name is None else f"{line} {fmt}")
+    return lines
+
+
 def fold_vectors(out):
     rng = random.Random(0xF01D)
-    cases = [fold_episode(rng, kind) for kind in FOLD_KINDS for _ in range(40)]
+    cases = [(fold.F32, fold_episode(rng, kind)) for kind in FOLD_KINDS for _ in range(40)]
     rng.shuffle(cases)
-    lines = []
-    for mask, children, operands, partials in cases:
-        root = rng.randrange(2)
-        expected = fold.fold(mask, operands, children, partials)
-        lines.append(f"{mask:016x} {children:x} {root} {hexwords(operands)} {hexwords(partials)} {expected:08x}")
     write(out, "fold_vectors.txt", "# generated by {}, one episode per line: member_mask child_mask root "
-          "operand0..operand63 partial0..partial3 expected", lines)
+          "operand0..operand63 partial0..partial3 expected", fold_lines(rng, cases))
+
+    # bfloat16 and binary16 episodes of every kind, and the episodes without an add in every format
+    rng = random.Random(0xF01E)
+    cases = [(fmt, fold_episode(rng, kind, fmt)) for fmt in (fold.BF16, fold.F16) for kind in FOLD_KINDS
+             for _ in range(20)]
+    cases += [(fmt, fold_episode(rng, kind, fmt)) for fmt in (fold.F32, fold.BF16, fold.F16) for kind in PASS_KINDS
+              for _ in range(20)]
+    rng.shuffle(cases)
+    write(out, "fold_format_vectors.txt", "# generated by {}, one episode per line: member_mask child_mask root "
+          "operand0..operand63 partial0..partial3 expected format, a bf16 or f16 value in bits 15:0", fold_lines(rng, cases, "format"))
 
 
 # FADD operands of the top-level tests

@@ -503,7 +503,7 @@ module tb_arrival;
       if (ev.kind != EV_ARRIVE || ev.group != ev_model[0].group ||
           ev_fields.member != ev_model[0].member || ev_fields.tenant != ev_model[0].tenant ||
           ev_fields.waiting != ev_model[0].waiting || ev_fields.marked != ev_model[0].marked ||
-          ev.payload != ev_model[0].operand || ev_fields.fadd)
+          ev.payload != ev_model[0].operand || ev_fields.fold)
         fail($sformatf(
              "event mismatch: group %0d member %0d marked %b",
              ev.group,

@@ -8,10 +8,10 @@ always @(posedge clk_i) begin
     head_wait <= 0;
   end else begin
     head_wait <= head_wait + 1;
-    if (model.get(int'(arr_event.group)).op != OP_FADD && head_wait + 1 > max_other_wait)
+    if (!is_fold(model.get(int'(arr_event.group)).op) && head_wait + 1 > max_other_wait)
       max_other_wait <= head_wait + 1;
   end
-  if (rst_ni && arr_pop && fold_done_free == '0 && model.get(int'(arr_event.group)).op != OP_FADD)
+  if (rst_ni && arr_pop && fold_done_free == '0 && !is_fold(model.get(int'(arr_event.group)).op))
     other_grants_no_room <= other_grants_no_room + 1;
 end
 
@@ -132,7 +132,7 @@ function automatic string grant_offsets();
   return text;
 endfunction
 
-// four child ARRIVEs of one FADD group offered in the same cycle
+// four child ARRIVEs of one fold group offered in the same cycle
 task automatic lockstep_arrivals(int group, bit sense, int first_port = 0);
   watch(group);
   done_grants.delete();
@@ -145,16 +145,16 @@ endtask
 // have completed the group, so the four take adjacent slots whatever the latest write of the
 // engine was. Only the last reserves the completion entry, and the first as well when the latest
 // write was to another group.
-task automatic test_fadd_lockstep();
+task automatic test_fold_lockstep(op_e op);
   int root = 20;
   int mid = 21;
   int other = 22;
   entry_t e;
-  test_name = "fadd_lockstep";
+  test_name = {fold_name(op), "_lockstep"};
   reset_dut();
   wait_init();
-  configure(root, '0, 4'b1111, 1, OP_FADD);
-  configure(mid, '0, 4'b1111, 0, OP_FADD);
+  configure(root, '0, 4'b1111, 1, op);
+  configure(mid, '0, 4'b1111, 0, op);
   configure(other, 64'h1, 4'b0000, 1, OP_ADD);
   wait_idle();
 
@@ -199,17 +199,17 @@ endtask
 
 // With the completion entry taken by another group, the ARRIVEs that cannot complete go ahead and
 // the last one waits for the entry.
-task automatic test_fadd_reserve();
+task automatic test_fold_reserve(op_e op);
   int group = 24;
   int first = 41;
   int second = 42;
   longint freed;
-  test_name = "fadd_reserve";
+  test_name = {fold_name(op), "_reserve"};
   reset_dut();
   wait_init();
-  configure(group, '0, 4'b1111, 1, OP_FADD);
-  configure(first, 64'h1, 4'b0000, 1, OP_FADD);
-  configure(second, 64'h2, 4'b0000, 1, OP_FADD);
+  configure(group, '0, 4'b1111, 1, op);
+  configure(first, 64'h1, 4'b0000, 1, op);
+  configure(second, 64'h2, 4'b0000, 1, op);
   wait_idle();
   clear_seen();
 

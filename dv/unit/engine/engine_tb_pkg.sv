@@ -31,8 +31,13 @@ package engine_tb_pkg;
     gcfg_t              cfg;
   } tb_event_t;
 
-  // the compact event the scheduler is expected to grant, with the arrival's FADD bit given
-  function automatic event_t to_event(tb_event_t t, logic fadd);
+  // a group or a flit whose operator the fold sequencer sums
+  function automatic bit is_fold(op_e op);
+    return op_fold_fmt(op) != FOLD_NONE;
+  endfunction
+
+  // the compact event the scheduler is expected to grant, with the arrival's fold bit given
+  function automatic event_t to_event(tb_event_t t, logic fold);
     event_t ev = '0;
     ev.kind = t.kind;
     ev.group = t.group;
@@ -46,7 +51,7 @@ package engine_tb_pkg;
         a.waiting = t.arrival.waiting;
         a.marked = t.arrival.marked;
         a.tag = t.arrival.tag;
-        a.fadd = fadd;
+        a.fold = fold;
         ev.ctrl = EV_CTRL_W'(a);
         ev.payload = t.arrival.operand;
       end
@@ -55,7 +60,7 @@ package engine_tb_pkg;
         m.ftype = t.msg.ftype;
         m.sense = t.msg.sense;
         m.epoch = t.msg.epoch;
-        m.fadd = t.msg.op == OP_FADD;
+        m.fmt = op_fold_fmt(t.msg.op);
         m.out_of_range = int'(t.msg.group) >= NUM_GROUPS;
         ev.ctrl = EV_CTRL_W'(m);
         ev.payload = t.msg.operand;
@@ -198,7 +203,8 @@ package engine_tb_pkg;
       reload(e, group);
     endfunction
 
-    // FADD: child partials are parked and every counted member and the completion go to the fold
+    // fold operators: child partials are parked and every counted member and the completion go to
+    // the fold
     function void do_fold(ref entry_t e, input int group, input tb_event_t ev, input int child,
                           input logic [TICK_W-1:0] tick,
                           input logic [NUM_TIMEOUTS-1:0][TICK_W-1:0] timeouts, input bit up_ok,
@@ -213,6 +219,7 @@ package engine_tb_pkg;
       x.fold.epoch = e.epoch;
       x.fold.sense = e.sense;
       x.fold.member_mask = e.member_mask;
+      x.fold.fmt = op_fold_fmt(e.op);
       x.fold.count = child < 0;
       x.fold.member = MEMBER_W'(ev.arrival.member);
       x.fold.operand = operand[FP_W-1:0];
@@ -306,7 +313,7 @@ package engine_tb_pkg;
             x.dec.counted = 1;
             x.dec.outcome = OUT_NONE;
             counted[group][ev.arrival.member] = 1;
-            if (FP32_EN && e.op == OP_FADD) do_fold(e, group, ev, -1, tick, timeouts, up_ok, x);
+            if (FP32_EN && is_fold(e.op)) do_fold(e, group, ev, -1, tick, timeouts, up_ok, x);
             else do_count(e, group, ev.arrival.operand, tick, timeouts, up_ok, x);
           end
         end
@@ -336,15 +343,15 @@ package engine_tb_pkg;
               x.dj.child_ports[port] = 1;
               x.dj.op = e.op;
             end else if (e.state != GS_ACTIVE) do_abort(e, group, CAUSE_REMOTE, -1, up_ok, x);
-            else if ((m.op == OP_FADD) != (e.op == OP_FADD)) begin
-              // only the FADD bit of a received operator is kept
+            else if (op_fold_fmt(m.op) != op_fold_fmt(e.op)) begin
+              // only the fold format of a received operator is kept
               x.proto = 1;
               do_abort(e, group, CAUSE_REMOTE, -1, up_ok, x);
             end else if (faulted) do_abort(e, group, CAUSE_LINK, -1, up_ok, x);
             else if (m.sense != e.sense || e.child_arrived[port]) x.proto = 1;
             else begin
               e.child_arrived[port] = 1;
-              if (FP32_EN && e.op == OP_FADD) do_fold(e, group, ev, port, tick, timeouts, up_ok, x);
+              if (FP32_EN && is_fold(e.op)) do_fold(e, group, ev, port, tick, timeouts, up_ok, x);
               else do_count(e, group, m.operand, tick, timeouts, up_ok, x);
             end
           end else if (m.ftype == FLIT_RELEASE) begin

@@ -303,7 +303,10 @@ task automatic test_commands();
   cfg.op = OP_FADD;
   send_cmd(group, CMD_WRITE, cfg);
   expected_ok.push_back(FP32_EN);
-  cfg.op = op_e'(4'hE);
+  cfg.op = OP_HADD;
+  send_cmd(group, CMD_WRITE, cfg);
+  expected_ok.push_back(FP32_EN);
+  cfg.op = op_e'(4'hF);
   send_cmd(group, CMD_WRITE, cfg);
   expected_ok.push_back(0);
   cfg.op = OP_FMAX;
@@ -961,12 +964,13 @@ task automatic test_throughput();
 endtask
 
 // random traffic on a mix of root and non-root groups
-task automatic test_random(int cycles, bit with_fadd = 0);
+// with_fold 1 adds FADD groups, and 2 groups of every fold format
+task automatic test_random(int cycles, int with_fold = 0);
   int group_ids[$];
   int releases = 0;
   int counted = 0;
   int owner[NUM_MEMBERS];
-  test_name = with_fadd ? "random_fadd" : "random";
+  test_name = (with_fold == 2) ? "random_fold" : (with_fold == 1) ? "random_fadd" : "random";
   reset_dut();
   wait_init();
   auto_parent = 1;
@@ -991,7 +995,11 @@ task automatic test_random(int cycles, bit with_fadd = 0);
     children = NUM_CHILDREN'($urandom);
     op = op_e'($urandom_range(int'(OP_XOR)));
     if (FP32_EN && $urandom_range(4) == 0) op = OP_FMAX;
-    if (FP32_EN && with_fadd && $urandom_range(1) == 0) op = OP_FADD;
+    if (FP32_EN && with_fold == 1 && $urandom_range(1) == 0) op = OP_FADD;
+    if (FP32_EN && with_fold == 2 && $urandom_range(1) == 0) begin
+      op_e fold_ops[3] = '{OP_FADD, OP_BADD, OP_HADD};
+      op = fold_ops[$urandom_range(2)];
+    end
     begin
       gcfg_t epoch_cfg = '0;
       epoch_cfg.epoch = EPOCH_W'($urandom);
@@ -1079,26 +1087,32 @@ task automatic test_random(int cycles, bit with_fadd = 0);
               "random run missed a case");
   expect_true(early_commits > 0 && early_kills > 0 && replays == early_kills,
               "random run missed an early case");
-  if (with_fadd) begin
+  if (with_fold != 0) begin
     int completions = 0;
-    foreach (seen_fold[i]) completions += seen_fold[i].complete;
-    $display("  %0d fold jobs, %0d completions, %0d sums handed on", seen_fold.size(), completions,
+    int formats[4] = '{default: 0};
+    foreach (seen_fold[i]) begin
+      completions += seen_fold[i].complete;
+      formats[seen_fold[i].fmt] += seen_fold[i].complete;
+    end
+    $display("  %0d fold jobs, %0d completions (%0d FP32, %0d bfloat16, %0d binary16), %0d sums handed on",
+             seen_fold.size(), completions, formats[FOLD_F32], formats[FOLD_BF16], formats[FOLD_F16],
              fold_outputs);
-    expect_true(completions > 0, "random run completed no FADD episode");
+    expect_true(completions > 0, "random run completed no fold episode");
   end
 endtask
 
-// FADD: fold jobs for members and the completion, parked child partials, holds and cancels
-task automatic test_fadd();
+// fold operators: fold jobs for members and the completion, parked child partials, holds and
+// cancels
+task automatic test_fold(op_e op);
   longint next_grant;
   entry_t e;
   int completions;
-  test_name = "fadd";
+  test_name = fold_name(op);
   reset_dut();
   wait_init();
-  configure(30, 64'hF, 4'b0011, 1, OP_FADD);
-  configure(31, 64'h30, 4'b0000, 0, OP_FADD);
-  configure(32, 64'hC0, 4'b0001, 1, OP_FADD);
+  configure(30, 64'hF, 4'b0011, 1, op);
+  configure(31, 64'h30, 4'b0000, 0, op);
+  configure(32, 64'hC0, 4'b0001, 1, op);
   wait_idle();
   clear_seen();
 
@@ -1110,7 +1124,7 @@ task automatic test_fadd();
   completions = 0;
   foreach (seen_fold[i]) completions += seen_fold[i].complete;
   expect_true(completions == 1 && seen_fold.size() inside {4, 5}, "root fold jobs");
-  expect_true(seen_dj.size() == 0 && seen_up.size() == 0, "engine output for an FADD completion");
+  expect_true(seen_dj.size() == 0 && seen_up.size() == 0, "engine output for a fold completion");
   expect_true(fold_outputs == 1, "fold output of the root episode");
 
   // the next episode waits while the sum is on the way out
@@ -1338,9 +1352,10 @@ initial begin
   $display("tb_engine: test %s seed %0d", which, seed);
   if (!(which inside {"all", "init", "commands", "back_to_back", "next_episode", "timeout_race",
                       "child_errors", "parent", "parent_down", "null_hold", "sweep_fault", "fault_arrival", "starvation",
-                      "throughput", "fadd", "fold_contexts", "quiesce", "early_commit", "early_kill",
-                      "fadd_bit", "op_mismatch", "fadd_hold", "fadd_lockstep", "fadd_reserve", "random",
-                      "random_fadd"}))
+                      "throughput", "fadd", "hadd", "fold_contexts", "quiesce", "early_commit",
+                      "early_kill", "fadd_bit", "badd_bit", "hadd_bit", "op_mismatch", "format_mismatch",
+                      "fadd_hold", "badd_hold", "hadd_hold", "fadd_lockstep", "hadd_lockstep",
+                      "fadd_reserve", "badd_reserve", "random", "random_fadd", "random_fold"}))
     $fatal(1, "unknown test %s", which);
   if (which inside {"all", "init"}) test_init();
   if (which inside {"all", "commands"}) test_commands();
@@ -1355,18 +1370,27 @@ initial begin
   if (which inside {"all", "fault_arrival"}) test_fault_arrival();
   if (which inside {"all", "starvation"}) test_starvation();
   if (which inside {"all", "throughput"}) test_throughput();
-  if (which inside {"all", "fadd"} && FP32_EN) test_fadd();
+  if (which inside {"all", "fadd"} && FP32_EN) test_fold(OP_FADD);
+  if (which inside {"all", "hadd"} && FP32_EN) test_fold(OP_HADD);
   if (which inside {"all", "fold_contexts"} && FP32_EN) test_fold_contexts();
   if (which inside {"all", "quiesce"}) test_quiesce();
   if (which inside {"all", "early_commit"}) test_early_commit();
   if (which inside {"all", "early_kill"}) test_early_kill();
-  if (which inside {"all", "fadd_bit"}) test_fadd_bit();
+  if (which inside {"all", "fadd_bit"}) test_fold_bit(OP_FADD);
+  if (which inside {"all", "badd_bit"}) test_fold_bit(OP_BADD);
+  if (which inside {"all", "hadd_bit"}) test_fold_bit(OP_HADD);
   if (which inside {"all", "op_mismatch"}) test_op_mismatch();
-  if (which inside {"all", "fadd_hold"} && FP32_EN) test_fadd_hold();
-  if (which inside {"all", "fadd_lockstep"} && FP32_EN) test_fadd_lockstep();
-  if (which inside {"all", "fadd_reserve"} && FP32_EN) test_fadd_reserve();
+  if (which inside {"all", "format_mismatch"}) test_format_mismatch();
+  if (which inside {"all", "fadd_hold"} && FP32_EN) test_fold_hold(OP_FADD);
+  if (which inside {"all", "badd_hold"} && FP32_EN) test_fold_hold(OP_BADD);
+  if (which inside {"all", "hadd_hold"} && FP32_EN) test_fold_hold(OP_HADD);
+  if (which inside {"all", "fadd_lockstep"} && FP32_EN) test_fold_lockstep(OP_FADD);
+  if (which inside {"all", "hadd_lockstep"} && FP32_EN) test_fold_lockstep(OP_HADD);
+  if (which inside {"all", "fadd_reserve"} && FP32_EN) test_fold_reserve(OP_FADD);
+  if (which inside {"all", "badd_reserve"} && FP32_EN) test_fold_reserve(OP_BADD);
   if (which inside {"all", "random"}) test_random(40000);
   if (which inside {"all", "random_fadd"} && FP32_EN) test_random(40000, 1);
+  if (which inside {"all", "random_fold"} && FP32_EN) test_random(40000, 2);
   $display("PASS tb_engine %s", which);
   $finish;
 end

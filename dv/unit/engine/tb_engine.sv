@@ -27,7 +27,7 @@ module tb_engine;
 
   typedef struct {
     tb_event_t ev;
-    bit        fadd;
+    bit        fold;
     bit        up;
     longint    s0;
     bit        early;
@@ -506,11 +506,9 @@ module tb_engine;
         early_commits++;
       end
       // the group's operator after every earlier event, against the bit that came with the arrival
-      if (p.ev.kind == EV_ARRIVE && p.fadd != (FP32_EN && model.get(
-              int'(p.ev.group)
-          ).op == OP_FADD))
+      if (p.ev.kind == EV_ARRIVE && p.fold != (FP32_EN && is_fold(model.get(int'(p.ev.group)).op)))
         $fatal(
-            1, "%s: arrival on group %0d granted with FADD bit %0d", test_name, p.ev.group, p.fadd
+            1, "%s: arrival on group %0d granted with fold bit %0d", test_name, p.ev.group, p.fold
         );
       x = model.step(p.ev, tick, timeouts, route, port_fault, p.up && link_active[route_port()]);
       if (x.has_dec) begin
@@ -783,12 +781,12 @@ module tb_engine;
       bit parent;
       int source;
       ev_arrival_t arrival_fields;
-      bit granted_fadd;
+      bit granted_fold;
       if (grant_q.size() != 1) $fatal(1, "%s: grant without exactly one pop", test_name);
-      // the arrival's FADD bit is the scheduler's own and is checked against the model at s2
+      // the arrival's fold bit is the scheduler's own and is checked against the model at s2
       arrival_fields = ev_arrival_t'(ev.ctrl[EV_ARRIVAL_W-1:0]);
-      granted_fadd   = (ev.kind == EV_ARRIVE) && arrival_fields.fadd;
-      if (ev !== to_event(grant_q[0], granted_fadd))
+      granted_fold   = (ev.kind == EV_ARRIVE) && arrival_fields.fold;
+      if (ev !== to_event(grant_q[0], granted_fold))
         $fatal(1, "%s: granted %p, popped %p", test_name, ev, grant_q[0]);
       parent = grant_parent_q.pop_front();
       if (ev_up !== (!parent && link_active[route_port()]))
@@ -803,7 +801,7 @@ module tb_engine;
             grant_q[0].group
         );
       p.ev   = grant_q.pop_front();
-      p.fadd = granted_fadd;
+      p.fold = granted_fold;
       p.up   = ev_up;
       p.s0   = cycle;
       begin

@@ -50,11 +50,15 @@ module tb_fold;
     logic [NUM_MEMBERS-1:0][FP_W-1:0]  operand;
     logic [NUM_CHILDREN-1:0][FP_W-1:0] partial;
     logic [FP_W-1:0]                   expected;
+    fold_fmt_e                         fmt;
   } case_t;
 
+  // FP32 vectors first, the vectors of every format appended by the tests that use them
   case_t cases[$];
+  int format_cases[$];
 
-  task automatic load(string path);
+  // a line may end in its format, and is FP32 without one
+  task automatic load(string path, ref int loaded[$]);
     int file;
     string line;
     file = $fopen(path, "r");
@@ -81,13 +85,45 @@ module tb_fold;
         position += 9;
       end
       void'($sscanf(line.substr(position, position + 7), "%h", vector.expected));
+      vector.fmt = FOLD_F32;
+      if (line.len() > position + 9) begin
+        string name;
+        void'($sscanf(line.substr(position + 9, line.len() - 1), "%s", name));
+        case (name)
+          "f32": vector.fmt = FOLD_F32;
+          "bf16": vector.fmt = FOLD_BF16;
+          "f16": vector.fmt = FOLD_F16;
+          default: $fatal(1, "bad format %s in %s", name, path);
+        endcase
+      end
+      loaded.push_back(cases.size());
       cases.push_back(vector);
     end
     $fclose(file);
-    if (cases.size() == 0) begin
+    if (loaded.size() == 0) begin
       $fatal(1, "no vectors in %s", path);
     end
   endtask
+
+  task automatic load_formats();
+    if (format_cases.size() == 0) load("dv/tests/cases/fold_format_vectors.txt", format_cases);
+  endtask
+
+  // an episode whose one input is a lone member or child port 0 reaches the output without an add
+  function automatic bit passes(int case_index);
+    case_t vector;
+    vector = cases[case_index];
+    return ($countones(vector.mask) == 1 && vector.children == '0) ||
+        (vector.mask == '0 && vector.children == NUM_CHILDREN'(1));
+  endfunction
+
+  function automatic logic [FP_W-1:0] canonical_nan(fold_fmt_e fmt);
+    case (fmt)
+      FOLD_BF16: return FP_W'(BF16_QNAN);
+      FOLD_F16: return FP_W'(F16_QNAN);
+      default: return FP_QNAN;
+    endcase
+  endfunction
 
   // an input of an episode: a member slot, or a child port when negative (-1 - port)
   class episode_c;
@@ -132,6 +168,7 @@ module tb_fold;
   int retires_expected = 0;
   int retires_seen = 0;
   int worst_member_last = 0;
+  int outputs_by_format[4] = '{default: 0};
   int worst_child_last = 0;
   int entry_waits = 0;
   int entry_wait_worst = 0;
@@ -174,6 +211,7 @@ module tb_fold;
   fold_tag_t                                   out_tag;
   logic      [    NUM_CHILDREN-1:0]            out_children;
   logic      [            FP_W-1:0]            out_result;
+  fold_fmt_e                                   out_fmt;
   logic                                        retire_up;
   logic                                        retire_dj;
   logic                                        parent_hold;
@@ -214,6 +252,7 @@ module tb_fold;
       .out_tag_o       (out_tag),
       .out_children_o  (out_children),
       .out_result_o    (out_result),
+      .out_fmt_o       (out_fmt),
       .retire_up_o     (retire_up),
       .retire_dj_o     (retire_dj),
       .parent_hold_o   (parent_hold),
@@ -345,6 +384,11 @@ module tb_fold;
           fail($sformatf("case %0d group %0d: sum %08h, expected %08h", e.case_index, group,
                          value, vector.expected));
         end
+        if (out_fmt != vector.fmt) begin
+          fail($sformatf("case %0d: output of format %0d, expected %0d", e.case_index, out_fmt,
+                         vector.fmt));
+        end
+        outputs_by_format[vector.fmt]++;
         if (out_tag.epoch != e.epoch || out_tag.sense != e.sense) begin
           fail($sformatf("case %0d: output with a wrong epoch or sense", e.case_index));
         end
@@ -369,6 +413,37 @@ module tb_fold;
         close(e);
       end
     end
+  end
+
+  // Adds at the adder: each in the format of its own group, counted by format, and counted when
+  // it follows an add of another format in the next cycle, so that both are in the adder at once.
+  int adds_by_format[4] = '{default: 0};
+  int formats_in_flight = 0;
+  bit last_add = 1'b0;
+  fold_fmt_e last_add_fmt = FOLD_NONE;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_add.in_valid_i) begin
+      logic [GROUP_W-1:0] group;
+      episode_c e;
+      fold_fmt_e fmt;
+      fmt = u_dut.u_add.fmt_i;
+      // the first top add is issued from the job in the cycle its entry opens
+      if (u_dut.check_add) group = u_dut.step_q.item.tag.group;
+      else if (u_dut.done_busy_o[0]) group = u_dut.entry_tag.group;
+      else group = job.group;
+      e = find(group);
+      if (e == null) begin
+        fail($sformatf("add for group %0d, which has no open episode", group));
+      end else if (fmt != cases[e.case_index].fmt) begin
+        fail($sformatf("case %0d: add of format %0d, expected %0d", e.case_index, fmt,
+                       cases[e.case_index].fmt));
+      end
+      adds_by_format[fmt]++;
+      if (last_add && fmt != last_add_fmt) formats_in_flight++;
+      last_add_fmt = fmt;
+    end
+    last_add = rst_n && u_dut.u_add.in_valid_i;
   end
 
   // NULL hold. At each offer the fold's hold must reach back HOLD_LEAD cycles or to the cycle
@@ -575,6 +650,7 @@ module tb_fold;
     grant_job.epoch = e.epoch;
     grant_job.sense = e.sense;
     grant_job.member_mask = vector.mask;
+    grant_job.fmt = vector.fmt;
     grant_job.count = source >= 0;
     if (source >= 0) begin
       grant_job.member = MEMBER_W'(source);
@@ -1191,6 +1267,133 @@ module tb_fold;
     ready_percent = 100;
   endtask
 
+  // every bfloat16 and binary16 vector, one episode at a time
+  task automatic test_narrow();
+    int count;
+    load_formats();
+    count = 0;
+    foreach (format_cases[k]) begin
+      int order[$];
+      int i;
+      i = format_cases[k];
+      if (cases[i].fmt == FOLD_F32) continue;
+      random_order(i, order);
+      job_gap = $urandom_range(1, 3);
+      table_pressure = $urandom_range(0, 1) ? 90 : 0;
+      ready_percent = $urandom_range(0, 1) ? 100 : 60;
+      void'(open_episode(i, free_group(), order));
+      run_until_idle();
+      count++;
+    end
+    table_pressure = 0;
+    ready_percent = 100;
+    $display("narrow: %0d episodes, %0d bfloat16 and %0d binary16 sums, %0d and %0d adds", count,
+             outputs_by_format[FOLD_BF16], outputs_by_format[FOLD_F16], adds_by_format[FOLD_BF16],
+             adds_by_format[FOLD_F16]);
+    if (adds_by_format[FOLD_BF16] == 0 || adds_by_format[FOLD_F16] == 0) fail("narrow: no narrow add");
+  endtask
+
+  // Groups of every format open at once on disjoint members, some cancelled, so that adds of
+  // different groups and formats follow each other through the adder.
+  task automatic test_mixed_formats();
+    int candidates[$];
+    int started;
+    load_formats();
+    foreach (cases[i]) if ($countones(cases[i].mask) inside {[1 : 6]} && !passes(i)) candidates.push_back(i);
+    started = 0;
+    table_pressure = 60;
+    ready_percent = 70;
+    while (started < 600) begin
+      for (int tries = 0; tries < 4; tries++) begin
+        int index;
+        index = candidates[$urandom_range(0, candidates.size() - 1)];
+        if ((cases[index].mask & members_taken) == '0 && open_episodes.size() < 16) begin
+          int order[$];
+          episode_c e;
+          random_order(index, order);
+          e = open_episode(index, free_group(), order);
+          if ($urandom_range(0, 9) == 0) e.cancel_at = $urandom_range(0, order.size() - 1);
+          started++;
+        end
+      end
+      job_gap = $urandom_range(1, 2);
+      step();
+    end
+    run_until_idle();
+    table_pressure = 0;
+    ready_percent = 100;
+    $display("mixed formats: %0d FP32, %0d bfloat16 and %0d binary16 sums, %0d adds after one of another format",
+             outputs_by_format[FOLD_F32], outputs_by_format[FOLD_BF16], outputs_by_format[FOLD_F16],
+             formats_in_flight);
+    if (formats_in_flight == 0) fail("mixed formats: no adds of two formats in the adder at once");
+    for (int fmt = int'(FOLD_F32); fmt <= int'(FOLD_F16); fmt++) begin
+      if (outputs_by_format[fmt] == 0) fail($sformatf("mixed formats: no sum of format %0d", fmt));
+    end
+  endtask
+
+  // DR-45: a NaN other than the canonical one that reaches the output without an add, in every
+  // format, alone and among episodes of other groups
+  task automatic test_lone_nan();
+    int found[$];
+    int order[$];
+    load_formats();
+    foreach (format_cases[k]) begin
+      int i;
+      i = format_cases[k];
+      if (passes(i) && cases[i].expected == canonical_nan(cases[i].fmt)) found.push_back(i);
+    end
+    for (int fmt = int'(FOLD_F32); fmt <= int'(FOLD_F16); fmt++) begin
+      int seen;
+      seen = 0;
+      foreach (found[k]) seen += int'(cases[found[k]].fmt == fold_fmt_e'(fmt));
+      if (seen == 0) fail($sformatf("lone NaN: no vector of format %0d", fmt));
+    end
+    foreach (found[k]) begin
+      random_order(found[k], order);
+      table_pressure = $urandom_range(0, 1) ? 90 : 0;
+      void'(open_episode(found[k], free_group(), order));
+      run_until_idle();
+    end
+    // the same episodes at once, each in a group of its own
+    foreach (found[k]) begin
+      if ((cases[found[k]].mask & members_taken) == '0) begin
+        random_order(found[k], order);
+        void'(open_episode(found[k], free_group(), order));
+      end
+      step();
+    end
+    run_until_idle();
+    table_pressure = 0;
+    $display("lone NaN: %0d vectors", found.size());
+  endtask
+
+  // Bits 31:16 of a narrow operand or partial are ignored: episodes without an add, whose one value
+  // carries those bits, give the value alone.
+  task automatic test_upper_bits();
+    int count;
+    load_formats();
+    count = 0;
+    foreach (format_cases[k]) begin
+      int i;
+      int order[$];
+      logic [FP_W-1:0] value;
+      i = format_cases[k];
+      if (cases[i].fmt == FOLD_F32 || !passes(i)) continue;
+      value = (cases[i].mask != '0) ? cases[i].operand[$clog2(cases[i].mask)] : cases[i].partial[0];
+      if (value[FP_W-1:HALF_W] == '0) continue;
+      random_order(i, order);
+      table_pressure = $urandom_range(0, 1) ? 90 : 0;
+      ready_percent = $urandom_range(0, 1) ? 100 : 60;
+      void'(open_episode(i, free_group(), order));
+      run_until_idle();
+      count++;
+    end
+    table_pressure = 0;
+    ready_percent = 100;
+    $display("upper bits: %0d episodes", count);
+    if (count < 20) fail($sformatf("upper bits: only %0d episodes", count));
+  endtask
+
   string test_name;
   int unsigned seed;
 
@@ -1198,7 +1401,10 @@ module tb_fold;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    load("dv/tests/cases/fold_vectors.txt");
+    begin
+      int fp32_cases[$];
+      load("dv/tests/cases/fold_vectors.txt", fp32_cases);
+    end
     for (int g = 0; g < NUM_GROUPS; g++) begin
       group_epoch[g] = EPOCH_W'($urandom);
       group_sense[g] = 1'b0;
@@ -1252,6 +1458,22 @@ module tb_fold;
     if (test_name inside {"all", "many"}) begin
       $display("test many at cycle %0d", cycle);
       test_many();
+    end
+    if (test_name inside {"all", "lone_nan"}) begin
+      $display("test lone_nan at cycle %0d", cycle);
+      test_lone_nan();
+    end
+    if (test_name inside {"all", "upper_bits"}) begin
+      $display("test upper_bits at cycle %0d", cycle);
+      test_upper_bits();
+    end
+    if (test_name inside {"all", "narrow"}) begin
+      $display("test narrow at cycle %0d", cycle);
+      test_narrow();
+    end
+    if (test_name inside {"all", "mixed_formats"}) begin
+      $display("test mixed_formats at cycle %0d", cycle);
+      test_mixed_formats();
     end
     run_until_idle();
 

@@ -24,6 +24,8 @@ module tb_link;
     int unsigned dropped[$];
     int unsigned delivered = 0;
     int unsigned lost = 0;
+    // delivered messages by the fold format of their operator
+    int unsigned formats[4] = '{default: 0};
     string name;
 
     function new(string name);
@@ -36,6 +38,7 @@ module tb_link;
       dropped.delete();
       delivered = 0;
       lost = 0;
+      formats = '{default: 0};
     endfunction
 
     function automatic int unsigned id_of(msg_t msg);
@@ -65,15 +68,16 @@ module tb_link;
       if (sent.size() == 0) begin
         $fatal(1, "%s: message %0d delivered but not expected (duplicate or reordered)", name, id);
       end
-      // of the operator only FADD is carried
+      // of the operator only the fold format is carried
       expected = sent[0];
-      expected.op = (expected.op == OP_FADD) ? OP_FADD : OP_NONE;
+      expected.op = fold_op(op_fold_fmt(expected.op));
       if (expected != msg) begin
         $fatal(1, "%s: message %0d delivered with other contents", name, id);
       end
       void'(sent.pop_front());
       void'(mark.pop_front());
       delivered++;
+      formats[op_fold_fmt(msg.op)]++;
     endfunction
 
     function automatic void finish(int unsigned downs);
@@ -272,7 +276,7 @@ module tb_link;
     msg.group = FLIT_GROUP_W'($urandom);
     msg.sense = 1'($urandom);
     msg.epoch = EPOCH_W'($urandom);
-    msg.op = op_e'($urandom_range(0, 10));
+    msg.op = op_e'($urandom_range(0, int'(OP_HMAX)));
     msg.operand = {8'(sender), 24'(next_id[sender]), 32'($urandom)};
     next_id[sender]++;
     return msg;
@@ -695,6 +699,11 @@ module tb_link;
     expect_no_downs();
     if (board[END_A].delivered < 1000 || board[END_B].delivered < 1000) begin
       $fatal(1, "%s: too little traffic", test_name);
+    end
+    foreach (board[END_A].formats[fmt]) begin
+      if (board[END_A].formats[fmt] == 0 || board[END_B].formats[fmt] == 0) begin
+        $fatal(1, "%s: no message of fold format %0d carried", test_name, fmt);
+      end
     end
     $display("  crc errors %0d %0d, replays %0d %0d", status[END_A].crc_errors,
              status[END_B].crc_errors, status[END_A].replays, status[END_B].replays);
@@ -1834,7 +1843,7 @@ module tb_link;
     header.group = msg.group;
     header.sense = msg.sense;
     header.epoch = msg.epoch;
-    header.op = (msg.op == OP_FADD) ? OP_FADD : OP_NONE;
+    header.op = fold_op(op_fold_fmt(msg.op));
     header.operand_lo = msg.operand[FLIT_OPERAND_LO_W-1:0];
     return header;
   endfunction
