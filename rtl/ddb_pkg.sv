@@ -559,7 +559,7 @@ package ddb_pkg;
     return event_out;
   endfunction
 
-  // the operator that a link store or the fold sequencer gives back for a fold format
+  // operator of a fold format, for a message read from a link store and for the fold's own output
   function automatic op_e fold_op(fold_fmt_e fmt);
     unique case (fmt)
       FOLD_F32: fold_op = OP_FADD;
