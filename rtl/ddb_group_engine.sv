@@ -603,8 +603,8 @@ module ddb_group_engine
   `DDB_COVER(c_kill_between_forwards, s3_kill_q && s1_valid_q && (ev_i.group == s3_group_q))
   `DDB_COVER(c_narrow_fold_job, fold_valid_o && (fold_o.fmt inside {FOLD_BF16, FOLD_F16}))
   // a child ARRIVE of a fold operator under a fold group of another format, aborted as a mismatch
-  `DDB_COVER(
-      c_format_mismatch,
-      s2_live && (s2_event_q.kind == EV_MSG) && (s2_msg.ftype == FLIT_ARRIVE) && next_mark && next_proto && (s2_msg.fmt != FOLD_NONE) && (op_fold_fmt(s2_entry_q.op) != FOLD_NONE))
+  `DDB_COVER(c_format_mismatch, s2_live && (s2_event_q.kind == EV_MSG) &&
+             (s2_msg.ftype == FLIT_ARRIVE) && next_mark && next_proto &&
+             (s2_msg.fmt != FOLD_NONE) && (op_fold_fmt(s2_entry_q.op) != FOLD_NONE))
 
 endmodule
