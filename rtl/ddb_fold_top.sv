@@ -95,7 +95,7 @@ module ddb_fold_top
   logic   [FP_W-1:0] right_q;
   logic   [FP_W-1:0] c3_q;
 
-  // a lone NaN passes up without an add, so the result is made canonical here (DR-45)
+  // a lone NaN passes up without an add, so the result is made canonical here
   function automatic logic [FP_W-1:0] canonical(fold_fmt_e fmt, logic [FP_W-1:0] value);
     unique case (fmt)
       FOLD_BF16: canonical = ((&value[14:7]) && (|value[6:0])) ? FP_W'(BF16_QNAN) : value;
