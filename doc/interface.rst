@@ -1370,15 +1370,15 @@ as follows.
      - The operand [31:0] of the ARRIVE counted from child port 0 in the
        open episode, or 0x80000000 (-0) when none has been counted since
        the last reload
-     - The operand [15:0] of the ARRIVE counted from child port 0 in the
-       open episode in bits [15:0], with bits [31:16] at 0, or 0x00008000
-       (-0) when none has been counted since the last reload
+     - The operand [31:0] of the ARRIVE counted from child port 0 in the
+       open episode, of which the sum uses bits [15:0], or 0x00008000 (-0)
+       when none has been counted since the last reload
    * - REG_GRD_ACC_HI
      - The operand [31:0] of the ARRIVE counted from child port 1 in the
        open episode, or 0 when none has been counted since the last reload
-     - The operand [15:0] of the ARRIVE counted from child port 1 in the
-       open episode in bits [15:0], with bits [31:16] at 0, or 0 when none
-       has been counted since the last reload
+     - The operand [31:0] of the ARRIVE counted from child port 1 in the
+       open episode, of which the sum uses bits [15:0], or 0 when none has
+       been counted since the last reload
 
 A reload sets acc to the operator's identity, so REG_GRD_ACC_LO reads
 0x80000000 for FADD and 0x00008000 for BADD and HADD, and REG_GRD_ACC_HI
