@@ -211,11 +211,15 @@ task automatic test_half_ops(int sum_masks, int max_episodes, int mixed_episodes
         threads++;
         for (int e = 0; e < mixed_episodes; e++) begin
           string what = $sformatf("group %0d episode %0d beside the others", 100 + thread, e);
+          // one call for each thread, because Verilator keeps the locals of a task call that no fork
+          // captures in one place for every thread that makes that call
           case (thread)
             0: run_half_episode(100, find_half_case("mixed", FOLD_BF16, e % 8), 3, what);
             1: run_half_episode(101, find_half_case("mixed", FOLD_F16, e % 8), 3, what);
-            2, 3: run_max_episode(100 + thread, 3, what);
-            default: run_fadd_episode(100 + thread, find_fadd_case($sformatf("traffic%0d", thread - 2), e % 16), 3, what);
+            2: run_max_episode(102, 3, what);
+            3: run_max_episode(103, 3, what);
+            4: run_fadd_episode(104, find_fadd_case("traffic2", e % 16), 3, what);
+            default: run_fadd_episode(105, find_fadd_case("traffic3", e % 16), 3, what);
           endcase
         end
         threads--;

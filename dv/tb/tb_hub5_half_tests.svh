@@ -158,12 +158,16 @@ task automatic test_half_op_mismatch();
     end else begin
       // the last members release the episode with the sum of the root, hub 1 and the maximum of hub 4
       logic [1:0] resp;
+      int late[$];
       for (int h = 0; h < 2; h++)
         for (int m = 0; m < member_count; m++)
-          if (tree_members[g][h][m] && !env.model.mem[h][m].pending) begin
-            env.arrive(h, m, g, tree_half_operand(entry.episodes[0].operand[h][m]), 1'b1, resp, 4'h6);
-            env.check(resp == AXI_OKAY, $sformatf("%s: hub %0d member %0d refused", what, h, m));
-          end
+          if (tree_members[g][h][m] && !env.model.mem[h][m].pending) late.push_back(h * NUM_MEMBERS + m);
+      foreach (late[k]) begin
+        int h = late[k] / NUM_MEMBERS;
+        int m = late[k] % NUM_MEMBERS;
+        env.arrive(h, m, g, tree_half_operand(entry.episodes[0].operand[h][m]), 1'b1, resp, 4'h6);
+        env.check(resp == AXI_OKAY, $sformatf("%s: hub %0d member %0d refused", what, h, m));
+      end
       await_group(g);
       env.check(env.model.grp[0][g].releases == 1, $sformatf("%s: the model did not release", what));
       for (int h = 0; h < hub_count; h++)
