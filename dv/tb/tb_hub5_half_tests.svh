@@ -180,14 +180,17 @@ task automatic test_half_op_mismatch();
   check_tree();
 endtask
 
-// An FADD group over the root and hub 1, with all 64 members at hub 1. Sixty-three of them arrive, and a
-// quiesce at the root sends ABORT down while hub 1 may still fold their operands. As soon as the abort
-// wakes a member, hub 1 is rewritten to HADD and re-armed, and its members arrive for the first HADD
-// episode. The root follows once drained, and the episode must give the generated HADD sums. The group
-// then goes back to FADD for the next trial, the quiesce coming 0 to 22 cycles after the last B response.
+// An FADD group over the root and hub 1, with all 64 members at hub 1. Sixty-three of them arrive back to
+// back, and a quiesce at the root, written while the last 0 to 24 B responses are still to come, sends ABORT
+// to hub 1 while its fold holds their operands. The arrivals are decided by the test: a member whose wake
+// line rises with the abort was counted, and every other one must be refused. As soon as the abort wakes a
+// member, hub 1 is rewritten to HADD, then re-armed once the burst is decided, and its members arrive
+// for the first HADD episode. The root follows once drained, and the episode must give the generated HADD
+// sums. The group then goes back to FADD for the next trial.
 task automatic test_half_rewrite_after_abort(int trials);
   half_tree_config entry;
   int g;
+  int cut_short = 0;
   boot_tree();
   load_half_tree("hub5");
   entry = find_half_tree("rewrite", FOLD_F16);
@@ -198,52 +201,82 @@ task automatic test_half_rewrite_after_abort(int trials);
   for (int trial = 0; trial < trials; trial++) begin
     half_tree_episode episode = entry.episodes[trial % entry.episodes.size()];
     int late = $urandom_range(member_count - 1, 0);
-    int delay = (trial < 12) ? 2 * trial : $urandom_range(24, 0);
+    int lead = (trial < 8) ? 3 * trial : $urandom_range(24, 0);
+    ddb_axi_req burst[NUM_MEMBERS];
     ddb_axi_req writes[$];
-    gcfg_t root_cfg;
     gcfg_t hub1_cfg = hub_cfg(1, g, OP_HADD);
-    bit rewritten = 0;
+    logic [NUM_MEMBERS-1:0] woke;
+    bit decided = 0;
+    int counted = 0;
+    longint last_b = -1;
     longint woken = -1;
     longint written = -1;
 
-    // the FADD burst at hub 1, every member but one
+    // the FADD burst at hub 1, every member but one, decided by the test
     stage_hub_command(1, hub1_cfg);
+    env.defer[1][g] = 1'b1;
     for (int m = 0; m < member_count; m++) begin
-      ddb_axi_req req;
       if (m == late) continue;
-      req = env.make_write(m, ADDR_WAIT + 16'(8 * g), {$urandom, ddb_model::fp32_whole($urandom_range(1000, 1))}, 4'h9);
-      env.axi[1].submit(req);
-      writes.push_back(req);
+      burst[m] = env.make_write(m, ADDR_WAIT + 16'(8 * g), {$urandom, ddb_model::fp32_whole($urandom_range(1000, 1))},
+                                4'h9);
+      env.axi[1].submit(burst[m]);
     end
-    foreach (writes[i]) while (!writes[i].done) @(posedge clk);
-    foreach (writes[i]) env.check(writes[i].bresp == AXI_OKAY, $sformatf("trial %0d: FADD arrival refused", trial));
-    writes.delete();
-    env.wait_cycles(delay);
+    begin
+      int done;
+      do begin
+        @(posedge clk);
+        done = 0;
+        for (int m = 0; m < member_count; m++) if (m != late) done += burst[m].done;
+      end while (done < member_count - 1 - lead);
+    end
 
     fork
-      // the quiesce at the root, and its drain
+      // the quiesce at the root, and its drain once the model has it
       begin
         logic [1:0] resp;
-        bit ok;
-        fork
-          env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g)}, resp);
-          ok = env.model.command(0, g, CMD_QUIESCE, hub_cfg(0, g, OP_FADD), env.cycle);
-        join
-        env.check(ok && resp == AXI_OKAY, $sformatf("trial %0d: quiesce at the root answered %0d", trial, resp));
+        env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g)}, resp);
+        env.check(resp == AXI_OKAY, $sformatf("trial %0d: quiesce at the root answered %0d", trial, resp));
+        while (!decided) @(posedge clk);
         env.wait_drain(0);
       end
-      // the rewrite of hub 1 in the cycle after the abort wakes a member
+      // the members that the abort woke were counted, then the rewrite of hub 1
       begin
         logic [1:0] resp;
         bit ok;
         while (env.axi_vif[1].wake == '0) @(negedge clk);
         woken = env.cycle;
+        woke = env.axi_vif[1].wake;
+        for (int m = 0; m < member_count; m++)
+          if (m != late && woke[m]) begin
+            outcome_e reason;
+            env.check(env.model.decide(1, m, env.cycle, reason) == ddb_model::ARR_COUNTED, $sformatf(
+                      "trial %0d: the model refuses member %0d, which the hub counted", trial, m));
+            counted++;
+          end
+        ok = env.model.command(0, g, CMD_QUIESCE, hub_cfg(0, g, OP_FADD), env.cycle);
+        env.check(ok && env.model.grp[1][g].state == GS_ABORTED, $sformatf("trial %0d: the model did not abort hub 1",
+                                                                           trial));
+        decided = 1;
         fork
           env.lite[1].write(REG_GCMD, {20'h0, 4'(CMD_WRITE), 8'(g)}, resp);
           ok = env.model.command(1, g, CMD_WRITE, hub1_cfg, env.cycle);
         join
         written = env.cycle;
         env.check(ok && resp == AXI_OKAY, $sformatf("trial %0d: WRITE of HADD at hub 1 answered %0d", trial, resp));
+
+        // every other arrival of the burst is refused, and the group re-armed after the last of them
+        for (int m = 0; m < member_count; m++) begin
+          member_status_t status;
+          int polls = 0;
+          if (m == late || woke[m]) continue;
+          do env.peek_status(1, m, status); while (status.pending && ++polls < 200);
+          env.check(status.outcome inside {OUT_REF_ABORTED, OUT_REF_MARKED}, $sformatf(
+                    "trial %0d: member %0d, not woken by the abort, has outcome %s", trial, m, status.outcome.name()));
+          env.model.refuse(1, m, status.outcome, env.cycle);
+        end
+        for (int m = 0; m < member_count; m++) if (m != late) while (!burst[m].done) @(posedge clk);
+        env.defer[1][g] = 1'b0;
+        env.deferred.delete();
         env.group_cmd(1, g, CMD_REARM);
         env.model.fadd_expected[1][g] = {16'h0, episode.value[1]};
         for (int m = 0; m < member_count; m++) begin
@@ -253,30 +286,27 @@ task automatic test_half_rewrite_after_abort(int trials);
           env.axi[1].submit(req);
           writes.push_back(req);
         end
-        rewritten = 1;
       end
     join
+    for (int m = 0; m < member_count; m++) begin
+      if (m == late) continue;
+      if (burst[m].done_cycle > last_b) last_b = burst[m].done_cycle;
+      env.check(burst[m].bresp == (woke[m] ? AXI_OKAY : AXI_SLVERR), $sformatf(
+                "trial %0d: member %0d of the burst answered %0d", trial, m, burst[m].bresp));
+    end
     foreach (writes[i]) while (!writes[i].done) @(posedge clk);
     foreach (writes[i]) env.check(writes[i].bresp == AXI_OKAY, $sformatf("trial %0d: HADD arrival refused", trial));
-    $display("trial %0d: quiesce %0d cycles after the last B, hub 1 woken at %0d, WRITE answered at %0d", trial, delay,
-             woken, written);
-
-    // every member of the FADD burst saw the abort
-    for (int m = 0; m < member_count; m++)
-      if (m != late)
-        env.check(env.model.mem[1][m].outcome == OUT_NONE && env.model.mem[1][m].pending, $sformatf(
-                  "trial %0d: hub 1 member %0d is not pending in the HADD episode", trial, m));
+    if (counted < member_count - 1) cut_short++;
+    $display("trial %0d: quiesce with %0d B responses to come, %0d arrivals counted, last B at %0d, %s", trial, lead,
+             counted, last_b, $sformatf("hub 1 woken at %0d, WRITE answered at %0d", woken, written));
 
     // the root on HADD, then the rest of the episode
     write_op(0, g, OP_HADD);
     env.group_cmd(0, g, CMD_REENABLE);
     env.model.fadd_expected[0][g] = {16'h0, episode.value[0]};
-    begin
-      logic [1:0] resp;
-      for (int m = 0; m < member_count; m++)
-        if (tree_members[g][0][m]) env.spawn_arrival(0, m, g, tree_half_operand(episode.operand[0][m]), 6, 1'($urandom));
-      env.spawn_arrival(1, late, g, tree_half_operand(episode.operand[1][late]), 6, 1'b1);
-    end
+    for (int m = 0; m < member_count; m++)
+      if (tree_members[g][0][m]) env.spawn_arrival(0, m, g, tree_half_operand(episode.operand[0][m]), 6, 1'($urandom));
+    env.spawn_arrival(1, late, g, tree_half_operand(episode.operand[1][late]), 6, 1'b1);
     wait_workers();
     for (int m = 0; m < member_count; m++) if (m != late) env.await_outcome(1, m, 1'b1);
     for (int h = 0; h < 2; h++)
@@ -296,6 +326,9 @@ task automatic test_half_rewrite_after_abort(int trials);
     env.group_cmd(1, g, CMD_REARM);
     check_groups(g);
   end
+  $display("half_rewrite_after_abort: the abort came before the last arrival was counted in %0d of %0d trials",
+           cut_short, trials);
+  env.check(cut_short > 0, "no abort came before the last arrival of its burst was counted");
   check_tree();
 endtask
 
@@ -304,7 +337,7 @@ task automatic run_half_test(string name, output bit found);
   case (name)
     "half_nan_tree": test_half_nan_tree();
     "half_op_mismatch": test_half_op_mismatch();
-    "half_rewrite_after_abort": test_half_rewrite_after_abort(6);
+    "half_rewrite_after_abort": test_half_rewrite_after_abort(8);
     "half_rewrite_after_abort_long": test_half_rewrite_after_abort(24);
     default: run_tree_half_test(name, found);
   endcase
