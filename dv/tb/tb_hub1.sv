@@ -45,6 +45,7 @@ module tb_hub1;
   `include "tb_hub1_fp32_audit_tests.svh"
   `include "tb_hub1_race_tests.svh"
   `include "tb_hub1_row_tests.svh"
+  `include "ddb_half_steps.svh"
   `include "tb_hub1_half_tests.svh"
 
   initial begin

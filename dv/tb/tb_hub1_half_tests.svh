@@ -7,7 +7,6 @@ class half_case;
 endclass
 
 half_case half_cases[$];
-localparam fold_fmt_e HALF_FORMATS[2] = '{FOLD_BF16, FOLD_F16};
 
 // generated sums and maxima
 
@@ -55,41 +54,6 @@ function automatic int count_half_cases(string name, fold_fmt_e fmt);
   return count;
 endfunction
 
-function automatic op_e half_sum_op(fold_fmt_e fmt);
-  return (fmt == FOLD_BF16) ? OP_BADD : OP_HADD;
-endfunction
-
-function automatic op_e half_max_op(fold_fmt_e fmt);
-  return (fmt == FOLD_BF16) ? OP_BMAX : OP_HMAX;
-endfunction
-
-function automatic fold_fmt_e half_fmt(op_e op);
-  return (op inside {OP_BADD, OP_BMAX}) ? FOLD_BF16 : FOLD_F16;
-endfunction
-
-// a value of the format in bits [15:0], with random bits above it
-function automatic logic [DATA_W-1:0] half_operand(logic [15:0] value);
-  return {$urandom, 16'($urandom), value};
-endfunction
-
-// random maxima operands: specials, subnormals, close pairs and now and then a NaN
-function automatic logic [15:0] half_random(fold_fmt_e fmt);
-  logic [15:0] inf = (fmt == FOLD_BF16) ? 16'h7f80 : 16'h7c00;
-  logic [15:0] value = 16'($urandom);
-  case ($urandom % 16)
-    0: return inf;
-    1: return inf | 16'h8000;
-    2: return 16'h0000;
-    3: return 16'h8000;
-    4: return (fmt == FOLD_BF16) ? {1'($urandom), 8'h00, 7'($urandom)} : {1'($urandom), 5'h00, 10'($urandom)};
-    5: if ($urandom % 4 == 0) return (fmt == FOLD_BF16) ? {1'($urandom), 8'hff, 7'($urandom_range(127, 1))} :
-                                                           {1'($urandom), 5'h1f, 10'($urandom_range(1023, 1))};
-    default: ;
-  endcase
-  if (ddb_model::half_is_nan(value, fmt)) value[14] = 1'b0;
-  return value;
-endfunction
-
 function automatic logic [NUM_MEMBERS-1:0] half_mask(logic [NUM_MEMBERS-1:0] allowed);
   logic [NUM_MEMBERS-1:0] mask;
   case ($urandom % 4)
@@ -104,11 +68,12 @@ endfunction
 // common steps
 
 // every member of the case arrives once with its operand, in random order with random waiting, then every
-// result is read; expected is the value the members must read
+// member must read the case's expected value
 task automatic run_half_episode(int g, half_case entry, int gap_max, string what);
   int members[$];
   int remaining;
-  if (ddb_model::fold_format(env.model.grp[0][g].op) != FOLD_NONE) env.model.fadd_expected[0][g] = {16'h0, entry.expected};
+  if (ddb_model::fold_format(env.model.grp[0][g].op) != FOLD_NONE)
+    env.model.fadd_expected[0][g] = {16'h0, entry.expected};
   for (int m = 0; m < member_count; m++) if (entry.mask[m]) members.push_back(m);
   members.shuffle();
   remaining = members.size();

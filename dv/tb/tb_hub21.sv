@@ -58,6 +58,7 @@ module tb_hub21;
   `include "tb_hub21_worst_tests.svh"
   `include "tb_tree_fadd_tests.svh"
   `include "tb_hub21_proto_tests.svh"
+  `include "ddb_half_steps.svh"
   `include "tb_tree_half_tests.svh"
 
   initial begin

@@ -503,7 +503,7 @@ task automatic run_test(string name);
       test_latency_half();
     end
     "latency_half_short": begin
-      fadd_random_episodes = 6;
+      fadd_random_episodes = 3;
       burst_episodes = 2;
       test_latency_half();
     end

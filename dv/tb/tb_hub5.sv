@@ -43,6 +43,7 @@ module tb_hub5;
   `include "tb_hub5_credit_tests.svh"
   `include "tb_hub5_race_tests.svh"
   `include "tb_hub5_spec_tests.svh"
+  `include "ddb_half_steps.svh"
   `include "tb_tree_half_tests.svh"
   `include "tb_hub5_half_tests.svh"
 

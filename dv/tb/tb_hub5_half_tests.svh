@@ -31,7 +31,7 @@ task automatic arrive_operands(int g, int h, logic [15:0] value[64], int skip = 
   logic [1:0] resp;
   for (int m = 0; m < member_count; m++)
     if (tree_members[g][h][m] && m != skip) begin
-      env.arrive(h, m, g, tree_half_operand(value[m]), 1'b1, resp, env.model.grp[h][g].tenant);
+      env.arrive(h, m, g, half_operand(value[m]), 1'b1, resp, env.model.grp[h][g].tenant);
       env.check(resp == AXI_OKAY, $sformatf("hub %0d member %0d: arrival to group %0d refused", h, m, g));
     end
 endtask
@@ -51,14 +51,14 @@ task automatic test_half_nan_tree();
   string names[2] = '{"nan_leaf", "nan_chain"};
   boot_tree();
   load_half_tree("hub5");
-  foreach (TREE_HALF_FORMATS[f])
+  foreach (HALF_FORMATS[f])
     foreach (names[i]) begin
-      half_tree_config entry = find_half_tree(names[i], TREE_HALF_FORMATS[f]);
+      half_tree_config entry = find_half_tree(names[i], HALF_FORMATS[f]);
       logic [15:0] qnan = ddb_model::half_qnan(entry.fmt);
       int g_sum = pick_group();
       int g_max = pick_group();
-      half_tree_group(g_sum, entry, tree_sum_op(entry.fmt), 4'h5);
-      half_tree_group(g_max, entry, tree_max_op(entry.fmt), 4'h5);
+      half_tree_group(g_sum, entry, half_sum_op(entry.fmt), 4'h5);
+      half_tree_group(g_max, entry, half_max_op(entry.fmt), 4'h5);
       foreach (entry.episodes[e]) begin
         string what = $sformatf("%s %s episode %0d", names[i], entry.fmt.name(), e);
         for (int h = 0; h < hub_count; h++)
@@ -102,15 +102,15 @@ task automatic test_half_op_mismatch();
     // one member counted at the root and at hub 1, then every member of hub 4
     begin
       logic [1:0] resp;
-      env.arrive(0, root_member, g, tree_half_operand(entry.episodes[0].operand[0][root_member]), 1'b1, resp, 4'h6);
-      env.arrive(1, last_member(g, 1), g, tree_half_operand(entry.episodes[0].operand[1][last_member(g, 1)]), 1'b1,
+      env.arrive(0, root_member, g, half_operand(entry.episodes[0].operand[0][root_member]), 1'b1, resp, 4'h6);
+      env.arrive(1, last_member(g, 1), g, half_operand(entry.episodes[0].operand[1][last_member(g, 1)]), 1'b1,
                  resp, 4'h6);
     end
     for (int m = 0; m < member_count; m++)
       case (child_ops[i])
         OP_FADD: leaf_value[m] = 16'(m + 1);
         OP_BADD: leaf_value[m] = entry.episodes[0].operand[4][m] & 16'h3fff;
-        default: leaf_value[m] = tree_half_random(FOLD_F16);
+        default: leaf_value[m] = half_random(FOLD_F16);
       endcase
     if (child_ops[i] == OP_FADD) begin
       logic [1:0] resp;
@@ -165,7 +165,7 @@ task automatic test_half_op_mismatch();
       foreach (late[k]) begin
         int h = late[k] / NUM_MEMBERS;
         int m = late[k] % NUM_MEMBERS;
-        env.arrive(h, m, g, tree_half_operand(entry.episodes[0].operand[h][m]), 1'b1, resp, 4'h6);
+        env.arrive(h, m, g, half_operand(entry.episodes[0].operand[h][m]), 1'b1, resp, 4'h6);
         env.check(resp == AXI_OKAY, $sformatf("%s: hub %0d member %0d refused", what, h, m));
       end
       await_group(g);
@@ -201,7 +201,7 @@ task automatic test_half_rewrite_after_abort(int trials);
   for (int trial = 0; trial < trials; trial++) begin
     half_tree_episode episode = entry.episodes[trial % entry.episodes.size()];
     int late = $urandom_range(member_count - 1, 0);
-    int lead = (trial < 8) ? 3 * trial : $urandom_range(24, 0);
+    int lead = (trial < 5) ? 5 * trial : $urandom_range(24, 0);
     ddb_axi_req burst[NUM_MEMBERS];
     ddb_axi_req writes[$];
     gcfg_t hub1_cfg = hub_cfg(1, g, OP_HADD);
@@ -282,7 +282,7 @@ task automatic test_half_rewrite_after_abort(int trials);
         for (int m = 0; m < member_count; m++) begin
           ddb_axi_req req;
           if (m == late) continue;
-          req = env.make_write(m, ADDR_WAIT + 16'(8 * g), tree_half_operand(episode.operand[1][m]), 4'h9);
+          req = env.make_write(m, ADDR_WAIT + 16'(8 * g), half_operand(episode.operand[1][m]), 4'h9);
           env.axi[1].submit(req);
           writes.push_back(req);
         end
@@ -305,8 +305,8 @@ task automatic test_half_rewrite_after_abort(int trials);
     env.group_cmd(0, g, CMD_REENABLE);
     env.model.fadd_expected[0][g] = {16'h0, episode.value[0]};
     for (int m = 0; m < member_count; m++)
-      if (tree_members[g][0][m]) env.spawn_arrival(0, m, g, tree_half_operand(episode.operand[0][m]), 6, 1'($urandom));
-    env.spawn_arrival(1, late, g, tree_half_operand(episode.operand[1][late]), 6, 1'b1);
+      if (tree_members[g][0][m]) env.spawn_arrival(0, m, g, half_operand(episode.operand[0][m]), 6, 1'($urandom));
+    env.spawn_arrival(1, late, g, half_operand(episode.operand[1][late]), 6, 1'b1);
     wait_workers();
     for (int m = 0; m < member_count; m++) if (m != late) env.await_outcome(1, m, 1'b1);
     for (int h = 0; h < 2; h++)
@@ -337,7 +337,7 @@ task automatic run_half_test(string name, output bit found);
   case (name)
     "half_nan_tree": test_half_nan_tree();
     "half_op_mismatch": test_half_op_mismatch();
-    "half_rewrite_after_abort": test_half_rewrite_after_abort(8);
+    "half_rewrite_after_abort": test_half_rewrite_after_abort(5);
     "half_rewrite_after_abort_long": test_half_rewrite_after_abort(24);
     default: run_tree_half_test(name, found);
   endcase

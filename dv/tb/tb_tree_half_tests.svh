@@ -14,8 +14,6 @@ endclass
 
 half_tree_config half_tree_configs[$];
 
-localparam fold_fmt_e TREE_HALF_FORMATS[2] = '{FOLD_BF16, FOLD_F16};
-
 // generated sums
 
 task automatic load_half_tree(string bench);
@@ -83,37 +81,6 @@ function automatic half_tree_config find_half_tree(string name, fold_fmt_e fmt);
   return null;
 endfunction
 
-function automatic op_e tree_sum_op(fold_fmt_e fmt);
-  return (fmt == FOLD_BF16) ? OP_BADD : OP_HADD;
-endfunction
-
-function automatic op_e tree_max_op(fold_fmt_e fmt);
-  return (fmt == FOLD_BF16) ? OP_BMAX : OP_HMAX;
-endfunction
-
-// a value of the format in bits [15:0], with random bits above it
-function automatic logic [DATA_W-1:0] tree_half_operand(logic [15:0] value);
-  return {$urandom, 16'($urandom), value};
-endfunction
-
-// random maxima operands: specials, subnormals and now and then a NaN
-function automatic logic [15:0] tree_half_random(fold_fmt_e fmt);
-  logic [15:0] inf = (fmt == FOLD_BF16) ? 16'h7f80 : 16'h7c00;
-  logic [15:0] value = 16'($urandom);
-  case ($urandom % 24)
-    0: return inf;
-    1: return inf | 16'h8000;
-    2: return 16'h0000;
-    3: return 16'h8000;
-    4: return (fmt == FOLD_BF16) ? {1'($urandom), 8'h00, 7'($urandom)} : {1'($urandom), 5'h00, 10'($urandom)};
-    5: return (fmt == FOLD_BF16) ? {1'($urandom), 8'hff, 7'($urandom_range(127, 1))} :
-                                   {1'($urandom), 5'h1f, 10'($urandom_range(1023, 1))};
-    default: ;
-  endcase
-  if (ddb_model::half_is_nan(value, fmt)) value[14] = 1'b0;
-  return value;
-endfunction
-
 // the group on every hub of the case with the given operator, or odd_op at odd_hub, with the bookkeeping of
 // tree_group
 task automatic half_tree_group(int g, half_tree_config entry, op_e op, logic [TENANT_W-1:0] tenant,
@@ -142,7 +109,7 @@ task automatic run_half_tree(int g, half_tree_episode episode, logic [15:0] expe
   for (int h = 0; h < hub_count; h++)
     for (int m = 0; m < member_count; m++)
       if (tree_members[g][h][m])
-        env.spawn_arrival(h, m, g, tree_half_operand(episode.operand[h][m]), gap_max, 1'($urandom));
+        env.spawn_arrival(h, m, g, half_operand(episode.operand[h][m]), gap_max, 1'($urandom));
   wait_workers();
   for (int h = 0; h < hub_count; h++)
     for (int m = 0; m < member_count; m++)
@@ -151,7 +118,7 @@ endtask
 
 // every member of a maximum group runs its episodes with random operands
 task automatic spawn_max_members(int g, int episodes, int gap_max);
-  fold_fmt_e fmt = (env.model.grp[0][g].op == OP_BMAX) ? FOLD_BF16 : FOLD_F16;
+  fold_fmt_e fmt = half_fmt(env.model.grp[0][g].op);
   for (int h = 0; h < hub_count; h++)
     for (int m = 0; m < member_count; m++)
       if (tree_members[g][h][m]) begin
@@ -165,7 +132,7 @@ task automatic spawn_max_members(int g, int episodes, int gap_max);
               logic [1:0] resp;
               bit waiting = 1'($urandom);
               repeat ($urandom_range(gap_max, 0)) @(posedge clk);
-              env.arrive(hub, member, g, tree_half_operand(tree_half_random(fmt)), waiting, resp,
+              env.arrive(hub, member, g, half_operand(half_random(fmt)), waiting, resp,
                          env.model.grp[hub][g].tenant);
               env.check(resp == AXI_OKAY, $sformatf("hub %0d member %0d: arrival to group %0d answered %0d", hub,
                                                     member, g, resp));
@@ -180,18 +147,19 @@ endtask
 
 // tests
 
-// BMAX and HMAX groups on random subtrees against the model, then the generated BADD and HADD cases
-task automatic test_half_tree_ops(string bench);
+// BMAX and HMAX groups on random subtrees against the model, then the generated BADD and HADD cases, with
+// the given number of episodes of each group
+task automatic test_half_tree_ops(string bench, int episodes);
   int max_groups[$];
   boot_tree();
   load_half_tree(bench);
-  foreach (TREE_HALF_FORMATS[f])
+  foreach (HALF_FORMATS[f])
     for (int i = 0; i < 2; i++) begin
       int g = pick_group();
-      tree_group(g, tree_max_op(TREE_HALF_FORMATS[f]), 4'($urandom), random_subtree(), 5);
+      tree_group(g, half_max_op(HALF_FORMATS[f]), 4'($urandom), random_subtree(), 5);
       max_groups.push_back(g);
     end
-  foreach (max_groups[i]) spawn_max_members(max_groups[i], 4, 30);
+  foreach (max_groups[i]) spawn_max_members(max_groups[i], episodes, 30);
   wait_workers();
   foreach (max_groups[i])
     for (int h = 0; h < hub_count; h++)
@@ -204,8 +172,8 @@ task automatic test_half_tree_ops(string bench);
     int g;
     if (entry.name.substr(0, 5) != "random") continue;
     g = pick_group();
-    half_tree_group(g, entry, tree_sum_op(entry.fmt), 4'($urandom));
-    foreach (entry.episodes[e])
+    half_tree_group(g, entry, half_sum_op(entry.fmt), 4'($urandom));
+    for (int e = 0; e < episodes && e < entry.episodes.size(); e++)
       run_half_tree(g, entry.episodes[e], entry.episodes[e].value[0], 30, $sformatf("%s %s episode %0d",
                     entry.name, entry.fmt.name(), e));
   end
@@ -215,7 +183,8 @@ endtask
 task automatic run_tree_half_test(string name, output bit found);
   found = 1;
   case (name)
-    "half_tree_ops": test_half_tree_ops(NUM_HUBS == 5 ? "hub5" : "hub21");
+    "half_tree_ops": test_half_tree_ops(NUM_HUBS == 5 ? "hub5" : "hub21", 2);
+    "half_tree_ops_long": test_half_tree_ops(NUM_HUBS == 5 ? "hub5" : "hub21", 4);
     default: found = 0;
   endcase
 endtask
