@@ -26,11 +26,11 @@ task automatic write_op(int h, int g, op_e op);
   env.check(ok, $sformatf("hub %0d group %0d: WRITE of %s refused by the model", h, g, op.name()));
 endtask
 
-// every member of g at hub h but skip arrives and waits, with the given operands
-task automatic arrive_operands(int g, int h, logic [15:0] value[64], int skip = -1);
+// every member of g at hub h arrives and waits, with the given operands
+task automatic arrive_operands(int g, int h, logic [15:0] value[64]);
   logic [1:0] resp;
   for (int m = 0; m < member_count; m++)
-    if (tree_members[g][h][m] && m != skip) begin
+    if (tree_members[g][h][m]) begin
       env.arrive(h, m, g, half_operand(value[m]), 1'b1, resp, env.model.grp[h][g].tenant);
       env.check(resp == AXI_OKAY, $sformatf("hub %0d member %0d: arrival to group %0d refused", h, m, g));
     end
