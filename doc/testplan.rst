@@ -553,43 +553,44 @@ One hub
        mask, against dv/tests/cases/half_hub1_cases.txt, which
        dv/scripts/gen_fp16.py writes with softfloatpy in the fold order.
        BMAX and HMAX groups of random masks with random operands
-       (infinities, zeros, subnormals, close values and now and then a NaN)
+       (infinities, zeros, subnormals, random values and now and then a NaN)
        against the model. Then BADD, HADD, BMAX, HMAX and FADD groups on
        disjoint members run episodes side by side, so that adds of three
        formats meet in the adder. Every operand has random bits above its
        format, and every member reads its result. half_ops_long runs 8
        masks of each format, 8 episodes of each maximum group and 24
        episodes side by side.
-     - STATUS_half_ops
+     - passing (seed 1, and half_ops_long seed 2)
    * - half_inf_zero
      - +inf with -inf, +0 with -0, -0 with -0 and -0 with +0 in member
        slots that meet at the first, a middle and the last level of the
        tree, and alternating +inf and -0 over all 64 slots, each summed with
        BADD and HADD and maximized with BMAX and HMAX. The maxima are
        checked against generated values as well as against the model.
-     - STATUS_half_inf_zero
+     - passing (64 episodes)
    * - half_nan
      - One member of a group whose operand is a NaN that is not canonical
        (signalling, quiet with a payload, negative), in four member slots,
        for BADD, BMAX, HADD and HMAX. Every result must be the canonical NaN
        of the format, 0x7FC0 or 0x7E00.
-     - STATUS_half_nan
+     - passing
    * - badd_abort_fold
      - As fadd_abort_chain for BADD. A burst of 63 arrivals to a 64-member
        BADD group, all counted, then a quiesce 0 to 14 cycles after the last
-       B response while the fold works on them. Each member enters a second
+       B response (0 to 20 in the long run) while the fold works on them. Each member enters a second
        BADD group as soon as its wake line shows the abort, and that group
        must give the generated sum. The aborted group is re-enabled and
        must sum a whole episode exactly. Eight trials, and 24 in
        badd_abort_fold_long.
-     - STATUS_badd_abort_fold
+     - passing (seed 1, and badd_abort_fold_long
+       seed 2)
    * - fp_op_refusal
      - CMD_WRITE of FADD, FMAX, BADD, BMAX, HADD and HMAX to a group written
        with ADD. With FP32_EN each is accepted and the group releases an
        episode of +0 operands as +0. In the nofp32 build each is refused
        with SLVERR, and the group reads back its ADD configuration and runs
        ADD episodes.
-     - STATUS_fp_op_refusal
+     - passing in the default and nofp32 builds
 
 Five hubs
 ---------
@@ -999,18 +1000,19 @@ Five hubs
      - passing
    * - half_tree_ops
      - Two BMAX and two HMAX groups on random subtrees with members at
-       every hub, four episodes of random operands each, against the model.
+       every hub, two episodes of random operands each, against the model.
        Then the generated BADD and HADD configurations of the bench (random
-       subtrees, four of each format), four episodes each, against the
-       generated sum of every hub.
-     - STATUS_half_tree_ops5
+       subtrees, four of each format), two episodes each, against the
+       generated sum of every hub. half_tree_ops_long runs four episodes of
+       every group.
+     - passing (seed 1, and half_tree_ops_long seed 2)
    * - half_nan_tree
      - A NaN that is not canonical at one member of hub 1 below a root
        without members, and at one member of hub 4 below hubs 1 and 0
        without members, so that every hub passes the NaN on without an
        add. Four NaNs of each format, for BADD, BMAX, HADD and HMAX, and
        every member must read the canonical NaN.
-     - STATUS_half_nan_tree
+     - passing
    * - half_op_mismatch
      - A group over the root, hub 1 and hub 4, with hub 4 on another
        operator. The root and hub 1 have one member counted each when hub
@@ -1022,19 +1024,28 @@ Five hubs
        HADD episodes must give the generated sums. An HMAX child under ADD
        matches, because neither operator has a fold format, and the root
        releases the ADD sum with hub 4's maximum as one operand.
-     - STATUS_half_op_mismatch
+     - passing
    * - half_rewrite_after_abort
      - An FADD group over the root and hub 1, with all 64 members at hub 1.
-       Sixty-three of them arrive, and a quiesce at the root 0 to 22 cycles
-       after the last B response sends ABORT to hub 1 while its fold may
-       still hold their operands. In the cycle after the abort wakes a
-       member, hub 1 is written to HADD and re-armed, and the 63 members
-       arrive again with HADD operands. The root is written to HADD and
-       re-enabled after its drain, the last members arrive, and every
-       member must read the generated HADD sum. The group goes back to FADD
-       before the next trial. Six trials, and 24 in
-       half_rewrite_after_abort_long.
-     - STATUS_half_rewrite_after_abort
+       Sixty-three of them arrive back to back, and a quiesce at the root is
+       written while the last 0 to 24 B responses of the burst are still to
+       come, so that its ABORT reaches hub 1 while the fold holds their
+       operands. The test decides the burst from the wake lines: a member
+       woken by the abort was counted, and every other arrival must be
+       refused with OUT_REF_ABORTED or OUT_REF_MARKED, with the matching B
+       response. As soon as the abort wakes a member, hub 1 is written to
+       HADD, and it is re-armed once the burst is decided. The 63 members
+       then arrive with HADD operands, the root is written to HADD and
+       re-enabled after its drain, the last members arrive, and every member
+       must read the generated HADD sum. The group goes back to FADD before
+       the next trial. Five trials with 0, 5, 10, 15 and 20 B responses to
+       come, and 24 in half_rewrite_after_abort_long. At least one abort must
+       come before the last arrival of its burst is counted.
+     - passing (the abort came before the last
+       arrival in 3 of 5 trials, and in 16 of 24
+       in half_rewrite_after_abort_long seed 2,
+       the WRITE answered 10 to 17 cycles after
+       the wake)
 
 One hub with far ends
 ---------------------
@@ -1323,26 +1334,35 @@ is 255.
        SET_EPOCH and REARM, the group completes three episodes. A group on
        other links runs throughout and is never aborted.
      - passing
-   * - half_tree_ops
+   * - half_tree_ops_long
      - As in the five-hub bench, over random subtrees of the 21 hubs, with
        three generated configurations of each format
-     - STATUS_half_tree_ops21
+     - passing (seed 1)
    * - latency_half
      - The cases of latency_fadd for BADD and then HADD, with the operands
        and every hub's expected sum from dv/tests/cases/badd_tree_episodes.txt
        and hadd_tree_episodes.txt, which dv/scripts/gen_fp16.py writes in the
        layout of fadd_tree_episodes.txt. Every operand has random bits above
-       its format. latency_half_short runs 6, 2 and 2 episodes of each
-       operator, as latency_fadd_short does for FADD.
-     - STATUS_latency_half
+       its format. latency_half_short runs 3, 2 and 2 episodes of each
+       operator. It stands for latency_fadd_short, which runs 6, 2 and 2 of
+       FADD alone.
+     - passing (worst 96 and 94 cycles for BADD and HADD over random
+       arrivals, 96 and 96 with every leaf together, 108 and 108 for the
+       burst at a full leaf). latency_half_short the same but 95 for BADD
+       over random arrivals.
    * - latency_burst_lockstep_half, latency_leaves_lockstep_half,
        latency_burst_null_half, latency_leaves_null_half,
        latency_burst_last_half
      - The five worst-case tests with BADD and HADD in place of FADD and
        ADD, over the masks and sums of the two episode files above. Each
        short run (latency_burst_lockstep_half_short and so on) runs as many
-       episodes of each operator as the FADD short run of its case.
-     - STATUS_latency_worst_half
+       episodes of each operator as the short run of its case, which it
+       stands for in ``ci``.
+     - passing, seeds 1 and 2 and the short runs. Worst cycles for BADD
+       and HADD: 108 and 110 with every 64-member leaf in lockstep, 110
+       and 110 under NULL load, 97 and 97 for one-member leaves in
+       lockstep with and without NULL load, 112 and 110 with the burst
+       leaf last.
 
 ``make latency`` runs latency and then the full runs of the five
 worst-case tests above, one test after another, and prints one summary with
@@ -1513,10 +1533,10 @@ Corner cases of the requirements
    * - bfloat16 and binary16 members summing +inf with -inf, or +0 with -0,
        and their maxima
      - half_inf_zero
-     - STATUS_corner_inf
+     - passing
    * - A NaN that is the only input present, passed on without an add
      - half_nan at one hub, half_nan_tree through hubs without members
-     - STATUS_corner_nan
+     - passing
 
 Design-review findings
 ======================
