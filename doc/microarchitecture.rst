@@ -168,24 +168,26 @@ field nor the payload.
      - Contents
    * - EV_ARRIVE
      - ev_arrival_t
-     - Member index, tenant, wait flag, abort mark, response tag and the FADD
-       bit of the group. The payload is the operand.
+     - Member index, tenant, wait flag, abort mark, response tag and the
+       fold bit of the group (fold), set when its operator is FADD, BADD or
+       HADD. The payload is the operand.
    * - EV_MSG
      - ev_msg_t
-     - Flit type, sense, epoch, the FADD bit of the flit's operator and a
-       flag for a group index at or above NUM_GROUPS. The payload is the
-       operand.
+     - Flit type, sense, epoch, the fold format of the flit's operator
+       (fmt, two bits) and a flag for a group index at or above NUM_GROUPS.
+       The payload is the operand.
    * - EV_CMD
      - ev_cmd_t
      - Command code and every group configuration field except the member
        mask. The payload is the member mask.
 
-The group field is GROUP_W bits wide. A flit's group field is 8 bits, so
-the scheduler keeps the out-of-range flag for the engine, which counts such
-a flit as a protocol error. The arrival port leaves the FADD bit at 0 and the
-scheduler fills it in at the grant (see `Event scheduler`_). At S2 the
-engine asserts that an arrival's FADD bit equals whether the entry's
-operator is OP_FADD.
+A group whose operator is FADD, BADD or HADD is a fold group. The group
+field is GROUP_W bits wide. A flit's group field is 8 bits, so the scheduler
+keeps the out-of-range flag for the engine, which counts such a flit as a
+protocol error. The arrival port leaves the fold bit at 0 and the scheduler
+fills it in at the grant (see `Event scheduler`_). At S2 the engine asserts
+that an arrival's fold bit is set exactly when the entry's operator has a
+fold format.
 
 The scheduler registers only the granted event, and the engine's S2 register
 holds the same form. The S2 and S3 data registers have no load enable,
@@ -196,11 +198,11 @@ ddb_engine_update are qualified by the S2 valid bit for that reason.
 A received ARRIVE with the current epoch is checked in the order of the
 interface document: the sender in child_mask, the state, the operator, a
 fault on the group's ports, then the sense and a repeat. The operator check
-compares the FADD bit of the flit with whether the entry's operator is
-OP_FADD. A mismatch aborts the group as an ARRIVE to a group that is not
-ACTIVE does, with the ABORT sent to every child in child_mask including the
-sender and up for a non-root group, and it also raises the protocol error
-pulse.
+compares the flit's fmt with op_fold_fmt of the entry's operator, so two
+operators without a fold format always match. A mismatch aborts the group as
+an ARRIVE to a group that is not ACTIVE does, with the ABORT sent to every
+child in child_mask including the sender and up for a non-root group, and it
+also raises the protocol error pulse.
 
 Early messages
 --------------
@@ -208,11 +210,11 @@ Early messages
 A link can offer a sequenced flit as soon as its header beat has arrived, with
 ``rx_early`` set for that port. The scheduler grants such a head like any
 other (see `Event scheduler`_) and the event enters the engine with
-``event_t.early`` set, carrying type, group, sense and epoch from the header
-and no valid payload. The link decides the flit RX_EARLY_LAG (3) cycles after
-the pop, which is the event's S2. In that cycle the link raises ``rx_commit``
-when the flit has arrived whole with a good CRC, and its receive head then
-carries the full operand.
+``event_t.early`` set, carrying type, fold format, group, sense and epoch
+from the header and no valid payload. The link decides the flit
+RX_EARLY_LAG (3) cycles after the pop, which is the event's S2. In that
+cycle the link raises ``rx_commit`` when the flit has arrived whole with a
+good CRC, and its receive head then carries the full operand.
 
 .. list-table::
    :header-rows: 1
@@ -237,9 +239,10 @@ carries the full operand.
 
 At S1 the engine registers a one-hot select of the early message's port, so
 at S2 the operand path is the link's head register, an and-or port select and
-the ALU into the S3 registers. The combine, the FADD parking and a parent's
-RELEASE result all use this operand in place of the event's payload. The commit bit
-reaches only the S3 enable flops and never the 64-bit data.
+the ALU into the S3 registers. The combine, the parking of a fold group's
+child partials and a parent's RELEASE result all use this operand in place
+of the event's payload. The commit bit reaches only the S3 enable flops and
+never the 64-bit data.
 
 An early message whose commit is low is killed. Its S3 performs no table
 write, and with no write the write register is not forwarded, so the next
@@ -262,8 +265,8 @@ uses a port whose fault sweep is still running. The engine aborts an ACTIVE
 group with cause LINK when the map reports such a port. It does the same
 when a source completes a non-root group whose ARRIVE cannot leave, because
 the event holds no up reservation (the route was not ACTIVE at the grant) or
-the route port is not ACTIVE in S1. The source is counted, and an FADD
-member's work item and the completion are not handed to the fold.
+the route port is not ACTIVE in S1. The source is counted, and the work item
+of a fold group's member and the completion are not handed to the fold.
 
 Count report and NULL holds
 ---------------------------
@@ -336,10 +339,10 @@ everything it can produce, so the units after the engine never stall it.
        commands
      - One free replay entry of the parent route link and one fan-out job
        slot
-   * - Local arrivals with the FADD bit of their group set
+   * - Local arrivals with the fold bit of their group set
      - One fold work item as well, and the completion entry unless the
        count report shows that the arrival cannot complete the episode
-   * - Child ARRIVEs whose flit carries OP_FADD
+   * - Child ARRIVEs whose flit carries a fold format
      - The completion entry as well, unless the count report shows that the
        ARRIVE cannot complete the episode
 
@@ -351,11 +354,10 @@ the grant until the job reaches the fold sequencer at S3. In S3 a job that
 does not complete its episode gives its completion entry back at once. How
 the scheduler tells that a source cannot complete its episode is given under
 `Event scheduler`_, and the scheduler asserts that every completing job
-reserved its entry. When
-an FADD episode completes,
-its up or down reservation stays taken until the fold sequencer hands its
-output on, and is then returned. A killed early message holds the
-reservations of its source until S3 and returns all of them there.
+reserved its entry. When an episode of a fold group completes, its up or
+down reservation stays taken until the fold sequencer hands its output on,
+and is then returned. A killed early message holds the reservations of its
+source until S3 and returns all of them there.
 
 Event scheduler
 ===============
@@ -395,17 +397,19 @@ round-robin grant and at most six other round-robin sources are ahead of a
 waiting one, so an eligible round-robin source is granted within 63 grants,
 not counting forced checks (at most one in 33 slots).
 
-The scheduler keeps one bit per group that is set when the group's operator
-is OP_FADD. The bits are stored in rows of 16, and each row is written
-through its own clock gate (16 rows at full size). The array has a single
-read port, at the group of the arrival at the head of the arrival queue, and
-the value read at the grant travels in the event. An accepted CMD_WRITE is
-written into the array in the cycle after its response, which is never a
-grant slot, through the same read port: the row is read, its bit replaced
-and the row written back. A CMD_WRITE can still be refused by the engine, so
-while a CMD_WRITE to the same group is between its grant and its response
-the arrival is not granted. The bit it then reads is exact, which the engine
-checks. A child ARRIVE's FADD bit comes from its own flit.
+The scheduler keeps one fold bit per group, set when the operator of the
+group's last accepted CMD_WRITE is FADD, BADD or HADD. The bits are stored
+in rows of 16, and each row is written through its own clock gate (16 rows
+at full size). The array has a single read port, at the group of the arrival
+at the head of the arrival queue, and the value read at the grant travels in
+the event. An accepted CMD_WRITE is written into the array in the cycle
+after its response, which is never a grant slot, through the same read port:
+the row is read, its bit replaced and the row written back. A CMD_WRITE can
+still be refused by the engine, so while a CMD_WRITE to the same group is
+between its grant and its response the arrival is not granted. The bit it
+then reads is exact, which the engine checks. A child ARRIVE's fold bit is
+set when its receive store kept a fold format (FP32, bfloat16 or binary16)
+for it.
 
 The engine reports the group and the count of the latest event that wrote
 the table, clamped to 3 (``report_group_o`` and ``report_missing_o``). The
@@ -426,7 +430,7 @@ predictions from them.
   count of 2 or more. Such a source reserves no completion entry, and the
   scheduler tells the engine so with the grant (``ev_open_o``).
 
-Four child ARRIVEs of one FADD group that arrive together are therefore
+Four child ARRIVEs of one fold group that arrive together are therefore
 granted at *t*, *t* + 2, *t* + 4 and *t* + 6, whatever group the engine's
 latest write was to. Only the last of them reserves the completion entry,
 and the first as well when the latest write was to another group.
@@ -435,25 +439,25 @@ With FP32_EN set, the scheduler holds an event in these cases:
 
 * its group has a completion in the fold sequencer, or a completing fold job
   at S3, so that nothing overtakes the fold's output. Completion entries and
-  completing jobs exist only for FADD groups, so no operator is looked up.
+  completing jobs exist only for fold groups, so no operator is looked up.
   A completing job always finds an entry free, so each entry's group is
   matched, with the job's group in place of a free entry's,
-* the event is behind a local arrival or child ARRIVE with the FADD bit set,
-  granted two cycles earlier on the same group, which may complete an FADD
+* the event is behind a local arrival or child ARRIVE with the fold bit set,
+  granted two cycles earlier on the same group, which may complete a fold
   episode before the sequencer shows the completion. Every kind of event
-  waits, whatever its own FADD bit. Only an event with the FADD bit can
-  complete an FADD group, because a local arrival carries the group's own
+  waits, whatever its own fold bit. Only an event with the fold bit can
+  complete a fold group, because a local arrival carries the group's own
   bit and a child ARRIVE without it aborts the group for its operator, so
-  the bit of the earlier event tells whether the group may be FADD. The
-  hold therefore also covers an integer child ARRIVE, which aborts an FADD
-  group for its operator, and an arrival from a member outside the group.
-  The hold is the default and is released only when the first prediction
-  above shows that the earlier event cannot have completed the group
-  (DR-35),
+  the bit of the earlier event tells whether the group may be a fold group.
+  The hold therefore also covers an integer child ARRIVE and a child ARRIVE
+  of another fold format, which abort a fold group for its operator, and an
+  arrival from a member outside the group. The hold is the default and is
+  released only when the first prediction above shows that the earlier
+  event cannot have completed the group (DR-35),
 * the event is a local arrival and a CMD_WRITE to its group is in flight.
 
 Work items never hold a group. Because of the second hold, arrivals of one
-FADD group whose count is not known are granted at most in every second
+fold group whose count is not known are granted at most in every second
 slot. Nothing waits behind an integer event, and a timeout check, a sweep
 visit, a command or a message from the parent never completes a group, so
 nothing waits behind it either.
@@ -464,13 +468,13 @@ SCAN_GAP_MAX is SCAN_FORCE_CYCLES + 4 (68 cycles) and PRESCALE_MIN is taken
 from it.
 
 A head offered early is arbitrated, held and reserved like any head of its
-port, and the holds and the FADD reservations use the group and type of its
-header. The pop claims the flit. The scheduler then keeps the port out of
-arbitration until the decision cycle has passed, with one three-stage shift
-register per port, even though the link holds ``rx_valid`` low over the same
-cycles. The decision falls on a cycle without a grant, so the port can be
-granted again in the next slot and a port that streams early messages still
-gets every second slot.
+port, and the holds and the fold reservations use the group, type and fold
+format of its header. The pop claims the flit. The scheduler then keeps the
+port out of arbitration until the decision cycle has passed, with one
+three-stage shift register per port, even though the link holds ``rx_valid``
+low over the same cycles. The decision falls on a cycle without a grant, so
+the port can be granted again in the next slot and a port that streams early
+messages still gets every second slot.
 
 Release fan-out
 ===============
@@ -625,34 +629,75 @@ on a 32-bit word that holds the FP32 value as it is, or the 16-bit value in
 its upper half ({x[15:0], 16'h0}), where a bfloat16 or binary16 value orders
 exactly as it does in its own format. The word is mapped from sign and
 magnitude onto an unsigned key, so one compare covers every sign and puts -0
-below +0. Only the NaN test and the canonical NaN depend on the format. The
+below +0. Apart from that placement, only the NaN test and the canonical NaN
+depend on the format. The binary16 NaN test looks at exponent bits 14:10 of
+the operand, and the other two test the 8-bit exponent of the word. The
 larger input is returned in the bits of its format with the bits above
-cleared. Without FP32_EN the maxima are left out.
+cleared, and BMAX and HMAX take it from bits 31:16 of the word. Without
+FP32_EN the maxima are left out and return 0.
 
 Adder
 -----
 
 ddb_fp32_add is the one adder of the fold sequencer. It takes one add per
-cycle and returns the sum two cycles later, and the format (``fmt_i``)
-travels with each add, so adds of different formats can be in flight
-together. Values of the 16-bit formats sit in bits 15:0 of the 32-bit
-operands and sum, and the bits above are ignored on input and 0 on output.
+cycle and returns the sum two cycles later. The format travels with each add
+through stage 1, so adds of different formats can be in flight together.
 
-Both narrow formats fit the 24-bit significand datapath. A bfloat16 value
-widens to FP32 by appending 16 zero bits. A binary16 value is unpacked with
-its exponent rebiased, and a subnormal becomes an unnormalized significand
-at the exponent of binary16's smallest normal. The sum before rounding is
-exact with its guard and sticky bits, so the adder rounds once at the LSB of
-the format (bit 16 of the FP32 fraction for bfloat16, bit 13 for binary16),
-with guard and sticky taken from every bit below it, and no sum is rounded
-twice. The normalization shift stops at the smallest normal exponent of the
-format, so a subnormal sum comes out unnormalized. Such a sum is always
-exact. Overflow goes to infinity at the largest exponent of the format, and
-a NaN result is the canonical NaN of the format.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
 
-Unpacking and packing are multiplexers on the format. The rounding
-increment and the shifters are shared, and only masks and exponent
-constants are selected by format, so the adder keeps its two stages.
+   * - Port
+     - Width
+     - Use
+   * - ``in_valid_i``
+     - 1
+     - An add is issued
+   * - ``fmt_i``
+     - fold_fmt_e (2)
+     - Format of the add, FOLD_F32, FOLD_BF16 or FOLD_F16 (asserted)
+   * - ``a_i``, ``b_i``
+     - 32
+     - Operands. A bfloat16 or binary16 value is taken from bits 15:0 and
+       the bits above are ignored.
+   * - ``tag_i``, ``tag_o``
+     - TAG_W
+     - Tag that comes back with the sum
+   * - ``out_valid_o``
+     - 1
+     - The sum of the add issued two cycles earlier
+   * - ``sum_o``
+     - 32
+     - Sum. A bfloat16 or binary16 sum is in bits 15:0 with bits 31:16 at 0.
+
+Both narrow formats are placed in the FP32 fields and use the 24-bit
+significand datapath. A bfloat16 value becomes FP32 by appending 16 zero
+bits. A binary16 value keeps its own exponent bias of 15. Its exponent goes
+into the low five bits of the 8-bit exponent field, with the three bits
+above at 0, and its fraction into fraction bits 22:13. A subnormal of any
+format takes exponent 1 without the hidden bit. Exponent 1 is then the
+smallest normal exponent of all three formats, so the normalization shift,
+which stops at exponent 1, leaves a subnormal sum unnormalized in each of
+them. Such a sum is always exact. Infinities and NaNs are recognized at
+exponent 31 for binary16 and at 255 for the other two.
+
+The adder rounds each sum once, to nearest even at the LSB of its format.
+The guard, round and sticky bits that the aligned sum keeps below the FP32
+LSB hold enough of the exact sum for that in all three formats. The LSB is
+bit 16 of the FP32 fraction for bfloat16, bit 13 for binary16 and bit 0 for
+FP32. Guard is the bit below the LSB and sticky the OR of every bit below
+the guard. For the narrow formats the fraction bits below the LSB are forced
+to ones before the rounding increment, so that the one increment at bit 0
+carries into the LSB. Packing then drops those bits. A sum whose exponent
+reaches that of infinity in its format (255, or 31 for binary16) is returned
+as infinity of its sign, and a rounding carry out of the fraction reaches
+the same encoding. A NaN result is the canonical NaN of the format.
+
+The operands are unpacked by one AND-OR level on the format, and the sum is
+packed by a multiplexer on the format registered with stage 1. The shifters,
+the significand adder and the rounding increment are shared, and only masks
+and exponent constants depend on the format, so the adder keeps its two
+stages.
 
 Fold sequencer
 ==============
@@ -682,7 +727,8 @@ the top tree of the episode that has completed.
      - The row holds a partial that waits for its sibling
    * - Work item slots
      - FOLD_ITEMS (3)
-     - One finished node each, from its job to its last claim or delivery
+     - One finished node each, with its format, from its job to its last
+       claim or delivery
    * - Completion entry
      - FOLD_DONE (1)
      - Tag, format, root, send, child mask, home row, the adds still to
@@ -694,17 +740,19 @@ well. A node is represented by the lowest member of the group inside it (its
 home), so the rows of different groups never collide.
 
 When the engine counts a member operand of a fold operator it hands the
-sequencer a fold_job_t with the group's member mask. The sequencer computes
-the member's sibling path once, by halving the mask around the member level
-by level: for every level, whether the sibling subtree holds a member and
-the low bits of its lowest member. The work item carries that path (21 bits
-at 64 members), and the mask is not kept.
+sequencer a fold_job_t with the group's member mask and fold format (fmt,
+never none). The sequencer computes the member's sibling path once, by
+halving the mask around the member level by level: for every level, whether
+the sibling subtree holds a member and the low bits of its lowest member.
+The work item carries that path (21 bits at 64 members), and the mask is not
+kept.
 
-The work item and the completion entry carry the fold format of their
-group, and every add issued to the adder takes the format of its item or
-entry. A row keeps no format, because a row whose tag matches belongs to the
-same episode. Every value enters the fold with the bits above its format
-cleared, so a value that passes up without an add carries no stray bits.
+The work item and the completion entry take the format from the job, and
+every add issued to the adder takes the format of its item or entry. A row
+keeps no format, because a row whose tag matches belongs to the same
+episode. For bfloat16 and binary16 the job's operand and the four parked
+child partials enter with bits 31:16 cleared, so a value that passes up
+without an add carries no stray bits.
 
 A work item is a finished node. Its level is the lowest level at or above
 its own whose sibling subtree holds a member, so levels with an empty
@@ -745,27 +793,28 @@ reads it. A read that the table refuses is retried.
 
 At completion the engine hands the sequencer the parked child partials
 (children 0 and 1 in acc, 2 and 3 in park, each in the low bits of a 32-bit
-half). The completion entry evaluates ((L + C0) + (C1 + C2)) + C3 with
-absent leaves skipped. It keeps three value registers: the left value (C0,
-or -0 without child 0, then L + C0, the join and the result), the right
+half). The completion entry evaluates ((L + C0) + (C1 + C2)) + C3 with absent
+leaves skipped. It keeps three value registers: the left value (C0, or -0 of
+the format without child 0, then L + C0, the join and the result), the right
 value (C1 + C2, or the one of them present) and C3. C1 + C2 is issued from
-the job in the cycle the entry opens. A sum from the adder can be used in
-the cycle it arrives. The local sum is read from the group's home row, with
-the first priority in the decision stage, from the cycle the completion
-comes until the read is granted, and the check stage takes it only at level
-6. A completion that counts a member itself skips this read, because its
-local sum cannot be finished yet. When the row is not valid, or holds a
-lower level, the local sum comes later from the decision stage. L + C0 is
-issued in the cycle the local sum arrives. A top-tree add always takes the
-adder, and a member add in the check stage in that cycle goes back to its
-slot and is decided again, so the entry never waits for the adder. Without
-local members and child 0 the join adds the right value to -0 of the format,
-which costs one add. The finished sum is offered on the engine's free output
-cycles, with its tag, child mask and value, and the hub forms the ARRIVE to
-the parent route or the down job from them, on the reservations of the
-completing event, with the group's own operator code. A lone NaN that
-reaches the output without an add is replaced by the canonical NaN of the
-format (FP_QNAN, BF16_QNAN or F16_QNAN).
+the job in the cycle the entry opens. A sum from the adder can be used in the
+cycle it arrives. The local sum is read from the group's home row, with the
+first priority in the decision stage, from the cycle the completion comes
+until the read is granted, and the check stage takes it only at level 6. A
+completion that counts a member itself skips this read, because its local sum
+cannot be finished yet. When the row is not valid, or holds a lower level,
+the local sum comes later from the decision stage. L + C0 is issued in the
+cycle the local sum arrives. A top-tree add always takes the adder, and a
+member add in the check stage in that cycle goes back to its slot and is
+decided again, so the entry never waits for the adder. Without local members
+and child 0 the join adds the right value to -0 of the format, which costs
+one add. The finished sum is offered on the engine's free output cycles, with
+its tag, format, child mask and value, and the hub forms the ARRIVE to the
+parent route or the down job from them, on the reservations of the completing
+event. Their op is fold_op of the format, which is the group's own operator
+(OP_FADD, OP_BADD or OP_HADD). A lone NaN that reaches the output without an
+add is replaced by the canonical NaN of the format (FP_QNAN, BF16_QNAN or
+F16_QNAN).
 
 An abort's mark cancels the group's work items, adds in flight and
 completion entry in the same cycle. A cancelled completion returns its
@@ -872,9 +921,9 @@ The receiver offers a message before its flit is complete. When the receive
 buffer is empty and beat 0 of an in-order ARRIVE, RELEASE or ABORT has
 arrived on an ACTIVE port, it raises ``rx_valid_o`` and ``rx_early_o`` from
 the next cycle on. ``rx_msg_o`` then shows the entry at the write pointer,
-whose type, group, sense and epoch are valid and whose operand is not. The
-early head stays offered until beat 3 of its flit has arrived or it is
-claimed.
+whose type, operator, group, sense and epoch are valid and whose operand is
+not. The early head stays offered until beat 3 of its flit has arrived or it
+is claimed.
 
 A pop of an early head claims it. The decision cycle is RX_EARLY_LAG (3)
 cycles after the pop, which is when the engine takes the operand.
@@ -1047,18 +1096,37 @@ Link stores
 ===========
 
 The replay and receive buffers are built from ddb_link_store. An entry holds
-79 bits in three lanes, one per body beat: a 15-bit header of type, FADD bit,
-group, sense and epoch with operand [7:0], operand [39:8], and operand
-[63:40]. Only ARRIVE, RELEASE and ABORT are stored, so the type takes two
-bits. Sequence number, ack and credit are never stored. The transmitter takes
-the sequence number from the slot index and fills ack and credit from the
-link state as beat 2 is built.
+80 bits in three lanes, one per body beat.
 
-Of the operator only one bit is kept, set when it is OP_FADD, because the
-receiving scheduler and engine need nothing else. The transmitter sends it in
-the op field of beat 0 as OP_FADD or OP_NONE, and the receive store presents
-it on ``rx_msg_o`` the same way. The bit is in the header lane, so an early
-head carries it too.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Lane
+     - Bits
+     - Contents
+   * - Header
+     - 24
+     - Type (2), fold format (2), group (8), sense (1), epoch (3) and
+       operand [7:0]
+   * - Middle
+     - 32
+     - Operand [39:8]
+   * - Tail
+     - 24
+     - Operand [63:40]
+
+Only ARRIVE, RELEASE and ABORT are stored, so the type takes two bits.
+Sequence number, ack and credit are never stored. The transmitter takes the
+sequence number from the slot index and fills ack and credit from the link
+state as beat 2 is built.
+
+Of the operator only its fold format is kept (fold_fmt_e: none, FP32,
+bfloat16 or binary16, from op_fold_fmt), because the receiving scheduler and
+engine need nothing else. The store gives it back as fold_op of the format,
+so the transmitter sends OP_FADD, OP_BADD, OP_HADD or OP_NONE in the op field
+of beat 0, and the receive store presents the same code on ``rx_msg_o``. The
+format is in the header lane, so an early head carries it too.
 
 Every row is written through ddb_clock_gate, so a stored bit costs one flop
 and its share of the read multiplexer, with no write-enable multiplexer. The
@@ -1077,10 +1145,10 @@ and-or tree.
      - Flops
      - Clock gates
    * - Replay (8 entries)
-     - 632
+     - 640
      - 8
    * - Receive (8 entries)
-     - 632
+     - 640
      - 24
 
 One consequence is visible on the wire. When an acknowledgment frees the
@@ -1291,7 +1359,9 @@ The FADD figures add the fold: 3 cycles after a single member, 6 after the
 last child with at most four top-tree inputs and 7 with all five, and the
 burst span of `Fold sequencer`_ in the worst burst of 64 members.
 In the 21-hub tree of the target only the leaves have members, so the mid
-hubs and the root take 11 cycles for FADD.
+hubs and the root take 11 cycles for FADD. BADD and HADD have the same
+figures, because the adder's latency and the fold's schedule do not depend
+on the format.
 
 The worst case along the path is derived in the specification (Performance,
 Latency path), hub by hub, from the causes that can meet there once the
@@ -1482,7 +1552,7 @@ would not.
      - 9,500
    * - The member state alone
      - 5,500
-   * - Fold sequencer with the FP32 adder (the adder alone 2,300)
+   * - Fold sequencer with the adder (the adder alone 2,300)
      - 6,000
    * - Engine with the ALU, the update logic and the port map
      - 7,000
