@@ -1580,6 +1580,85 @@ Design-review findings
      - tb_hub1
      - passing
 
+ALU unit testbench
+==================
+
+dv/unit/alu checks ddb_combine_alu and ddb_fp32_add in a single test (all),
+which also runs in the nofp32 build. In that build every maximum must be 0,
+and the adder, which does not depend on FP32_EN, is checked as in the
+default build. The integer operators are compared with a model of the
+testbench, and the floating-point operators with generated vectors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Check
+     - Stimulus and expected value
+   * - Integer operators
+     - Every pair of 13 corner words and 4,000 random pairs per operator,
+       against the testbench's model
+   * - No combine
+     - Every code that combines nothing (NONE, FADD, BADD, HADD and 15)
+       must return 0 for 64 random pairs.
+   * - FMAX
+     - The pairs of fp32_max_vectors.txt, with random bits 63:32 in half of
+       the accumulators and two thirds of the operands. The result must have
+       bits 63:32 at 0.
+   * - BMAX, HMAX
+     - The 6,241 bfloat16 and 6,241 binary16 pairs of
+       fp_formats_max_vectors.txt, with random bits 63:16 in three of four
+       accumulators and four of five operands. The result must have bits
+       63:16 at 0.
+   * - Adder
+     - The sums of fp32_add_vectors.txt and fp_formats_add_vectors.txt
+       (28,660 FP32, 15,413 bfloat16 and 18,101 binary16), every vector back
+       to back, 4,000 at random with idle cycles that drive a random format
+       and operands, and 6,000 with every add in another format than the one
+       before it. Then two adds are in flight when reset is asserted, and one
+       follows in the first cycle after it. A bfloat16 or binary16 operand
+       carries random bits 31:16, and every sum is matched to its vector by
+       tag, bits 31:16 included.
+
+The vectors are written by generators that use softfloatpy, with rounding to
+nearest even and every NaN sum replaced by the canonical NaN of its format.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - File
+     - Generator
+     - Contents
+   * - fp32_add_vectors.txt, fp32_max_vectors.txt
+     - gen_fp32.py
+     - FP32 pairs with their sum (f32_add) and FMAX result
+   * - fp_formats_add_vectors.txt
+     - gen_fp_formats.py
+     - FP32, bfloat16 and binary16 pairs, interleaved, each with its sum in
+       its own format
+   * - fp_formats_max_vectors.txt
+     - gen_fp_formats.py
+     - bfloat16 and binary16 pairs with their maximum
+
+A binary16 sum is taken with f16_add. A bfloat16 sum is taken with f32_add
+of the two operands widened to FP32 and then converted with f32_to_bf16.
+That sum is rounded twice, and it is still correctly rounded, because the 24
+bits of FP32 are at least 2 × 8 + 1. Before it writes
+fp_formats_add_vectors.txt, gen_fp_formats.py checks every sum of the file,
+in all three formats, against exact rational arithmetic rounded once to
+nearest even, and it fails on any difference. It also fails when a kind of
+pair falls short of its least count in a format. The kinds are subnormal
+inputs and sums, sums at the smallest normal, overflow, ties rounded down
+and up, ties with a carry, after a subtraction or at the largest finite
+value, cancellation, zero sums, exponents at least the precision apart,
+NaNs, signalling NaNs, infinities and +inf plus -inf. The file header gives
+the count of each kind. A maximum is taken from the value order of its
+format, with -0 below +0, and checked against softfloatpy's comparisons
+(f16_lt, and f32_lt of the widened bfloat16 values).
+dv/scripts/check_generated.sh regenerates every file and compares it with
+the committed copy.
+
 Fold unit testbench
 ===================
 
@@ -1587,13 +1666,23 @@ dv/unit/fold drives ddb_fold_seq as the engine would, one fold job at most
 every second cycle unless a test asks for more, with the real
 ddb_result_table behind it. Random result-side traffic takes the table ports
 away from the fold, so fold reads and writes are refused. The expected sums
-are the episodes of dv/tests/cases/fold_vectors.txt, which
-dv/scripts/gen_fp32.py writes with softfloatpy in the fixed order.
-Every output is checked against its vector, every row write against the tag
-of an open episode that counted the row's member, and at the end no row is
-left valid and every completion has retired its output reservation once. In
-every test, the NULL hold is checked at each offer: it must name exactly the
-ports of the message, reach back 3 cycles or to the cycle after the
+are the episodes of dv/tests/cases/fold_vectors.txt (FP32) and, for the
+tests of the formats, fold_format_vectors.txt. dv/scripts/gen_fp32.py writes
+both in the fixed order, with each add taken in the episode's format as for
+the ALU vectors (see `ALU unit testbench`_). fold_format_vectors.txt holds
+20 bfloat16 and 20 binary16 episodes of each kind of fold_vectors.txt, and
+in each of the three formats 40 episodes without an add, whose one input is
+a lone member or child port 0. In half of these it is a NaN other than the
+canonical one, and in the other half a value that is not a NaN. The inputs
+of the
+bfloat16 and binary16 episodes of the second half, and of half of the other
+narrow episodes, have random bits 31:16, which the expected sum ignores.
+Every output is checked against its vector and its format, every add at
+the adder against the format of its episode, every row write against the
+tag of an open episode that counted the row's member, and at the end no row
+is left valid and every completion has retired its output reservation once.
+In every test, the NULL hold is checked at each offer: it must name exactly
+the ports of the message, reach back 3 cycles or to the cycle after the
 completion's job, and begin at most 8 cycles before the offer, one more for
 each refused fold access.
 
@@ -1645,6 +1734,121 @@ each refused fold access.
        last and once with a child last, quiet or under table traffic and
        output back-pressure. The test fails unless offers after a last
        member, after a last child and at a root were all seen.
+   * - lone_nan
+     - Every episode without an add whose expected sum is the canonical NaN
+       of its format (60), one at a time with or without table traffic, then
+       together in groups of their own where their members allow. The test
+       fails when a format has no such episode.
+   * - upper_bits
+     - Every bfloat16 and binary16 episode without an add whose one input
+       has bits 31:16 set, one at a time, with table traffic and output
+       back-pressure at random. The sum must be bits 15:0 of the input, or
+       the canonical NaN. The test fails with fewer than 20 such episodes.
+   * - narrow
+     - As random, over every bfloat16 and binary16 episode. The test fails
+       when either format has no add.
+   * - mixed_formats
+     - 600 episodes of one to six members with at least one add, drawn from
+       both files, on disjoint members, with up to 16 open at once and one in
+       ten cancelled, under table traffic and output back-pressure. The test
+       fails unless a sum of each format was seen and an add followed one of
+       another format in the next cycle, so that both were in the adder at
+       once.
+
+Engine unit testbench
+=====================
+
+dv/unit/engine drives ddb_group_engine and ddb_event_sched with emulated
+links, arrival queue, command path and fold sequencer, and checks every
+grant, decision, abort mark, up message, down job, command response and fold
+job against the model of engine_tb_pkg.
+The model gives each fold job the fold format of the group's operator
+(op_fold_fmt), and every fold job of the engine is compared whole with it.
+The sums themselves are left to the fold unit testbench. The tests of the
+fold operators are listed below. Test all runs each of them, and their
+single runs are in set ``full``. The minimal build has no FP32_EN and runs
+only the parts that need no fold operator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Case
+   * - fadd, hadd
+     - A root group of four members and two children, a non-root group of
+       two members and a root group of two members and one child, all FADD
+       or all HADD. Every counted member and the completion must become fold
+       jobs, with no engine output for the completion, and an arrival of the
+       next episode must not be granted before the sum has left the fold.
+       The fold sends the non-root group's ARRIVE, and the parent's RELEASE
+       is released by the engine. A child ABORT cancels the open fold work.
+   * - fadd_bit, badd_bit, hadd_bit
+     - An arrival reaches the head of the queue while a CMD_WRITE to its
+       group is in flight and must wait for the response. After a WRITE to
+       the fold operator and CMD_ENABLE, its one-member episode must
+       complete through the fold, with the completion entries held by other
+       groups at first. After a quiesce and a WRITE back to ADD, under the
+       same entry pressure, the arrival must take no entry and be released
+       with its operand. A WRITE to the fold operator refused because the
+       group is ACTIVE must leave the fold bit clear.
+   * - op_mismatch
+     - An ADD group counts a MIN_S ARRIVE and is aborted by an FADD ARRIVE,
+       and a stale FADD ARRIVE is then counted as stale. A non-root MAX_U
+       group aborted by an FADD ARRIVE sends its ABORT up as well, and an
+       FADD ARRIVE of the new epoch finds it ABORTED before its operator is
+       checked. An ADD ARRIVE aborts an FADD group.
+   * - format_mismatch
+     - An ADD group counts a BMAX ARRIVE and is aborted by an HADD ARRIVE.
+       A root HADD group of four children is aborted by an FADD, a BADD and
+       an HMAX ARRIVE in turn, each a protocol error with the ABORT on all
+       four ports and no completion, and it is re-armed after each. Four
+       HADD ARRIVEs and a member then complete it with binary16 fold jobs.
+       A non-root BADD group completes on two BADD ARRIVEs and a member with
+       bfloat16 jobs, the fold sends its ARRIVE, and the parent's RELEASE
+       leaves with OP_BADD. An HADD ARRIVE aborts an FADD group. The minimal
+       build runs the ADD group only.
+   * - fadd_hold, badd_hold, hadd_hold
+     - A root group of two members and one child. Each of these events is
+       queued behind the completing arrival and must not be granted before
+       the sum has left the fold: a child ABORT, an arrival that finds its
+       port faulted, an integer ARRIVE, an arrival of a member outside the
+       group, and an ARRIVE of another fold format (HADD, or FADD in
+       hadd_hold). The integer ARRIVE and the ARRIVE of another format must
+       then abort the group as a protocol error.
+   * - fadd_lockstep, hadd_lockstep
+     - Four child ARRIVEs in the same cycle to a root and to a non-root group,
+       after a write to another group. They must be granted at *t*, *t* + 2,
+       *t* + 4 and *t* + 6, the first and the last must reserve the
+       completion entry and the others must not, and the episode completes
+       once. After the non-root group's release only the last must reserve
+       it.
+   * - fadd_reserve, badd_reserve
+     - The completion entry is held by other groups for about 150 cycles,
+       and the group is aborted by a child and re-armed. Of four child
+       ARRIVEs in the same cycle, the first three must be granted in
+       adjacent slots before the entry is free and reserve none, and the
+       last must wait for the entry and reserve it.
+   * - random_fadd, random_fold
+     - 40,000 cycles of random traffic on root and non-root groups, about
+       half of them FADD (random_fadd) or one of FADD, BADD and HADD
+       (random_fold), with early messages, timeouts, stray parent messages
+       and commands. The test prints the completions per format and fails
+       when no fold episode completed.
+
+Link unit testbench
+===================
+
+dv/unit/link joins two ddb_link ends through PHY models that can corrupt
+and drop flits and toggle PHY-ready, and a scoreboard at each end matches
+every delivered message with the one sent. In link_random both ends send
+random messages for 16,000 cycles with 2 % of the flits corrupted, 1 %
+dropped and PHY-ready low in a fifth of the cycles. The op of a message is
+any code from OP_NONE to OP_HMAX, and it must arrive as the operator of its
+fold format (OP_FADD, OP_BADD, OP_HADD or OP_NONE) with every other field
+unchanged. The test fails when a link goes down, when an end delivers fewer
+than 1,000 messages, or when an end delivers no message of one of the four
+fold formats, none included.
 
 Coverage
 ========
