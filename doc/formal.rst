@@ -215,9 +215,10 @@ Harness
 ``ddb_formal_link`` joins two ``ddb_link`` instances with a channel in each
 direction. The sending end numbers its messages with an 8-bit tag that
 restarts at 0 whenever the end is not ACTIVE, and every field of the message
-that a link carries (type, group, sense, epoch, the FADD bit of the operator
-and both operand words) is a function of the tag. The operator is OP_FADD or
-OP_NONE, the only values a link delivers. The receiving end expects tag 0 in
+that a link carries (type, group, sense, epoch, the fold format of the
+operator and both operand words) is a function of the tag. The operator is
+OP_FADD or OP_NONE, so the proofs cover two of the four operators that a link
+delivers. The receiving end expects tag 0 in
 each of its own ACTIVE periods and the next tag on every delivery, and it
 compares the whole message. On a commit it compares the type, group, sense,
 epoch and operator with those shown at the claim
