@@ -140,7 +140,8 @@ module ddb_member_regs
 
   // The gates of reset fields open during reset so that their flops see a clock edge while it is
   // asserted. Simulation applies an asynchronous reset only on its falling edge, which never
-  // happens when reset starts low, and the gated clock would otherwise stay quiet.
+  // happens when reset starts low, and the gated clock would otherwise stay quiet. The open goes
+  // to the test enable of the gate, which the cell ORs into its latch, so it needs no OR gate.
   logic reset_open;
   assign reset_open = !rst_ni;
 
@@ -210,8 +211,8 @@ module ddb_member_regs
 
     ddb_clock_gate u_flags_gate (
         .clk_i    (clk_i),
-        .en_i     (park_hit || dec_hit || rel_take || read_clear || reset_open),
-        .test_en_i(1'b0),
+        .en_i     (park_hit || dec_hit || rel_take || read_clear),
+        .test_en_i(reset_open),
         .clk_o    (flags_clk)
     );
 
@@ -223,11 +224,13 @@ module ddb_member_regs
       end
     end
 
-    // outcome of the last decided arrival, which reads as OUT_NONE while the member is pending
+    // The outcome of the last decided arrival reads as OUT_NONE while the member is pending. Every
+    // refusal code has bit 3 set and no release or abort code has, so bit 3 is the refusal select
+    // itself and only the low bits need a multiplexer.
     ddb_clock_gate u_outcome_gate (
         .clk_i    (clk_i),
-        .en_i     (dec_refuse || rel_take || reset_open),
-        .test_en_i(1'b0),
+        .en_i     (dec_refuse || rel_take),
+        .test_en_i(reset_open),
         .clk_o    (outcome_clk)
     );
 
@@ -235,7 +238,7 @@ module ddb_member_regs
       if (!rst_ni) begin
         outcome_q <= OUT_NONE;
       end else begin
-        outcome_q <= dec_refuse ? dec_i.outcome : rel_i.outcome;
+        outcome_q <= outcome_e'({dec_refuse, dec_refuse ? dec_i.outcome[2:0] : rel_i.outcome[2:0]});
       end
     end
 
@@ -255,8 +258,8 @@ module ddb_member_regs
     // episode of the counted arrival
     ddb_clock_gate u_episode_gate (
         .clk_i    (clk_i),
-        .en_i     ((dec_hit && dec_i.counted) || reset_open),
-        .test_en_i(1'b0),
+        .en_i     ((dec_hit && dec_i.counted)),
+        .test_en_i(reset_open),
         .clk_o    (episode_clk)
     );
 
@@ -326,6 +329,8 @@ module ddb_member_regs
   `DDB_ASSERT(a_dec_group, dec_valid_i && dec_i.counted |-> views[dec_member].entry.group == dec_i.group)
   `DDB_ASSERT(a_dec_park, dec_valid_i |-> !(park_valid_i && (park_member_i == dec_member)))
   `DDB_ASSERT(a_rel_outcome, rel_valid_i |-> rel_i.outcome != OUT_NONE)
+  `DDB_ASSERT(a_rel_code, rel_valid_i |-> !rel_i.outcome[3])
+  `DDB_ASSERT(a_refusal_code, dec_valid_i && !dec_i.counted |-> dec_i.outcome[3])
   `DDB_ASSERT(a_rel_dec, !(dec_valid_i && rel_hit[dec_member]))
   `DDB_ASSERT(a_rel_stable, rel_valid_i && !rel_ready_o |=> rel_valid_i && $stable(rel_i))
   `DDB_ASSERT(a_free_row_exists, res_wr_valid_o |-> free_q != '0)
