@@ -180,16 +180,15 @@ module ddb_member_regs
     assign drop_shared[m] = flags_q.row_valid && (row_q == drop_row) && !dec_select[m];
 
     // flags
+    // Every event that opens this gate except a release leaves the wake bit clear, and a decision
+    // finds it clear already, so the bit takes the release's waiting bit with no hold term.
     always_comb begin
       flags_d = flags_q;
-      if (read_clear) begin
-        flags_d.wake = 1'b0;
-      end
+      flags_d.wake = rel_take && entry_q.waiting;
 
       if (park_hit) begin
         flags_d.pending = 1'b1;
         flags_d.counted = 1'b0;
-        flags_d.wake = 1'b0;
       end
 
       if (dec_hit) begin
@@ -204,7 +203,6 @@ module ddb_member_regs
       if (rel_take) begin
         flags_d.pending = 1'b0;
         flags_d.counted = 1'b0;
-        flags_d.wake = entry_q.waiting;
         flags_d.row_valid = rel_released;
       end
     end
