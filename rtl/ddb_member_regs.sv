@@ -256,7 +256,7 @@ module ddb_member_regs
     // episode of the counted arrival
     ddb_clock_gate u_episode_gate (
         .clk_i    (clk_i),
-        .en_i     ((dec_hit && dec_i.counted)),
+        .en_i     (dec_hit && dec_i.counted),
         .test_en_i(reset_open),
         .clk_o    (episode_clk)
     );
