@@ -4,7 +4,8 @@ Lines are drawn with shuf from a fixed seed, half from control logic and half fr
 logic, and each line's fault is the first operator of a fixed list that applies to it. Rows
 already in the table are kept; a later draw only adds rows. With --relocate, a row whose line
 has moved is pointed at the nearest line that now holds its exact text, and a row whose text
-is gone from its file is dropped before the draw.
+is gone from its file is dropped before the draw. With --changed REF, only lines added or
+changed since the commit REF are drawn, for the rows of a feature.
 """
 import argparse
 import os
@@ -77,6 +78,15 @@ def candidates(files):
     return rows
 
 
+def changed_lines(ref, path):
+    diff = subprocess.run(["git", "diff", "-U0", ref, "--", path], capture_output=True, text=True, check=True)
+    lines = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff.stdout, re.M):
+        start, count = int(hunk.group(1)), int(hunk.group(2) or 1)
+        lines.update(range(start, start + count))
+    return lines
+
+
 def shuffled(lines, seed):
     source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"], capture_output=True).stdout
     with open("/dev/shm/ddb_mutant_seed" if os.path.isdir("/dev/shm") else "ddb_mutant_seed", "wb") as handle:
@@ -134,6 +144,7 @@ def main():
     parser.add_argument("--seed", required=True)
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--relocate", action="store_true")
+    parser.add_argument("--changed", metavar="REF")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -150,7 +161,11 @@ def main():
         existing = relocated(existing, dropped)
     taken = {(row[1], row[2]) for row in existing}
 
-    pool = shuffled(candidates(args.files), args.seed)
+    drawn = candidates(args.files)
+    if args.changed:
+        changed = {path: changed_lines(args.changed, path) for path in args.files}
+        drawn = [entry for entry in drawn if int(entry.split("\t")[2]) in changed[entry.split("\t")[1]]]
+    pool = shuffled(drawn, args.seed)
     picks = {"control": [], "data": []}
     for entry in pool:
         kind, path, number = entry.split("\t")
