@@ -114,23 +114,6 @@ module ddb_fold_seq
     cancelled = cancel_valid_i && (group == cancel_group_i);
   endfunction
 
-  // The bits above a narrow value are cleared as it enters, because a value that meets no sibling
-  // reaches the output as it came.
-  function automatic logic [FP_W-1:0] entry_value(fold_fmt_e fmt, logic [FP_W-1:0] value);
-    entry_value = (fmt == FOLD_F32) ? value : {{(FP_W - HALF_W) {1'b0}}, value[HALF_W-1:0]};
-  endfunction
-
-  fold_job_t job;
-
-  always_comb begin
-    job = job_i;
-    job.operand = entry_value(job_i.fmt, job_i.operand);
-    for (int half = 0; half < DATA_W / FP_W; half++) begin
-      job.acc[FP_W*half+:FP_W]  = entry_value(job_i.fmt, job_i.acc[FP_W*half+:FP_W]);
-      job.park[FP_W*half+:FP_W] = entry_value(job_i.fmt, job_i.park[FP_W*half+:FP_W]);
-    end
-  end
-
   // sibling path of a counted member: each level halves the block that holds the member
   fold_item_t                job_item;
   logic       [MEMBER_W-1:0] job_home;
@@ -162,7 +145,7 @@ module ddb_fold_seq
     job_item.level = target(path_present, '0);
     job_item.home = job_i.member;
     job_item.fmt = job_i.fmt;
-    job_item.value = job.operand;
+    job_item.value = job_i.operand;
 
     job_home = '0;
     for (int i = NUM_MEMBERS - 1; i >= 0; i--) begin
@@ -583,7 +566,7 @@ module ddb_fold_seq
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .alloc_valid_i (job_valid_i && job_i.complete),
-      .alloc_job_i   (job),
+      .alloc_job_i   (job_i),
       .alloc_home_i  (job_home),
       .lookup_tag_i  (lookup_tag),
       .lookup_hit_o  (lookup_hit),

@@ -95,11 +95,15 @@ module ddb_fold_top
   logic   [FP_W-1:0] right_q;
   logic   [FP_W-1:0] c3_q;
 
-  // a lone NaN passes up without an add, so the result is made canonical here
+  // A lone value passes up without an add, so a NaN is made canonical here, and a narrow value
+  // loses the upper bits it arrived with. The adder ignores those bits, so they are cleared
+  // only here.
   function automatic logic [FP_W-1:0] canonical(fold_fmt_e fmt, logic [FP_W-1:0] value);
+    logic [HALF_W-1:0] half;
+    half = value[HALF_W-1:0];
     unique case (fmt)
-      FOLD_BF16: canonical = ((&value[14:7]) && (|value[6:0])) ? FP_W'(BF16_QNAN) : value;
-      FOLD_F16: canonical = ((&value[14:10]) && (|value[9:0])) ? FP_W'(F16_QNAN) : value;
+      FOLD_BF16: canonical = FP_W'(((&half[14:7]) && (|half[6:0])) ? BF16_QNAN : half);
+      FOLD_F16: canonical = FP_W'(((&half[14:10]) && (|half[9:0])) ? F16_QNAN : half);
       default: canonical = ((&value[30:23]) && (|value[22:0])) ? FP_QNAN : value;
     endcase
   endfunction
@@ -376,7 +380,8 @@ module ddb_fold_top
   `DDB_ASSERT(a_top_held, valid_q && !plan_q.local_wait && !entry_q.root && entry_q.send |-> parent_hold_o)
   `DDB_ASSERT(a_narrow_result,
               out_valid && (entry_q.fmt != FOLD_F32) |-> result[FP_W-1:HALF_W] == '0)
-  `DDB_COVER(c_narrow_lone_nan, out_valid && (entry_q.fmt != FOLD_F32) && (result != left))
+  `DDB_COVER(c_narrow_lone_nan,
+             out_valid && (entry_q.fmt != FOLD_F32) && (result[HALF_W-1:0] != left[HALF_W-1:0]))
   `DDB_ASSERT_KNOWN(a_known_valid, {up_valid_o, dj_valid_o, add_valid_o})
 
 endmodule
