@@ -65,7 +65,7 @@ coverage-report:
 throughput:
 	@bash dv/scripts/run_tests.sh throughput
 
-# the random and every-leaf runs over NONE, ADD and FADD and the worst-case runs of FADD and ADD, then one
+# the random and every-leaf runs over NONE, ADD and the three sums and the worst-case runs of each sum and ADD, then one
 # summary of the worst figure of each case over every run and seed
 LATENCY_TESTS := latency latency_burst_lockstep latency_leaves_lockstep latency_burst_null latency_leaves_null \
   latency_burst_last latency_half latency_burst_lockstep_half latency_leaves_lockstep_half latency_burst_null_half \
