@@ -96,31 +96,39 @@ Components
    * - ddb_model
      - Reference model of barrier and reduction semantics over a tree of
        hubs: group configuration and commands per hub, episodes, every
-       integer operator and FMAX, the outcome of every arrival, result and
-       status per member, wakes, aborts with their causes, epochs and sense.
+       integer operator, FMAX, BMAX and HMAX, the outcome of every arrival,
+       result and status per member, wakes, aborts with their causes, epochs
+       and sense.
        It is zero-delay: an ARRIVE, RELEASE or ABORT crosses the tree in the
        call that causes it. A quiesce of a non-root group whose subtree is
        complete is accepted and held until the release or abort that ends
        the episode, and is then applied at once, where the hub repeats it at
        least 32 cycles later. A quiesced group is QUIESCING until a read of
        REG_STATUS shows bit 3 at 0 (ddb_env::wait_drain), and QUIESCED from
-       then on. A child's ARRIVE whose operator differs from
-       the group's in the FADD bit is a protocol error and aborts the group
-       as an ARRIVE to a group that is not ACTIVE does, sender included.
+       then on. A child's ARRIVE whose fold format (none, FP32, bfloat16 or
+       binary16) differs from the group's is a protocol error and aborts the
+       group as an ARRIVE to a group that is not ACTIVE does, sender
+       included.
        An ABORT with the current epoch from a child port outside child_mask,
        or from the parent for a root group, is a protocol error and changes
        nothing. A non-root group at a hub that the model joins to no parent
        completes its subtree and waits for a release that never comes.
-   * - FP32 sums
-     - The model does not add FP32 values. A test sets the expected value of
-       each hub for each FADD episode from a generated file.
+   * - Floating-point sums
+     - The model does not add floating-point values. A test sets the
+       expected value of each hub for each FADD, BADD or HADD episode from a
+       generated file.
        dv/scripts/gen_fp32.py writes fadd_episodes.txt, fadd_hub1_cases.txt
        (named one-hub cases) and fadd_tree_cases.txt (group configurations
        of the five-hub and 21-hub benches with the value of every hub), all
        with softfloatpy in the fixed order. dv/scripts/check_generated.sh
-       regenerates them and compares. Tests that need no fixed case use
-       whole-number operands below 1,000, whose sums are exact in any order,
-       and compute the expected values themselves (ddb_model::fp32_whole).
+       regenerates them and compares. dv/scripts/gen_fp16.py writes the
+       bfloat16 and binary16 cases in the same way (half_hub1_cases.txt,
+       half_tree_cases.txt, badd_tree_episodes.txt and
+       hadd_tree_episodes.txt), adding binary16 values with f16_add and
+       bfloat16 values with f32_add and f32_to_bf16. Tests that need no
+       fixed case use whole-number operands below 1,000, whose sums are
+       exact in any order, and compute the expected values themselves
+       (ddb_model::fp32_whole).
    * - ddb_axi_master
      - AXI4 master of one hub. Members submit arrivals and reads, and the
        five channels run independently with random valid delays and
@@ -169,9 +177,9 @@ Checking rules
 * CMD_READ fills the read-back registers, which are compared field by field.
   The deadline is never compared. After an abort the count, child_arrived
   and acc are not compared until the next reload, because the specification
-  leaves them open. For FADD the model's acc holds the partials of child
-  ports 0 and 1 as the specification's read-back rule gives them, and is
-  compared while the episode is open.
+  leaves them open. For FADD, BADD and HADD the model's acc holds the
+  partials of child ports 0 and 1 as the specification's read-back rule
+  gives them, and is compared while the episode is open.
 * A timeout or link-fault abort cannot be timed by the model. The test
   tolerates wake lines rising on the affected group, waits past the bound,
   then applies the abort to the model and checks every member.
@@ -540,6 +548,49 @@ One hub
        result of the new operator (DR-31).
      - passing (counted in 19 trials, refused
        in 5)
+   * - half_ops
+     - BADD and HADD sums of random member masks, three episodes of each
+       mask, against dv/tests/cases/half_hub1_cases.txt, which
+       dv/scripts/gen_fp16.py writes with softfloatpy in the fold order.
+       BMAX and HMAX groups of random masks with random operands
+       (infinities, zeros, subnormals, random values and now and then a NaN)
+       against the model. Then BADD, HADD, BMAX, HMAX and FADD groups on
+       disjoint members run episodes side by side, so that adds of three
+       formats meet in the adder. Every operand has random bits above its
+       format, and every member reads its result. half_ops_long runs 8
+       masks of each format, 8 episodes of each maximum group and 24
+       episodes side by side.
+     - passing (seed 1, and half_ops_long seed 2)
+   * - half_inf_zero
+     - +inf with -inf, +0 with -0, -0 with -0 and -0 with +0 in member
+       slots that meet at the first, a middle and the last level of the
+       tree, and alternating +inf and -0 over all 64 slots, each summed with
+       BADD and HADD and maximized with BMAX and HMAX. The maxima are
+       checked against generated values as well as against the model.
+     - passing (64 episodes)
+   * - half_nan
+     - One member of a group whose operand is a NaN that is not canonical
+       (signalling, quiet with a payload, negative), in four member slots,
+       for BADD, BMAX, HADD and HMAX. Every result must be the canonical NaN
+       of the format, 0x7FC0 or 0x7E00.
+     - passing
+   * - badd_abort_fold
+     - As fadd_abort_chain for BADD. A burst of 63 arrivals to a 64-member
+       BADD group, all counted, then a quiesce 0 to 14 cycles after the last
+       B response (0 to 20 in the long run) while the fold works on them. Each member enters a second
+       BADD group as soon as its wake line shows the abort, and that group
+       must give the generated sum. The aborted group is re-enabled and
+       must sum a whole episode exactly. Eight trials, and 24 in
+       badd_abort_fold_long.
+     - passing (seed 1, and badd_abort_fold_long
+       seed 2)
+   * - fp_op_refusal
+     - CMD_WRITE of FADD, FMAX, BADD, BMAX, HADD and HMAX to a group written
+       with ADD. With FP32_EN each is accepted and the group releases an
+       episode of +0 operands as +0. In the nofp32 build each is refused
+       with SLVERR, and the group reads back its ADD configuration and runs
+       ADD episodes.
+     - passing in the default and nofp32 builds
 
 Five hubs
 ---------
@@ -953,6 +1004,54 @@ Five hubs
        ACTIVE through 4,096 silent cycles, and no port counts a replay or
        sets a REG_FAULT link bit.
      - passing
+   * - half_tree_ops
+     - Two BMAX and two HMAX groups on random subtrees with members at
+       every hub, two episodes of random operands each, against the model.
+       Then the generated BADD and HADD configurations of the bench (random
+       subtrees, four of each format), two episodes each, against the
+       generated sum of every hub. half_tree_ops_long runs four episodes of
+       every group.
+     - passing (seed 1, and half_tree_ops_long seed 2)
+   * - half_nan_tree
+     - A NaN that is not canonical at one member of hub 1 below a root
+       without members, and at one member of hub 4 below hubs 1 and 0
+       without members, so that every hub passes the NaN on without an
+       add. Four NaNs of each format, for BADD, BMAX, HADD and HMAX, and
+       every member must read the canonical NaN.
+     - passing
+   * - half_op_mismatch
+     - A group over the root, hub 1 and hub 4, with hub 4 on another
+       operator. The root and hub 1 have one member counted each when hub
+       4 completes. An FADD, a BADD or an HMAX child under HADD must abort
+       the group at every hub with cause REMOTE, each counted member getting
+       OUT_ABORT_REMOTE, with one protocol error at hub 1 (REG_PROTO_COUNT
+       and REG_FAULT bit 9), none elsewhere and no stale flit. Hub 4 is then
+       written to HADD, the tree is re-armed from the root down, and two
+       HADD episodes must give the generated sums. An HMAX child under ADD
+       matches, because neither operator has a fold format, and the root
+       releases the ADD sum with hub 4's maximum as one operand.
+     - passing
+   * - half_rewrite_after_abort
+     - An FADD group over the root and hub 1, with all 64 members at hub 1.
+       Sixty-three of them arrive back to back, and a quiesce at the root is
+       written while the last 0 to 24 B responses of the burst are still to
+       come, so that its ABORT reaches hub 1 while the fold holds their
+       operands. The test decides the burst from the wake lines: a member
+       woken by the abort was counted, and every other arrival must be
+       refused with OUT_REF_ABORTED or OUT_REF_MARKED, with the matching B
+       response. As soon as the abort wakes a member, hub 1 is written to
+       HADD, and it is re-armed once the burst is decided. The 63 members
+       then arrive with HADD operands, the root is written to HADD and
+       re-enabled after its drain, the last members arrive, and every member
+       must read the generated HADD sum. The group goes back to FADD before
+       the next trial. Five trials with 0, 5, 10, 15 and 20 B responses to
+       come, and 24 in half_rewrite_after_abort_long. At least one abort must
+       come before the last arrival of its burst is counted.
+     - passing (the abort came before the last
+       arrival in 3 of 5 trials, and in 16 of 24
+       in half_rewrite_after_abort_long seed 2,
+       the WRITE answered 10 to 17 cycles after
+       the wake)
 
 One hub with far ends
 ---------------------
@@ -1284,6 +1383,35 @@ is 255.
        SET_EPOCH and REARM, the group completes three episodes. A group on
        other links runs throughout and is never aborted.
      - passing
+   * - half_tree_ops_long
+     - As in the five-hub bench, over random subtrees of the 21 hubs, with
+       three generated configurations of each format
+     - passing (seed 1)
+   * - latency_half
+     - The cases of latency_fadd for BADD and then HADD, with the operands
+       and every hub's expected sum from dv/tests/cases/badd_tree_episodes.txt
+       and hadd_tree_episodes.txt, which dv/scripts/gen_fp16.py writes in the
+       layout of fadd_tree_episodes.txt. Every operand has random bits above
+       its format. latency_half_short runs 3, 2 and 2 episodes of each
+       operator. It stands for latency_fadd_short, which runs 6, 2 and 2 of
+       FADD alone.
+     - passing (worst 96 and 94 cycles for BADD and HADD over random
+       arrivals, 96 and 96 with every leaf together, 108 and 108 for the
+       burst at a full leaf). latency_half_short the same but 95 for BADD
+       over random arrivals.
+   * - latency_burst_lockstep_half, latency_leaves_lockstep_half,
+       latency_burst_null_half, latency_leaves_null_half,
+       latency_burst_last_half
+     - The five worst-case tests with BADD and HADD in place of FADD and
+       ADD, over the masks and sums of the two episode files above. Each
+       short run (latency_burst_lockstep_half_short and so on) runs as many
+       episodes of each operator as the short run of its case, which it
+       stands for in ``ci``.
+     - passing, seeds 1 and 2 and the short runs. Worst cycles for BADD
+       and HADD: 108 and 110 with every 64-member leaf in lockstep, 110
+       and 110 under NULL load, 97 and 97 for one-member leaves in
+       lockstep with and without NULL load, 112 and 110 with the burst
+       leaf last.
 
 ``make latency`` runs latency and then the full runs of the five
 worst-case tests above, one test after another, and prints one summary with
@@ -1450,6 +1578,13 @@ Corner cases of the requirements
    * - FP32 members summing +inf with -inf, or +0 with -0
      - fadd_order (the first episodes of the generated file), fadd_inf_zero
        at one hub and in the five-hub tree
+     - passing
+   * - bfloat16 and binary16 members summing +inf with -inf, or +0 with -0,
+       and their maxima
+     - half_inf_zero
+     - passing
+   * - A NaN that is the only input present, passed on without an add
+     - half_nan at one hub, half_nan_tree through hubs without members
      - passing
 
 Design-review findings
@@ -1629,6 +1764,85 @@ Design-review findings
      - tb_hub1
      - passing
 
+ALU unit testbench
+==================
+
+dv/unit/alu checks ddb_combine_alu and ddb_fp32_add in a single test (all),
+which also runs in the nofp32 build. In that build every maximum must be 0,
+and the adder, which does not depend on FP32_EN, is checked as in the
+default build. The integer operators are compared with a model of the
+testbench, and the floating-point operators with generated vectors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Check
+     - Stimulus and expected value
+   * - Integer operators
+     - Every pair of 13 corner words and 4,000 random pairs per operator,
+       against the testbench's model
+   * - No combine
+     - Every code that combines nothing (NONE, FADD, BADD, HADD and 15)
+       must return 0 for 64 random pairs.
+   * - FMAX
+     - The pairs of fp32_max_vectors.txt, with random bits 63:32 in half of
+       the accumulators and two thirds of the operands. The result must have
+       bits 63:32 at 0.
+   * - BMAX, HMAX
+     - The 6,241 bfloat16 and 6,241 binary16 pairs of
+       fp_formats_max_vectors.txt, with random bits 63:16 in three of four
+       accumulators and four of five operands. The result must have bits
+       63:16 at 0.
+   * - Adder
+     - The sums of fp32_add_vectors.txt and fp_formats_add_vectors.txt
+       (28,660 FP32, 15,413 bfloat16 and 18,101 binary16), every vector back
+       to back, 4,000 at random with idle cycles that drive a random format
+       and operands, and 6,000 with every add in another format than the one
+       before it. Then two adds are in flight when reset is asserted, and one
+       follows in the first cycle after it. A bfloat16 or binary16 operand
+       carries random bits 31:16, and every sum is matched to its vector by
+       tag, bits 31:16 included.
+
+The vectors are written by generators that use softfloatpy, with rounding to
+nearest even and every NaN sum replaced by the canonical NaN of its format.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - File
+     - Generator
+     - Contents
+   * - fp32_add_vectors.txt, fp32_max_vectors.txt
+     - gen_fp32.py
+     - FP32 pairs with their sum (f32_add) and FMAX result
+   * - fp_formats_add_vectors.txt
+     - gen_fp_formats.py
+     - FP32, bfloat16 and binary16 pairs, interleaved, each with its sum in
+       its own format
+   * - fp_formats_max_vectors.txt
+     - gen_fp_formats.py
+     - bfloat16 and binary16 pairs with their maximum
+
+A binary16 sum is taken with f16_add. A bfloat16 sum is taken with f32_add
+of the two operands widened to FP32 and then converted with f32_to_bf16.
+That sum is rounded twice, and it is still correctly rounded, because the 24
+bits of FP32 are at least 2 × 8 + 1. Before it writes
+fp_formats_add_vectors.txt, gen_fp_formats.py checks every sum of the file,
+in all three formats, against exact rational arithmetic rounded once to
+nearest even, and it fails on any difference. It also fails when a kind of
+pair falls short of its least count in a format. The kinds are subnormal
+inputs and sums, sums at the smallest normal, overflow, ties rounded down
+and up, ties with a carry, after a subtraction or at the largest finite
+value, cancellation, zero sums, exponents at least the precision apart,
+NaNs, signalling NaNs, infinities and +inf plus -inf. The file header gives
+the count of each kind. A maximum is taken from the value order of its
+format, with -0 below +0, and checked against softfloatpy's comparisons
+(f16_lt, and f32_lt of the widened bfloat16 values).
+dv/scripts/check_generated.sh regenerates every file and compares it with
+the committed copy.
+
 Fold unit testbench
 ===================
 
@@ -1636,13 +1850,23 @@ dv/unit/fold drives ddb_fold_seq as the engine would, one fold job at most
 every second cycle unless a test asks for more, with the real
 ddb_result_table behind it. Random result-side traffic takes the table ports
 away from the fold, so fold reads and writes are refused. The expected sums
-are the episodes of dv/tests/cases/fold_vectors.txt, which
-dv/scripts/gen_fp32.py writes with softfloatpy in the fixed order.
-Every output is checked against its vector, every row write against the tag
-of an open episode that counted the row's member, and at the end no row is
-left valid and every completion has retired its output reservation once. In
-every test, the NULL hold is checked at each offer: it must name exactly the
-ports of the message, reach back 3 cycles or to the cycle after the
+are the episodes of dv/tests/cases/fold_vectors.txt (FP32) and, for the
+tests of the formats, fold_format_vectors.txt. dv/scripts/gen_fp32.py writes
+both in the fixed order, with each add taken in the episode's format as for
+the ALU vectors (see `ALU unit testbench`_). fold_format_vectors.txt holds
+20 bfloat16 and 20 binary16 episodes of each kind of fold_vectors.txt, and
+in each of the three formats 40 episodes without an add, whose one input is
+a lone member or child port 0. In half of these it is a NaN other than the
+canonical one, and in the other half a value that is not a NaN. The inputs
+of the
+bfloat16 and binary16 episodes of the second half, and of half of the other
+narrow episodes, have random bits 31:16, which the expected sum ignores.
+Every output is checked against its vector and its format, every add at
+the adder against the format of its episode, every row write against the
+tag of an open episode that counted the row's member, and at the end no row
+is left valid and every completion has retired its output reservation once.
+In every test, the NULL hold is checked at each offer: it must name exactly
+the ports of the message, reach back 3 cycles or to the cycle after the
 completion's job, and begin at most 8 cycles before the offer, one more for
 each refused fold access.
 
@@ -1694,6 +1918,121 @@ each refused fold access.
        last and once with a child last, quiet or under table traffic and
        output back-pressure. The test fails unless offers after a last
        member, after a last child and at a root were all seen.
+   * - lone_nan
+     - Every episode without an add whose expected sum is the canonical NaN
+       of its format (60), one at a time with or without table traffic, then
+       together in groups of their own where their members allow. The test
+       fails when a format has no such episode.
+   * - upper_bits
+     - Every bfloat16 and binary16 episode without an add whose one input
+       has bits 31:16 set, one at a time, with table traffic and output
+       back-pressure at random. The sum must be bits 15:0 of the input, or
+       the canonical NaN. The test fails with fewer than 20 such episodes.
+   * - narrow
+     - As random, over every bfloat16 and binary16 episode. The test fails
+       when either format has no add.
+   * - mixed_formats
+     - 600 episodes of one to six members with at least one add, drawn from
+       both files, on disjoint members, with up to 16 open at once and one in
+       ten cancelled, under table traffic and output back-pressure. The test
+       fails unless a sum of each format was seen and an add followed one of
+       another format in the next cycle, so that both were in the adder at
+       once.
+
+Engine unit testbench
+=====================
+
+dv/unit/engine drives ddb_group_engine and ddb_event_sched with emulated
+links, arrival queue, command path and fold sequencer, and checks every
+grant, decision, abort mark, up message, down job, command response and fold
+job against the model of engine_tb_pkg.
+The model gives each fold job the fold format of the group's operator
+(op_fold_fmt), and every fold job of the engine is compared whole with it.
+The sums themselves are left to the fold unit testbench. The tests of the
+fold operators are listed below. Test all runs each of them, and their
+single runs are in set ``full``. The minimal build has no FP32_EN and runs
+only the parts that need no fold operator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Case
+   * - fadd, hadd
+     - A root group of four members and two children, a non-root group of
+       two members and a root group of two members and one child, all FADD
+       or all HADD. Every counted member and the completion must become fold
+       jobs, with no engine output for the completion, and an arrival of the
+       next episode must not be granted before the sum has left the fold.
+       The fold sends the non-root group's ARRIVE, and the parent's RELEASE
+       is released by the engine. A child ABORT cancels the open fold work.
+   * - fadd_bit, badd_bit, hadd_bit
+     - An arrival reaches the head of the queue while a CMD_WRITE to its
+       group is in flight and must wait for the response. After a WRITE to
+       the fold operator and CMD_ENABLE, its one-member episode must
+       complete through the fold, with the completion entries held by other
+       groups at first. After a quiesce and a WRITE back to ADD, under the
+       same entry pressure, the arrival must take no entry and be released
+       with its operand. A WRITE to the fold operator refused because the
+       group is ACTIVE must leave the fold bit clear.
+   * - op_mismatch
+     - An ADD group counts a MIN_S ARRIVE and is aborted by an FADD ARRIVE,
+       and a stale FADD ARRIVE is then counted as stale. A non-root MAX_U
+       group aborted by an FADD ARRIVE sends its ABORT up as well, and an
+       FADD ARRIVE of the new epoch finds it ABORTED before its operator is
+       checked. An ADD ARRIVE aborts an FADD group.
+   * - format_mismatch
+     - An ADD group counts a BMAX ARRIVE and is aborted by an HADD ARRIVE.
+       A root HADD group of four children is aborted by an FADD, a BADD and
+       an HMAX ARRIVE in turn, each a protocol error with the ABORT on all
+       four ports and no completion, and it is re-armed after each. Four
+       HADD ARRIVEs and a member then complete it with binary16 fold jobs.
+       A non-root BADD group completes on two BADD ARRIVEs and a member with
+       bfloat16 jobs, the fold sends its ARRIVE, and the parent's RELEASE
+       leaves with OP_BADD. An HADD ARRIVE aborts an FADD group. The minimal
+       build runs the ADD group only.
+   * - fadd_hold, badd_hold, hadd_hold
+     - A root group of two members and one child. Each of these events is
+       queued behind the completing arrival and must not be granted before
+       the sum has left the fold: a child ABORT, an arrival that finds its
+       port faulted, an integer ARRIVE, an arrival of a member outside the
+       group, and an ARRIVE of another fold format (HADD, or FADD in
+       hadd_hold). The integer ARRIVE and the ARRIVE of another format must
+       then abort the group as a protocol error.
+   * - fadd_lockstep, hadd_lockstep
+     - Four child ARRIVEs in the same cycle to a root and to a non-root group,
+       after a write to another group. They must be granted at *t*, *t* + 2,
+       *t* + 4 and *t* + 6, the first and the last must reserve the
+       completion entry and the others must not, and the episode completes
+       once. After the non-root group's release only the last must reserve
+       it.
+   * - fadd_reserve, badd_reserve
+     - The completion entry is held by other groups for about 150 cycles,
+       and the group is aborted by a child and re-armed. Of four child
+       ARRIVEs in the same cycle, the first three must be granted in
+       adjacent slots before the entry is free and reserve none, and the
+       last must wait for the entry and reserve it.
+   * - random_fadd, random_fold
+     - 40,000 cycles of random traffic on root and non-root groups, about
+       half of them FADD (random_fadd) or one of FADD, BADD and HADD
+       (random_fold), with early messages, timeouts, stray parent messages
+       and commands. The test prints the completions per format and fails
+       when no fold episode completed.
+
+Link unit testbench
+===================
+
+dv/unit/link joins two ddb_link ends through PHY models that can corrupt
+and drop flits and toggle PHY-ready, and a scoreboard at each end matches
+every delivered message with the one sent. In link_random both ends send
+random messages for 16,000 cycles with 2 % of the flits corrupted, 1 %
+dropped and PHY-ready low in a fifth of the cycles. The op of a message is
+any code from OP_NONE to OP_HMAX, and it must arrive as the operator of its
+fold format (OP_FADD, OP_BADD, OP_HADD or OP_NONE) with every other field
+unchanged. The test fails when a link goes down, when an end delivers fewer
+than 1,000 messages, or when an end delivers no message of one of the four
+fold formats, none included.
 
 Coverage
 ========

@@ -190,12 +190,42 @@ package ddb_pkg;
     OP_OR    = 4'd7,
     OP_XOR   = 4'd8,
     OP_FADD  = 4'd9,
-    OP_FMAX  = 4'd10
+    OP_FMAX  = 4'd10,
+    OP_BADD  = 4'd11,
+    OP_BMAX  = 4'd12,
+    OP_HADD  = 4'd13,
+    OP_HMAX  = 4'd14
   } op_e;
+
+  // format of a fold operator's operands, partials and sums
+  typedef enum logic [1:0] {
+    FOLD_NONE = 2'd0,
+    FOLD_F32  = 2'd1,
+    FOLD_BF16 = 2'd2,
+    FOLD_F16  = 2'd3
+  } fold_fmt_e;
 
   localparam logic [FP_W-1:0] FP_QNAN = 32'h7FC0_0000;
   localparam logic [FP_W-1:0] FP_NEG_ZERO = 32'h8000_0000;
   localparam logic [FP_W-1:0] FP_NEG_INF = 32'hFF80_0000;
+
+  // bfloat16 and binary16 values sit in operand bits [15:0]
+  localparam int unsigned HALF_W = 16;
+  localparam logic [HALF_W-1:0] HALF_NEG_ZERO = 16'h8000;
+  localparam logic [HALF_W-1:0] BF16_QNAN = 16'h7FC0;
+  localparam logic [HALF_W-1:0] BF16_NEG_INF = 16'hFF80;
+  localparam logic [HALF_W-1:0] F16_QNAN = 16'h7E00;
+  localparam logic [HALF_W-1:0] F16_NEG_INF = 16'hFC00;
+
+  // the operator of a group or a flit names the fold format, whatever the build
+  function automatic fold_fmt_e op_fold_fmt(op_e op);
+    unique case (op)
+      OP_FADD: op_fold_fmt = FOLD_F32;
+      OP_BADD: op_fold_fmt = FOLD_BF16;
+      OP_HADD: op_fold_fmt = FOLD_F16;
+      default: op_fold_fmt = FOLD_NONE;
+    endcase
+  endfunction
 
   function automatic logic [DATA_W-1:0] op_identity(op_e op);
     unique case (op)
@@ -205,6 +235,9 @@ package ddb_pkg;
       OP_AND:   op_identity = '1;
       OP_FADD:  op_identity = {{(DATA_W - FP_W) {1'b0}}, FP_NEG_ZERO};
       OP_FMAX:  op_identity = {{(DATA_W - FP_W) {1'b0}}, FP_NEG_INF};
+      OP_BADD, OP_HADD: op_identity = {{(DATA_W - HALF_W) {1'b0}}, HALF_NEG_ZERO};
+      OP_BMAX:  op_identity = {{(DATA_W - HALF_W) {1'b0}}, BF16_NEG_INF};
+      OP_HMAX:  op_identity = {{(DATA_W - HALF_W) {1'b0}}, F16_NEG_INF};
       default:  op_identity = '0;
     endcase
   endfunction
@@ -213,7 +246,7 @@ package ddb_pkg;
     unique case (op)
       OP_NONE, OP_ADD, OP_MIN_S, OP_MIN_U, OP_MAX_S, OP_MAX_U, OP_AND, OP_OR, OP_XOR:
       op_supported = 1'b1;
-      OP_FADD, OP_FMAX: op_supported = FP32_EN;
+      OP_FADD, OP_FMAX, OP_BADD, OP_BMAX, OP_HADD, OP_HMAX: op_supported = FP32_EN;
       default: op_supported = 1'b0;
     endcase
   endfunction
@@ -450,15 +483,15 @@ package ddb_pkg;
     logic                    waiting;
     logic                    marked;
     logic [ARR_TAG_W-1:0]    tag;
-    logic                    fadd;
+    logic                    fold;
   } ev_arrival_t;
 
-  // a receive store keeps only the FADD bit of a flit's operator
+  // a receive store keeps only the fold format of a flit's operator
   typedef struct packed {
     flit_type_e         ftype;
     logic               sense;
     logic [EPOCH_W-1:0] epoch;
-    logic               fadd;
+    fold_fmt_e          fmt;
     logic               out_of_range;
   } ev_msg_t;
 
@@ -526,6 +559,16 @@ package ddb_pkg;
     return event_out;
   endfunction
 
+  // operator of a fold format, for a message read from a link store and for the fold's own output
+  function automatic op_e fold_op(fold_fmt_e fmt);
+    unique case (fmt)
+      FOLD_F32: fold_op = OP_FADD;
+      FOLD_BF16: fold_op = OP_BADD;
+      FOLD_F16: fold_op = OP_HADD;
+      default: fold_op = OP_NONE;
+    endcase
+  endfunction
+
   // a group beyond GROUP_W is kept as a flag, so the engine can refuse it
   function automatic event_t msg_event(logic [PORT_W-1:0] port, logic early, msg_t msg);
     ev_msg_t fields;
@@ -533,7 +576,7 @@ package ddb_pkg;
     fields.ftype = msg.ftype;
     fields.sense = msg.sense;
     fields.epoch = msg.epoch;
-    fields.fadd = msg.op == OP_FADD;
+    fields.fmt = op_fold_fmt(msg.op);
     fields.out_of_range = 32'(msg.group) >= NUM_GROUPS;
     event_out = '0;
     event_out.kind = EV_MSG;
@@ -586,6 +629,7 @@ package ddb_pkg;
     logic [EPOCH_W-1:0]      epoch;
     logic                    sense;
     logic [NUM_MEMBERS-1:0]  member_mask;
+    fold_fmt_e               fmt;
     logic                    count;
     logic [MEMBER_W-1:0]     member;
     logic [FP_W-1:0]         operand;
@@ -611,6 +655,7 @@ package ddb_pkg;
     logic [MEMBER_W-1:0]     home;
     logic [FOLD_LEVELS-1:0]  present;
     logic [FOLD_REPS_W-1:0]  reps;
+    fold_fmt_e               fmt;
     logic [FP_W-1:0]         value;
   } fold_item_t;
 
