@@ -536,9 +536,8 @@ says whether the covering test is in the suite yet.
        canonical NaN. FADD already makes a lone NaN canonical.
      - minor
      - The same rule for every fold format.
-     - a one-member NaN episode in each format at one hub and through a
-       child hub
-     - not built, the two formats are not in this release
+     - half_nan, half_nan_tree, fold testbench lone_nan
+     - passes
    * - DR-46
      - The budget of the bfloat16 and binary16 sums spent the margin kept
        for mapping variation. About 600 cells of headroom and 550 cells of
@@ -549,7 +548,8 @@ says whether the covering test is in the suite yet.
        measured cut, and BMAX and HMAX share the FP32 maximum's compare on
        the value in the upper half of the word.
      - make synth
-     - not built, the two formats are not in this release
+     - passes (59,087 cells, with the member-state cut of
+       doc/implementation.rst)
    * - DR-47
      - One FADD bit per receive store entry cannot tell FADD, BADD and HADD
        apart, so an FADD child under an HADD parent would be summed as the
@@ -557,5 +557,5 @@ says whether the covering test is in the suite yet.
      - serious
      - The receive stores keep the fold format in two bits, and the
        engine's operator check compares it with the group's.
-     - an FADD child and a BADD child under an HADD parent
-     - not built, the two formats are not in this release
+     - half_op_mismatch, engine testbench format_mismatch
+     - passes

@@ -101,6 +101,70 @@ in the top level.
 The timing of the synthesized netlist leaves out the paths from the reset
 synchronizer, because that net is unbuffered until placement.
 
+Narrow formats
+--------------
+
+The bfloat16 and binary16 operators (BADD, BMAX, HADD and HMAX) added about
+540 cells to the flat run of the default build, most of them in the
+adder's format logic (1,742 to 2,227 cells in the hierarchical run), the
+ALU's two maxima and the two format bits of every link store entry. Three
+changes to the member state pay for them, measured on the RTL before the
+formats, where they took the flat run from 59,382 to 58,626 cells with the
+ports and registers unchanged.
+
+* The flags, outcome and episode gates of each member are opened during
+  reset through the test enable of the gate cell, which ORs it into its
+  enable latch, so no enable needs an OR term for reset.
+* Every refusal code has bit 3 set and no release or abort code has, so
+  bit 3 of the stored outcome is the refusal select itself and only the low
+  three bits have a multiplexer in each member. Assertions check both code
+  ranges.
+* Every event that opens the flags gate except a release leaves the wake
+  bit clear, and a decision finds it clear already, so the wake bit takes
+  the release's waiting bit with no hold term.
+
+With the formats and the cut, ``make synth`` gave 59,543 cells. A narrow
+value then had its upper bits cleared at each of the fold's five inputs
+(the operand and the four parked child partials). The adder ignores those
+bits, so they are now cleared once, at the fold's output, and ``make synth``
+gives 59,087 cells, against the 59,500 within which the formats were to
+land, with a worst path of 2,439.2 ps. The flat run maps the whole hub in
+one pass, and one small change has moved its total by up to about 300 cells
+in either direction, so part of that step is variation. In the hierarchical
+run the fold sequencer with the adder is 6,406 cells against its budget of
+6,000, the member state 9,816 against 5,500, and each child link 5,446 to
+5,510 against 5,300.
+
+The candidates that were measured and not taken, each added to the three
+changes above on the RTL before the formats, are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Candidate
+     - Flat cells
+     - Worst path, ps
+   * - Read select held as a one-hot register in the arrival port
+     - 58,944
+     - 2,358
+   * - Park and release hits formed without the busy and write-ready
+       reductions
+     - 59,196
+     - 2,459
+   * - Counted bit with no hold term
+     - 58,794
+     - 2,412
+   * - Outcome select taken from the decision hit
+     - 58,762
+     - 2,433
+   * - Lowest free row taken as a one-hot mask
+     - 58,658
+     - 2,322
+   * - Tenant removed from the member state (the status word would change)
+     - 58,577
+     - 2,408
+
 Layout
 ======
 

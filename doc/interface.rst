@@ -1320,7 +1320,7 @@ every such abort has been applied before the command is executed.
 
 The wait ends once the group's fold work has ended and at most DJ_DEPTH (4)
 fan-out jobs have left. Fold work of an aborted episode ends within the
-fold figures of `FADD latency`_. A fan-out job leaves once each of its child
+fold figures of `Fold latency`_. A fan-out job leaves once each of its child
 ports has a free replay entry, which a port gets when the far end
 acknowledges a flit or when the port goes down (`Link down`_), for example
 after REG_RETRY_LIMIT failed replays. An abort also waits for the fold work
@@ -2765,7 +2765,7 @@ the port only after TABLE_WAIT_MAX (4) refused cycles, so two refused fold
 reads are at least five cycles apart. The first leaf's segment of 39 cycles
 then holds at most 13 refusals and grows to 65 cycles, which gives 152
 cycles for the path. The fold testbench measured up to 6 refused reads in
-such a burst (`FADD latency`_). The excess comes
+such a burst (`Fold latency`_). The excess comes
 from the burst at the first leaf, whose 64 member operands are summed on the
 one adder. Its span is set by the six-level climb of the last member's node
 and by the wait of the last three arrivals for the fold's work items
