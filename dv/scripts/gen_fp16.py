@@ -15,6 +15,7 @@ import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import fp32_fold as fold  # noqa: E402
+from gen_fp32 import FIRST_LEAF, hub21_children, hub21_masks  # noqa: E402
 import softfloatpy as sf  # noqa: E402
 
 SCRIPT = "dv/scripts/gen_fp16.py"
@@ -273,28 +274,7 @@ def cases_tree(rng):
     return lines
 
 
-# 21-hub latency episodes: root 0, mid hubs 1 to 4, leaf 5 + 4k + p on port p of mid hub 1 + k
-
-FIRST_LEAF = 5
-
-
-def hub21_children(h):
-    if h == 0:
-        return [1, 2, 3, 4]
-    return [FIRST_LEAF + 4 * (h - 1) + p for p in range(4)] if h < FIRST_LEAF else []
-
-
-def hub21_masks(rng, kind):
-    masks = [0] * 21
-    for h in range(FIRST_LEAF, 21):
-        if kind == "single":
-            masks[h] = 1 << rng.randrange(NUM_MEMBERS)
-        elif (kind == "burst" and h == 9) or kind == "full":
-            masks[h] = ALL_MEMBERS
-        else:
-            for m in rng.sample(range(NUM_MEMBERS), rng.randint(1, 4)):
-                masks[h] |= 1 << m
-    return masks
+# 21-hub latency episodes, on the tree of gen_fp32.py
 
 
 def tree_episodes(out, name, seed, fmt):
