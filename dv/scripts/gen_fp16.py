@@ -275,8 +275,6 @@ def cases_tree(rng):
 
 
 # 21-hub latency episodes, on the tree of gen_fp32.py
-
-
 def tree_episodes(out, name, seed, fmt):
     rng = random.Random(seed)
     lines = []
