@@ -548,7 +548,7 @@ says whether the covering test is in the suite yet.
        measured cut, and BMAX and HMAX share the FP32 maximum's compare on
        the value in the upper half of the word.
      - make synth
-     - passes (59,087 cells, with the member-state cut of
+     - passes (59,439 cells, with the member-state cut of
        doc/implementation.rst)
    * - DR-47
      - One FADD bit per receive store entry cannot tell FADD, BADD and HADD

@@ -127,8 +127,9 @@ With the formats and the cut, ``make synth`` gave 59,543 cells. A narrow
 value then had its upper bits cleared at each of the fold's five inputs
 (the operand and the four parked child partials). The adder ignores those
 bits, so they are now cleared once, at the fold's output, and ``make synth``
-gives 59,087 cells, against the 59,500 within which the formats were to
-land, with a worst path of 2,439.2 ps. The flat run maps the whole hub in
+gave 59,087 cells. Merged with the episode-start wait of release 1.0, the
+RTL of c9bd6f6 gives 59,439 cells against the 59,500 within which the
+formats were to land, with a worst path of 2,358.8 ps. The flat run maps the whole hub in
 one pass, and one small change has moved its total by up to about 300 cells
 in either direction, so part of that step is variation. In the hierarchical
 run the fold sequencer with the adder is 6,406 cells against its budget of

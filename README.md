@@ -89,8 +89,8 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | The same for FADD | worst 92 cycles over random episodes, 96 when every leaf completes in the same cycle, 97 for one-member leaves in lockstep (97 under NULL load), 108 for the adder's worst burst at one 64-member leaf, 108 with that leaf last, 108 with every 64-member leaf bursting together and its last arrival held until every leaf has room (110 under NULL load). The path analysis gives at most 98 with one-member leaves, and for the worst burst at every 64-member leaf 126, or 152 when polling result reads take the table from the fold, over the bound | at most 120 | `make test` (the short latency runs) |
 | The same for BADD and HADD | BADD and HADD: worst 96 and 94 cycles over random episodes, 96 and 96 when every leaf completes in the same cycle, 97 and 97 for one-member leaves in lockstep, 108 and 108 for the adder's worst burst at one 64-member leaf, 112 and 110 with that leaf last, 108 and 110 with every 64-member leaf bursting together and its last arrival held until every leaf has room (110 and 110 under NULL load). The path analysis is that of FADD | at most 120 | `make test` (the short latency runs) |
 | Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.1 % over 103 episodes each way (mean 73.4 against 72.7 cycles, worst 99 against 76) in the short run, which stops at 8 corrupted flits. The full run was not repeated on this release's RTL (0.9 % over 2,418 episodes on an earlier one) | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
-| Standard cells of the default build, flat synthesis, macros excluded | 59,087, and 59,188 in release 1.0 | at most 60,000, and at most 59,500 with the narrow formats (specification) | `make synth` |
-| Worst path at the slow corner after flat synthesis, with setup, without wires | 2,439.2 ps (slack 560.8 ps), and 2,412.2 ps in release 1.0, each from a child port's `phy_tx_ready_i` into its transmit CRC, with the input launched on the port clock's late edge (340 ps, syn/constraints.sdc) against the ideal clock of synthesis | at most 2,550 ps of the 3,000 ps clock | `make synth` |
+| Standard cells of the default build, flat synthesis, macros excluded | 59,439, and 59,188 in release 1.0 | at most 60,000, and at most 59,500 with the narrow formats (specification) | `make synth` |
+| Worst path at the slow corner after flat synthesis, with setup, without wires | 2,358.8 ps (slack 641.2 ps), from the parent port's `phy_tx_ready_i` into its transmit CRC, and 2,412.2 ps in release 1.0 on the same kind of path from child port 0, with the input launched on the port clock's late edge (340 ps, syn/constraints.sdc) against the ideal clock of synthesis | at most 2,550 ps of the 3,000 ps clock | `make synth` |
 | Layout of every unit at the pnr size, every net routed, no router violation, no negative setup or hold slack at WC and BC | every one of the 13 units passed in release 1.0 (doc/implementation.rst, Layout runs), and the units that the narrow formats changed have not been laid out again | passes | `make pnr` |
 | Gate-level test of the pnr build's flat netlist from X in Icarus | passed in release 1.0, not repeated since (54,340 standard cells and fakeram7_64x256 after flat synthesis) | passes | `make gatesim` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
@@ -98,7 +98,7 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 
 The `.ci/run` of 7a2ad79, whose RTL and tests are this release's, passed 165 of the 166 `ci` runs. latency_corrupt_short missed its 600 s wall-time limit under the load of layouts beside it, passed when run again alone (154 s) and gave the corruption figure above, and its coverage data were merged with the others'. Coverage came to 100.0 % of lines (2,238 of 2,238) and 99.9 % of branches (948 of 949), with every cover property of the test plan hit and every exclusion's reason in dv/coverage/exclusions.txt. The branch left is in ddb_reconfig, where neither the drain nor the episode-start wait is ever held by fold work (doc/testplan.rst, Coverage). Every proof of `make formal` passed, and `make mutants` tried its 31 deliberate test bugs, drawn across the units and half in control logic: 25 were killed by the test named for each, 4 proved equivalent to the design by eqy and 2 waived with their reasons in dv/mutants/mutants.tsv.
 
-`make synth` ran on 80c5bae, whose RTL is that of this tree, and for release 1.0 on cdae3f7. `make gatesim` ran on cdae3f7 and the layouts on the commits that doc/implementation.rst names, each with the RTL of release 1.0. The test run of the narrow formats' merge, the RTL and tests of this tree, passed all 186 `ci` runs, with 100.0 % of lines (2,284 of 2,284) and 99.9 % of branches (975 of 976), every proof of `make formal`, and `make mutants` over its 38 rows, 7 of them drawn over the lines that the narrow formats and the member-state cut changed: 31 killed, 5 proved equivalent and 2 waived. The long runs of `make latency` and `make corruption` were not repeated on it. The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, child link 0 and the arrival port with the member state) and the layout runs are in doc/implementation.rst.
+`make synth` ran on c9bd6f6, whose RTL is that of this tree, and for release 1.0 on cdae3f7. `make gatesim` ran on cdae3f7 and the layouts on the commits that doc/implementation.rst names, each with the RTL of release 1.0. The test run of the narrow formats' merge, the RTL and tests of this tree, passed all 186 `ci` runs, with 100.0 % of lines (2,284 of 2,284) and 99.9 % of branches (975 of 976), every proof of `make formal`, and `make mutants` over its 38 rows, 7 of them drawn over the lines that the narrow formats and the member-state cut changed: 31 killed, 5 proved equivalent and 2 waived. The long runs of `make latency` and `make corruption` were not repeated on it. The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, child link 0 and the arrival port with the member state) and the layout runs are in doc/implementation.rst.
 
 ## Known issues
 
@@ -106,6 +106,7 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 
 - FADD, BADD and HADD with every 64-member leaf in the fold's worst burst at once: the path analysis in doc/interface.rst (Latency path) gives 126 cycles against 120, and 152 when members that poll their results take the table's read port from the fold as often as the result-read rule allows. The burst at the first leaf takes 37 of the 126, set by the six-level climb of the last member's node on the one two-cycle adder and by the wait of the last three arrivals for the fold's three work items (doc/interface.rst, FADD latency). A schedule model with unlimited work items and the best order of adds still gives about 121, so only a one-cycle add or a second adder, which the area target cannot take, would meet the bound. No run reaches that case: the lockstep runs (latency_burst_lockstep and latency_burst_null, short runs in `ci`) hold each leaf's last W beat until every leaf has room for it, which makes the burst milder, and take at most 110 cycles for FADD and 112 for BADD and HADD.
 - Area of the member state: 10,097 cells in the hierarchical run of `make synth` against its budget of 5,500, and the arrival port with it 14,007 against 9,500. The 64 release compares of group, epoch and sense, the row-drop compare and the 64-way read selection with the 2,048 flops and 320 clock gates come to about 5,750 cells before any other logic. Dropping the per-member tenant from the status word was tried and gave 9,747 cells for the unit alone against 9,095, so it was not taken. The flat total is within its target. Child link 0 (5,332 against 5,300) is also over its budget, and the other links, the parent pair included, are within theirs in this run.
+- The narrow formats landed 61 cells inside the 59,500 that the specification allows them (59,439 in the flat run of `make synth`), and the flat run's total has moved by up to about 300 cells from one small change to the next, so a later change may take it over. In the hierarchical run the fold sequencer with the adder is 6,406 cells against its budget of 6,000, each child link 5,446 to 5,510 against 5,300 and the parent pair 8,580 against 8,500.
 - NULL hold: an ABORT is decided in the cycle before it is queued for its port, so a NULL already started can delay its first beat by up to 2 cycles. A fan-out job that waits for another port's full replay buffer, or an abort that waits for fold work, keeps its other ports held until the overdue rule lets a NULL out, for up to NULL_HOLD_MAX (12) cycles. The path from the group table through the count test and the fold into each link's hold register was timed only in the flat run of `make synth`.
 - The fold has one completion entry, so an FADD arrival that may complete its episode waits while another group's completion is in the fold. No completion waited for it in the latency cases, and a second entry was not added.
 - An early header is not covered by the CRC when the scheduler acts on it, so a corrupted first beat can take an engine slot and its reservations, and hold its group for a slot, before the link kills it. Nothing of it reaches the table or an output.
