@@ -96,9 +96,9 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | FP32 fold span of the worst burst at a 64-member hub, from the grant of the third-last arrival to the sum, idle sequencer, every order of the last eight arrivals | 34 cycles | at most 34 (specification) | `make unit` (fold burst_orders) |
 
-The `.ci/run` of 7a2ad79, whose RTL and tests are this release's, passed 165 of the 166 `ci` runs. latency_corrupt_short missed its 600 s wall-time limit under the load of layouts beside it, passed when run again alone (154 s) and gave the corruption figure above, and its coverage data were merged with the others'. Coverage came to 100.0 % of lines (2,238 of 2,238) and 99.9 % of branches (948 of 949), with every cover property of the test plan hit and every exclusion's reason in dv/coverage/exclusions.txt. The branch left is in ddb_reconfig, where neither the drain nor the episode-start wait is ever held by fold work (doc/testplan.rst, Coverage). Every proof of `make formal` passed, and `make mutants` tried its 31 deliberate test bugs, drawn across the units and half in control logic: 25 were killed by the test named for each, 4 proved equivalent to the design by eqy and 2 waived with their reasons in dv/mutants/mutants.tsv.
+The `.ci/run` of 7a2ad79, whose RTL and tests are release 1.0's, passed 165 of the 166 `ci` runs and gave the other figures of the table for that release. latency_corrupt_short missed its 600 s wall-time limit under the load of layouts beside it, passed when run again alone (154 s) and gave the corruption figure above, and its coverage data were merged with the others'. Coverage came to 100.0 % of lines (2,238 of 2,238) and 99.9 % of branches (948 of 949), with every cover property of the test plan hit and every exclusion's reason in dv/coverage/exclusions.txt. The branch left is in ddb_reconfig, where neither the drain nor the episode-start wait is ever held by fold work (doc/testplan.rst, Coverage). Every proof of `make formal` passed, and `make mutants` tried its 31 deliberate test bugs, drawn across the units and half in control logic: 25 were killed by the test named for each, 4 proved equivalent to the design by eqy and 2 waived with their reasons in dv/mutants/mutants.tsv.
 
-`make synth` ran on c9bd6f6, whose RTL is that of this tree, and for release 1.0 on cdae3f7. `make gatesim` ran on cdae3f7 and the layouts on the commits that doc/implementation.rst names, each with the RTL of release 1.0. The test run of the narrow formats' merge, the RTL and tests of this tree, passed all 186 `ci` runs, with 100.0 % of lines (2,284 of 2,284) and 99.9 % of branches (975 of 976), every proof of `make formal`, and `make mutants` over its 38 rows, 7 of them drawn over the lines that the narrow formats and the member-state cut changed: 31 killed, 5 proved equivalent and 2 waived. The long runs of `make latency` and `make corruption` were not repeated on it. The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, child link 0 and the arrival port with the member state) and the layout runs are in doc/implementation.rst.
+`make synth` ran on c9bd6f6, whose RTL is that of this tree, and for release 1.0 on cdae3f7. `make gatesim` ran on cdae3f7 and the layouts on the commits that doc/implementation.rst names, each with the RTL of release 1.0. The BADD and HADD figures come from the short latency runs on 80c5bae. The test run of the narrow formats' merge, the RTL and tests of this tree, passed all 186 `ci` runs, with 100.0 % of lines (2,284 of 2,284) and 99.9 % of branches (975 of 976), every proof of `make formal`, and `make mutants` over its 38 rows, 7 of them drawn over the lines that the narrow formats and the member-state cut changed: 31 killed, 5 proved equivalent and 2 waived. The long runs of `make latency` and `make corruption` were not repeated on it. The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, child link 0 and the arrival port with the member state) and the layout runs are in doc/implementation.rst.
 
 ## Known issues
 
