@@ -601,9 +601,87 @@ Gate level
 with the ASAP7 cell models and the macro models of dv/models, from X and
 without initial values. The netlist is the synthesized one, not a routed one,
 because no layout of the whole hub has completed. Its plain testbench
-(dv/gate/tb_gate.sv) drives the top ports only. It configures two groups over
-AXI4-Lite, arrives at both, checks the wake lines of each release and reads
-every result against the sum and minimum it computes from the operands. In
+(dv/gate/tb_gate.sv) drives the top ports only. It configures the eight root
+groups of the table below over AXI4-Lite and runs their episodes one after
+another, except the two integer episodes, whose arrivals are interleaved.
+Every member arrives through the arrive-and-wait window. At each release the
+testbench checks that exactly the wake lines of the group are set, reads the
+result of every member and checks that the wake lines are clear again. In
 every cycle after reset it checks that the wake lines, the interrupt, the AXI
 valid and ready outputs and the PHY transmit valids are known. CI does not run
 it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 20 34 28
+
+   * - Group
+     - Operator
+     - Member slots
+     - Operands
+     - Expected result
+   * - 5
+     - ADD
+     - 0 to 2
+     - Random
+     - Sum computed by the testbench
+   * - 40
+     - MIN_S
+     - 3 to 5
+     - Random, one of them negative
+     - Minimum computed by the testbench
+   * - 12
+     - FADD
+     - 0, 1, 2, 3, 6, 9
+     - Halves, then ties
+     - 0x42D70000 (107.5), then 0x35000000
+   * - 27
+     - BADD
+     - 1, 4, 5, 6, 7, 13
+     - Halves, then ties
+     - 0x424C (51), then 0x3D00
+   * - 63
+     - HADD
+     - 3, 8, 9, 10, 11, 14
+     - Halves, then ties
+     - 0x5A4C (201.5), then 0x1C00
+   * - 0
+     - FMAX
+     - 0, 5, 10, 15
+     - -1.5, -0.5, -4, -0.75
+     - 0xBF000000 (-0.5)
+   * - 33
+     - BMAX
+     - 2, 7, 12, 14
+     - -0, +0, -0, -3
+     - 0x0000 (+0)
+   * - 50
+     - HMAX
+     - 1, 6, 11, 13
+     - 0.25, -100, 1000, 999.5
+     - 0x63D0 (1000)
+
+The floating-point operands are written in the testbench as real values and
+encoded by its own function, which reports an error for a value that the
+format does not hold exactly. The bits above the format are random in every
+operand (bits [63:32] for FP32 and [63:16] for bfloat16 and binary16), and
+every result must have them at 0. Members arrive from the highest slot down,
+so the order of arrival is not the fold order.
+
+Each sum group runs two episodes. In the first the operands are multiples of
+1/2 whose magnitudes add up to less than 2\ :sup:`f`, where *f* is the
+fraction width of the format, so every partial sum of the fold is exact and
+the expected result is the encoded sum of the reals. Two of the BADD
+operands cancel to +0 in a level 1 add. In the second episode the operands
+are 1, *u*, 1 + 2\ *u*, *u*, 2\ *u* and -2, where *u* is half an ulp of 1,
+placed so that both level 1 adds and the level 3 add are ties. Rounded to
+nearest even at every add, the fold gives 8\ *u*. Truncation would give 0,
+rounding ties away from zero 12\ *u*, and a single rounding of the exact
+sum 6\ *u*. The testbench holds 8\ *u* of each format as a constant, which
+agrees with the fold of dv/scripts/fp32_fold.py.
+
+Each maximum group runs one episode, whose expected result the testbench
+takes from the real values with +0 ordered above -0. The FMAX operands are
+all negative, so an integer compare of the encodings would pick another
+operand. The BMAX zeros arrive as -0, +0 and -0, so a compare that keeps
+either operand of an equal pair returns -0.

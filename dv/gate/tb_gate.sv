@@ -23,6 +23,12 @@ module tb_gate;
   localparam logic [3:0] CMD_ENABLE = 4'd3;
   localparam logic [3:0] OP_ADD = 4'd1;
   localparam logic [3:0] OP_MIN_S = 4'd2;
+  localparam logic [3:0] OP_FADD = 4'd9;
+  localparam logic [3:0] OP_FMAX = 4'd10;
+  localparam logic [3:0] OP_BADD = 4'd11;
+  localparam logic [3:0] OP_BMAX = 4'd12;
+  localparam logic [3:0] OP_HADD = 4'd13;
+  localparam logic [3:0] OP_HMAX = 4'd14;
   localparam logic [15:0] ARRIVE_WAIT = 16'h0800;
   localparam logic [15:0] RESULT = 16'h1000;
   localparam logic [15:0] STATUS = 16'h1008;
@@ -407,16 +413,193 @@ module tb_gate;
     else $display("gate: result of member %0d is 0x%016h as expected", member, data);
   endtask
 
+  // floating-point formats
+  typedef enum {
+    F32,
+    BF16,
+    F16
+  } format_e;
+
+  function automatic int fraction_bits(input format_e format);
+    case (format)
+      F32:     return 23;
+      BF16:    return 7;
+      default: return 10;
+    endcase
+  endfunction
+
+  function automatic int exponent_bits(input format_e format);
+    return format == F16 ? 5 : 8;
+  endfunction
+
+  function automatic logic [63:0] format_mask(input format_e format);
+    return format == F32 ? 64'hFFFF_FFFF : 64'hFFFF;
+  endfunction
+
+  function automatic bit negative(input real value);
+    logic [63:0] bits;
+    bits = $realtobits(value);
+    return bits[63];
+  endfunction
+
+  // encoding of a zero or of a normal number that the format holds exactly
+  function automatic logic [31:0] encode(input format_e format, input real value);
+    logic [31:0] sign;
+    real magnitude;
+    real fraction;
+    int exponent;
+    int fraction_width;
+    int biased;
+    fraction_width = fraction_bits(format);
+    sign = 32'(negative(value)) << (exponent_bits(format) + fraction_width);
+    magnitude = negative(value) ? -value : value;
+    if (magnitude == 0.0) return sign;
+    exponent = 0;
+    while (magnitude >= 2.0) begin
+      magnitude = magnitude / 2.0;
+      exponent++;
+    end
+    while (magnitude < 1.0) begin
+      magnitude = magnitude * 2.0;
+      exponent--;
+    end
+    fraction = (magnitude - 1.0) * 2.0 ** fraction_width;
+    biased   = exponent + 2 ** (exponent_bits(format) - 1) - 1;
+    if (fraction != $floor(fraction) || biased < 1 || biased > 2 ** exponent_bits(format) - 2)
+      error($sformatf("%g is not a normal %s value", value, format.name()));
+    return sign | (32'(biased) << fraction_width) | 32'($rtoi(fraction));
+  endfunction
+
+  real value[NUM_MEMBERS];
+  integer seed = 32'h0DDB_6A7E;
+
+  // Every partial sum of the fold is exact when the operands are multiples of 1/2 whose
+  // magnitudes add up to less than 2^fraction_bits, so the sum of the reals is the result.
+  function automatic logic [31:0] exact_sum(input format_e format,
+                                            input logic [NUM_MEMBERS-1:0] members);
+    real sum;
+    real magnitudes;
+    sum = 0.0;
+    magnitudes = 0.0;
+    for (int member = 0; member < NUM_MEMBERS; member++) begin
+      if (members[member]) begin
+        if (2.0 * value[member] != $floor(2.0 * value[member]))
+          error($sformatf("operand %g of member %0d is not a multiple of 1/2", value[member], member
+                ));
+        sum += value[member];
+        magnitudes += negative(value[member]) ? -value[member] : value[member];
+      end
+    end
+    if (magnitudes >= 2.0 ** fraction_bits(format))
+      error($sformatf(
+            "operands of mask 0x%04h are too large for an exact %s sum", members, format.name()));
+    return encode(format, sum);
+  endfunction
+
+  // largest value, with +0 above -0
+  function automatic logic [31:0] maximum(input format_e format,
+                                          input logic [NUM_MEMBERS-1:0] members);
+    real largest;
+    bit  found;
+    bit  above;
+    found = 0;
+    for (int member = 0; member < NUM_MEMBERS; member++) begin
+      if (members[member]) begin
+        above = value[member] > largest;
+        if (value[member] == largest) above = negative(largest) && !negative(value[member]);
+        if (!found || above) largest = value[member];
+        found = 1;
+      end
+    end
+    return encode(format, largest);
+  endfunction
+
+  // one episode of a floating-point group, every member waits for the wake line
+  task automatic fp_episode(input string name, input int group, input format_e format,
+                            input logic [NUM_MEMBERS-1:0] members, input logic [31:0] expected);
+    logic [63:0] upper;
+    logic [63:0] data;
+    int cycles;
+    int errors_before;
+    errors_before = errors;
+
+    // arrivals from the highest slot down, so the arrival order is not the fold order
+    for (int member = NUM_MEMBERS - 1; member >= 0; member--) begin
+      if (members[member]) begin
+        if (wake !== '0) error($sformatf("%s: wake lines 0x%04h before the release", name, wake));
+        upper = {$random(seed), $random(seed)} & ~format_mask(format);
+        arrive_and_wait(group, member, upper | 64'(encode(format, value[member])));
+      end
+    end
+
+    // the release sets every wake line of the group in one cycle
+    cycles = 0;
+    while (wake === '0) begin
+      @(negedge clk);
+      if (++cycles == TIMEOUT_CYCLES) begin
+        error($sformatf("%s: no release", name));
+        $finish;
+      end
+    end
+    if (wake !== members)
+      error($sformatf(
+            "%s: wake lines 0x%04h after the release, expected 0x%04h", name, wake, members));
+
+    for (int member = 0; member < NUM_MEMBERS; member++) begin
+      if (members[member]) begin
+        member_read(RESULT, member, data);
+        if ((data & ~format_mask(format)) !== '0)
+          error($sformatf(
+                "%s: result of member %0d read 0x%016h, bits above the format not 0",
+                name,
+                member,
+                data
+                ));
+        else if (data !== 64'(expected))
+          error($sformatf(
+                "%s: result of member %0d read 0x%0h, expected 0x%0h", name, member, data, expected
+                ));
+      end
+    end
+    if (wake !== '0) error($sformatf("%s: wake lines 0x%04h after every read", name, wake));
+    if (errors == errors_before) $display("gate: %s result 0x%0h as expected", name, expected);
+  endtask
+
+  // operands of the tie episodes, u is half an ulp of 1
+  task automatic load_ties(input format_e format, input int a, input int b, input int c,
+                           input int d, input int e, input int f);
+    real u;
+    u = 2.0 ** -(fraction_bits(format) + 1);
+    value[a] = 1.0;
+    value[b] = u;
+    value[c] = 1.0 + 2.0 * u;
+    value[d] = u;
+    value[e] = 2.0 * u;
+    value[f] = -2.0;
+  endtask
+
   localparam int GROUP_SUM = 5;
   localparam int GROUP_MIN = 40;
   localparam logic [31:0] MEMBERS_SUM = 32'h0000_0007;
   localparam logic [31:0] MEMBERS_MIN = 32'h0000_0038;
+  localparam int GROUP_FADD = 12;
+  localparam int GROUP_BADD = 27;
+  localparam int GROUP_HADD = 63;
+  localparam int GROUP_FMAX = 0;
+  localparam int GROUP_BMAX = 33;
+  localparam int GROUP_HMAX = 50;
+  localparam logic [31:0] MEMBERS_FADD = 32'h0000_024F;
+  localparam logic [31:0] MEMBERS_BADD = 32'h0000_20F2;
+  localparam logic [31:0] MEMBERS_HADD = 32'h0000_4F08;
+  localparam logic [31:0] MEMBERS_FMAX = 32'h0000_8421;
+  localparam logic [31:0] MEMBERS_BMAX = 32'h0000_5084;
+  localparam logic [31:0] MEMBERS_HMAX = 32'h0000_2842;
 
   logic [63:0] operand[6];
   logic [63:0] expected_sum;
   logic [63:0] expected_min;
   logic [63:0] status;
-  integer seed = 32'h0DDB_6A7E;
+  real minus_zero;
 
   initial begin
     $timeformat(-9, 1, " ns", 10);
@@ -488,6 +671,73 @@ module tb_gate;
     check_result(4, expected_min);
     check_result(5, expected_min);
     if (wake !== 16'h0000) error($sformatf("wake lines 0x%04h after every read, expected 0", wake));
+
+    configure_group(GROUP_FADD, MEMBERS_FADD, OP_FADD);
+    configure_group(GROUP_BADD, MEMBERS_BADD, OP_BADD);
+    configure_group(GROUP_HADD, MEMBERS_HADD, OP_HADD);
+    configure_group(GROUP_FMAX, MEMBERS_FMAX, OP_FMAX);
+    configure_group(GROUP_BMAX, MEMBERS_BMAX, OP_BMAX);
+    configure_group(GROUP_HMAX, MEMBERS_HMAX, OP_HMAX);
+
+    // sums of small halves, exact at every add
+    value[0] = 3.0;
+    value[1] = -1.5;
+    value[2] = 12.5;
+    value[3] = 0.5;
+    value[6] = -7.0;
+    value[9] = 100.0;
+    fp_episode("FADD", GROUP_FADD, F32, MEMBERS_FADD, exact_sum(F32, MEMBERS_FADD));
+
+    // slots 4 and 5 cancel to +0
+    value[1]  = -2.5;
+    value[4]  = 6.5;
+    value[5]  = -6.5;
+    value[6]  = 20.0;
+    value[7]  = 0.5;
+    value[13] = 33.0;
+    fp_episode("BADD", GROUP_BADD, BF16, MEMBERS_BADD, exact_sum(BF16, MEMBERS_BADD));
+
+    value[3]  = 250.0;
+    value[8]  = -0.5;
+    value[9]  = -3.0;
+    value[10] = 17.5;
+    value[11] = -64.0;
+    value[14] = 1.5;
+    fp_episode("HADD", GROUP_HADD, F16, MEMBERS_HADD, exact_sum(F16, MEMBERS_HADD));
+
+    // The level 1 adds 1 + u and (1 + 2u) + u tie and round to 1 and 1 + 4u, the level 2 add
+    // gives 2 + 4u exactly, the level 3 add (2 + 4u) + 2u ties and rounds up to 2 + 8u, and the
+    // last add with -2 leaves 8u. The exact sum of the operands is 6u, so a sum rounded once, or
+    // an adder that truncates or rounds ties away from zero, gives another result.
+    load_ties(F32, 0, 1, 2, 3, 6, 9);
+    fp_episode("FADD ties", GROUP_FADD, F32, MEMBERS_FADD, 32'h3500_0000);  // 2^-21
+    load_ties(BF16, 4, 5, 6, 7, 1, 13);
+    fp_episode("BADD ties", GROUP_BADD, BF16, MEMBERS_BADD, 32'h0000_3D00);  // 2^-5
+    load_ties(F16, 8, 9, 10, 11, 14, 3);
+    fp_episode("HADD ties", GROUP_HADD, F16, MEMBERS_HADD, 32'h0000_1C00);  // 2^-8
+
+    // FMAX over negative values only, so an integer compare of the encodings picks another value
+    value[0]  = -1.5;
+    value[5]  = -0.5;
+    value[10] = -4.0;
+    value[15] = -0.75;
+    fp_episode("FMAX", GROUP_FMAX, F32, MEMBERS_FMAX, maximum(F32, MEMBERS_FMAX));
+
+    // Icarus drops the sign of a literal or negated zero, so -0 is made from its bits.
+    // The zeros arrive as -0, +0, -0 to catch an equal compare that keeps either operand.
+    minus_zero = $bitstoreal(64'h8000_0000_0000_0000);
+    value[14]  = -3.0;
+    value[12]  = minus_zero;
+    value[7]   = 0.0;
+    value[2]   = minus_zero;
+    fp_episode("BMAX", GROUP_BMAX, BF16, MEMBERS_BMAX, maximum(BF16, MEMBERS_BMAX));
+
+    value[1]  = 0.25;
+    value[6]  = -100.0;
+    value[11] = 1000.0;
+    value[13] = 999.5;
+    fp_episode("HMAX", GROUP_HMAX, F16, MEMBERS_HMAX, maximum(F16, MEMBERS_HMAX));
+
     if (irq !== 1'b0) error("fault interrupt raised");
 
     repeat (10) @(negedge clk);
