@@ -15,7 +15,7 @@ import sys
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import fp32_fold as fold  # noqa: E402
-from gen_fp32 import FIRST_LEAF, hub21_children, hub21_masks  # noqa: E402
+from gen_fp32 import hub21_children, hub21_masks, random_tree, tree_config  # noqa: E402
 import softfloatpy as sf  # noqa: E402
 
 SCRIPT = "dv/scripts/gen_fp16.py"
@@ -187,56 +187,7 @@ def cases_hub1(rng):
     return lines
 
 
-# trees, as the five-hub and 21-hub benches wire them: child port p of hub h leads to TREES[bench][h][p]
-
-TREES = {
-    "hub5": {0: {0: 1, 1: 2, 2: 3}, 1: {0: 4}},
-    "hub21": {0: {p: 1 + p for p in range(4)},
-              **{mid: {p: 5 + 4 * (mid - 1) + p for p in range(4)} for mid in range(1, 5)}},
-}
-TREE_HUBS = {"hub5": 5, "hub21": 21}
-
-
-def children_in(bench, hubs, h):
-    return {p: child for p, child in TREES[bench].get(h, {}).items() if child in hubs}
-
-
-def tree_config(bench, name, fmt, hubs, masks, episodes):
-    """episodes: list of {hub: operands}"""
-    order = sorted(hubs)
-    lines = [f"config {bench} {name} {fmt} {len(order)} {len(episodes)}"]
-    lines += [f"hub {h} {masks[h]:016x} {sum(1 << p for p in children_in(bench, hubs, h)):x}" for h in order]
-    for values in episodes:
-        sums = {}
-
-        def visit(h):
-            partials = [0] * NUM_CHILDREN
-            for p, child in sorted(children_in(bench, hubs, h).items()):
-                visit(child)
-                partials[p] = sums[child]
-            present = sum(1 << p for p in children_in(bench, hubs, h))
-            sums[h] = fold.fold(masks[h], values[h], present, partials, fmt)
-
-        visit(0)
-        lines.append("episode")
-        lines += [f"value {h} {sums[h]:04x} {hexwords(values[h])}" for h in order]
-    return lines
-
-
-def random_tree(rng, bench):
-    hubs = {0}
-    for h in range(1, TREE_HUBS[bench]):
-        parent = next(p for p, kids in TREES[bench].items() if h in kids.values())
-        if parent in hubs and rng.random() < 0.7:
-            hubs.add(h)
-    masks = {}
-    for h in hubs:
-        mask = 0
-        if not children_in(bench, hubs, h) or rng.random() < 0.7:
-            for _ in range(rng.randint(1, 6)):
-                mask |= 1 << rng.randrange(NUM_MEMBERS)
-        masks[h] = mask
-    return hubs, masks
+# tree groups, on the wiring of gen_fp32.py
 
 
 def cases_tree(rng):
@@ -249,7 +200,7 @@ def cases_tree(rng):
                 for _ in range(4):
                     kinds = rng.choice(KINDS)
                     episodes.append({h: operands(rng, fmt, masks[h], kinds) for h in hubs})
-                lines += tree_config(bench, f"random{index}", fmt, hubs, masks, episodes)
+                lines += tree_config(bench, f"random{index}", hubs, masks, episodes, fmt)
 
         # a lone NaN at a leaf, passed up by hubs without members
         for name, masks in (("nan_leaf", {0: 0, 1: 1 << 21}), ("nan_chain", {0: 0, 1: 0, 4: 1 << 58})):
@@ -260,17 +211,17 @@ def cases_tree(rng):
                 values = {h: [0] * NUM_MEMBERS for h in masks}
                 values[leaf][slot] = nan
                 episodes.append(values)
-            lines += tree_config("hub5", name, fmt, set(masks), masks, episodes)
+            lines += tree_config("hub5", name, set(masks), masks, episodes, fmt)
 
     # the HADD episodes of a group over hubs 0, 1 and 4 after an operator mismatch
     masks = {0: 0b11 << 10, 1: 0b101 << 30, 4: 0b111 << 50}
     episodes = [{h: operands(rng, fold.F16, masks[h], ["near", "subnormal"]) for h in masks} for _ in range(4)]
-    lines += tree_config("hub5", "mismatch", fold.F16, set(masks), masks, episodes)
+    lines += tree_config("hub5", "mismatch", set(masks), masks, episodes, fold.F16)
 
     # the HADD episodes of a group over the root and a full hub 1, after its FADD episode was aborted
     masks = {0: 0b1001, 1: ALL_MEMBERS}
     episodes = [{h: operands(rng, fold.F16, masks[h], ["near"]) for h in masks} for _ in range(8)]
-    lines += tree_config("hub5", "rewrite", fold.F16, set(masks), masks, episodes)
+    lines += tree_config("hub5", "rewrite", set(masks), masks, episodes, fold.F16)
     return lines
 
 

@@ -41,8 +41,8 @@ def write(out, name, header, lines):
     (out / name).write_text("".join(text + "\n" for text in [header.format(SCRIPT)] + lines))
 
 
-def hexwords(values):
-    return " ".join(f"{x:08x}" for x in values)
+def hexwords(values, digits=8):
+    return " ".join(f"{x:0{digits}x}" for x in values)
 
 
 # bit patterns
@@ -613,7 +613,8 @@ def fadd_tree_episodes(out):
           "# each episode: per hub <hub> <expected> <count> then <member> <operand> pairs, hex", lines)
 
 
-# named cases: one-hub lines and tree groups of the five-hub and 21-hub benches, as wired there
+# named cases: one-hub lines and tree groups of the five-hub and 21-hub benches, as wired there,
+# child port p of hub h leading to TREES[tree][h][p]
 
 TREES = {
     "hub5": {0: {0: 1, 1: 2, 2: 3}, 1: {0: 4}},
@@ -633,10 +634,29 @@ def tree_hubs_in(tree, hubs, h):
     return {p: child for p, child in TREES[tree].get(h, {}).items() if child in hubs}
 
 
-def tree_config(tree, name, hubs, masks, episodes):
+def random_tree(rng, tree):
+    hubs = {0}
+    for h in range(1, TREE_HUBS[tree]):
+        parent = next(p for p, children in TREES[tree].items() if h in children.values())
+        if parent in hubs and rng.random() < 0.7:
+            hubs.add(h)
+    masks = {}
+    for h in hubs:
+        mask = 0
+        if not tree_hubs_in(tree, hubs, h) or rng.random() < 0.7:
+            for _ in range(rng.randint(1, 6)):
+                mask |= 1 << rng.randrange(NUM_MEMBERS)
+        masks[h] = mask
+    return hubs, masks
+
+
+def tree_config(tree, name, hubs, masks, episodes, fmt=fold.F32):
     """episodes: list of {hub: operands}"""
     order = sorted(hubs)
-    lines = [f"config {tree} {name} {len(order)} {len(episodes)}"]
+    # the FP32 files have no format field
+    label = f"{tree} {name}" if fmt == fold.F32 else f"{tree} {name} {fmt}"
+    digits = 8 if fmt == fold.F32 else 4
+    lines = [f"config {label} {len(order)} {len(episodes)}"]
     lines += [f"hub {h} {masks[h]:016x} {sum(1 << p for p in tree_hubs_in(tree, hubs, h)):x}" for h in order]
     for operands in episodes:
         values = {}
@@ -647,11 +667,11 @@ def tree_config(tree, name, hubs, masks, episodes):
                 visit(child)
                 partials[p] = values[child]
             present = sum(1 << p for p in tree_hubs_in(tree, hubs, h))
-            values[h] = fold.fold(masks[h], operands[h], present, partials)
+            values[h] = fold.fold(masks[h], operands[h], present, partials, fmt)
 
         visit(0)
         lines.append("episode")
-        lines += [f"value {h} {values[h]:08x} {hexwords(operands[h])}" for h in order]
+        lines += [f"value {h} {values[h]:0{digits}x} {hexwords(operands[h], digits)}" for h in order]
     return lines
 
 
@@ -705,18 +725,7 @@ def cases_tree(rng):
     lines = []
     for tree, count in (("hub5", 6), ("hub21", 4)):
         for index in range(count):
-            hubs = {0}
-            for h in range(1, TREE_HUBS[tree]):
-                parent = next(p for p, children in TREES[tree].items() if h in children.values())
-                if parent in hubs and rng.random() < 0.7:
-                    hubs.add(h)
-            masks = {}
-            for h in hubs:
-                mask = 0
-                if not tree_hubs_in(tree, hubs, h) or rng.random() < 0.7:
-                    for _ in range(rng.randint(1, 6)):
-                        mask |= 1 << rng.randrange(NUM_MEMBERS)
-                masks[h] = mask
+            hubs, masks = random_tree(rng, tree)
             episodes = []
             for _ in range(4):
                 kinds = rng.choice(TREE_KINDS)
