@@ -784,8 +784,8 @@ module tb_fold;
     return group;
   endfunction
 
-  function automatic int pick_case(int kind);
-    int found[$];
+  function automatic void find_cases(int kind, ref int found[$]);
+    found.delete();
     foreach (cases[i]) begin
       case (kind)
         0: if ($countones(cases[i].mask) inside {[2 : 4]}) found.push_back(i);
@@ -799,6 +799,11 @@ module tb_fold;
       endcase
     end
     if (found.size() == 0) $fatal(1, "no vector of kind %0d", kind);
+  endfunction
+
+  function automatic int pick_case(int kind);
+    int found[$];
+    find_cases(kind, found);
     return found[$urandom_range(0, found.size() - 1)];
   endfunction
 
@@ -1240,16 +1245,17 @@ module tb_fold;
     job_gap = 2;
   endtask
 
-  // many groups open at once on disjoint members, some cancelled
-  task automatic test_many();
+  // groups open at once on disjoint members, some cancelled
+  task automatic run_disjoint(int candidates[$], int episodes);
     int started;
+    if (candidates.size() == 0) $fatal(1, "no vector for the disjoint groups");
     started = 0;
     table_pressure = 60;
     ready_percent = 70;
-    while (started < 400) begin
+    while (started < episodes) begin
       for (int tries = 0; tries < 4; tries++) begin
         int index;
-        index = pick_case(6);
+        index = candidates[$urandom_range(0, candidates.size() - 1)];
         if ((cases[index].mask & members_taken) == '0 && open_episodes.size() < 16) begin
           int order[$];
           episode_c e;
@@ -1265,6 +1271,13 @@ module tb_fold;
     run_until_idle();
     table_pressure = 0;
     ready_percent = 100;
+  endtask
+
+  // many groups of one to six members
+  task automatic test_many();
+    int candidates[$];
+    find_cases(6, candidates);
+    run_disjoint(candidates, 400);
   endtask
 
   // every bfloat16 and binary16 vector, one episode at a time
@@ -1296,32 +1309,12 @@ module tb_fold;
   // Groups of every format open at once on disjoint members, some cancelled, so that adds of
   // different groups and formats follow each other through the adder.
   task automatic test_mixed_formats();
+    int small_cases[$];
     int candidates[$];
-    int started;
     load_formats();
-    foreach (cases[i]) if ($countones(cases[i].mask) inside {[1 : 6]} && !passes(i)) candidates.push_back(i);
-    started = 0;
-    table_pressure = 60;
-    ready_percent = 70;
-    while (started < 600) begin
-      for (int tries = 0; tries < 4; tries++) begin
-        int index;
-        index = candidates[$urandom_range(0, candidates.size() - 1)];
-        if ((cases[index].mask & members_taken) == '0 && open_episodes.size() < 16) begin
-          int order[$];
-          episode_c e;
-          random_order(index, order);
-          e = open_episode(index, free_group(), order);
-          if ($urandom_range(0, 9) == 0) e.cancel_at = $urandom_range(0, order.size() - 1);
-          started++;
-        end
-      end
-      job_gap = $urandom_range(1, 2);
-      step();
-    end
-    run_until_idle();
-    table_pressure = 0;
-    ready_percent = 100;
+    find_cases(6, small_cases);
+    foreach (small_cases[k]) if (!passes(small_cases[k])) candidates.push_back(small_cases[k]);
+    run_disjoint(candidates, 600);
     $display("mixed formats: %0d FP32, %0d bfloat16 and %0d binary16 sums, %0d adds after one of another format",
              outputs_by_format[FOLD_F32], outputs_by_format[FOLD_BF16], outputs_by_format[FOLD_F16],
              formats_in_flight);
