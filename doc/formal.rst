@@ -85,7 +85,7 @@ what a 2-core CI machine will take.
      - 484 s
      - 288 s
    * - link_cover
-     - c_replay_delivery, c_commit, c_lapsed_pop
+     - c_replay_delivery, c_commit, c_lapsed_pop, c_narrow_delivery
      - cover, multiclock
      - 40 steps
      - smtbmc yices
@@ -158,6 +158,9 @@ The cover runs reached every cover statement at these depths.
    * - c_lapsed_pop
      - a claim lapses and its message is popped later as a whole head
      - step 25 (cycle 13)
+   * - c_narrow_delivery
+     - an HADD message is delivered after a replay
+     - step 25 (cycle 13)
    * - c_root_release
      - release job of group 0, after both members and the child
      - cycle 9
@@ -216,9 +219,12 @@ Harness
 direction. The sending end numbers its messages with an 8-bit tag that
 restarts at 0 whenever the end is not ACTIVE, and every field of the message
 that a link carries (type, group, sense, epoch, the fold format of the
-operator and both operand words) is a function of the tag. The operator is
-OP_FADD or OP_NONE, so the proofs cover two of the four operators that a link
-delivers. The receiving end expects tag 0 in
+operator and both operand words) is a function of the tag, except the fold
+format of the first message of a session, which the solver picks. Every
+later message takes the next format in the order none, FP32, bfloat16 and
+binary16 (OP_NONE, OP_FADD, OP_BADD and OP_HADD), so each of the four values
+that a link store keeps can be delivered within the depth of the bounded
+runs. The receiving end expects tag 0 in
 each of its own ACTIVE periods and the next tag on every delivery, and it
 compares the whole message. On a commit it compares the type, group, sense,
 epoch and operator with those shown at the claim

@@ -7,7 +7,8 @@ module ddb_formal_link
     input logic [1:0]            null_hold_i,
     input logic [1:0]            phy_ready_i,
     input logic [1:0]            drop_i,
-    input logic [1:0][PHY_W-1:0] flip_i
+    input logic [1:0][PHY_W-1:0] flip_i,
+    input logic [1:0]            format_i
 );
 
   localparam int unsigned ENDS = 2;
@@ -16,15 +17,15 @@ module ddb_formal_link
   localparam int unsigned TAG_W = 8;
   localparam int unsigned BEAT_W = $clog2(FLIT_BEATS);
 
-  function automatic msg_t tagged_msg(logic [TAG_W-1:0] tag);
+  function automatic msg_t tagged_msg(logic [TAG_W-1:0] tag, logic [1:0] format);
     msg_t msg;
     msg = '0;
     msg.ftype = tag[0] ? FLIT_RELEASE : FLIT_ARRIVE;
     msg.group = FLIT_GROUP_W'(tag);
     msg.sense = tag[1];
     msg.epoch = tag[3:1];
-    // of the operator a link carries only FADD
-    msg.op = tag[2] ? OP_FADD : OP_NONE;
+    // of the operator a link carries only the fold format
+    msg.op = fold_op(fold_fmt_e'(format + tag[1:0]));
     msg.operand = {~{(PHY_W / TAG_W) {tag}}, {(PHY_W / TAG_W) {tag}}};
     return msg;
   endfunction
@@ -165,10 +166,11 @@ module ddb_formal_link
   // sender numbers its messages, counting from zero in every link session
   logic [TAG_W-1:0] sent_q;
   logic             accept;
+  logic [      1:0] first_format;
 
   assign accept = tx_valid[SENDER] && tx_ready[SENDER] && active[SENDER];
   assign tx_valid[SENDER] = send_valid;
-  assign tx_msg[SENDER] = tagged_msg(sent_q);
+  assign tx_msg[SENDER] = tagged_msg(sent_q, first_format);
   assign tx_valid[RECEIVER] = 1'b0;
   assign tx_msg[RECEIVER] = '0;
 
@@ -200,7 +202,7 @@ module ddb_formal_link
   assign deliver = pop || commit;
   assign claiming = claim_age_q != '0;
   assign decision = claim_age_q == LAG_W'(RX_EARLY_LAG);
-  assign expected_msg = tagged_msg(expected_q);
+  assign expected_msg = tagged_msg(expected_q, first_format);
 
   always_ff @(posedge clk_i) begin
     if (!rst_n || !active[RECEIVER]) begin
@@ -208,6 +210,16 @@ module ddb_formal_link
     end else if (deliver) begin
       expected_q <= expected_q + TAG_W'(1);
     end
+  end
+
+  // The first message of a session takes any fold format, so that every format is delivered within
+  // the depth of the bounded runs, and each later message takes the next one.
+  logic [1:0] first_format_q;
+
+  assign first_format = ((sent_q == '0) && (expected_q == '0)) ? format_i : first_format_q;
+
+  always_ff @(posedge clk_i) begin
+    first_format_q <= first_format;
   end
 
   // cycles since the last claim, up to its decision cycle, and the header it claimed
@@ -283,6 +295,7 @@ module ddb_formal_link
       c_replay_delivery : cover (deliver && replayed_q && (expected_q < errored_tag_q));
       c_commit : cover (commit);
       c_lapsed_pop : cover (pop && lapsed_q);
+      c_narrow_delivery : cover (deliver && replayed_q && (rx_msg[RECEIVER].op == OP_HADD));
     end
   end
 

@@ -7,7 +7,8 @@ module ddb_formal_link_clock #(
     input logic [1:0]            null_hold_i,
     input logic [1:0]            phy_ready_i,
     input logic [1:0]            drop_i,
-    input logic [1:0][PHY_W-1:0] flip_i
+    input logic [1:0][PHY_W-1:0] flip_i,
+    input logic [1:0]            format_i
 );
 
   // Multiclock mode makes the clock an input that can hold still or toggle in any step. The clock
@@ -26,7 +27,8 @@ module ddb_formal_link_clock #(
       .null_hold_i (null_hold_i),
       .phy_ready_i (phy_ready_i),
       .drop_i      (drop_i),
-      .flip_i      (flip_i)
+      .flip_i      (flip_i),
+      .format_i    (format_i)
   );
 
 endmodule
