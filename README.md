@@ -114,7 +114,6 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - The link replay model (`make model`, model link) runs at a bounded size: one fault before faults stop and three messages per session, without sequence-number wrap within a session. The pair model allows one flit per wire and one route change. doc/models.rst says what each leaves out.
 - No test holds a command that starts an episode for the group's fold work: the episode-start wait's fold branch and its wait while the drain queries the fold are not reached (cover points c_start_waits_fold and c_start_waits_drain_query), so those two paths have no run. The tests hold such commands for fan-out jobs only (abort_fanout_set_epoch, abort_fanout_set_epoch_fadd, abort_fanout_enable).
 - The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The engine proofs keep every group integer, so the FADD holds are checked in simulation only.
-- The link proofs deliver OP_FADD and OP_NONE only, so they cover two of the four operator values that a link store now keeps (none and the three fold formats). The link and engine testbenches and the top-level tests carry all four.
 - A non-root group whose subtree completes while its parent route is not ACTIVE is aborted with cause LINK, and its ABORT to the parent is discarded, so the parent's group keeps the old epoch and is not told. Software must align the epochs of the tree as after a link loss (doc/interface.rst, Recovery after link loss). If it re-arms the group without doing so, the group's next ARRIVE is stale at the parent and the group waits for a release until a quiesce at the parent, once the parent has the group's new epoch, aborts it. That recovery follows from the tree protocol and has no test. mid_parent_down tests the aligned recovery.
 - The allowance tests of hub1_latency read five signals inside the hub (the scheduler's check grant and forced check, the table's fold ready signals and the release ready) to tell the cause of each episode's figure.
 - CI time: the `.ci/run` of 7a2ad79 used 119 core-minutes of processor time (6,692 s user and 422 s system) and took 38 minutes 7 seconds on 8 cores kept busy by layouts and a second run, and latency_corrupt_short missed its 600 s wall-time limit under that load. On an idle 8-core machine the previous release took 25 minutes 31 seconds, over the 25 minutes it should take there. It has not been run on 2 cores, where its processor time needs at least an hour of the 120 minutes that CI allows and the longest runs come near their 600 s limit (doc/testplan.rst, Run time).
