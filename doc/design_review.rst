@@ -458,7 +458,8 @@ says whether the covering test is in the suite yet.
        No fault bit was added, because the members' LINK outcome already
        starts the recovery. A group left waiting by a skipped alignment is
        freed by a quiesce at the parent once the parent has this hub's epoch.
-     - mid_parent_down, nonroot_parent_down, quiesce_parent_down
+     - mid_parent_down, nonroot_parent_down, quiesce_parent_down,
+       parent_down_unaligned_rearm
      - passes
    * - DR-40
      - A hold raised only at the engine's decision in S2 comes too late for

@@ -959,6 +959,24 @@ Five hubs
        its ABORT is discarded. With the link enabled and the tree realigned
        to one epoch, whole episodes run through the root.
      - fails on this RTL, where hub 1 waits (known issue)
+   * - parent_down_unaligned_rearm
+     - The link between the root and hub 1 is not enabled at first. A
+       group over the root, hub 1 and leaf 4, with a deadline of 100 ticks
+       at hub 1 only, completes at hub 1, which aborts it with cause LINK
+       while the root stays ACTIVE one epoch behind. With the link ACTIVE,
+       hub 1 and the leaf are re-armed without an epoch alignment and every
+       member arrives. Hub 1's ARRIVE is dropped as stale at the root and
+       counted in its REG_STALE_COUNT, and every member stays pending past
+       the deadline and a full round of timeout checks, with
+       REG_TIMEOUT_COUNT at 0. A quiesce of the root aborts only the root's
+       members (OUT_ABORT_RECONFIG), because its ABORT is one epoch behind
+       hub 1 and is counted as stale there. The root is then set to hub 1's
+       epoch and re-enabled, and its members arrive and wait. A second
+       quiesce of the root sends an ABORT that gives the members of hub 1
+       and the leaf OUT_ABORT_REMOTE. The realigned tree runs one episode,
+       and every member reads the sum of all operands. REG_FAULT and
+       REG_PROTO_COUNT stay 0 at every hub of the group.
+     - passing
    * - quiesce_fifth_held
      - Four groups over the root and hub 1 complete at hub 1 while the
        root holds one member back, and each is quiesced at hub 1, so four

@@ -102,6 +102,142 @@ task automatic test_mid_parent_down();
   expect_fault(1, 32'h3f, 32'h0);
 endtask
 
+// every member of g at hub h is counted and still waits for its outcome
+task automatic expect_waiting(int g, int h);
+  member_status_t seen;
+  for (int m = 0; m < member_count; m++)
+    if (tree_members[g][h][m]) begin
+      env.read_status(h, m, seen);
+      env.check(seen.pending && seen.counted, $sformatf("hub %0d member %0d left its episode: %h", h, m, seen));
+    end
+endtask
+
+task automatic expect_tree_registers(int g);
+  for (int h = 0; h < hub_count; h++) begin
+    if (!tree_hubs[g][h]) continue;
+    env.reg_expect(h, REG_STALE_COUNT, env.model.stale_count[h]);
+    env.reg_expect(h, REG_PROTO_COUNT, env.model.proto_count[h]);
+    env.reg_expect(h, REG_TIMEOUT_COUNT, env.model.timeout_count[h]);
+    expect_fault(h, 32'hfff, 32'(env.model.fault[h]));
+  end
+endtask
+
+// Hub 1 completes while its link to the root has never come up, so it aborts with cause LINK and the
+// root keeps the old epoch. Hub 1 and the leaf are then re-armed with the link up but without an epoch
+// alignment. Hub 1's next ARRIVE is stale at the root, and the members of hub 1 and the leaf wait, long
+// past hub 1's deadline. A quiesce of the root brings it to hub 1's epoch, with an ABORT that is stale at
+// hub 1. Re-enabled and quiesced again, the root aborts the waiting subtree, and the realigned tree runs.
+task automatic test_parent_down_unaligned_rearm();
+  int g;
+  logic [NUM_HUBS-1:0] hubs = 5'b10011;
+  int order[3] = '{4, 1, 0};
+  logic [DATA_W-1:0] base[3] = '{64'hc0, 64'hd0, 64'he0};
+  logic [EPOCH_W-1:0] epoch;
+  logic [DATA_W-1:0] sum = '0;
+  logic [DATA_W-1:0] result;
+  bit ok;
+  gcfg_t cfg = '0;
+  boot_tree_without(0);
+  enable_irqs();
+  env.reg_write(1, REG_PRESCALE, PRESCALE_MIN);
+  env.reg_write(1, REG_TIMEOUT0, 100);
+  g = pick_group();
+  tree_group_exact(g, OP_ADD, 4'h9, hubs, 2, 1);
+  epoch = env.model.grp[0][g].epoch;
+
+  // the leaf completes first, then hub 1 aborts for its parent route
+  arrive_all(g, 4);
+  env.wait_cycles(200);
+  arrive_all(g, 1);
+  expect_outcome(g, 1, OUT_ABORT_LINK);
+  expect_outcome(g, 4, OUT_ABORT_REMOTE);
+  await_hub(g, 1);
+  await_hub(g, 4);
+  env.check(env.model.grp[1][g].cause == CAUSE_LINK && env.model.grp[1][g].epoch == epoch + 1'b1 &&
+            env.model.grp[0][g].state == GS_ACTIVE && env.model.grp[0][g].epoch == epoch,
+            "the model did not split the epochs of the root and hub 1");
+  check_groups(g);
+  expect_tree_registers(g);
+
+  // link up, and the subtree re-armed from hub 1 down with the root one epoch behind
+  enable_link(0);
+  wait_link_active(0);
+  env.model.parent_active[1] = 1'b1;
+  model_cut(0, 1'b0);
+  wait_sweep_done(0);
+  wait_sweep_done(1);
+  env.group_cmd(1, g, CMD_REARM);
+  env.group_cmd(4, g, CMD_REARM);
+  arrive_all(g, 4, 64'h80);
+  env.wait_cycles(200);
+  arrive_all(g, 1, 64'h90);
+  arrive_all(g, 0, 64'ha0);
+  env.check(env.model.stale_count[0] == 1 && env.model.grp[1][g].complete && env.model.grp[0][g].counter == 1,
+            "the model counted hub 1's ARRIVE at the root");
+
+  // Hub 1 waits for a release and cannot time out. The wait covers its deadline and a full round of
+  // timeout checks.
+  env.wait_cycles(100 * PRESCALE_MIN + NUM_GROUPS * 68 + 500);
+  for (int k = 0; k < 3; k++) expect_waiting(g, order[k]);
+  check_groups(g);
+  expect_tree_registers(g);
+
+  // the root's own abort carries the old epoch, so only its members are aborted
+  env.group_cmd(0, g, CMD_QUIESCE);
+  env.wait_cycles(200);
+  expect_outcome(g, 0, OUT_ABORT_RECONFIG);
+  await_hub(g, 0);
+  env.check(env.model.grp[0][g].state == GS_QUIESCED && env.model.grp[0][g].epoch == env.model.grp[1][g].epoch &&
+            env.model.stale_count[1] == 1, "the model did not drop the root's ABORT at hub 1");
+  expect_waiting(g, 1);
+  expect_waiting(g, 4);
+  check_groups(g);
+  expect_tree_registers(g);
+
+  // hub 1's epoch set at the root, and an episode there that cannot complete without hub 1
+  cfg.epoch = env.model.grp[1][g].epoch;
+  cfg.sense = env.model.grp[1][g].sense;
+  env.group_command(0, g, CMD_SET_EPOCH, cfg, ok);
+  env.check(ok, "SET_EPOCH at the root refused");
+  env.group_cmd(0, g, CMD_REENABLE);
+  arrive_all(g, 0, 64'hb0);
+  env.wait_cycles(300);
+  for (int k = 0; k < 3; k++) expect_waiting(g, order[k]);
+  check_groups(g);
+
+  // quiesced again, the root aborts the waiting subtree
+  tolerate_aborts(g, 1'b1);
+  env.group_cmd(0, g, CMD_QUIESCE);
+  tolerate_aborts(g, 1'b0);
+  expect_outcome(g, 0, OUT_ABORT_RECONFIG);
+  expect_outcome(g, 1, OUT_ABORT_REMOTE);
+  expect_outcome(g, 4, OUT_ABORT_REMOTE);
+  for (int k = 0; k < 3; k++) await_hub(g, order[k]);
+  env.check(env.model.grp[0][g].state == GS_QUIESCED && env.model.grp[1][g].state == GS_ABORTED &&
+            env.model.grp[4][g].state == GS_ABORTED && env.model.grp[1][g].epoch == epoch + 2'd2 &&
+            env.model.grp[4][g].epoch == epoch + 2'd2, "the model did not abort the subtree from the root");
+  check_groups(g);
+  expect_tree_registers(g);
+
+  // one epoch for the tree, and an episode with its sum at every member
+  realign_tree(g);
+  foreach (order[k]) begin
+    arrive_all(g, order[k], base[k]);
+    for (int m = 0; m < member_count; m++) if (tree_members[g][order[k]][m]) sum += base[k] + 64'(m);
+  end
+  foreach (order[k]) begin
+    expect_outcome(g, order[k], OUT_RELEASED);
+    await_hub(g, order[k]);
+    for (int m = 0; m < member_count; m++)
+      if (tree_members[g][order[k]][m]) begin
+        env.read_result(order[k], m, result);
+        env.check(result == sum, $sformatf("hub %0d member %0d: result %h, expected %h", order[k], m, result, sum));
+      end
+  end
+  check_tree();
+  expect_tree_registers(g);
+endtask
+
 // four groups at hub 1 whose subtree is complete and whose root holds one member back, each quiesced
 task automatic four_waiting_quiesces(ref int groups[4]);
   logic [31:0] status;

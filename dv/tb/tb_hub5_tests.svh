@@ -364,6 +364,7 @@ task automatic run_test(string name);
     "quiesce_while_draining": test_quiesce_while_draining();
     "abort_protocol_errors": test_abort_protocol_errors();
     "mid_parent_down": test_mid_parent_down();
+    "parent_down_unaligned_rearm": test_parent_down_unaligned_rearm();
     "quiesce_fifth_held": test_quiesce_fifth_held();
     "quiesce_repeat_at_limit": test_quiesce_repeat_at_limit();
     "abort_stale_unmapped": test_abort_stale_unmapped();
