@@ -2254,6 +2254,17 @@ one. Software should re-arm after the lost port is ACTIVE again and REG_STATUS
 bit 2 reads 0 at both ends, since a group that uses a port under fault is
 aborted again by its next event.
 
+A group that is re-armed below a parent that still holds the old epoch does
+not recover by itself. Its next ARRIVE is stale at the parent (rule 1), a
+waiting hub never sends its ARRIVE again, and a hub that waits for a release
+cannot time out (rule 6), so its members wait without a bound. Software
+recovers such a tree from the top. It quiesces the group at the parent,
+writes the child's epoch there with CMD_SET_EPOCH, re-enables it and
+quiesces it again, which sends an ABORT with the child's epoch down the
+tree, and then aligns the tree as above. A quiesce at the waiting hub
+itself waits for a release that does not come and holds one of the four
+quiesce places until the parent's ABORT arrives.
+
 A link loss can give members of one episode different outcomes. When the
 link between a mid hub and a leaf fails while the mid hub's ARRIVE is
 travelling up, the root can still release its own members, while the

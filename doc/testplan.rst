@@ -451,7 +451,7 @@ One hub
        link bits of REG_FAULT stay 0, also long past the deadline. An
        arrival is refused with OUT_REF_ABORTED, the re-armed episode ends
        the same way, and a quiesce of the aborted group drains at once.
-     - fails on this RTL, where the group waits (known issue)
+     - passing
    * - quiesce_parent_down
      - Four non-root groups of one member each complete at a hub whose
        parent port never came up and are aborted with cause LINK. A
@@ -459,7 +459,7 @@ One hub
        counted, are all answered OKAY and drained, the root group's member
        getting OUT_ABORT_RECONFIG. Every group is re-enabled and runs
        again.
-     - fails on this RTL, where the group waits (known issue)
+     - passing
    * - gcmd_readback
      - REG_GCMD reads back a command that the engine refused (ENABLE of an
        ACTIVE group, REARM of a DISABLED one, DISABLE of an ACTIVE one),
@@ -958,7 +958,7 @@ Five hubs
        way. The root, still ACTIVE, is quiesced while the link is down, so
        its ABORT is discarded. With the link enabled and the tree realigned
        to one epoch, whole episodes run through the root.
-     - fails on this RTL, where hub 1 waits (known issue)
+     - passing
    * - parent_down_unaligned_rearm
      - The link between the root and hub 1 is not enabled at first. A
        group over the root, hub 1 and leaf 4, with a deadline of 100 ticks
