@@ -1194,6 +1194,48 @@ is 255.
      - passing (abort held at CMD_ENABLE in
        4 of 4 trials, a filler RELEASE held
        at every command)
+   * - start_wait_fold
+     - Group g (FADD) is a root with members 0 to 47 and child port 0.
+       Each trial counts the ARRIVE of child port 0 first, then eight
+       filler groups complete onto child port 0 while every flit to its far
+       end is corrupted, so their RELEASEs take its eight replay entries and
+       the fan-out is left empty. The 48 members then arrive in the fold's
+       worst order with whole-number operands. Once the last arrival has
+       been answered, 0 to 11 cycles later, CMD_SET_EPOCH, CMD_REARM,
+       CMD_ENABLE or CMD_REENABLE of g is written, with another epoch and
+       sense in REG_GCFG. The command must wait for g's fold work and then
+       for g's RELEASE, which waits behind the full replay buffer, so its B
+       response must not come before the corruption ends 300 cycles after
+       the write. It must then be SLVERR, because g is ACTIVE, and must come
+       after the release has reached every member. Every member must read
+       exactly the sum of the 48 operands and the child's, the RELEASE to
+       child port 0 must carry it after the eight filler RELEASEs, and g
+       must keep its epoch with the sense of the next episode. At least one
+       command must be written before the release reaches the members.
+       Twelve trials, each an episode of g. The test reaches the wait for
+       the group's fold work (c_start_waits_fold).
+     - passing (command before the release in
+       12 of 12 trials)
+   * - start_wait_drain
+     - Group a (ADD) is a non-root group of member 63, and group b is g of
+       start_wait_fold. In each trial port 0 is held as there and b has all
+       but its last member counted. Member 63 completes a, whose ARRIVE
+       goes up, and CMD_QUIESCE of a is answered OKAY and waits for the
+       release. The parent's RELEASE of a is sent at once, and b's last
+       member arrives 0 to 45 cycles later, 3 cycles more in each trial.
+       When it is answered, one of the four commands that start an episode
+       is written for b, so that the repeat of a's quiesce aborts a's next
+       episode and a's drain queries the fold while b's command waits for
+       b's fold work. b's command is checked as in start_wait_fold. Member
+       63 must be released with the parent's result, the ABORT of a's next
+       episode must go up at a's epoch, and a must end QUIESCED at the next
+       epoch with cause RECONFIG. a is then re-enabled and completes an
+       episode at that epoch. Sixteen trials. The test reaches the wait
+       while the drain queries the fold (c_start_waits_drain_query), which
+       with seed 1 the four trials with b's last member 21 to 30 cycles
+       after the RELEASE is queued did.
+     - passing (command before the release in
+       16 of 16 trials)
 
 21 hubs
 -------
@@ -2241,10 +2283,34 @@ fold work. The fold sequencer therefore holds no work of the group when the
 step is reached, and the branch is not excluded because it is dead logic
 rather than a case. The second is the fold step of the episode-start wait,
 whose wait for the group's fold work (c_start_waits_fold) and whose wait
-while the drain queries the fold (c_start_waits_drain_query) no test
-reached. Whether the fold can still hold work of the group when such a
-command reaches the step has not been analysed, and it is listed as a
-weakness.
+while the drain queries the fold (c_start_waits_drain_query) no test of this
+run reached.
+
+The fold sequencer holds work of a group only while the group is ACTIVE. A
+group leaves ACTIVE only through an abort (a timeout, a quiesce, an ABORT
+from a neighbour, an operator mismatch or a link fault), and the abort's
+mark leaves the engine in the cycle of its table write. In that cycle the sequencer frees every work
+item of the group (ddb_fold_seq.sv, line 401), drops the group's adds in
+flight and keeps its nodes out of the decision (lines 231, 284, 295 and 386),
+and frees its completion entry (ddb_fold_top.sv, lines 176, 197 and 243). An
+arrival or child ARRIVE is counted only by an ACTIVE group, and only a
+counted source of a fold group gives a fold job (ddb_engine_update.sv, lines
+166 to 172, 193 and 325 to 355). Fold rows are not fold work, and the
+abort's member write clears those of the members it reaches. A command
+written after software has seen an abort therefore never waits for fold
+work, however early it is written, and neither does CMD_ENABLE of a DISABLED
+group nor CMD_REENABLE of a QUIESCED one. The wait is reached by a command
+that reaches the step while its group is still ACTIVE, during a member burst
+or while the completion is folded. The engine then refuses the command,
+because the group is ACTIVE, unless an abort of the group is granted while
+it waits and leaves a state that the command accepts.
+
+start_wait_fold and start_wait_drain reach both waits that way, and
+start_wait_drain also drains another group while the command waits. A run
+of the two tests alone with ``COVERAGE=1`` hit c_start_waits_fold in 232
+cycles over both runs and c_start_waits_drain_query in 4 cycles of
+start_wait_drain. The branch of the start wait's fold step is covered in
+that run, and the drain's fold step stays uncovered.
 
 Run time
 --------

@@ -350,6 +350,7 @@ module tb_hub1_latency;
   `include "tb_hub1_latency_tests.svh"
   `include "tb_hub1_far_tests.svh"
   `include "tb_hub1_epoch_wait_tests.svh"
+  `include "tb_hub1_start_wait_tests.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -362,6 +363,8 @@ module tb_hub1_latency;
       "abort_fanout_set_epoch": test_abort_fanout_set_epoch(OP_ADD);
       "abort_fanout_set_epoch_fadd": test_abort_fanout_set_epoch(OP_FADD);
       "abort_fanout_enable": test_abort_fanout_enable();
+      "start_wait_fold": test_start_wait_fold();
+      "start_wait_drain": test_start_wait_drain();
       default: $fatal(1, "FAIL %s: no such test in tb_hub1_latency", name);
     endcase
   endtask

@@ -96,7 +96,7 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | FP32 fold span of the worst burst at a 64-member hub, from the grant of the third-last arrival to the sum, idle sequencer, every order of the last eight arrivals | 34 cycles | at most 34 (specification) | `make unit` (fold burst_orders) |
 
-The `.ci/run` of 7a2ad79, whose RTL and tests are release 1.0's, passed 165 of the 166 `ci` runs and gave the other figures of the table for that release. latency_corrupt_short missed its 600 s wall-time limit under the load of layouts beside it, passed when run again alone (154 s) and gave the corruption figure above, and its coverage data were merged with the others'. Coverage came to 100.0 % of lines (2,238 of 2,238) and 99.9 % of branches (948 of 949), with every cover property of the test plan hit and every exclusion's reason in dv/coverage/exclusions.txt. The branch left is in ddb_reconfig, where neither the drain nor the episode-start wait is ever held by fold work (doc/testplan.rst, Coverage). Every proof of `make formal` passed, and `make mutants` tried its 31 deliberate test bugs, drawn across the units and half in control logic: 25 were killed by the test named for each, 4 proved equivalent to the design by eqy and 2 waived with their reasons in dv/mutants/mutants.tsv.
+The `.ci/run` of 7a2ad79, whose RTL and tests are release 1.0's, passed 165 of the 166 `ci` runs and gave the other figures of the table for that release. latency_corrupt_short missed its 600 s wall-time limit under the load of layouts beside it, passed when run again alone (154 s) and gave the corruption figure above, and its coverage data were merged with the others'. Coverage came to 100.0 % of lines (2,238 of 2,238) and 99.9 % of branches (948 of 949), with every cover property of the test plan hit and every exclusion's reason in dv/coverage/exclusions.txt. The branch left is in ddb_reconfig, where the drain is never held by fold work and no test of that run held the episode-start wait for it (doc/testplan.rst, Coverage). Every proof of `make formal` passed, and `make mutants` tried its 31 deliberate test bugs, drawn across the units and half in control logic: 25 were killed by the test named for each, 4 proved equivalent to the design by eqy and 2 waived with their reasons in dv/mutants/mutants.tsv.
 
 `make synth` ran on c9bd6f6, whose RTL is that of this tree, and for release 1.0 on cdae3f7. `make gatesim` ran on cdae3f7 and the layouts on the commits that doc/implementation.rst names, each with the RTL of release 1.0. The BADD and HADD figures come from the short latency runs on 80c5bae. The test run of the narrow formats' merge, the RTL and tests of this tree, passed all 186 `ci` runs, with 100.0 % of lines (2,284 of 2,284) and 99.9 % of branches (975 of 976), every proof of `make formal`, and `make mutants` over its 38 rows, 7 of them drawn over the lines that the narrow formats and the member-state cut changed: 31 killed, 5 proved equivalent and 2 waived. The long runs of `make latency` and `make corruption` were not repeated on it. The per-hub latency allowances and the path analysis behind the tree bound are in doc/interface.rst (Performance). The cells of each unit from the hierarchical run of `make synth` (every unit within its budget except the member state, child link 0 and the arrival port with the member state) and the layout runs are in doc/implementation.rst.
 
@@ -112,7 +112,7 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - An early header is not covered by the CRC when the scheduler acts on it, so a corrupted first beat can take an engine slot and its reservations, and hold its group for a slot, before the link kills it. Nothing of it reaches the table or an output.
 - The parent pair keeps two CRC units. The unrouted port's TRAIN flits carry alignment flags and a session bit, so its content is not fixed and the units are not shared. A clock gate on the CRC state register, tried for area, made the transmit CRC miss the first word of the first TRAIN flit in the link testbench, because the testbench raises `phy_link_up_i` in the time step of a rising edge, which the flops on `clk_i` take at that edge while the gate's latch, already closed, does not.
 - The link replay model (`make model`, model link) runs at a bounded size: one fault before faults stop and three messages per session, without sequence-number wrap within a session. The pair model allows one flit per wire and one route change. doc/models.rst says what each leaves out.
-- No test holds a command that starts an episode for the group's fold work: the episode-start wait's fold branch and its wait while the drain queries the fold are not reached (cover points c_start_waits_fold and c_start_waits_drain_query), so those two paths have no run. The tests hold such commands for fan-out jobs only (abort_fanout_set_epoch, abort_fanout_set_epoch_fadd, abort_fanout_enable).
+- A command that starts an episode waits for its group's fold work only when it reaches the hub while the group is ACTIVE, and start_wait_fold and start_wait_drain hold it there until the engine refuses it. No test has an abort of the group granted during that wait, after which the command can be executed.
 - The link delivery, counted-once and release proofs are bounded, at 18 cycles after both link ends are ACTIVE (36 steps in multiclock mode) and at 28 and 21 cycles after the engine's boot. abc pdr did not close the counted-once properties in eight minutes. The CRC, stale-flit and killed-message proofs hold unbounded. The engine proofs keep every group integer, so the FADD holds are checked in simulation only.
 - The link proofs deliver OP_FADD and OP_NONE only, so they cover two of the four operator values that a link store now keeps (none and the three fold formats). The link and engine testbenches and the top-level tests carry all four.
 - A non-root group whose subtree completes while its parent route is not ACTIVE is aborted with cause LINK, and its ABORT to the parent is discarded, so the parent's group keeps the old epoch and is not told. Software must align the epochs of the tree as after a link loss (doc/interface.rst, Recovery after link loss). If it re-arms the group without doing so, the group's next ARRIVE is stale at the parent and the group waits for a release until a quiesce at the parent, once the parent has the group's new epoch, aborts it. That recovery follows from the tree protocol and has no test. mid_parent_down tests the aligned recovery.
