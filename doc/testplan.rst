@@ -1231,9 +1231,9 @@ is 255.
        episode must go up at a's epoch, and a must end QUIESCED at the next
        epoch with cause RECONFIG. a is then re-enabled and completes an
        episode at that epoch. Sixteen trials. The test reaches the wait
-       while the drain queries the fold (c_start_waits_drain_query), which
-       with seed 1 the four trials with b's last member 21 to 30 cycles
-       after the RELEASE is queued did.
+       while the drain queries the fold (c_start_waits_drain_query). With
+       seed 1 it does so in the four trials whose last member of b comes 21
+       to 30 cycles after the RELEASE is queued.
      - passing (command before the release in
        16 of 16 trials)
 
