@@ -2307,13 +2307,12 @@ run reached.
 The fold sequencer holds work of a group only while the group is ACTIVE. A
 group leaves ACTIVE only through an abort (a timeout, a quiesce, an ABORT
 from a neighbour, an operator mismatch or a link fault), and the abort's
-mark leaves the engine in the cycle of its table write. In that cycle the sequencer frees every work
-item of the group (ddb_fold_seq.sv, line 401), drops the group's adds in
-flight and keeps its nodes out of the decision (lines 231, 284, 295 and 386),
-and frees its completion entry (ddb_fold_top.sv, lines 176, 197 and 243). An
-arrival or child ARRIVE is counted only by an ACTIVE group, and only a
-counted source of a fold group gives a fold job (ddb_engine_update.sv, lines
-166 to 172, 193 and 325 to 355). Fold rows are not fold work, and the
+mark leaves the engine in the cycle of its table write. In that cycle the
+fold sequencer frees every work item of the group, drops the group's adds in
+flight, keeps its nodes out of the decision and frees its completion entry
+(the cancel inputs of ddb_fold_seq and ddb_fold_top). An arrival or child
+ARRIVE is counted only by an ACTIVE group, and only a counted source of a
+fold group gives a fold job (ddb_engine_update). Fold rows are not fold work, and the
 abort's member write clears those of the members it reaches. A command
 written after software has seen an abort therefore never waits for fold
 work, however early it is written, and neither does CMD_ENABLE of a DISABLED
