@@ -527,7 +527,8 @@ says whether the covering test is in the suite yet.
        that point have left, with the check of the reconfiguration drain,
        and are answered after that.
      - abort_fanout_set_epoch, abort_fanout_set_epoch_fadd,
-       abort_fanout_enable
+       abort_fanout_enable, abort_fanout_reenable,
+       abort_fanout_child_set_epoch, abort_fanout_other_group
      - passes
    * - DR-45
      - A non-canonical NaN could pass a BADD or HADD fold unchanged where

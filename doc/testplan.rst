@@ -1104,6 +1104,12 @@ each direction driven by the test. The idle-down time and retry limit of a far
 end are set so that it never takes its link down, and the hub's retry limit
 is 255.
 
+A command that these tests hold behind a job for child port 0 must also be
+answered after the first acknowledgment that port 0 receives once its
+corruption has ended, because until then the port has no free replay entry
+and no job for it can leave the fan-out. The bench counts the changes of the
+ack field in the flits that the hub receives on each port.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 60 18
@@ -1194,6 +1200,66 @@ is 255.
      - passing (abort held at CMD_ENABLE in
        4 of 4 trials, a filler RELEASE held
        at every command)
+   * - abort_fanout_reenable
+     - Group g (ADD) has members 0 to 3 and child ports 0 and 1 at the hub,
+       which is its root. In alternate trials g is quiesced with members 0
+       and 2 and child port 1 counted while the filler RELEASEs hold port 0,
+       so that the abort's job with its ABORT for ports 0 and 1 waits in the
+       fan-out, or g is QUIESCED first and an ABORT from child port 1 at g's
+       epoch then sends an ABORT to port 0 alone, which waits in the same
+       way. Each kind runs with nine fillers, so that the job waits behind
+       the last filler RELEASE, and with eight, so that it waits at the head
+       of the fan-out for a replay entry. CMD_QUIESCE must be answered while
+       port 0 is held. The B response of CMD_REENABLE must not come before
+       the corruption ends 400 to 600 cycles later, and must come after the
+       wake lines of members 0 and 2 show OUT_ABORT_RECONFIG where the job
+       still held them. After a quiesce the drain has not ended when the wait
+       does, so CMD_REENABLE must be refused unless the far end of port 0 had
+       received the ABORT before the B response, and it is written again
+       once REG_STATUS bit 3 reads 0. After the remote ABORT it must be
+       executed, with the group ACTIVE at the advanced epoch and sense 0. The
+       ABORT must reach port 0 after the filler RELEASEs with the epoch
+       before the abort, and port 1 only after a quiesce. The next episode,
+       with ARRIVEs from both child ports, must release every member with the
+       sum and send the RELEASE to both ports. Eight trials.
+     - passing (ABORT held at CMD_REENABLE
+       in 8 of 8 trials, members held in 2,
+       refused while QUIESCING in 4)
+   * - abort_fanout_child_set_epoch
+     - As abort_fanout_set_epoch with child port 0 in g's map, so that the
+       abort's job carries an ABORT at epoch e for port 0 as well as the
+       abort of members 0 and 2. In alternate trials it waits behind the
+       ninth filler RELEASE, its member write included, or at the head of
+       the fan-out behind eight, with only its ABORT left to send.
+       CMD_SET_EPOCH writes epoch e and sense 0, the epoch that the ABORT
+       carries, and CMD_REARM and the arrivals of members 1 and 3 follow. The
+       B response of CMD_SET_EPOCH must not come before the corruption ends.
+       Exactly one ABORT of g, at epoch e, must reach port 0 after the
+       filler RELEASEs, and members 1 and 3 must stay counted at epoch e.
+       The child's ARRIVE and members 0 and 2 then complete the episode, and
+       its release must carry exactly the operands counted after CMD_REARM,
+       to every member and to port 0. Four trials.
+     - passing (ABORT held at CMD_SET_EPOCH
+       in 4 of 4 trials, members held in 2)
+   * - abort_fanout_other_group
+     - Group g (ADD) waits at CMD_REARM as in abort_fanout_rearm, while
+       eight RELEASEs of other groups already fill the replay entries of
+       child port 2. During the wait group y (ADD), which is not a root and
+       has members 44 and 45 and child port 2, is completed by its members
+       and its child, and its ARRIVE must reach the parent port with the sum
+       before CMD_REARM is answered. A member of a third group is counted,
+       and the parent's RELEASE of y then queues behind g's abort, so y's
+       members must still be pending when the wait has lasted 400 to 600
+       cycles. The corruption of port 0 then ends while that of port 2 goes
+       on. CMD_REARM must be answered within 400 cycles, while y's RELEASE
+       still waits in the fan-out for port 2, and y's members must be
+       released meanwhile. y's RELEASE must then reach port 2 behind the
+       eight others, and g's next episode completes as in
+       abort_fanout_rearm. Four trials.
+     - passing (answered 8 or 9 cycles after
+       the first acknowledgment on port 0,
+       with y's RELEASE queued, in 4 of 4
+       trials)
 
 21 hubs
 -------

@@ -241,7 +241,12 @@ module tb_hub1_latency;
   longint down_rx_end  [NUM_GROUPS];
   longint up_tx_start  [NUM_GROUPS];
   longint down_tx_start[NUM_CHILDREN][NUM_GROUPS];
+  longint abort_tx_start[NUM_CHILDREN][NUM_GROUPS];
   longint wake_rise    [NUM_MEMBERS];
+
+  // acknowledgments that the hub receives, counted each time the ack field moves on
+  logic [SEQ_W-1:0] rx_ack   [FAR_PORTS];
+  int unsigned      ack_moves[FAR_PORTS];
 
   logic [NUM_MEMBERS-1:0] wake_q;
   window_t hub_tx_window[FAR_PORTS];
@@ -254,6 +259,7 @@ module tb_hub1_latency;
 
   always @(posedge clk) begin
     int g;
+    flit_beat2_t tail;
     now++;
     if (u_hub0.axi.wvalid && u_hub0.axi.wready && u_hub0.axi.wlast) begin
       previous_w_accept = last_w_accept;
@@ -269,10 +275,17 @@ module tb_hub1_latency;
             up_tx_start[g] = hub_tx_window[p].cycle[0];
           if (p < NUM_CHILDREN && flit_type(hub_tx_window[p]) == FLIT_RELEASE && down_tx_start[p][g] < 0)
             down_tx_start[p][g] = hub_tx_window[p].cycle[0];
+          if (p < NUM_CHILDREN && flit_type(hub_tx_window[p]) == FLIT_ABORT && abort_tx_start[p][g] < 0)
+            abort_tx_start[p][g] = hub_tx_window[p].cycle[0];
         end
       end
 
       if (rx_valid[p] && take_beat(hub_rx_window[p], rx_data[p], now)) begin
+        tail = hub_rx_window[p].beat[FLIT_TAIL_BEAT];
+        if (flit_type(hub_rx_window[p]) != FLIT_TRAIN && tail.ack != rx_ack[p]) begin
+          rx_ack[p] = tail.ack;
+          ack_moves[p]++;
+        end
         g = flit_group(hub_rx_window[p]);
         if (g < NUM_GROUPS) begin
           if (p < NUM_CHILDREN && flit_type(hub_rx_window[p]) == FLIT_ARRIVE) child_rx_end[p][g] = now;
@@ -362,6 +375,9 @@ module tb_hub1_latency;
       "abort_fanout_set_epoch": test_abort_fanout_set_epoch(OP_ADD);
       "abort_fanout_set_epoch_fadd": test_abort_fanout_set_epoch(OP_FADD);
       "abort_fanout_enable": test_abort_fanout_enable();
+      "abort_fanout_reenable": test_abort_fanout_reenable();
+      "abort_fanout_child_set_epoch": test_abort_fanout_child_set_epoch();
+      "abort_fanout_other_group": test_abort_fanout_other_group();
       default: $fatal(1, "FAIL %s: no such test in tb_hub1_latency", name);
     endcase
   endtask
@@ -374,6 +390,8 @@ module tb_hub1_latency;
       far_recv_pop[p] = 1'b0;
       far_next_seq[p] = 0;
       null_end[p] = -1;
+      rx_ack[p] = '0;
+      ack_moves[p] = 0;
       corrupt_ab[p] = 0;
       corrupt_ba[p] = 0;
     end
