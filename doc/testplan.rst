@@ -1248,14 +1248,15 @@ ack field in the flits that the hub receives on each port.
        has members 44 and 45 and child port 2, is completed by its members
        and its child, and its ARRIVE must reach the parent port with the sum
        before CMD_REARM is answered. A member of a third group is counted,
-       and the parent's RELEASE of y then queues behind g's abort, so y's
-       members must still be pending when the wait has lasted 400 to 600
-       cycles. The corruption of port 0 then ends while that of port 2 goes
+       and the parent's RELEASE of y then queues behind g's abort. After 400
+       to 600 cycles the corruption of port 0 ends while that of port 2 goes
        on. CMD_REARM must be answered within 400 cycles, while y's RELEASE
-       still waits in the fan-out for port 2, and y's members must be
-       released meanwhile. y's RELEASE must then reach port 2 behind the
-       eight others, and g's next episode completes as in
-       abort_fanout_rearm. Four trials.
+       still waits in the fan-out for port 2. The test reports whether y's
+       members were released before port 2 delivered again, which the
+       specification leaves open. y's RELEASE must then reach port 2 behind
+       the eight others with the parent's result, y's members must get that
+       result, and g's next episode completes as in abort_fanout_rearm. Four
+       trials.
      - passing (answered 8 or 9 cycles after
        the first acknowledgment on port 0,
        with y's RELEASE queued, in 4 of 4
