@@ -1221,7 +1221,9 @@ ack field in the flits that the hub receives on each port.
        ABORT must reach port 0 after the filler RELEASEs with the epoch
        before the abort, and port 1 only after a quiesce. The next episode,
        with ARRIVEs from both child ports, must release every member with the
-       sum and send the RELEASE to both ports. Eight trials.
+       sum and send the RELEASE to both ports. The ABORT must still be held
+       when CMD_REENABLE is written in every trial, and the members in at
+       least one. Eight trials.
      - passing (ABORT held at CMD_REENABLE
        in 8 of 8 trials, members held in 2,
        refused while QUIESCING in 4)
@@ -1238,7 +1240,9 @@ ack field in the flits that the hub receives on each port.
        filler RELEASEs, and members 1 and 3 must stay counted at epoch e.
        The child's ARRIVE and members 0 and 2 then complete the episode, and
        its release must carry exactly the operands counted after CMD_REARM,
-       to every member and to port 0. Four trials.
+       to every member and to port 0. The ABORT must still be held when
+       CMD_SET_EPOCH is written in every trial, and the members in at least
+       one. Four trials.
      - passing (ABORT held at CMD_SET_EPOCH
        in 4 of 4 trials, members held in 2)
    * - abort_fanout_other_group
@@ -1255,8 +1259,9 @@ ack field in the flits that the hub receives on each port.
        members were released before port 2 delivered again, which the
        specification leaves open. y's RELEASE must then reach port 2 behind
        the eight others with the parent's result, y's members must get that
-       result, and g's next episode completes as in abort_fanout_rearm. Four
-       trials.
+       result, and g's next episode completes as in abort_fanout_rearm. In
+       every trial the abort must be held when CMD_REARM is written and y's
+       RELEASE still queued when it is answered. Four trials.
      - passing (answered 8 or 9 cycles after
        the first acknowledgment on port 0,
        with y's RELEASE queued, in 4 of 4
