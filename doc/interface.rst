@@ -766,6 +766,11 @@ Because a release and an abort match the epoch, a release or abort that is
 delayed in the release fan-out never touches a member that has been counted
 in a later episode of the group.
 
+A fan-out job carries a release or abort both to the members and to the
+child ports of its group. Whether its members see it before its flits are
+queued for a child port that has no free replay entry is free, so software
+and the far end must not rely on either order.
+
 One arrival pending per member
 ------------------------------
 
