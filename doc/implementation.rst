@@ -36,11 +36,13 @@ Cells per unit
 --------------
 
 The table gives the cells of each unit in the hierarchical run of the
-default build, from ``make synth`` on cdae3f7, whose RTL is that of
-release 1.0. It came to 65,934 cells against the flat run's 59,188. The
-two macros are left out of both counts. The failover unit is below the
-size at which the hierarchical run keeps a module, so its cells are counted
-in the top level.
+default build, from ``make synth`` on c9bd6f6, whose RTL is that of this
+tree. It came to 67,370 cells against the flat run's 59,439. The two macros
+are left out of both counts. The failover unit is below the size at which
+the hierarchical run keeps a module, so its cells are counted in the top
+level. Release 1.0 (cdae3f7) gave 65,934 cells in this run, with the fold
+sequencer and adder at 5,804, the adder at 1,742 and the member state at
+10,097.
 
 .. list-table::
    :header-rows: 1
@@ -50,37 +52,37 @@ in the top level.
      - Cells
      - Budget
    * - Child link 0
-     - 5,332
+     - 5,510
      - 5,300
    * - Child link 1
-     - 5,294
+     - 5,446
      - 5,300
    * - Child link 2
-     - 5,294
+     - 5,446
      - 5,300
    * - Child link 3
-     - 5,294
+     - 5,446
      - 5,300
    * - Parent and backup pair
-     - 8,455
+     - 8,580
      - 8,500
    * - Arrival port with the member state and the table's arbitration
-     - 14,007
+     - 13,726
      - 9,500
    * - The member state alone
-     - 10,097
+     - 9,816
      - 5,500
-   * - Fold sequencer with the FP32 adder
-     - 5,804
+   * - Fold sequencer with the adder
+     - 6,406
      - 6,000
-   * - The FP32 adder alone
-     - 1,742
+   * - The adder alone
+     - 2,227
      - 2,300
    * - Engine with ALU, update and port map
-     - 6,418
+     - 6,828
      - 7,000
    * - Event scheduler
-     - 2,421
+     - 2,375
      - 3,000
    * - Configuration registers
      - 3,551
@@ -89,13 +91,13 @@ in the top level.
      - 1,674
      - 1,700
    * - Timeout, failover and reconfiguration
-     - 2,013
+     - 1,997
      - 2,100
    * - Top level
-     - 377
+     - 385
      - 500
    * - Total
-     - 65,934
+     - 67,370
      -
 
 The timing of the synthesized netlist leaves out the paths from the reset
