@@ -123,9 +123,12 @@ Components
        with softfloatpy in the fixed order. dv/scripts/check_generated.sh
        regenerates them and compares. dv/scripts/gen_fp16.py writes the
        bfloat16 and binary16 cases in the same way (half_hub1_cases.txt,
-       half_tree_cases.txt, badd_tree_episodes.txt and
+       half_tree_cases.txt, half_far_cases.txt, badd_tree_episodes.txt and
        hadd_tree_episodes.txt), adding binary16 values with f16_add and
-       bfloat16 values with f32_add and f32_to_bf16. Tests that need no
+       bfloat16 values with f32_add and f32_to_bf16. Its edge cases put two
+       operands where one add decides the episode, and the generator checks
+       that add with exact arithmetic: it must overflow, round a tie or give
+       a subnormal, as the case says. Tests that need no
        fixed case use whole-number operands below 1,000, whose sums are
        exact in any order, and compute the expected values themselves
        (ddb_model::fp32_whole).
@@ -552,14 +555,22 @@ One hub
      - BADD and HADD sums of random member masks, three episodes of each
        mask, against dv/tests/cases/half_hub1_cases.txt, which
        dv/scripts/gen_fp16.py writes with softfloatpy in the fold order.
-       BMAX and HMAX groups of random masks with random operands
-       (infinities, zeros, subnormals, random values and now and then a NaN)
-       against the model. Then BADD, HADD, BMAX, HMAX and FADD groups on
-       disjoint members run episodes side by side, so that adds of three
-       formats meet in the adder. Every operand has random bits above its
-       format, and every member reads its result. half_ops_long runs 8
-       masks of each format, 8 episodes of each maximum group and 24
-       episodes side by side.
+       Then the 24 edge cases of each format: overflow to infinity of either
+       sign, a tie at the largest finite value that rounds to infinity, sums
+       just short of that tie that round back to it, subnormal results of
+       normal and subnormal operands, ties to even down, up and with a carry
+       into the exponent, and overflow in the last add of 64 members or
+       after the first level. BMAX and HMAX groups of random masks with
+       random operands (infinities, zeros, subnormals, random values and now
+       and then a NaN) against the model. The first episode of each sum mask
+       and of each maximum group is read back before its last member
+       arrives, when acc must hold -0 for a sum and the maximum so far for a
+       maximum, with every bit above the format at 0. Then BADD, HADD, BMAX,
+       HMAX and FADD groups on disjoint members run episodes side by side,
+       so that adds of three formats meet in the adder. Every operand has
+       random bits above its format, and every member reads its result.
+       half_ops_long runs 8 masks of each format, 8 episodes of each maximum
+       group and 24 episodes side by side.
      - passing (seed 1, and half_ops_long seed 2)
    * - half_inf_zero
      - +inf with -inf, +0 with -0, -0 with -0 and -0 with +0 in member
@@ -579,15 +590,20 @@ One hub
        BADD group, all counted, then a quiesce 0 to 14 cycles after the last
        B response (0 to 20 in the long run) while the fold works on them. Each member enters a second
        BADD group as soon as its wake line shows the abort, and that group
-       must give the generated sum. The aborted group is re-enabled and
-       must sum a whole episode exactly. Eight trials, and 24 in
+       must give the generated sum. The aborted group is read back after the
+       drain and is then re-enabled, and it must sum a whole episode exactly.
+       The fold's reads and writes of the result and fold table are
+       watched, and in at least one trial the fold must still use the table
+       after the quiesce was written. Eight trials, and 24 in
        badd_abort_fold_long.
      - passing (seed 1, and badd_abort_fold_long
-       seed 2)
+       seed 2, the fold still used the table
+       after the quiesce in 3 of 8 and 11 of 24
+       trials)
    * - fp_op_refusal
      - CMD_WRITE of FADD, FMAX, BADD, BMAX, HADD and HMAX to a group written
        with ADD. With FP32_EN each is accepted and the group releases an
-       episode of +0 operands as +0. In the nofp32 build each is refused
+       episode of +0 operands, with random bits above the format, as +0. In the nofp32 build each is refused
        with SLVERR, and the group reads back its ADD configuration and runs
        ADD episodes.
      - passing in the default and nofp32 builds
@@ -1009,9 +1025,24 @@ Five hubs
        every hub, two episodes of random operands each, against the model.
        Then the generated BADD and HADD configurations of the bench (random
        subtrees, four of each format), two episodes each, against the
-       generated sum of every hub. half_tree_ops_long runs four episodes of
-       every group.
+       generated sum of every hub. In the first episode of a configuration
+       whose root has members, one root member is held back until the root
+       has counted every other source, and the root is read back: acc must
+       park operand [31:0] of the ARRIVEs of child ports 0 and 1, which hold
+       the children's sums with bits [31:16] at 0. half_tree_ops_long runs
+       four episodes of every group.
      - passing (seed 1, and half_tree_ops_long seed 2)
+   * - half_tree_edges
+     - One BADD and one HADD group with a member at every hub. In each of
+       the 20 episodes of a format two members carry the operands of an
+       edge case (overflow of either sign, the tie at the largest finite
+       value, a sum that rounds back to it, a subnormal by cancellation, a
+       tie with a carry into the exponent), every other member -0, so that
+       the operands meet in L + C0 or C1 + C2 at the root, in the root's
+       join, or in L + C0 at hub 1, and that add decides what every member
+       reads. Every fifth episode is read back at the root as in
+       half_tree_ops.
+     - passing
    * - half_nan_tree
      - A NaN that is not canonical at one member of hub 1 below a root
        without members, and at one member of hub 4 below hubs 1 and 0
@@ -1046,12 +1077,16 @@ Five hubs
        must read the generated HADD sum. The group goes back to FADD before
        the next trial. Five trials with 0, 5, 10, 15 and 20 B responses to
        come, and 24 in half_rewrite_after_abort_long. At least one abort must
-       come before the last arrival of its burst is counted.
+       come before the last arrival of its burst is counted, and in at least
+       one trial hub 1's fold must still read or write the result and fold
+       table after the root has answered the quiesce.
      - passing (the abort came before the last
-       arrival in 3 of 5 trials, and in 16 of 24
+       arrival in 3 of 5 trials, and in 15 of 24
        in half_rewrite_after_abort_long seed 2,
-       the WRITE answered 10 to 17 cycles after
-       the wake)
+       the WRITE answered 10 to 16 cycles after
+       the wake, hub 1's fold still used the
+       table after the root's answer in 4 of 5
+       and 23 of 24 trials)
 
 One hub with far ends
 ---------------------
@@ -1194,6 +1229,50 @@ is 255.
      - passing (abort held at CMD_ENABLE in
        4 of 4 trials, a filler RELEASE held
        at every command)
+
+The bfloat16 and binary16 tests below use the PHY models of 1 cycle. Their
+hub is not the root, and the far end of the parent port stands for a parent
+that the model holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 60 18
+
+   * - Test
+     - Covers
+     - Status
+   * - half_far
+     - The 28 cases of each format in dv/tests/cases/half_far_cases.txt,
+       each once with BADD or HADD and once with BMAX or HMAX, on a group of
+       its own with the case's members and child ports: random members and
+       partials, a NaN that is not canonical from one child port alone, and
+       edge cases that meet in each add of the top tree with all four
+       children present. Members and far children arrive in random order
+       with random bits [63:16]. Before the last source the group is read
+       back: a sum's acc must hold operand [31:0] of the ARRIVEs of child
+       ports 0 and 1 as they were sent, and a maximum's acc the maximum so
+       far with the bits above the format at 0. The ARRIVE sent up must
+       carry the generated sum or maximum with bits [63:16] at 0 and op
+       OP_BADD or OP_HADD for a sum, OP_NONE for a maximum. The far parent
+       then releases with a value of its own, which every child port and
+       every member must receive unchanged.
+     - passing (112 episodes)
+   * - half_abort_rearm
+     - A BADD or HADD group of all 64 members without children, the two in
+       turn. Sixty-three members arrive back to back, and 0 to 15 cycles
+       after the last B response the far parent sends ABORT with the
+       episode's epoch, a random sense and a random operand. Every member of
+       the burst must get OUT_ABORT_REMOTE, and nothing may be sent up. The
+       group is re-armed, in every other trial of a format after
+       CMD_SET_EPOCH has restored the epoch and sense of the aborted episode,
+       so that fold state left by the abort would match the new episode. All
+       64 members then arrive, and the ARRIVE sent up must carry the
+       generated sum. In at least one trial the fold must still read or
+       write the result and fold table after the ABORT has reached the hub.
+       Eight trials, and 32 in half_abort_rearm_long.
+     - passing (the fold still used the table
+       after the ABORT in 4 of 8 trials, and 8
+       of 32 in half_abort_rearm_long seed 2)
 
 21 hubs
 -------
@@ -1584,7 +1663,17 @@ Corner cases of the requirements
      - half_inf_zero
      - passing
    * - A NaN that is the only input present, passed on without an add
-     - half_nan at one hub, half_nan_tree through hubs without members
+     - half_nan at one hub, half_nan_tree through hubs without members, and
+       half_far for a NaN that is not canonical from one child port alone
+     - passing
+   * - bfloat16 and binary16 sums that overflow to infinity, round a tie to
+       even or give a subnormal
+     - half_ops (edge cases at one hub), half_tree_edges (the top tree at
+       the root and a mid hub), half_far (the top tree with four children)
+     - passing
+   * - Bits above the format in a child's ARRIVE, and the bits above it in
+       the ARRIVE and RELEASE that a hub sends
+     - half_far
      - passing
 
 Design-review findings

@@ -3,15 +3,21 @@
 
 half_hub1_cases.txt holds named one-hub BADD and HADD episodes, half_tree_cases.txt
 the group configurations of the five-hub and 21-hub benches with the sum of every
-hub, and badd_tree_episodes.txt and hadd_tree_episodes.txt the 21-hub latency
-episodes in the layout of fadd_tree_episodes.txt. Every sum is taken in the fixed
-fold order of fp32_fold.py. Each file has its own seed.
+hub, half_far_cases.txt the episodes of one non-root hub whose children are far
+ends driven by the testbench, and badd_tree_episodes.txt and hadd_tree_episodes.txt
+the 21-hub latency episodes in the layout of fadd_tree_episodes.txt. Every sum is
+taken in the fixed fold order of fp32_fold.py. Each file has its own seed.
+
+The edge cases place two operands so that one add decides the episode, and the
+add is checked here against exact arithmetic to overflow, to round a tie or to
+give a subnormal, as the case says.
 """
 
 import argparse
 import pathlib
 import random
 import sys
+from fractions import Fraction
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import fp32_fold as fold  # noqa: E402
@@ -51,6 +57,52 @@ def neg_inf(fmt):
 
 def nans(fmt):
     return FORMATS[fmt][4]
+
+
+def pattern(fmt, exponent, fraction=0, negative=False):
+    return (SIGN if negative else 0) | exponent << FORMATS[fmt][1] | fraction
+
+
+# exact values, which confirm the event of each edge case
+
+
+def exact(x, fmt):
+    """Exact value of a pattern that is not a NaN, with infinity as the power of two past the largest finite."""
+    exp_bits, frac_bits, inf, _, _ = FORMATS[fmt]
+    bias = (1 << (exp_bits - 1)) - 1
+    if x & ~SIGN == inf:
+        v = Fraction(2) ** (bias + 1)
+    else:
+        exp = x >> frac_bits & ((1 << exp_bits) - 1)
+        mant = x & ((1 << frac_bits) - 1) | (1 << frac_bits if exp else 0)
+        v = Fraction(mant) * Fraction(2) ** (max(exp, 1) - bias - frac_bits)
+    return -v if x & SIGN else v
+
+
+def neighbour(x, upward):
+    """The next pattern above (upward) or below x, infinity included."""
+    if x & ~SIGN == 0:
+        return 0x0001 if upward else SIGN | 0x0001
+    return x + 1 if bool(x & SIGN) != upward else x - 1
+
+
+def add_events(a, b, fmt):
+    """What the one rounding of a + b does, for a and b finite: overflow, subnormal, inexact and tie."""
+    frac_bits, inf = FORMATS[fmt][1], FORMATS[fmt][2]
+    total = exact(a, fmt) + exact(b, fmt)
+    s = fold.add(a, b, fmt)
+    events = set()
+    if s & ~SIGN == inf:
+        events.add("overflow")
+    elif 0 < s & ~SIGN < 1 << frac_bits:
+        events.add("subnormal")
+    rounded = exact(s, fmt)
+    if rounded != total:
+        events.add("inexact")
+        other = exact(neighbour(s, total > rounded), fmt)
+        if 2 * abs(total - rounded) == abs(other - rounded):
+            events.add("tie")
+    return events
 
 
 # operands
@@ -133,6 +185,83 @@ def maximum(values, fmt):
     return top
 
 
+# edge cases: one add decides the episode
+
+
+def edge_pairs(fmt):
+    """(events the add must show, events it must not show, a, b) for the edges of one format"""
+    exp_bits, frac_bits, _, top, _ = FORMATS[fmt]
+    bias = (1 << (exp_bits - 1)) - 1
+    high = (1 << exp_bits) - 2
+    ones = (1 << frac_bits) - 1
+    one = pattern(fmt, bias)
+    half_ulp = pattern(fmt, bias - frac_bits - 1)
+    top_half_ulp = pattern(fmt, high - frac_bits - 1)
+    shift = frac_bits - 7
+    return [
+        # overflow, and a tie at the largest finite value, whose odd fraction rounds up to infinity
+        ({"overflow"}, set(), top, top),
+        ({"overflow"}, set(), pattern(fmt, high, 0, True), pattern(fmt, high, 1, True)),
+        ({"overflow", "tie"}, set(), top, top_half_ulp),
+        ({"overflow", "tie"}, set(), top_half_ulp | SIGN, top | SIGN),
+        ({"inexact"}, {"overflow"}, top, top_half_ulp - 1),
+        ({"inexact"}, {"overflow"}, (top_half_ulp - 1) | SIGN, top | SIGN),
+        # subnormal results of normal and subnormal operands
+        ({"subnormal"}, set(), pattern(fmt, 1, 1), pattern(fmt, 1, 0, True)),
+        ({"subnormal"}, set(), pattern(fmt, 1, 3), pattern(fmt, 0, ones, True)),
+        ({"subnormal"}, set(), pattern(fmt, 0, 0x25), pattern(fmt, 0, 0x13)),
+        ({"subnormal"}, set(), pattern(fmt, 0, 0x31, True), pattern(fmt, 0, 0x11)),
+        ({"subnormal"}, set(), pattern(fmt, 2, 0, True), pattern(fmt, 1, ones)),
+        (set(), {"subnormal", "inexact"}, pattern(fmt, 0, ones), pattern(fmt, 0, 1)),
+        (set(), {"subnormal", "inexact"}, pattern(fmt, 0, 7), pattern(fmt, 0, 7, True)),
+        # ties to even: down, up, up with a carry into the exponent, across a binade below 1, with a
+        # subnormal operand, and in a sum of equal exponents
+        ({"tie"}, set(), one, half_ulp),
+        ({"tie"}, set(), pattern(fmt, bias, 1), half_ulp),
+        ({"tie"}, set(), pattern(fmt, bias, ones), half_ulp),
+        ({"tie"}, set(), one | SIGN, pattern(fmt, bias - frac_bits - 2)),
+        ({"tie"}, set(), pattern(fmt, 2), pattern(fmt, 0, 1)),
+        ({"tie"}, set(), pattern(fmt, 2, 1, True), pattern(fmt, 0, 1, True)),
+        ({"tie"}, set(), pattern(fmt, bias + 3, 0x34 << shift), pattern(fmt, bias + 3, 0x22 << shift | 1)),
+    ]
+
+
+def edge_add(fmt, required, forbidden, a, b):
+    """a + b, after checking that the add shows the events of its edge case"""
+    events = add_events(a, b, fmt)
+    if not required <= events or events & forbidden:
+        raise SystemExit(f"edge case {fmt} {a:04x} + {b:04x} shows {sorted(events)}")
+    return fold.add(a, b, fmt)
+
+
+# member slots of the two operands, meeting at the first, a middle and the last level
+EDGE_SLOTS = [(0, 1), (5, 40), (62, 63), (22, 23), (31, 32)]
+
+
+def edge_hub1(fmt):
+    lines = []
+    for index, (required, forbidden, a, b) in enumerate(edge_pairs(fmt)):
+        low, high = EDGE_SLOTS[index % len(EDGE_SLOTS)]
+        values = [0] * NUM_MEMBERS
+        values[low], values[high] = a, b
+        line = hub1_line("edge", fmt, 1 << low | 1 << high, values)
+        assert int(line.split()[3], 16) == edge_add(fmt, required, forbidden, a, b)
+        lines.append(line)
+
+    # overflow only in the last add of 64 members, in either sign, and after the first level, where the
+    # fixed order gives infinity for a sum whose exact value is finite, or a NaN from both infinities
+    exp_bits, _, inf, top, _ = FORMATS[fmt]
+    large = pattern(fmt, (1 << exp_bits) - 2 - 5)
+    for values, result in (([large] * NUM_MEMBERS, inf), ([large | SIGN] * NUM_MEMBERS, inf | SIGN),
+                           ([top, top, top | SIGN] + [0] * (NUM_MEMBERS - 3), inf),
+                           ([top, top, top | SIGN, top | SIGN] + [0] * (NUM_MEMBERS - 4), fold.FORMATS[fmt][0])):
+        mask = sum(1 << i for i in range(NUM_MEMBERS) if values[i])
+        line = hub1_line("edge", fmt, mask, values)
+        assert int(line.split()[3], 16) == result
+        lines.append(line)
+    return lines
+
+
 # one hub
 
 
@@ -184,6 +313,14 @@ def cases_hub1(rng):
         lines.append(hub1_line("fold_burst", fold.BF16, ALL_MEMBERS, operands(rng, fold.BF16, ALL_MEMBERS, ["near"])))
         lines.append(hub1_line("fold_next", fold.BF16, ALL_MEMBERS,
                                operands(rng, fold.BF16, ALL_MEMBERS, ["near", "subnormal"])))
+
+    # the same for HADD, then the edges of both formats
+    for _ in range(8):
+        lines.append(hub1_line("fold_burst", fold.F16, ALL_MEMBERS, operands(rng, fold.F16, ALL_MEMBERS, ["near"])))
+        lines.append(hub1_line("fold_next", fold.F16, ALL_MEMBERS,
+                               operands(rng, fold.F16, ALL_MEMBERS, ["near", "subnormal"])))
+    for fmt in (fold.BF16, fold.F16):
+        lines += edge_hub1(fmt)
     return lines
 
 
@@ -271,6 +408,79 @@ def cases_tree(rng):
     masks = {0: 0b1001, 1: ALL_MEMBERS}
     episodes = [{h: operands(rng, fold.F16, masks[h], ["near"]) for h in masks} for _ in range(8)]
     lines += tree_config("hub5", "rewrite", fold.F16, set(masks), masks, episodes)
+
+    for fmt in (fold.BF16, fold.F16):
+        lines += edge_tree(fmt)
+    return lines
+
+
+# The edges of the top tree in the five-hub bench, one member at every hub. The two operands meet in
+# L + C0 or C1 + C2 at the root, in the root's join, or in L + C0 at hub 1, and every other member adds -0.
+EDGE_TREE_MASKS = {0: 1 << 3, 1: 1 << 9, 2: 1 << 20, 3: 1 << 41, 4: 1 << 60}
+EDGE_TREE_MEETS = [(0, 1), (2, 3), (0, 2), (1, 4)]
+
+
+def edge_tree(fmt):
+    pairs = [edge_pairs(fmt)[i] for i in (1, 2, 4, 6, 15)]
+    hubs = set(EDGE_TREE_MASKS)
+    episodes = []
+    for index, (required, forbidden, a, b) in enumerate(pairs * len(EDGE_TREE_MEETS)):
+        first, second = EDGE_TREE_MEETS[index // len(pairs)]
+        values = {h: special_operands(EDGE_TREE_MASKS[h], [NEG_ZERO]) for h in hubs}
+        values[first] = special_operands(EDGE_TREE_MASKS[first], [a])
+        values[second] = special_operands(EDGE_TREE_MASKS[second], [b])
+        episodes.append((values, edge_add(fmt, required, forbidden, a, b)))
+    lines = tree_config("hub5", "edge", fmt, hubs, EDGE_TREE_MASKS, [values for values, _ in episodes])
+    roots = [int(line.split()[2], 16) for line in lines if line.startswith("value 0 ")]
+    assert roots == [result for _, result in episodes]
+    return lines
+
+
+# one non-root hub whose four children are far ends, with the partial that each child sends
+
+
+def far_line(name, fmt, mask, child_mask, partials, values):
+    total = fold.fold(mask, values, child_mask, partials, fmt)
+    present = [values[i] for i in range(NUM_MEMBERS) if mask >> i & 1]
+    present += [partials[p] for p in range(NUM_CHILDREN) if child_mask >> p & 1]
+    return (f"{name} {fmt} {mask:016x} {child_mask:x} {total:04x} {maximum(present, fmt):04x} "
+            f"{hexwords(partials)} {hexwords(values)}")
+
+
+# The edges of the top tree ((L + C0) + (C1 + C2)) + C3 with every child present and one member at slot 12:
+# the operands meet in L + C0, in C1 + C2, in the join and in the last add, and every other input is -0.
+FAR_MEETS = [("member", 0), (1, 2), ("member", 1), ("member", 3)]
+FAR_MEMBER = 12
+
+
+def cases_far(rng):
+    lines = []
+    for fmt in (fold.BF16, fold.F16):
+        for index in range(8):
+            child_mask = rng.randint(1, (1 << NUM_CHILDREN) - 1)
+            mask = 0
+            if index % 4 != 3:
+                for _ in range(rng.randint(1, 6)):
+                    mask |= 1 << rng.randrange(NUM_MEMBERS)
+            kinds = KINDS[index % len(KINDS)]
+            partials = [operand(rng, fmt, rng.choice(kinds)) if child_mask >> p & 1 else 0
+                        for p in range(NUM_CHILDREN)]
+            lines.append(far_line("random", fmt, mask, child_mask, partials, operands(rng, fmt, mask, kinds)))
+
+        # a NaN that is not canonical from one child alone, passed on without an add
+        for port, nan in enumerate(nans(fmt)):
+            partials = [nan if p == port else 0 for p in range(NUM_CHILDREN)]
+            lines.append(far_line("nan", fmt, 0, 1 << port, partials, [0] * NUM_MEMBERS))
+
+        for first, second in FAR_MEETS:
+            for required, forbidden, a, b in [edge_pairs(fmt)[i] for i in (2, 4, 6, 16)]:
+                inputs = {"member": NEG_ZERO, **{p: NEG_ZERO for p in range(NUM_CHILDREN)}}
+                inputs[first], inputs[second] = a, b
+                values = special_operands(1 << FAR_MEMBER, [inputs["member"]])
+                partials = [inputs[p] for p in range(NUM_CHILDREN)]
+                line = far_line("edge", fmt, 1 << FAR_MEMBER, (1 << NUM_CHILDREN) - 1, partials, values)
+                assert int(line.split()[4], 16) == edge_add(fmt, required, forbidden, a, b)
+                lines.append(line)
     return lines
 
 
@@ -317,6 +527,9 @@ def main():
     named_cases(out, 0x7E16, "half_tree_cases.txt", cases_tree,
                 "# config bench name format hubs episodes / hub h member_mask child_mask / episode / "
                 "value h expected operand[0..63], hex")
+    named_cases(out, 0xFA16, "half_far_cases.txt", cases_far,
+                "# name format member_mask child_mask sum maximum partial[0..3] operand[0..63], hex, "
+                "absent members and children 0")
     tree_episodes(out, "badd_tree_episodes.txt", 0xBADD, fold.BF16)
     tree_episodes(out, "hadd_tree_episodes.txt", 0x4ADD, fold.F16)
 

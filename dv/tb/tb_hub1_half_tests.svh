@@ -1,59 +1,3 @@
-class half_case;
-  string       name;
-  fold_fmt_e   fmt;
-  logic [63:0] mask;
-  logic [15:0] expected;
-  logic [15:0] operand[64];
-endclass
-
-half_case half_cases[$];
-
-// generated sums and maxima
-
-task automatic load_half_cases();
-  string path = "dv/tests/cases/half_hub1_cases.txt";
-  int fd;
-  if (half_cases.size() > 0) return;
-  env.check(NUM_MEMBERS == 64, "the generated cases are for 64 member slots");
-  fd = $fopen(path, "r");
-  if (fd == 0) $fatal(1, "FAIL %s: cannot open %s", test_name, path);
-  while (!$feof(fd)) begin
-    string line;
-    string fmt;
-    half_case entry;
-    int offset;
-    void'($fgets(line, fd));
-    if (line.len() < 32 || line[0] == "#") continue;
-    entry = new();
-    void'($sscanf(line, "%s %s %h %h", entry.name, fmt, entry.mask, entry.expected));
-    entry.fmt = (fmt == "bf16") ? FOLD_BF16 : FOLD_F16;
-    offset = entry.name.len() + fmt.len() + 24;
-    for (int i = 0; i < 64; i++) begin
-      void'($sscanf(line.substr(offset, offset + 3), "%h", entry.operand[i]));
-      offset += 5;
-    end
-    half_cases.push_back(entry);
-  end
-  $fclose(fd);
-endtask
-
-function automatic half_case find_half_case(string name, fold_fmt_e fmt, int index);
-  int seen = 0;
-  foreach (half_cases[i])
-    if (half_cases[i].name == name && half_cases[i].fmt == fmt) begin
-      if (seen == index) return half_cases[i];
-      seen++;
-    end
-  $fatal(1, "FAIL %s: no case %s %s %0d", test_name, name, fmt.name(), index);
-  return null;
-endfunction
-
-function automatic int count_half_cases(string name, fold_fmt_e fmt);
-  int count = 0;
-  foreach (half_cases[i]) count += (half_cases[i].name == name && half_cases[i].fmt == fmt);
-  return count;
-endfunction
-
 function automatic logic [NUM_MEMBERS-1:0] half_mask(logic [NUM_MEMBERS-1:0] allowed);
   logic [NUM_MEMBERS-1:0] mask;
   case ($urandom % 4)
@@ -94,19 +38,26 @@ task automatic run_half_episode(int g, half_case entry, int gap_max, string what
   foreach (members[k]) expect_result(members[k], {48'h0, entry.expected}, what);
 endtask
 
-// one episode of a maximum group with random operands, checked against the model's maximum
-task automatic run_max_episode(int g, int gap_max, string what);
+// one episode of a maximum group with random operands, checked against the model's maximum; with open_read
+// the group is read back before its last member arrives
+task automatic run_max_episode(int g, int gap_max, string what, bit open_read = 0);
   int members[$];
   int remaining;
   logic [15:0] top;
   fold_fmt_e fmt = half_fmt(env.model.grp[0][g].op);
-  logic [15:0] value[NUM_MEMBERS];
+  logic [15:0] value[64];
   for (int m = 0; m < member_count; m++)
     if (env.model.grp[0][g].member_mask[m]) begin
       members.push_back(m);
       value[m] = half_random(fmt);
       top = (members.size() == 1) ? value[m] : ddb_model::half_max(top, value[m], fmt);
     end
+  if (open_read) begin
+    run_open_episode(g, value, top, what);
+    env.check(env.model.row_value(0, members[0]) == {48'h0, top}, $sformatf("%s: the model's maximum %h, expected %h",
+              what, env.model.row_value(0, members[0]), top));
+    return;
+  end
   members.shuffle();
   remaining = members.size();
   foreach (members[k])
@@ -128,10 +79,32 @@ task automatic run_max_episode(int g, int gap_max, string what);
   foreach (members[k]) expect_result(members[k], {48'h0, top}, what);
 endtask
 
+// The members arrive one after another, and the group is read back before the last of them. A maximum's acc
+// then holds the maximum so far with every bit above the format at 0, and a sum's acc holds -0, because a
+// hub without children parks nothing in it.
+task automatic run_open_episode(int g, logic [15:0] value[64], logic [15:0] expected, string what);
+  int members[$];
+  bit waiting[NUM_MEMBERS];
+  if (ddb_model::fold_format(env.model.grp[0][g].op) != FOLD_NONE) env.model.fadd_expected[0][g] = {16'h0, expected};
+  for (int m = 0; m < member_count; m++) if (env.model.grp[0][g].member_mask[m]) members.push_back(m);
+  members.shuffle();
+  foreach (members[k]) begin
+    logic [1:0] resp;
+    waiting[members[k]] = 1'($urandom);
+    if (k == members.size() - 1) env.check_group(0, g);
+    env.arrive(0, members[k], g, half_operand(value[members[k]]), waiting[members[k]], resp,
+               env.model.grp[0][g].tenant);
+    env.check(resp == AXI_OKAY, $sformatf("%s: arrival of member %0d answered %0d", what, members[k], resp));
+  end
+  foreach (members[k]) env.await_outcome(0, members[k], waiting[members[k]], 50000);
+  foreach (members[k]) expect_result(members[k], {48'h0, expected}, what);
+endtask
+
 // tests
 
-// Sums of random masks against the generated cases, then maxima of random operands on random masks, then
-// BADD, HADD, BMAX, HMAX and FADD groups on disjoint members running episodes side by side.
+// Sums of random masks against the generated cases, the first episode of each mask read back while open, and
+// the generated edge cases. Then maxima of random operands on random masks, again the first episode read back
+// while open, then BADD, HADD, BMAX, HMAX and FADD groups on disjoint members running episodes side by side.
 task automatic test_half_ops(int sum_masks, int max_episodes, int mixed_episodes);
   int g = 0;
   int sum_group[2];
@@ -149,7 +122,18 @@ task automatic test_half_ops(int sum_masks, int max_episodes, int mixed_episodes
         env.configure(0, g, root_cfg(entry.mask, half_sum_op(HALF_FORMATS[f]), TENANT_W'(g)));
       end
       env.check(env.model.grp[0][sum_group[f]].member_mask == entry.mask, "a case changes the mask of its group");
-      run_half_episode(sum_group[f], entry, 20, $sformatf("%s case %0d", HALF_FORMATS[f].name(), k));
+      if (k % 3 == 0) run_open_episode(sum_group[f], entry.operand, entry.expected, $sformatf("%s case %0d",
+                                       HALF_FORMATS[f].name(), k));
+      else run_half_episode(sum_group[f], entry, 20, $sformatf("%s case %0d", HALF_FORMATS[f].name(), k));
+    end
+
+  // overflow, ties and subnormal results, each decided by one add, on groups 120 and up
+  foreach (HALF_FORMATS[f])
+    for (int k = 0; k < count_half_cases("edge", HALF_FORMATS[f]); k++) begin
+      half_case entry = find_half_case("edge", HALF_FORMATS[f], k);
+      int edge_group = 120 + f * 40 + k;
+      env.configure(0, edge_group, root_cfg(entry.mask, half_sum_op(HALF_FORMATS[f]), 4'h7));
+      run_half_episode(edge_group, entry, 6, $sformatf("%s edge %0d", HALF_FORMATS[f].name(), k));
     end
 
   // maxima
@@ -158,7 +142,8 @@ task automatic test_half_ops(int sum_masks, int max_episodes, int mixed_episodes
       op_e op = half_max_op(HALF_FORMATS[f]);
       g++;
       env.configure(0, g, root_cfg(half_mask('1), op, TENANT_W'(g)));
-      for (int e = 0; e < max_episodes; e++) run_max_episode(g, 20, $sformatf("%s group %0d episode %0d", op.name(), g, e));
+      for (int e = 0; e < max_episodes; e++)
+        run_max_episode(g, 20, $sformatf("%s group %0d episode %0d", op.name(), g, e), e == 0);
       env.check_group(0, g);
     end
 
@@ -240,12 +225,22 @@ task automatic test_half_nan();
 endtask
 
 // A quiesce aborts a BADD burst of 63 members while its fold work is queued, the aborted members enter
-// another BADD group at once, and the re-enabled group then sums a whole episode exactly.
+// another BADD group at once, and the re-enabled group then sums a whole episode exactly. The fold's reads
+// and writes of the result and fold table are watched, and in at least one trial the fold must still use the
+// table after the quiesce was written, so that the abort meets work of the burst.
 task automatic test_badd_abort_fold(int trials);
   int g = 200;
   int g_next = 201;
+  int met_fold = 0;
+  longint fold_last = -1;
   boot();
   load_half_cases();
+  fork
+    forever begin
+      @(negedge clk);
+      if (u_hub0.u_hub.fold_rd_valid || u_hub0.u_hub.fold_wr_valid) fold_last = env.cycle;
+    end
+  join_none
   for (int trial = 0; trial < trials; trial++) begin
     half_case burst = find_half_case("fold_burst", FOLD_BF16, trial % 8);
     half_case next = find_half_case("fold_next", FOLD_BF16, trial % 8);
@@ -257,6 +252,9 @@ task automatic test_badd_abort_fold(int trials);
     gcfg_t cfg = root_cfg(burst.mask, OP_BADD, 4'h9);
     bit ok;
     int moved = 0;
+    longint written = -1;
+    longint woken = -1;
+    longint fold_at_wake = -1;
 
     env.axi[0].quiet_timing();
     if (trial == 0) begin
@@ -283,6 +281,11 @@ task automatic test_badd_abort_fold(int trials);
         begin
           ddb_axi_req req;
           while (env.axi_vif[0].wake[member] !== 1'b1) @(negedge clk);
+          // every member is woken in one cycle, before any of them moves
+          if (woken < 0) begin
+            woken = env.cycle;
+            fold_at_wake = fold_last;
+          end
           submit_arrival(member, g_next, half_operand(next.operand[member]), 1'b0, 4'h9, req);
           movers.push_back(req);
           moved++;
@@ -292,13 +295,18 @@ task automatic test_badd_abort_fold(int trials);
 
     // the abort, a few cycles after the last B response
     env.wait_cycles(delay);
+    written = env.cycle;
     fork
       env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g)}, resp);
       ok = env.model.command(0, g, CMD_QUIESCE, cfg, env.cycle);
     join
     env.check(ok && resp == AXI_OKAY, $sformatf("trial %0d: quiesce answered %0d", trial, resp));
     env.wait_drain(0);
+    env.check_group(0, g);
     while (moved < member_count - 1) @(posedge clk);
+    if (fold_at_wake >= written) met_fold++;
+    $display("trial %0d: quiesce written at %0d, %0d cycles after the last B response, %s", trial, written, delay,
+             $sformatf("wake at %0d, last fold access before it at %0d", woken, fold_at_wake));
     wait_requests(movers);
     foreach (movers[i])
       env.check(movers[i].bresp == AXI_OKAY, $sformatf("trial %0d: member %0d refused by the next group", trial,
@@ -314,6 +322,9 @@ task automatic test_badd_abort_fold(int trials);
     run_half_episode(g, burst, 4, $sformatf("trial %0d after the abort", trial));
     env.check_group(0, g);
   end
+  $display("badd_abort_fold: the fold used the table after the quiesce was written in %0d of %0d trials", met_fold,
+           trials);
+  env.check(met_fold > 0, "the fold was idle when every quiesce was written");
   check_all_groups();
 endtask
 
@@ -339,9 +350,11 @@ task automatic test_fp_op_refusal();
     env.group_cmd(0, g, CMD_ENABLE);
     if (FP32_EN) begin
       logic [NUM_MEMBERS-1:0] mask = env.model.grp[0][g].member_mask;
+      // +0 in every format, summed or maximized, with random bits above the format
       for (int m = 0; m < member_count; m++)
-        if (mask[m]) env.spawn_arrival(0, m, g, {$urandom, 32'h0}, 4, 1'($urandom));
-      // +0 in every format, summed or maximized
+        if (mask[m])
+          env.spawn_arrival(0, m, g, (ops[i] inside {OP_FADD, OP_FMAX}) ? {$urandom, 32'h0} : half_operand(16'h0), 4,
+                            1'($urandom));
       if (ddb_model::fold_format(ops[i]) != FOLD_NONE) env.model.fadd_expected[0][g] = '0;
       wait_workers();
       for (int m = 0; m < member_count; m++) if (mask[m]) expect_result(m, 64'h0, ops[i].name());

@@ -242,6 +242,8 @@ module tb_hub1_latency;
   longint up_tx_start  [NUM_GROUPS];
   longint down_tx_start[NUM_CHILDREN][NUM_GROUPS];
   longint wake_rise    [NUM_MEMBERS];
+  longint abort_rx_end [NUM_GROUPS];
+  longint last_fold_access;
 
   logic [NUM_MEMBERS-1:0] wake_q;
   window_t hub_tx_window[FAR_PORTS];
@@ -277,6 +279,7 @@ module tb_hub1_latency;
         if (g < NUM_GROUPS) begin
           if (p < NUM_CHILDREN && flit_type(hub_rx_window[p]) == FLIT_ARRIVE) child_rx_end[p][g] = now;
           if (p == PORT_PARENT && flit_type(hub_rx_window[p]) == FLIT_RELEASE) down_rx_end[g] = now;
+          if (p == PORT_PARENT && flit_type(hub_rx_window[p]) == FLIT_ABORT) abort_rx_end[g] = now;
         end
       end
 
@@ -292,6 +295,7 @@ module tb_hub1_latency;
     // table refusals of the fold and waits of the member release, seen inside the hub
     if (u_hub0.u_hub.fold_rd_valid && !u_hub0.u_hub.fold_rd_ready) fold_refused++;
     if (u_hub0.u_hub.fold_wr_valid && !u_hub0.u_hub.fold_wr_ready) fold_refused++;
+    if (u_hub0.u_hub.fold_rd_valid || u_hub0.u_hub.fold_wr_valid) last_fold_access = now;
     if (u_hub0.u_hub.rel_valid && !u_hub0.u_hub.rel_ready) release_held++;
     if (u_hub0.u_hub.u_sched.grant_check && u_hub0.u_hub.u_sched.force_check) forced_check = now;
 
@@ -350,6 +354,8 @@ module tb_hub1_latency;
   `include "tb_hub1_latency_tests.svh"
   `include "tb_hub1_far_tests.svh"
   `include "tb_hub1_epoch_wait_tests.svh"
+  `include "ddb_half_steps.svh"
+  `include "tb_hub1_half_far_tests.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -362,6 +368,9 @@ module tb_hub1_latency;
       "abort_fanout_set_epoch": test_abort_fanout_set_epoch(OP_ADD);
       "abort_fanout_set_epoch_fadd": test_abort_fanout_set_epoch(OP_FADD);
       "abort_fanout_enable": test_abort_fanout_enable();
+      "half_far": test_half_far();
+      "half_abort_rearm": test_half_abort_rearm(8);
+      "half_abort_rearm_long": test_half_abort_rearm(32);
       default: $fatal(1, "FAIL %s: no such test in tb_hub1_latency", name);
     endcase
   endtask
@@ -384,6 +393,7 @@ module tb_hub1_latency;
     fold_refused = 0;
     release_held = 0;
     forced_check = -1;
+    last_fold_access = -1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "allowance_a";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     process::self().srandom(seed);

@@ -186,12 +186,23 @@ endtask
 // line rises with the abort was counted, and every other one must be refused. As soon as the abort wakes a
 // member, hub 1 is rewritten to HADD, then re-armed once the burst is decided, and its members arrive
 // for the first HADD episode. The root follows once drained, and the episode must give the generated HADD
-// sums. The group then goes back to FADD for the next trial.
+// sums. The group then goes back to FADD for the next trial. In at least one trial hub 1's fold must still
+// read or write the result and fold table after the root has answered the quiesce, so that the abort meets
+// FADD fold work of the burst.
 task automatic test_half_rewrite_after_abort(int trials);
   half_tree_config entry;
   int g;
   int cut_short = 0;
+  int met_fold = 0;
+  longint fold_last = -1;
   boot_tree();
+  fork
+    forever begin
+      @(negedge clk);
+      if (u_tree.g_hub[1].u_hub.u_hub.fold_rd_valid || u_tree.g_hub[1].u_hub.u_hub.fold_wr_valid)
+        fold_last = env.cycle;
+    end
+  join_none
   load_half_tree("hub5");
   entry = find_half_tree("rewrite", FOLD_F16);
   g = pick_group();
@@ -211,6 +222,8 @@ task automatic test_half_rewrite_after_abort(int trials);
     longint last_b = -1;
     longint woken = -1;
     longint written = -1;
+    longint answered = -1;
+    longint fold_at_wake = -1;
 
     // the FADD burst at hub 1, every member but one, decided by the test
     stage_hub_command(1, hub1_cfg);
@@ -235,6 +248,7 @@ task automatic test_half_rewrite_after_abort(int trials);
       begin
         logic [1:0] resp;
         env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g)}, resp);
+        answered = env.cycle;
         env.check(resp == AXI_OKAY, $sformatf("trial %0d: quiesce at the root answered %0d", trial, resp));
         while (!decided) @(posedge clk);
         env.wait_drain(0);
@@ -245,6 +259,7 @@ task automatic test_half_rewrite_after_abort(int trials);
         bit ok;
         while (env.axi_vif[1].wake == '0) @(negedge clk);
         woken = env.cycle;
+        fold_at_wake = fold_last;
         woke = env.axi_vif[1].wake;
         for (int m = 0; m < member_count; m++)
           if (m != late && woke[m]) begin
@@ -297,8 +312,11 @@ task automatic test_half_rewrite_after_abort(int trials);
     foreach (writes[i]) while (!writes[i].done) @(posedge clk);
     foreach (writes[i]) env.check(writes[i].bresp == AXI_OKAY, $sformatf("trial %0d: HADD arrival refused", trial));
     if (counted < member_count - 1) cut_short++;
+    if (fold_at_wake >= answered) met_fold++;
     $display("trial %0d: quiesce with %0d B responses to come, %0d arrivals counted, last B at %0d, %s", trial, lead,
              counted, last_b, $sformatf("hub 1 woken at %0d, WRITE answered at %0d", woken, written));
+    $display("trial %0d: quiesce answered at the root at %0d, hub 1's fold last used the table at %0d", trial,
+             answered, fold_at_wake);
 
     // the root on HADD, then the rest of the episode
     write_op(0, g, OP_HADD);
@@ -328,7 +346,10 @@ task automatic test_half_rewrite_after_abort(int trials);
   end
   $display("half_rewrite_after_abort: the abort came before the last arrival was counted in %0d of %0d trials",
            cut_short, trials);
+  $display("half_rewrite_after_abort: hub 1's fold used the table after the root answered the quiesce in %0d of %0d %s",
+           met_fold, trials, "trials");
   env.check(cut_short > 0, "no abort came before the last arrival of its burst was counted");
+  env.check(met_fold > 0, "hub 1's fold was idle in every trial once the root had answered the quiesce");
   check_tree();
 endtask
 

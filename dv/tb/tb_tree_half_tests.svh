@@ -116,6 +116,35 @@ task automatic run_half_tree(int g, half_tree_episode episode, logic [15:0] expe
       if (tree_members[g][h][m]) tree_expect_result(h, m, {48'h0, expected}, what);
 endtask
 
+// As run_half_tree, with one member of the root held back until the root has counted every other source.
+// The root is then read back: for a sum its acc parks the operands [31:0] of the ARRIVEs of child ports 0 and
+// 1, which another hub sends with every bit above the format at 0.
+task automatic run_half_tree_open(int g, half_tree_episode episode, logic [15:0] expected, int gap_max,
+                                  string what);
+  int held = last_member(g, 0);
+  int polls = 0;
+  logic [31:0] state;
+  for (int h = 0; h < hub_count; h++)
+    if (tree_hubs[g][h]) env.model.fadd_expected[h][g] = {16'h0, episode.value[h]};
+  for (int h = 0; h < hub_count; h++)
+    for (int m = 0; m < member_count; m++)
+      if (tree_members[g][h][m] && !(h == 0 && m == held))
+        env.spawn_arrival(h, m, g, half_operand(episode.operand[h][m]), gap_max, 1'($urandom));
+  while (env.model.grp[0][g].counter > 1) @(posedge clk);
+  do begin
+    logic [1:0] resp;
+    env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_READ), 8'(g)}, resp);
+    env.reg_read(0, REG_GRD_STATE, state);
+  end while (state[12:6] != 7'd1 && ++polls < 200);
+  env.check(state[12:6] == 7'd1, $sformatf("%s: the root counts %0d sources to come, expected 1", what, state[12:6]));
+  env.check_group(0, g);
+  env.spawn_arrival(0, held, g, half_operand(episode.operand[0][held]), gap_max, 1'($urandom));
+  wait_workers();
+  for (int h = 0; h < hub_count; h++)
+    for (int m = 0; m < member_count; m++)
+      if (tree_members[g][h][m]) tree_expect_result(h, m, {48'h0, expected}, what);
+endtask
+
 // every member of a maximum group runs its episodes with random operands
 task automatic spawn_max_members(int g, int episodes, int gap_max);
   fold_fmt_e fmt = half_fmt(env.model.grp[0][g].op);
@@ -148,7 +177,8 @@ endtask
 // tests
 
 // BMAX and HMAX groups on random subtrees against the model, then the generated BADD and HADD cases, with
-// the given number of episodes of each group
+// the given number of episodes of each group. The first episode of a case whose root has members is read back
+// at the root before its last member arrives.
 task automatic test_half_tree_ops(string bench, int episodes);
   int max_groups[$];
   boot_tree();
@@ -173,9 +203,32 @@ task automatic test_half_tree_ops(string bench, int episodes);
     if (entry.name.substr(0, 5) != "random") continue;
     g = pick_group();
     half_tree_group(g, entry, half_sum_op(entry.fmt), 4'($urandom));
-    for (int e = 0; e < episodes && e < entry.episodes.size(); e++)
-      run_half_tree(g, entry.episodes[e], entry.episodes[e].value[0], 30, $sformatf("%s %s episode %0d",
-                    entry.name, entry.fmt.name(), e));
+    for (int e = 0; e < episodes && e < entry.episodes.size(); e++) begin
+      string what = $sformatf("%s %s episode %0d", entry.name, entry.fmt.name(), e);
+      if (e == 0 && entry.member_mask[0] != '0)
+        run_half_tree_open(g, entry.episodes[e], entry.episodes[e].value[0], 30, what);
+      else run_half_tree(g, entry.episodes[e], entry.episodes[e].value[0], 30, what);
+    end
+  end
+  check_tree();
+endtask
+
+// The generated edges of the top tree in each format: overflow, ties and subnormal results of the add where
+// the root's local sum meets child 0, where children 1 and 2 meet, in the root's join, and where hub 1's
+// local sum meets hub 4. Every other member adds -0, so the add decides what every member reads.
+task automatic test_half_tree_edges();
+  if (NUM_HUBS != 5) $fatal(1, "FAIL %s: the edge cases are wired for the five-hub bench", test_name);
+  boot_tree();
+  load_half_tree("hub5");
+  foreach (HALF_FORMATS[f]) begin
+    half_tree_config entry = find_half_tree("edge", HALF_FORMATS[f]);
+    int g = pick_group();
+    half_tree_group(g, entry, half_sum_op(entry.fmt), 4'h4);
+    foreach (entry.episodes[e]) begin
+      string what = $sformatf("edge %s episode %0d", entry.fmt.name(), e);
+      if (e % 5 == 0) run_half_tree_open(g, entry.episodes[e], entry.episodes[e].value[0], 4, what);
+      else run_half_tree(g, entry.episodes[e], entry.episodes[e].value[0], 4, what);
+    end
   end
   check_tree();
 endtask
@@ -185,6 +238,7 @@ task automatic run_tree_half_test(string name, output bit found);
   case (name)
     "half_tree_ops": test_half_tree_ops(NUM_HUBS == 5 ? "hub5" : "hub21", 2);
     "half_tree_ops_long": test_half_tree_ops(NUM_HUBS == 5 ? "hub5" : "hub21", 4);
+    "half_tree_edges": test_half_tree_edges();
     default: found = 0;
   endcase
 endtask
