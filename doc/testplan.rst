@@ -1593,10 +1593,13 @@ that the model holds.
        SET_EPOCH and REARM, the group completes three episodes. A group on
        other links runs throughout and is never aborted.
      - passing
-   * - half_tree_ops_long
-     - As in the five-hub bench, over random subtrees of the 21 hubs, with
-       three generated configurations of each format
-     - passing (seed 1)
+   * - half_tree_ops
+     - As in the five-hub bench, over random subtrees of the 21 hubs.
+       half_tree_ops_long runs three generated configurations of each format
+       instead of two, in set full. The 21-hub latency runs of BADD and HADD
+       mostly end in a NaN, so this is the 21-hub run that checks finite
+       narrow sums in set ci.
+     - passing (half_tree_ops_long seed 1)
    * - latency_half
      - The cases of latency_fadd for BADD and then HADD, with the operands
        and every hub's expected sum from dv/tests/cases/badd_tree_episodes.txt
