@@ -294,17 +294,23 @@ runs.
 Layout runs
 -----------
 
-The first table gives the layout of every unit of release 1.0, one
+The first table gives the layout of every unit of this tree, one
 ``make pnr DDB_TOP=<unit>`` each on a copy of the commit named in the
 table, six units at a time on two threads each and the small ones on one,
-on a machine shared with other builds. The units laid out from 72f5e25
-have the RTL of the release, and ddb_reconfig, ddb_timeout, ddb_failover
-and ddb_reset_sync were laid out from cdae3f7, whose RTL is the release's
-in every file. Cells are counted after synthesis and after layout, where tap
-cells and repair buffers are included and fill is not. Slack is the worst
-of each corner after detailed routing, in ps, and hold buffers are those
-inserted after clock-tree synthesis and in global routing. Time runs from
-synthesis to the final report, and memory is the peak of the flow.
+on a machine shared with other builds. The six units that the narrow
+formats and the member-state cut changed (ddb_arrival_port, ddb_link_pair,
+ddb_link, ddb_event_sched, ddb_group_engine and ddb_fold_seq) were laid out
+from 1916707, whose RTL is that of this tree. The others keep their layouts
+of release 1.0. Those laid out from 72f5e25 have the RTL of the release,
+and ddb_reconfig, ddb_timeout, ddb_failover and ddb_reset_sync were laid
+out from cdae3f7, whose RTL is the release's in every file. The files of
+these seven units have not changed since, and of the package they use
+nothing that the narrow formats changed. Cells are counted after synthesis
+and after layout, where tap cells and repair buffers are included and fill
+is not. Slack is the worst of each corner after detailed routing, in ps,
+and hold buffers are those inserted after clock-tree synthesis and in global
+routing. Time runs from synthesis to the final report, and memory is the
+peak of the flow.
 
 .. list-table::
    :header-rows: 1
@@ -383,6 +389,94 @@ synthesis to the final report, and memory is the peak of the flow.
      - 0
      - 18 min, 1.7 GB
    * - ddb_event_sched
+     - 1916707
+     - 1,872 / 3,560
+     - 11.7 %
+     - +526.0 / +34.5
+     - +1,028.3 / +29.2
+     - 0 + 0
+     - 0
+     - 33 min, 2.4 GB
+   * - ddb_fold_seq
+     - 1916707
+     - 5,037 / 6,059
+     - 50.6 %
+     - +54.7 / +13.6
+     - +812.9 / +31.1
+     - 213 + 9
+     - 0
+     - 54 min, 2.2 GB
+   * - ddb_group_engine
+     - 1916707
+     - 5,825 / 7,359
+     - 47.0 %
+     - +590.4 / +29.9
+     - +1,062.5 / +20.2
+     - 130 + 0
+     - 0
+     - 56 min, 3.3 GB
+   * - ddb_link
+     - 1916707
+     - 5,255 / 6,631
+     - 51.1 %
+     - +784.4 / +18.0
+     - +1,421.9 / +37.0
+     - 263 + 1
+     - 0
+     - 67 min, 3.4 GB
+   * - ddb_link_pair
+     - 1916707
+     - 8,196 / 10,173
+     - 50.5 %
+     - +710.5 / +22.1
+     - +1,308.0 / +35.6
+     - 352 + 0
+     - 0
+     - 77 min, 3.6 GB
+   * - ddb_arrival_port
+     - 1916707
+     - 5,039 / 6,871
+     - 41.3 %
+     - +1,379.7 / +15.3
+     - +1,598.2 / +21.6
+     - 406 + 6
+     - 0
+     - 88 min, 2.9 GB
+Every unit passed, with every net routed, no router violation and no
+negative setup or hold slack at either corner. The reports of
+ddb_group_engine, ddb_link_pair and ddb_result_table were read again after
+their runs, because syn/pnr_report.py did not take a synthesis
+cell count whose area is printed in exponent form. The reader was mended
+and the layouts were not repeated. ddb_result_table, ddb_link and
+ddb_link_pair had more than a thousand router violations open after their
+first iteration of detailed routing, and later iterations cleared them
+all. The arrival port's clock tree is built from BUFx4 to BUFx8
+buffers (syn/config.mk), because with the full list the tree drove the
+member clock gates from a cluster of BUFx16f and BUFx24 cells that brought
+one 5 um square to 98 % density, and that floorplan had not finished
+detailed routing in two earlier runs.
+
+The six units laid out again passed at their first attempt. Their layouts
+of release 1.0 (72f5e25) are given below. The narrow formats added 157
+cells to the fold sequencer after synthesis and took 0.5 ps from its slack
+at WC. Its worst path at WC runs from a cancel input through the choice of
+the next work item to the read request of the fold rows, a path inside the
+unit whose ports are given a fifth of the cycle each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 12 8 14 14 8 7 12
+
+   * - Unit
+     - Commit
+     - Cells
+     - Utilization
+     - WC setup / hold
+     - BC setup / hold
+     - Hold buffers
+     - Router violations
+     - Time, memory
+   * - ddb_event_sched
      - 72f5e25
      - 1,780 / 3,483
      - 11.4 %
@@ -437,26 +531,13 @@ synthesis to the final report, and memory is the peak of the flow.
      - 0
      - 172 min, 3.1 GB
 
-Every unit passed, with every net routed, no router violation and no
-negative setup or hold slack at either corner. The reports of
-ddb_group_engine, ddb_link_pair and ddb_result_table were read again after
-their runs, because syn/pnr_report.py did not take a synthesis
-cell count whose area is printed in exponent form. The reader was mended
-and the layouts were not repeated. ddb_result_table, ddb_link and
-ddb_link_pair had more than a thousand router violations open after their
-first iteration of detailed routing, and later iterations cleared them
-all. The arrival port's clock tree is built from BUFx4 to BUFx8
-buffers (syn/config.mk), because with the full list the tree drove the
-member clock gates from a cluster of BUFx16f and BUFx24 cells that brought
-one 5 um square to 98 % density, and that floorplan had not finished
-detailed routing in two earlier runs.
 
 The unit layouts leave out the hub's own logic, the wires between the units
 and the hub's clock tree. The hub's own logic is 360 cells in the
 hierarchical run of ``DDB_SIZE=pnr make synth`` on cdae3f7, whose flat run
 gives 54,339 cells. The outputs of a unit are timed against the ideal
 clock, so their hold is optimistic by up to the hub's sink skew, 60 ps at
-BC and 112 ps at WC. The worst hold slack in the table, +14.7 ps in
+BC and 112 ps at WC. The worst hold slack in the first table, +13.6 ps in
 ddb_fold_seq at WC, is below that skew, so these runs do not show that every
 output of a unit meets hold in the hub. Only a layout of the whole hub
 checks it.
