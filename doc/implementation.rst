@@ -443,14 +443,15 @@ peak of the flow.
      - 0
      - 88 min, 2.9 GB
 Every unit passed, with every net routed, no router violation and no
-negative setup or hold slack at either corner. The reports of
-ddb_group_engine, ddb_link_pair and ddb_result_table were read again after
-their runs, because syn/pnr_report.py did not take a synthesis
-cell count whose area is printed in exponent form. The reader was mended
-and the layouts were not repeated. ddb_result_table, ddb_link and
-ddb_link_pair had more than a thousand router violations open after their
-first iteration of detailed routing, and later iterations cleared them
-all. The arrival port's clock tree is built from BUFx4 to BUFx8
+negative setup or hold slack at either corner. In release 1.0 the reports
+of ddb_group_engine, ddb_link_pair and ddb_result_table were read again
+after their runs, because syn/pnr_report.py did not take a synthesis cell
+count whose area is printed in exponent form. The reader was mended and
+those layouts were not repeated. Several units had more than a thousand
+router violations open after the first iteration of detailed routing
+(ddb_result_table, ddb_link and ddb_link_pair in release 1.0, and
+ddb_arrival_port with 1,600 in the later run), and later iterations
+cleared them all. The arrival port's clock tree is built from BUFx4 to BUFx8
 buffers (syn/config.mk), because with the full list the tree drove the
 member clock gates from a cluster of BUFx16f and BUFx24 cells that brought
 one 5 um square to 98 % density, and that floorplan had not finished
