@@ -47,8 +47,8 @@ it in every step, so one clock cycle takes exactly two steps. The engine
 contains no clock gate and runs in the ordinary mode, one step per cycle.
 
 Times are the wall-clock and CPU times of each run, from the SymbiYosys
-summary, in one ``make formal`` on the 8-core development machine with
-``FORMAL_JOBS=2``, while other jobs kept the machine loaded. The CPU time is
+summary, in the ``.ci/run`` of 97468f2 on an 8-core machine, where the
+proofs ran three at a time at ``nice`` 10 beside the tests. The CPU time is
 what a 2-core CI machine will take.
 
 .. list-table::
@@ -67,53 +67,53 @@ what a 2-core CI machine will take.
      - prove
      - k-induction
      - smtbmc bitwuzla
-     - 60 s
-     - 56 s
+     - 285 s
+     - 51 s
    * - link_order
      - p_link_in_order, p_link_claim_header, p_link_claim_quiet,
        p_link_commit_decision, p_link_reverse_quiet
      - bmc, multiclock
      - 36 steps (18 cycles) from ACTIVE
      - abc bmc3
-     - 26 s
-     - 25 s
+     - 155 s
+     - 40 s
    * - link_order_any
      - as link_order
      - bmc, multiclock
      - 36 steps (18 cycles) from ACTIVE
      - abc bmc3
-     - 484 s
-     - 288 s
+     - 1,168 s
+     - 479 s
    * - link_cover
      - c_replay_delivery, c_commit, c_lapsed_pop, c_narrow_delivery
      - cover, multiclock
      - 40 steps
      - smtbmc yices
-     - 53 s
-     - 51 s
+     - 362 s
+     - 47 s
    * - engine_once
      - p_member_once, p_member_in_mask, p_member_episode, p_child_once,
        p_child_in_mask, p_child_episode, p_job_frees_episode
      - bmc
      - 28 cycles after boot
      - abc bmc3
-     - 177 s
-     - 101 s
+     - 394 s
+     - 71 s
    * - engine_release
      - p_decision_at_write, p_release_complete, p_up_complete,
        p_root_release_bound, p_up_bound, p_blocked_aborts
      - bmc
      - 21 cycles after boot
      - abc bmc3
-     - 234 s
-     - 134 s
+     - 450 s
+     - 75 s
    * - engine_stale
      - p_stale_no_write, p_stale_no_output, p_stale_reported
      - prove
      - unbounded
      - abc pdr
      - 9 s
-     - 9 s
+     - 8 s
    * - engine_kill
      - p_killed_no_write, p_killed_no_output, p_killed_returns_slots
      - prove
@@ -127,8 +127,8 @@ what a 2-core CI machine will take.
      - cover
      - 24 cycles
      - smtbmc yices
-     - 6 s
-     - 7 s
+     - 8 s
+     - 8 s
 
 Every run passed. The whole of ``make formal`` took 532 s on the development
 machine, and the CPU times add up to 674 s. Started two at a time in the

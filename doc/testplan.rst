@@ -2501,7 +2501,7 @@ CI starts four parts together: ``make test COVERAGE=1`` at normal priority,
 longest run (latency_corrupt_short) form the longest chain of the whole run,
 so the other parts take the cores that the tests leave idle without
 lengthening that chain. The proofs are favoured over the mutants, because
-link_order_any alone takes about five minutes of one core.
+link_order_any alone takes about eight minutes of one core.
 ``make coverage-report`` follows the tests. The tests run once, in the
 coverage builds, because the builds take most of the time and coverage adds
 about 70 % to a bench's build.
