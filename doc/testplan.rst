@@ -2619,6 +2619,13 @@ minutes that CI allows, so no run was moved to the full set. Under the load
 of a 2-core machine the longest runs can come near their 600 s limit,
 latency_corrupt_short first.
 
+The ``.ci/run`` of 97468f2, the narrow formats with the tests added after
+them, took 1,177 s (19 minutes 37 seconds) on a clean clone on the 8-core
+machine with nothing else running. Lint and elab took 27 s, the tests 816 s
+for 196 runs, the proofs 1,169 s and the mutant rows 1,056 s, and the
+proofs ended last, with link_order_any at 479 s of processor time. The
+processor time of the whole run was not measured.
+
 The proofs together use at most 0.45 GB, so memory does not limit
 ``FORMAL_JOBS``. On a 2-core machine the same processor time needs about an
 hour and a half or more.
