@@ -2349,11 +2349,10 @@ Results
 -------
 
 The figures below were measured by ``make test COVERAGE=1`` and
-``make coverage-report`` in the ``.ci/run`` of 7a2ad79, the RTL and tests of
-release 1.0, over every ``ci`` run and the passing ``known`` runs, in the
-default, nofp32, nobackup, minimal and pnr builds. latency_corrupt_short was
-run again alone in that run's folder, with the same command and seed, after
-it missed its wall-time limit under load (see `Run time`_).
+``make coverage-report`` in the ``.ci/run`` of 97468f2 over all 196 ``ci``
+runs, in the default, nofp32, nobackup, minimal and pnr builds. Release 1.0
+(7a2ad79) gave 100.0 % of lines (2,238 of 2,238) and 99.9 % of branches
+(948 of 949) in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -2369,8 +2368,8 @@ it missed its wall-time limit under load (see `Run time`_).
      - 100.0 % (3 of 3)
      - 100.0 % (2 of 2)
    * - rtl/ddb_combine_alu.sv
-     - 100.0 % (26 of 26)
-     - 100.0 % (27 of 27)
+     - 100.0 % (36 of 36)
+     - 100.0 % (40 of 40)
    * - rtl/ddb_crc32.sv
      - 100.0 % (13 of 13)
      - 100.0 % (6 of 6)
@@ -2381,22 +2380,22 @@ it missed its wall-time limit under load (see `Run time`_).
      - 100.0 % (243 of 243)
      - 100.0 % (88 of 88)
    * - rtl/ddb_event_sched.sv
-     - 100.0 % (195 of 195)
+     - 100.0 % (196 of 196)
      - 100.0 % (44 of 44)
    * - rtl/ddb_failover.sv
      - 100.0 % (27 of 27)
      - 100.0 % (13 of 13)
    * - rtl/ddb_fold_seq.sv
-     - 100.0 % (158 of 158)
+     - 100.0 % (162 of 162)
      - 100.0 % (60 of 60)
    * - rtl/ddb_fold_top.sv
-     - 100.0 % (92 of 92)
-     - 100.0 % (52 of 52)
+     - 100.0 % (98 of 98)
+     - 100.0 % (63 of 63)
    * - rtl/ddb_fp32_add.sv
-     - 100.0 % (48 of 48)
-     - 100.0 % (30 of 30)
+     - 100.0 % (75 of 75)
+     - 100.0 % (39 of 39)
    * - rtl/ddb_group_engine.sv
-     - 100.0 % (136 of 136)
+     - 100.0 % (137 of 137)
      - 100.0 % (28 of 28)
    * - rtl/ddb_hub.sv
      - 100.0 % (48 of 48)
@@ -2412,13 +2411,13 @@ it missed its wall-time limit under load (see `Run time`_).
      - 100.0 % (79 of 79)
    * - rtl/ddb_link_store.sv
      - 100.0 % (35 of 35)
-     - 100.0 % (6 of 6)
+     - 100.0 % (4 of 4)
    * - rtl/ddb_link_tx.sv
      - 100.0 % (177 of 177)
      - 100.0 % (89 of 89)
    * - rtl/ddb_member_regs.sv
-     - 100.0 % (76 of 76)
-     - 100.0 % (32 of 32)
+     - 100.0 % (73 of 73)
+     - 100.0 % (28 of 28)
    * - rtl/ddb_port_map.sv
      - 100.0 % (1 of 1)
      - 100.0 % (2 of 2)
@@ -2444,8 +2443,8 @@ it missed its wall-time limit under load (see `Run time`_).
      - 100.0 % (48 of 48)
      - 100.0 % (23 of 23)
    * - Total
-     - 100.0 % (2,238 of 2,238)
-     - 99.9 % (948 of 949)
+     - 100.0 % (2,284 of 2,284)
+     - 99.9 % (975 of 976)
 
 Every cover property of the corner cases was hit. c_integer_without_room
 (ddb_event_sched) is hit by integer_under_fadd_load and the fold tests.
