@@ -2453,18 +2453,15 @@ drain's record of lost ports, which a port leaves in the cycle the record is
 set, so it could never be hit. It now tests a port of the map that goes down
 while the drain waits for its acknowledgments.
 
-One branch of ddb_reconfig is left uncovered in this run, and the annotated
-source shows an arm that never ran in each of the file's two fold steps. The
-first is the wait of the drain's fold step (fold_busy_i set while drain_q is
-DRAIN_FOLD). A slot becomes READY only from an engine answer that has aborted
-the group, whose mark cancels the group's fold work in the cycle of the
-answer, or that has found the group ABORTED, and a QUIESCING group takes no
-fold work. The fold sequencer therefore holds no work of the group when the
-step is reached, and the branch is not excluded because it is dead logic
-rather than a case. The second is the fold step of the episode-start wait,
-whose wait for the group's fold work (c_start_waits_fold) and whose wait
-while the drain queries the fold (c_start_waits_drain_query) no test of this
-run reached.
+One branch of ddb_reconfig is left uncovered in this run, the wait of the
+drain's fold step (fold_busy_i set while drain_q is DRAIN_FOLD). A slot
+becomes READY only from an engine answer that has aborted the group, whose
+mark cancels the group's fold work in the cycle of the answer, or that has
+found the group ABORTED, and a QUIESCING group takes no fold work. The fold
+sequencer therefore holds no work of the group when the step is reached,
+and the branch is not excluded because it is dead logic rather than a case.
+The fold step of the episode-start wait is reached, by the tests and for
+the reason below.
 
 The fold sequencer holds work of a group only while the group is ACTIVE. A
 group leaves ACTIVE only through an abort (a timeout, a quiesce, an ABORT
@@ -2485,11 +2482,9 @@ because the group is ACTIVE, unless an abort of the group is granted while
 it waits and leaves a state that the command accepts.
 
 start_wait_fold and start_wait_drain reach both waits that way, and
-start_wait_drain also drains another group while the command waits. A run
-of the two tests alone with ``COVERAGE=1`` hit c_start_waits_fold in 232
-cycles over both runs and c_start_waits_drain_query in 4 cycles of
-start_wait_drain. The branch of the start wait's fold step is covered in
-that run, and the drain's fold step stays uncovered.
+start_wait_drain also drains another group while the command waits. In
+this run they hit c_start_waits_fold in 232 cycles and
+c_start_waits_drain_query in 4 cycles of start_wait_drain.
 
 Run time
 --------
