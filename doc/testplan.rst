@@ -1599,7 +1599,7 @@ that the model holds.
        instead of two, in set full. The 21-hub latency runs of BADD and HADD
        mostly end in a NaN, so this is the 21-hub run that checks finite
        narrow sums in set ci.
-     - passing (half_tree_ops_long seed 1)
+     - passing (seed 1, and half_tree_ops_long seed 1)
    * - latency_half
      - The cases of latency_fadd for BADD and then HADD, with the operands
        and every hub's expected sum from dv/tests/cases/badd_tree_episodes.txt
@@ -1610,8 +1610,9 @@ that the model holds.
        FADD alone.
      - passing (worst 96 and 94 cycles for BADD and HADD over random
        arrivals, 96 and 96 with every leaf together, 108 and 108 for the
-       burst at a full leaf). latency_half_short the same but 95 for BADD
-       over random arrivals.
+       burst at a full leaf, in a run of an earlier RTL). latency_half_short
+       in the ``.ci/run`` of 97468f2: 94 and 90 over random arrivals, 96 and
+       96 with every leaf together, 108 and 108 for the burst.
    * - latency_burst_lockstep_half, latency_leaves_lockstep_half,
        latency_burst_null_half, latency_leaves_null_half,
        latency_burst_last_half
