@@ -244,6 +244,7 @@ module tb_hub1_latency;
   longint abort_tx_start[NUM_CHILDREN][NUM_GROUPS];
   longint wake_rise    [NUM_MEMBERS];
   longint abort_rx_end [NUM_GROUPS];
+  longint child_abort_rx_end[NUM_GROUPS];
   longint last_fold_access;
 
   // acknowledgments that the hub receives, counted each time the ack field moves on
@@ -293,6 +294,8 @@ module tb_hub1_latency;
           if (p < NUM_CHILDREN && flit_type(hub_rx_window[p]) == FLIT_ARRIVE) child_rx_end[p][g] = now;
           if (p == PORT_PARENT && flit_type(hub_rx_window[p]) == FLIT_RELEASE) down_rx_end[g] = now;
           if (p == PORT_PARENT && flit_type(hub_rx_window[p]) == FLIT_ABORT) abort_rx_end[g] = now;
+          if (p < NUM_CHILDREN && flit_type(hub_rx_window[p]) == FLIT_ABORT && child_abort_rx_end[g] < 0)
+            child_abort_rx_end[g] = now;
         end
       end
 
@@ -384,6 +387,7 @@ module tb_hub1_latency;
       "abort_fanout_enable": test_abort_fanout_enable();
       "start_wait_fold": test_start_wait_fold();
       "start_wait_drain": test_start_wait_drain();
+      "start_wait_abort": test_start_wait_abort();
       "abort_fanout_reenable": test_abort_fanout_reenable();
       "abort_fanout_child_set_epoch": test_abort_fanout_child_set_epoch();
       "abort_fanout_other_group": test_abort_fanout_other_group();

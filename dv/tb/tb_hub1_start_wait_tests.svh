@@ -362,3 +362,227 @@ task automatic test_start_wait_drain();
   env.check_wakes(0);
   expect_links_up();
 endtask
+
+localparam int START_ABORT_TRIALS = 12;
+localparam int START_ABORT_DELAY = 8;
+localparam int START_HOLDER_MEMBER = START_FILLER_MEMBER + REPLAY_DEPTH;
+localparam op_e START_ABORT_OPS[3] = '{OP_FADD, OP_BADD, OP_HADD};
+
+// a whole number as an operand of the fold format, exact in the sums of these tests
+function automatic logic [DATA_W-1:0] whole_operand(op_e op, int unsigned whole);
+  logic [31:0] single = ddb_model::fp32_whole(whole);
+  int top = 0;
+  for (int b = 0; b < 11; b++) if (whole[b]) top = b;
+  case (op)
+    OP_FADD: return {$urandom, single};
+    OP_BADD: return half_operand(single[31:16]);
+    default: return half_operand({1'b0, 5'(top + 15), 10'((whole << (10 - top)) & 32'h3ff)});
+  endcase
+endfunction
+
+function automatic int unsigned pick_whole(op_e op);
+  return (op == OP_FADD) ? $urandom_range(1000, 1) : $urandom_range(4, 1);
+endfunction
+
+function automatic logic [DATA_W-1:0] whole_sum(op_e op, int unsigned whole);
+  logic [DATA_W-1:0] value = whole_operand(op, whole);
+  return (op == OP_FADD) ? {32'h0, value[31:0]} : {48'h0, value[15:0]};
+endfunction
+
+// Groups g of FADD, BADD and HADD are roots with members 0 to 47 and child port 0, taken in turn. Port 0 is
+// held by the fillers as in start_wait_fold, and the holder group (ADD, member 56) then completes, so that
+// its RELEASE waits at the head of the fan-out until the corruption ends. g counts its child and every
+// member but the last in the fold's worst order, and CMD_REARM or CMD_SET_EPOCH of g is written once the
+// last of them is answered. The far end of port 0 sends an ABORT at g's epoch 0 to 23 cycles later, so
+// that it meets g's fold work or the wait for the holder's job. The command must then be executed (OKAY),
+// after the corruption ends, with every counted member at OUT_ABORT_REMOTE. CMD_REARM leaves g ACTIVE at
+// the next epoch and sense 0. CMD_SET_EPOCH takes g back to the aborted epoch and sense while g stays
+// ABORTED, and g is then re-armed. Every member and the child then complete an episode with the exact sum.
+task automatic test_start_wait_abort();
+  logic [TENANT_W-1:0] tenant = 4'h7;
+  int groups[3];
+  int holder;
+  int met_fold = 0;
+  boot(1'b1);
+  env.lag_window = 20000;
+  foreach (groups[i]) begin
+    groups[i] = pick_group();
+    env.configure(0, groups[i], group_cfg(START_BURST_MEMBERS, 4'b0001, 1'b1, START_ABORT_OPS[i], tenant));
+  end
+  holder = pick_group();
+  env.configure(0, holder, group_cfg(64'(1) << START_HOLDER_MEMBER, 4'b0001, 1'b1, OP_ADD, START_FILLER_TENANT));
+  setup_start_fillers();
+  env.axi[0].quiet_timing();
+  env.lite[0].delay_max = 0;
+
+  for (int trial = 0; trial < START_ABORT_TRIALS; trial++) begin
+    cmd_e cmd = (trial % 2 == 0) ? CMD_REARM : CMD_SET_EPOCH;
+    int kind = (trial / 2) % 3;
+    op_e op = START_ABORT_OPS[kind];
+    int g = groups[kind];
+    int delay = START_ABORT_DELAY + trial;
+    string what = $sformatf("trial %0d %s %s", trial, op.name(), cmd.name());
+    logic [EPOCH_W-1:0] epoch = env.model.grp[0][g].epoch;
+    logic sense = env.model.grp[0][g].sense;
+    logic [EPOCH_W-1:0] next_epoch;
+    logic next_sense;
+    int unsigned whole = pick_whole(op);
+    int inbox = far_inbox[0].size();
+    gcfg_t cfg = group_cfg(START_BURST_MEMBERS, 4'b0001, 1'b1, op, tenant);
+    int rank[NUM_MEMBERS];
+    int order[$];
+    ddb_axi_req writes[$];
+    ddb_axi_req last;
+    logic [DATA_W-1:0] expected;
+    longint last_wake = -1;
+    longint fold_at_b;
+    logic [1:0] resp;
+
+    // REARM keeps the epoch and sense of the abort, and SET_EPOCH goes back to the aborted ones
+    if (cmd == CMD_REARM) begin
+      cfg.epoch = epoch + 3'd3;
+      cfg.sense = !sense;
+      next_epoch = epoch + 3'd1;
+      next_sense = 1'b0;
+    end else begin
+      cfg.epoch = epoch;
+      cfg.sense = sense;
+      next_epoch = epoch;
+      next_sense = sense;
+    end
+    write_gcfg(cfg);
+
+    // port 0 held, and the holder's RELEASE at the head of the fan-out
+    send_arrive(0, holder, {$urandom, $urandom});
+    fill_port(g, whole_operand(op, whole), what);
+    env.arrive(0, START_HOLDER_MEMBER, holder, {$urandom, $urandom}, 1'b0, resp, START_FILLER_TENANT);
+    env.check(resp == AXI_OKAY, $sformatf("%s: holder member %0d refused", what, START_HOLDER_MEMBER));
+    env.wait_cycles(10);
+
+    // every member but the last of the worst order, waiting
+    burst_order(START_BURST_MEMBERS, rank);
+    for (int m = 0; m < NUM_MEMBERS; m++) if (START_BURST_MEMBERS[m]) order.push_back(m);
+    order.sort() with (rank[item]);
+    void'(order.pop_back());
+    foreach (order[i]) begin
+      ddb_axi_req req = env.make_write(order[i], ADDR_WAIT + 16'(8 * g), whole_operand(op, pick_whole(op)), tenant);
+      env.axi[0].submit(req);
+      writes.push_back(req);
+    end
+    last = writes[writes.size()-1];
+    while (last.accept_cycle <= 0) @(posedge clk);
+
+    // the command once the last W beat is accepted, and the ABORT while the command waits
+    child_abort_rx_end[g] = -1;
+    gcmd_aw_cycle = -1;
+    fork
+      gcmd_alone(g, cmd, cfg, what);
+      hold_port(what);
+      begin
+        env.wait_cycles(delay);
+        send_abort(0, g);
+      end
+    join
+    fold_at_b = last_fold_access;
+    foreach (writes[i]) env.check(writes[i].done && writes[i].bresp == AXI_OKAY, $sformatf(
+                                  "%s: arrival of member %0d answered %0d", what, writes[i].member, writes[i].bresp));
+    env.check(child_abort_rx_end[g] > last.done_cycle, $sformatf(
+              "%s: ABORT received at cycle %0d, before the B response of the last arrival at cycle %0d", what,
+              child_abort_rx_end[g], last.done_cycle));
+    if (gcmd_aw_cycle < child_abort_rx_end[g] && fold_at_b >= child_abort_rx_end[g]) met_fold++;
+
+    // the abort at every counted member, before the command was executed
+    foreach (writes[i]) begin
+      int m = writes[i].member;
+      member_status_t seen;
+      logic [DATA_W-1:0] result;
+      env.wait_wake(0, m);
+      if (env.rise_cycle[0][m] > last_wake) last_wake = env.rise_cycle[0][m];
+      env.read_status(0, m, seen);
+      env.check(!seen.pending && seen.outcome == OUT_ABORT_REMOTE && seen.epoch == epoch && seen.sense == sense,
+                $sformatf("%s: member %0d status %h, expected OUT_ABORT_REMOTE at epoch %0d sense %0b", what, m, seen,
+                          epoch, sense));
+      env.read_result(0, m, result);
+      env.check(result == 0, $sformatf("%s: member %0d result %h after the abort", what, m, result));
+    end
+    env.check(gcmd_b_cycle > last_wake, $sformatf(
+              "%s: B response at cycle %0d, before the abort reached every member (last wake at cycle %0d)", what,
+              gcmd_b_cycle, last_wake));
+    $display("%s: last W beat at cycle %0d and its B at %0d, REG_GCMD at %0d, ABORT received at %0d, last fold access %0d, corruption ended at %0d, B at %0d",
+             what, last.accept_cycle, last.done_cycle, gcmd_aw_cycle, child_abort_rx_end[g], fold_at_b, corrupt_end,
+             gcmd_b_cycle);
+
+    // port 0 carries the filler and holder RELEASEs, and nothing of g
+    wait_inbox(0, inbox + REPLAY_DEPTH + 1);
+    foreach (start_fillers[k]) env.await_outcome(0, START_FILLER_MEMBER + k, 1'b0);
+    env.await_outcome(0, START_HOLDER_MEMBER, 1'b0);
+    env.wait_cycles(100);
+    for (int k = 0; k <= REPLAY_DEPTH; k++) begin
+      msg_t msg;
+      int want = (k < REPLAY_DEPTH) ? start_fillers[k] : holder;
+      if (far_inbox[0].size() == 0) break;
+      msg = far_inbox[0].pop_front();
+      env.check(msg.ftype == FLIT_RELEASE && int'(msg.group) == want, $sformatf(
+                "%s: port 0 carried %s of group %0d, expected the RELEASE of group %0d", what, msg.ftype.name(),
+                msg.group, want));
+    end
+    expect_inbox_empty(0, what);
+
+    // the state that the command left
+    if (cmd == CMD_REARM)
+      env.check(env.model.grp[0][g].state == GS_ACTIVE, $sformatf("%s: the model has g %s after CMD_REARM", what,
+                                                                  env.model.grp[0][g].state.name()));
+    else
+      env.check(env.model.grp[0][g].state == GS_ABORTED && env.model.grp[0][g].cause == CAUSE_REMOTE, $sformatf(
+                "%s: the model has g %s after CMD_SET_EPOCH", what, env.model.grp[0][g].state.name()));
+    env.check(env.model.grp[0][g].epoch == next_epoch && env.model.grp[0][g].sense == next_sense, $sformatf(
+              "%s: the model has g at epoch %0d sense %0b, expected epoch %0d sense %0b", what,
+              env.model.grp[0][g].epoch, env.model.grp[0][g].sense, next_epoch, next_sense));
+    env.check_group(0, g);
+    if (cmd == CMD_SET_EPOCH) env.group_cmd(0, g, CMD_REARM);
+
+    // the next episode, every member and the child
+    whole = pick_whole(op);
+    send_arrive(0, g, whole_operand(op, whole));
+    writes.delete();
+    for (int m = 0; m < NUM_MEMBERS; m++) begin
+      int unsigned part;
+      ddb_axi_req req;
+      if (!START_BURST_MEMBERS[m]) continue;
+      part = pick_whole(op);
+      whole += part;
+      req = env.make_write(m, ADDR_WAIT + 16'(8 * g), whole_operand(op, part), tenant);
+      writes.push_back(req);
+    end
+    expected = whole_sum(op, whole);
+    env.model.fadd_expected[0][g] = expected[FP_W-1:0];
+    env.wait_cycles(200);
+    foreach (writes[i]) env.axi[0].submit(writes[i]);
+    wait_writes(writes, writes.size());
+    begin
+      longint first_rise;
+      longint last_rise;
+      expect_burst_released(writes, expected, next_epoch, next_sense, what, first_rise, last_rise);
+    end
+    wait_inbox(0, 1);
+    if (far_inbox[0].size() > 0) begin
+      msg_t msg = far_inbox[0].pop_front();
+      env.check(msg.ftype == FLIT_RELEASE && int'(msg.group) == g && msg.epoch == next_epoch &&
+                msg.sense == next_sense && msg.operand == expected, $sformatf(
+                "%s: port 0 carried %s of group %0d at epoch %0d sense %0b with %h, expected the RELEASE at epoch %0d sense %0b with %h",
+                what, msg.ftype.name(), msg.group, msg.epoch, msg.sense, msg.operand, next_epoch, next_sense,
+                expected));
+    end
+    env.check_group(0, g);
+    env.check_group(0, holder);
+  end
+
+  $display("start_wait_abort: the ABORT reached the hub after the command and before the end of the fold work in %0d of %0d trials",
+           met_fold, START_ABORT_TRIALS);
+  env.check(met_fold > 0, "no ABORT reached the hub while the command waited for the fold work");
+  env.lite[0].delay_max = 3;
+  foreach (start_fillers[k]) env.check_group(0, start_fillers[k]);
+  env.reg_expect(0, REG_PROTO_COUNT, 0);
+  env.check_wakes(0);
+  expect_links_up();
+endtask
