@@ -1294,6 +1294,30 @@ ack field in the flits that the hub receives on each port.
        to 30 cycles after the RELEASE is queued.
      - passing (command before the release in
        16 of 16 trials)
+   * - start_wait_abort
+     - Three root groups of FADD, BADD and HADD, each with members 0 to 47
+       and child port 0, are taken in turn. In each trial port 0 is held by
+       the fillers as in start_wait_fold, and a holder group (ADD, member
+       56) then completes, so that its RELEASE waits at the head of the
+       fan-out until the corruption ends. The group counts its child and
+       every member but the last of the fold's worst order, with
+       whole-number operands, and CMD_REARM or CMD_SET_EPOCH is written in
+       alternate trials as soon as the last W beat is accepted. The far end
+       of port 0 sends an ABORT at the group's epoch 8 to 19 cycles later,
+       which must reach the hub after the last B response. The command must
+       be answered OKAY, not before the corruption ends 300 cycles after the
+       write and not before the abort has reached every counted member,
+       which must read OUT_ABORT_REMOTE with result 0. Port 0 must carry
+       only the filler and holder RELEASEs. After CMD_REARM the group is
+       ACTIVE at the next epoch with sense 0. CMD_SET_EPOCH writes the
+       aborted epoch and sense back and leaves the group ABORTED, and the
+       group is then re-armed. All 48 members and the child then complete
+       an episode, every member must read the exact sum and the RELEASE to
+       port 0 must carry it at the group's epoch and sense. At least one
+       ABORT must reach the hub after the command and while the fold still
+       uses the table. Twelve trials.
+     - passing (ABORT during the fold work in
+       4 of 12 trials)
    * - abort_fanout_reenable
      - Group g (ADD) has members 0 to 3 and child ports 0 and 1 at the hub,
        which is its root. In alternate trials g is quiesced with members 0

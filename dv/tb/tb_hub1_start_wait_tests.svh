@@ -392,12 +392,14 @@ endfunction
 // Groups g of FADD, BADD and HADD are roots with members 0 to 47 and child port 0, taken in turn. Port 0 is
 // held by the fillers as in start_wait_fold, and the holder group (ADD, member 56) then completes, so that
 // its RELEASE waits at the head of the fan-out until the corruption ends. g counts its child and every
-// member but the last in the fold's worst order, and CMD_REARM or CMD_SET_EPOCH of g is written once the
-// last of them is answered. The far end of port 0 sends an ABORT at g's epoch 0 to 23 cycles later, so
-// that it meets g's fold work or the wait for the holder's job. The command must then be executed (OKAY),
-// after the corruption ends, with every counted member at OUT_ABORT_REMOTE. CMD_REARM leaves g ACTIVE at
-// the next epoch and sense 0. CMD_SET_EPOCH takes g back to the aborted epoch and sense while g stays
-// ABORTED, and g is then re-armed. Every member and the child then complete an episode with the exact sum.
+// member but the last in the fold's worst order, and CMD_REARM or CMD_SET_EPOCH of g is written as soon as
+// the last W beat is accepted. The far end of port 0 sends an ABORT at g's epoch 8 to 19 cycles later. It
+// must reach the hub after the last B response, so that every member has been counted, and it then meets
+// either g's fold work or the wait for the holder's job. The command must be executed (OKAY), not before
+// the corruption ends and the abort has reached every member, which must read OUT_ABORT_REMOTE. CMD_REARM
+// leaves g ACTIVE at the next epoch and sense 0. CMD_SET_EPOCH takes g back to the aborted epoch and sense
+// while g stays ABORTED, and g is then re-armed. Every member and the child then complete an episode with
+// the exact sum.
 task automatic test_start_wait_abort();
   logic [TENANT_W-1:0] tenant = 4'h7;
   int groups[3];
