@@ -111,7 +111,7 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - The parent pair keeps two CRC units, because the unrouted port's TRAIN flits carry their own flags. A clock gate on the CRC state, tried for area, lost the first word of the first TRAIN flit in the link testbench.
 - The Murphi models run at bounded sizes (one fault and three messages per session for the link, one flit per wire and one route change for the pair), as doc/models.rst gives.
 - The link delivery, counted-once and release proofs are bounded (18 cycles after both link ends are ACTIVE, and 28 and 21 cycles after the engine's boot), and the engine proofs keep every group integer, so the fold holds are checked in simulation only.
-- A command that starts an episode waits for fold work only while its group is ACTIVE, where the engine then refuses it. No test grants an abort of the group during that wait, after which the command would be executed.
+- A command that starts an episode waits for fold work only while its group is ACTIVE, where the engine then refuses it. start_wait_abort lets an ABORT reach the group while such a command waits, after which the command is executed, but the ABORT comes within 0 to 2 cycles of the fold's last table access, so the runs do not show that it was granted before the fold work had ended.
 - The drain's fold step in ddb_reconfig is never held by fold work, so one branch stays uncovered (doc/testplan.rst, Coverage).
 - A group re-armed below a parent that still holds the old epoch waits without a bound until software recovers it from the parent (doc/interface.rst, Recovery after link loss). parent_down_unaligned_rearm tests that recovery.
 - The allowance tests of hub1_latency read five signals inside the hub to tell the cause of each episode's figure, and the narrow-format abort tests read the fold's table requests.
