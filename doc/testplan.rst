@@ -2374,7 +2374,7 @@ Results
 -------
 
 The figures below were measured by ``make test COVERAGE=1`` and
-``make coverage-report`` in the ``.ci/run`` of 97468f2 over all 196 ``ci``
+``make coverage-report`` in the ``.ci/run`` of e116784 over all 197 ``ci``
 runs, in the default, nofp32, nobackup, minimal and pnr builds. Release 1.0
 (7a2ad79) gave 100.0 % of lines (2,238 of 2,238) and 99.9 % of branches
 (948 of 949) in the same way.
@@ -2508,8 +2508,8 @@ it waits and leaves a state that the command accepts.
 
 start_wait_fold and start_wait_drain reach both waits that way, and
 start_wait_drain also drains another group while the command waits. In
-this run they hit c_start_waits_fold in 232 cycles and
-c_start_waits_drain_query in 4 cycles of start_wait_drain.
+this run they and start_wait_abort hit c_start_waits_fold in 491 cycles
+and c_start_waits_drain_query in 4 cycles of start_wait_drain.
 
 Run time
 --------
@@ -2642,8 +2642,15 @@ The ``.ci/run`` of 97468f2, the narrow formats with the tests added after
 them, took 1,177 s (19 minutes 37 seconds) on a clean clone on the 8-core
 machine with nothing else running. Lint and elab took 27 s, the tests 816 s
 for 196 runs, the proofs 1,169 s and the mutant rows 1,056 s, and the
-proofs ended last, with link_order_any at 479 s of processor time. The
-processor time of the whole run was not measured.
+proofs ended last, with link_order_any at 479 s of processor time.
+
+The ``.ci/run`` of e116784, which adds start_wait_abort, was run the same
+way under ``/usr/bin/time``. It took 1,131 s (18 minutes 51 seconds) and
+7,442 s of user and 508 s of system time, 132 core-minutes. Lint and elab
+took 28 s, the tests 798 s for 197 runs, the proofs 1,117 s and the mutant
+rows 1,042 s. A 2-core machine needs at least 66 minutes for that work,
+inside the 120 minutes that CI allows, and the run has not been tried on
+2 cores.
 
 The proofs together use at most 0.45 GB, so memory does not limit
 ``FORMAL_JOBS``. On a 2-core machine the same processor time needs about an

@@ -96,7 +96,7 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | FP32 fold span of the worst burst at a 64-member hub, idle sequencer, every order of the last eight arrivals | 34 cycles | at most 34 (specification) | `make unit` (fold burst_orders) |
 
-The `.ci/run` of 97468f2 passed all 196 `ci` runs, with 100.0 % of lines (2,284 of 2,284) and 99.9 % of branches (975 of 976) covered, every cover point of the test plan hit, every proof of `make formal` passed, and `make mutants` over its 38 deliberate test bugs: 31 killed, 5 proved equivalent by eqy and 2 waived. The latency and corruption figures are from that run's short runs. `make synth` ran on c9bd6f6 and `make gatesim` on 711034d, and the layouts ran on the commits that doc/implementation.rst (Layout runs) names, each with the RTL of this tree. The long runs of `make latency` and `make corruption` were not repeated on this RTL. doc/testplan.rst and doc/implementation.rst give each run and the release 1.0 figures.
+The `.ci/run` of e116784 passed all 197 `ci` runs, with 100.0 % of lines (2,284 of 2,284) and 99.9 % of branches (975 of 976) covered, every cover point of the test plan hit, every proof of `make formal` passed, and `make mutants` over its 38 deliberate test bugs: 31 killed, 5 proved equivalent by eqy and 2 waived. The latency and corruption figures are from that run's short runs. `make synth` ran on c9bd6f6 and `make gatesim` on 711034d, and the layouts ran on the commits that doc/implementation.rst (Layout runs) names, each with the RTL of this tree. The long runs of `make latency` and `make corruption` were not repeated on this RTL. doc/testplan.rst and doc/implementation.rst give each run and the release 1.0 figures.
 
 ## Known issues
 
@@ -115,5 +115,5 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - The drain's fold step in ddb_reconfig is never held by fold work, so one branch stays uncovered (doc/testplan.rst, Coverage).
 - A group re-armed below a parent that still holds the old epoch waits without a bound until software recovers it from the parent (doc/interface.rst, Recovery after link loss). parent_down_unaligned_rearm tests that recovery.
 - The allowance tests of hub1_latency read five signals inside the hub to tell the cause of each episode's figure, and the narrow-format abort tests read the fold's table requests.
-- CI time: `.ci/run` has not been run on 2 cores. Its processor time was last measured for release 1.0, at 119 core-minutes for 166 runs, and this tree runs 196, so a 2-core machine needs more than an hour of the 120 minutes that CI allows (doc/testplan.rst, Run time).
+- CI time: `.ci/run` used 132 core-minutes of processor time in its last run (18 minutes 51 seconds on an idle 8-core machine), so a 2-core machine needs more than an hour of the 120 minutes that CI allows, and it has not been run on 2 cores (doc/testplan.rst, Run time).
 - Layout: `make pnr` lays out each unit alone at the pnr size, because the whole hub (55,167 cells after flat synthesis) is over 40,000 and its detailed routing needs more than 24 GB. The unit layouts leave out the hub's own logic, the wires between the units and the hub's clock tree, and their output hold is optimistic by up to the hub's sink skew (112 ps at WC), more than the smallest hold slack of the runs (+13.6 ps, ddb_fold_seq). The gate-level test runs on the synthesized netlist, not a routed one.
