@@ -35,10 +35,12 @@ proc output_delays { ports max min } {
 }
 
 # A unit laid out alone (DDB_TOP) has only internal signals at its ports, which are given a
-# fifth of the cycle on each side, as before they reach the unit in the hub.
-if { [llength [get_ports -quiet s_axi_awvalid_i]] == 0 } {
-  set unit_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
-  input_delays $unit_inputs [expr {0.2 * $clock_period}] 40
+# fifth of the cycle on each side, as before they reach the unit in the hub. Its rst_ni is the
+# synchronizer's output, so it is timed like any other input, with recovery and removal at
+# every asynchronously reset flop.
+set design [current_design]
+if { $design != "ddb_hub" } {
+  input_delays [delete_from_list [all_inputs] [get_ports clk_i]] [expr {0.2 * $clock_period}] 40
   output_delays [all_outputs] [expr {0.2 * $clock_period}] -20
 } else {
   # AXI4 arrival slave, registered in the interconnect's register slice beside the hub
@@ -69,8 +71,11 @@ if { [llength [get_ports -quiet s_axi_awvalid_i]] == 0 } {
 
   # link-up and PHY-ready, from the adapters' state flops
   input_delays {phy_link_up_i* phy_tx_ready_i*} 700 40
+  input_delays rst_ni 600 40
 }
 
-# Reset is asserted asynchronously and released through ddb_reset_sync, whose last flop
-# drives the hub's reset, so the port itself carries no timed path.
-set_false_path -from [get_ports rst_ni]
+# The hub's reset is asserted asynchronously and released through ddb_reset_sync, whose last
+# flop drives every other unit, so the port itself carries no timed path.
+if { $design in {ddb_hub ddb_reset_sync} } {
+  set_false_path -from [get_ports rst_ni]
+}

@@ -20,3 +20,11 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $report "unrouted nets $unrouted"
 close $report
+
+# every port must have its input or output delay
+sta::redirect_file_begin $::env(REPORTS_DIR)/6_port_delays.rpt
+set delays_set [check_setup -verbose -no_input_delay -no_output_delay]
+sta::redirect_file_end
+set report [open $::env(REPORTS_DIR)/6_corners.rpt a]
+puts $report "port delays [expr {$delays_set ? {complete} : {missing}}]"
+close $report

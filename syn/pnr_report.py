@@ -76,6 +76,14 @@ def main():
     if listed != violations:
         fail(f"the router counts {violations} violations and its report lists {listed}")
     print(f"unrouted nets {unrouted}, router violations {violations}")
+
+    # check_setup lists the ports without a delay in 6_port_delays.rpt
+    delays = re.search(r"^port delays (complete|missing)$", corners, re.M)
+    if not delays:
+        fail("no port delay check in 6_corners.rpt")
+    print(f"port delays {delays.group(1)}")
+    if delays.group(1) == "missing":
+        failed.append("ports without delays")
     if unrouted:
         failed.append("unrouted nets")
     if violations:
