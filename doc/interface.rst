@@ -843,7 +843,7 @@ Register map
      - REG_STATUS
      - RO
      - 0
-     - Init done, current route, sweep running, quiesce in progress
+     - Init done, current route, sweep running, quiesces in progress
    * - 0x00C
      - REG_ROUTE
      - RW
@@ -1032,6 +1032,10 @@ Identification and status
        CMD_QUIESCE and clear once every quiesce accepted so far has ended,
        with its group QUIESCED or the quiesce dropped (see
        `Reconfiguration`_).
+   * -
+     - [4]
+     - Quiesce places full. Set while four quiesces are in progress, from
+       the B response of the fourth until one of them has ended.
    * - REG_ROUTE
      - [0]
      - Parent route. Reads 0 and ignores writes when BACKUP_EN is 0.
@@ -1293,8 +1297,8 @@ the operator's identity. A reload keeps the epoch and the sense.
      - DISABLED
    * - CMD_QUIESCE
      - 5
-     - State DISABLED or QUIESCED, unless a quiesce of the group is in
-       progress
+     - State DISABLED or QUIESCED, or four quiesces of other groups in
+       progress, unless a quiesce of the group is in progress
      - QUIESCING, then QUIESCED. See `Reconfiguration`_
    * - CMD_REENABLE
      - 6
@@ -1478,14 +1482,14 @@ so the other groups run at full rate throughout.
 
 Up to four quiesces can be in progress at once, each waiting for its
 release, waiting to drain or draining. One group drains at a time, and the
-others stay QUIESCING until their turn. A quiesce is never refused because
-another one is in progress. A CMD_QUIESCE of a group whose quiesce is
-already in progress is answered OKAY at once, whatever the group's state,
-and changes nothing. It takes no place of its own, so it is answered at
-once even when four are in progress. When four are in progress, the
-REG_GCMD write of a quiesce of any other group is held, with no B response,
-until one of the four has ended. REG_STATUS bit 3 is set while any quiesce
-is in progress.
+others stay QUIESCING until their turn. REG_STATUS bit 3 is set while any
+quiesce is in progress and bit 4 while four are. A CMD_QUIESCE of a group
+whose quiesce is already in progress is answered OKAY at once, whatever the
+group's state, and changes nothing. It takes no place of its own. A
+CMD_QUIESCE of any other group while four are in progress is refused with
+SLVERR and changes nothing, so the configuration slave never waits for a
+release that may depend on other hubs. Software writes it again once bit 4
+is clear.
 
 The neighbours of a quiesced hub receive ABORT and end in ABORTED with cause
 REMOTE. To change a tree, software quiesces one hub of the group, rewrites
@@ -2420,8 +2424,11 @@ register or port.
      - Accepted. The group enters QUIESCING and drains after the first.
    * - Quiesce of a group whose quiesce is in progress, with four in
        progress
-     - Answered OKAY at once, with nothing changed. Only a quiesce of
-       another group is held.
+     - Answered OKAY at once, with nothing changed.
+   * - Quiesce of a fifth group, with four in progress
+     - Refused with SLVERR, with nothing changed. Where one of the four
+       ends within a few cycles of the write, the order is free, and the
+       quiesce is either refused or accepted.
    * - Link loss during a reconfiguration drain
      - The port counts as drained.
    * - Two arrivals of one member
