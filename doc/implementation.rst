@@ -101,7 +101,8 @@ sequencer and adder at 5,804, the adder at 1,742 and the member state at
      -
 
 The timing of the synthesized netlist leaves out the paths from the reset
-synchronizer, because that net is unbuffered until placement.
+synchronizer, because that net is unbuffered until placement. The unit
+layouts time the reset at each unit's input (Port constraints).
 
 Narrow formats
 --------------
@@ -287,9 +288,25 @@ given a fifth of the cycle (600 ps) on each side, with a minimum input delay
 of 40 ps and a hold time of 20 ps at the outputs. Inputs are timed from a
 virtual clock (port_clk) whose source latency is 120 ps early and 340 ps
 late, because the flops that drive them are on the hub's clock tree (see
-Hold repair). Outputs are timed against the ideal clock. The wires between
-units, and the clock tree of the whole hub, are not checked by the unit
-runs.
+Hold repair). Outputs are timed against the ideal clock. The constraint
+file takes the hub's port list when the design is ddb_hub and the unit
+list for every other design. At the end of each layout the flow's
+check_setup lists the ports without an input or output delay in
+6_port_delays.rpt, and a unit with any such port fails ``make pnr``.
+
+The rst_ni input of a unit is the output of the reset synchronizer, a
+synchronous signal, so it has the unit input delays like any other input.
+Its release is checked for recovery and removal at every asynchronously
+reset flop, and its paths as data (the readies of the configuration slave
+and the test enables of the clock gates) are timed for setup and hold. Only
+the rst_ni port of ddb_hub and of ddb_reset_sync, which carries the
+asynchronous assertion into the synchronizer, is a false path.
+
+The unit runs do not check the wires between units, the clock tree of the
+whole hub, or the reset net from the synchronizer's last flop to the units
+with its buffer tree. Each unit assumes that its reset arrives within the
+600 ps input delay at both corners, and no run checks that every flop of the
+hub leaves reset in the same cycle, because the whole hub is not laid out.
 
 Layout runs
 -----------

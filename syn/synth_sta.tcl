@@ -14,6 +14,12 @@ if { [llength $reset_flops] == 0 } {
 }
 set_false_path -from $reset_flops
 
+# every port must have its input or output delay
+if { ![check_setup -verbose -no_input_delay -no_output_delay] } {
+  puts "ports without delays"
+  exit 1
+}
+
 report_checks -path_delay max -format full_clock_expanded -digits 1
 puts "worst_setup_slack [sta::format_time [sta::worst_slack_cmd max] 1]"
 
