@@ -1384,6 +1384,26 @@ ack field in the flits that the hub receives on each port.
        the first acknowledgment on port 0,
        with y's RELEASE queued, in 4 of 4
        trials)
+   * - credit_kept_start_wait
+     - The far end of child port 0 acknowledges every flit and sends its
+       keep-alive NULLs but never frees a receive entry, so it returns no
+       credit. A root group (ADD) of member 3 and child port 0 completes 17
+       episodes. The first eight RELEASEs are acknowledged, the next eight
+       take the replay entries and the last waits at the head of the
+       fan-out. After 3,000 cycles CMD_ENABLE of another, DISABLED group is
+       written, and its B response must come within 20,000 cycles.
+     - known issue (no B response, port 0
+       ACTIVE at both ends with no free
+       entry)
+   * - credit_kept_cmd_read
+     - The far end of the parent port keeps its credits in the same way.
+       Sixteen non-root groups (ADD) of one member each complete and send
+       their ARRIVEs up, which takes every replay entry of the port. After
+       3,000 cycles CMD_READ of one of them is written, and its B response
+       must come within 20,000 cycles.
+     - known issue (no B response, parent
+       port ACTIVE at both ends with no
+       free entry)
 
 The bfloat16 and binary16 tests below use the PHY models of 1 cycle. Their
 hub is not the root, and the far end of the parent port stands for a parent

@@ -258,6 +258,8 @@ module tb_hub1_latency;
 
   // a far end pops only flits it has received whole, so that it never claims one on its header
   int     far_next_seq[FAR_PORTS];
+  // a far end that keeps its flits never frees an entry, so it acknowledges them but returns no credit
+  bit     far_keep[FAR_PORTS];
   longint far_pop_from[FAR_PORTS][$];
 
   always @(posedge clk) begin
@@ -355,7 +357,8 @@ module tb_hub1_latency;
     forever begin
       @(negedge clk);
       #1;
-      far_recv_pop[p] = far_recv_valid[p] && far_pop_from[p].size() > 0 && far_pop_from[p][0] <= now;
+      far_recv_pop[p] = !far_keep[p] && far_recv_valid[p] && far_pop_from[p].size() > 0 &&
+          far_pop_from[p][0] <= now;
       if (!far_recv_pop[p]) continue;
       void'(far_pop_from[p].pop_front());
       far_inbox[p].push_back(far_recv_msg[p]);
@@ -373,6 +376,7 @@ module tb_hub1_latency;
   `include "tb_hub1_start_wait_tests.svh"
   `include "ddb_half_steps.svh"
   `include "tb_hub1_half_far_tests.svh"
+  `include "tb_hub1_credit_tests.svh"
 
   task automatic run_test(string name);
     case (name)
@@ -394,6 +398,8 @@ module tb_hub1_latency;
       "half_far": test_half_far();
       "half_abort_rearm": test_half_abort_rearm(8);
       "half_abort_rearm_long": test_half_abort_rearm(32);
+      "credit_kept_start_wait": test_credit_kept_start_wait();
+      "credit_kept_cmd_read": test_credit_kept_cmd_read();
       default: $fatal(1, "FAIL %s: no such test in tb_hub1_latency", name);
     endcase
   endtask
@@ -405,6 +411,7 @@ module tb_hub1_latency;
       far_send_msg[p] = '0;
       far_recv_pop[p] = 1'b0;
       far_next_seq[p] = 0;
+      far_keep[p] = 0;
       null_end[p] = -1;
       rx_ack[p] = '0;
       ack_moves[p] = 0;
