@@ -392,9 +392,10 @@ synchronizer. It resets all of the hub.
   ``cfg_arready_o``) is low while ``rst_ni`` is low and for the two cycles
   of the synchronizer after it rises. Every valid output, ``wake_o`` and
   ``irq_o`` are low over the same time.
-* After that the slaves raise their ready outputs and accept transfers.
-  Register reads on either slave and register writes on the configuration
-  slave are served at once.
+* The configuration slave raises its readies in the cycle after these two,
+  and the arrival slave its AWREADY and ARREADY one cycle later. Register
+  reads on either slave and register writes on the configuration slave are
+  served at once.
 * The group table content is unknown after reset. An init sweep writes every
   group DISABLED with all fields 0, one group per cycle, so it takes
   NUM_GROUPS cycles (256 at the default size). REG_STATUS bit 0 is set
@@ -427,9 +428,11 @@ of the link-down causes in `Link down`_. A retrain resets that link alone.
   in the receive buffer of the port are discarded.
 * If the link was ACTIVE, REG_FAULT bit *p* is set and a link-fault sweep
   starts. The sweep visits every group once, in the background, and aborts
-  with cause LINK every group in state ACTIVE whose map uses the port. Any
-  other event on such a group aborts it in the same way before the sweep
-  gets there.
+  with cause LINK every group in state ACTIVE whose map uses the port. A
+  local arrival, a child ARRIVE that passes the map, state and operator
+  checks, and a timeout check abort such a group in the same way before the
+  sweep gets there. A RELEASE (`Tree protocol`_ rule 8), an ABORT and a
+  group command are handled as usual.
 * A group uses child port *p* when bit *p* of its child_mask is set. It uses
   the parent route when it is not a root group. The parent port that is not
   the current route is used by no group.
@@ -815,7 +818,11 @@ outside the register's limits. A read of an address that is not in the map
 returns SLVERR with data 0. Addresses are compared whole, so an address that
 is not a multiple of 4 is not in the map. Reserved bits read as 0 and are
 ignored on write. A read and a write of one register that are executed in
-the same cycle return the value from before the write.
+the same cycle return the value from before the write. A read is executed in
+the cycle after its AR handshake or, while the read before it waits for
+RREADY, in the cycle of that R handshake. A write is executed in the cycle
+after the later of its AW and W handshakes or, while the write before it has
+not had its B handshake, in the cycle after that handshake.
 
 Register map
 ------------
@@ -1261,10 +1268,11 @@ after it, whether the engine then executed it or refused it.
      - [23]
      - sense
 
-Mask bits at or above NUM_MEMBERS are ignored by the group. An episode is
-reloaded by setting the count to popcount(member_mask) +
-popcount(child_mask), clearing child_arrived and armed, and setting acc to
-the operator's identity. A reload keeps the epoch and the sense.
+Mask bits at or above NUM_MEMBERS are ignored by the group. REG_GCFG_MASK
+and REG_GRD_MASK keep only the bits below NUM_MEMBERS and read 0 above them.
+An episode is reloaded by setting the count to popcount(member_mask) +
+popcount(child_mask), clearing child_arrived and armed, and setting acc to the
+operator's identity. A reload keeps the epoch and the sense.
 
 .. list-table::
    :header-rows: 1
@@ -1588,7 +1596,8 @@ the low bits of the operand, as the table below gives. It ignores the bits
 above them in every operand, whether from a local arrival or from a child's
 ARRIVE. Every value it produces has those bits at 0. This holds for the
 result that members read, the operand of a RELEASE and the operand of an
-ARRIVE sent to the parent.
+ARRIVE sent to the parent. A non-root hub takes the operand of its parent's
+RELEASE as received, with any bits above the format.
 
 .. list-table::
    :header-rows: 1
@@ -2237,7 +2246,9 @@ an ABORT from a child port outside child_mask are counted as stale when
 their epoch differs from the group's (rule 1). An ARRIVE with the current epoch is then
 checked in this order: the sender in child_mask (rule 9), the state ACTIVE
 (rule 5), the operator (rule 5), a fault on a port of the group (rule 5,
-cause LINK), and the sense and a repeat from the same child (rule 2).
+cause LINK), and the sense and a repeat from the same child (rule 2). An
+ARRIVE that aborts its group for a fault is not counted, as stale or
+otherwise.
 
 The operator check compares fold formats, because a receive buffer keeps no
 more of the op field. The fold format of an ARRIVE is FP32 for op OP_FADD,
@@ -2437,10 +2448,12 @@ register or port.
      - Executed one at a time in the order written.
    * - Link-fault sweep and timeout checks
      - The sweep goes first. Checks resume after it.
-   * - Link loss and an event on a group that uses the port, before the sweep
-       reaches the group
+   * - Link loss and a local arrival, a child ARRIVE that passes the map,
+       state and operator checks, or a timeout check on a group that uses the
+       port, before the sweep reaches the group
      - The event aborts the ACTIVE group with cause LINK first, then is
-       handled against the aborted group.
+       handled against the aborted group. A RELEASE (rule 8), an ABORT and a
+       group command are handled as usual.
    * - Received ABORT and a local abort cause on one group
      - The first granted sets the cause and advances the epoch. A received
        ABORT granted second is then stale.
@@ -2501,10 +2514,11 @@ Per-hub allowances
 The first target is checked by the path analysis of `Latency path`_,
 which is built from the allowances below. They are design figures and not
 part of the requirement. Each allowance is counted between two events at
-the hub's own pins, at the clock edge that samples them. The first table
-gives the figure of an undisturbed event, which finds the engine, the port
-and the result and fold table free. It includes the cycle the event can
-lose to the phase of the engine, which takes an event every second cycle.
+the hub's own pins, at the clock edge that samples them. A wake line counts
+at the edge that sets it. The first table gives the figure of an undisturbed
+event, which finds the engine, the port and the result and fold table free.
+It includes the cycle the event can lose to the phase of the engine, which
+takes an event every second cycle.
 BADD and HADD run the fold of FADD with the same figures (`Fold latency`_),
 so every FADD allowance and every FADD figure of `Latency path`_ and
 `Other groups`_ holds for them as well.
