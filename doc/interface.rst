@@ -402,8 +402,10 @@ synchronizer. It resets all of the hub.
   when it ends.
 * Arrivals and group commands that are accepted during the init sweep are
   held. The engine decides them after the sweep, so their B responses come
-  after REG_STATUS bit 0 is set. An arrival decided then is refused with
-  OUT_REF_DISABLED, because every group is DISABLED.
+  after REG_STATUS bit 0 is set. An arrival decided then, to a group that no
+  held CMD_WRITE has rewritten, is refused with OUT_REF_TENANT, or
+  OUT_REF_MEMBER for tenant 0, because the sweep leaves every group with
+  tenant 0 and member_mask 0.
 * Timeout checks and link-fault sweeps start after the init sweep.
 
 Everything held by the hub is lost: group configuration and episode state,
@@ -737,7 +739,8 @@ or 0 while the member holds none.
      - Unchanged, so the last released result stays readable
 
 A floating-point result holds its value in the low bits of the word, with
-every bit above the format at 0 (see `Floating-point formats`_).
+every bit above the format at 0, except where a non-root hub passes on its
+parent's RELEASE (see `Floating-point formats`_).
 
 The table has one read port, shared by result reads and the fold sequencer,
 and one write port, shared by release writes and the fold sequencer. The
@@ -1978,8 +1981,14 @@ Each port runs its own link. The link states are DOWN, TRAIN and ACTIVE.
 Transmit rules
 --------------
 
-* A port whose ``phy_link_up_i`` is low sends nothing.
-* A port that is DOWN or TRAIN sends only TRAIN flits, back to back. A port
+* A port starts no flit once ``phy_link_up_i`` has been low for one cycle,
+  until the link is up again. The start is registered, so the first beat of
+  a flit can still appear in the first two cycles with ``phy_link_up_i``
+  low. A flit already started is finished, while the link is down whenever
+  ``phy_tx_ready_i`` is high, or else after it is up again ahead of the
+  first TRAIN, and the far end's TRAIN search skips its beats.
+* A port that is DOWN or TRAIN sends only TRAIN flits, apart from the rest
+  of such a flit, back to back. A port
   that is DOWN (disabled, held down or just gone down) sends them with both
   flags clear.
 * An ACTIVE port sends, in this priority: a NAK that is owed, replayed
