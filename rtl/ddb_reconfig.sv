@@ -47,7 +47,8 @@ module ddb_reconfig
     PATH_ENGINE = 3'd1,
     PATH_DRAIN  = 3'd2,
     PATH_KNOWN  = 3'd3,
-    PATH_RETRY  = 3'd4
+    PATH_RETRY  = 3'd4,
+    PATH_FULL   = 3'd5
   } path_e;
 
   typedef enum logic [2:0] {
@@ -90,9 +91,9 @@ module ddb_reconfig
   logic                                   present_drain;
   logic                                   present_retry;
   logic                                   present_known;
+  logic                                   present_full;
   logic                                   present_csr;
   logic                                   csr_quiesce;
-  logic                                   hold_csr;
   logic                                   accepted;
   logic                                   waiting;
   logic                                   start;
@@ -168,14 +169,16 @@ module ddb_reconfig
   // a quiesce of a group already in a slot is answered here, because the engine would take
   // a second quiesce of a QUIESCING group for the drain's final command
   assign present_known = (path_q == PATH_IDLE) && csr_quiesce && |slot_known;
-  // with every slot taken, a new quiesce waits for one to free instead of being refused
-  assign hold_csr = (csr_quiesce && !(|slot_free)) || start_held;
-  assign present_csr = (path_q == PATH_IDLE) && csr_cmd_valid_i && !present_known && !hold_csr;
+  // A quiesce of a fifth group is refused at once. A slot can wait for a release from the parent
+  // that never comes, so holding the command could stall every register write.
+  assign present_full = (path_q == PATH_IDLE) && csr_quiesce && !(|slot_known) && !(|slot_free);
+  assign present_csr = (path_q == PATH_IDLE) && csr_cmd_valid_i && !present_known &&
+      !present_full && !start_held;
   assign present_drain = (path_q == PATH_IDLE) && !present_csr && !present_known &&
-      (drain_q == DRAIN_ISSUE);
+      !present_full && (drain_q == DRAIN_ISSUE);
   assign retry_due = retry_timer_q == '1;
   assign present_retry = (path_q == PATH_IDLE) && !present_csr && !present_known &&
-      !present_drain && retry_due && (slot_q[retry_index_q].state == SLOT_WAIT);
+      !present_full && !present_drain && retry_due && (slot_q[retry_index_q].state == SLOT_WAIT);
 
   assign drain_event = cmd_event(group_q, CMD_QUIESCE, '0);
   assign retry_event = cmd_event(slot_q[retry_index_q].group, CMD_QUIESCE, '0);
@@ -189,19 +192,20 @@ module ddb_reconfig
       cmd_event_o = retry_event;
     end
   end
-  assign csr_cmd_pop_o = present_known || (present_csr && cmd_pop_i);
+  assign csr_cmd_pop_o = present_known || present_full || (present_csr && cmd_pop_i);
 
   // a refused quiesce of an ACTIVE group means that its subtree is complete and waits for its
   // release, so software is told OKAY and the slot retries until the release or an abort
   assign waiting = !cmd_resp_i.ok && (cmd_resp_i.entry.state == GS_ACTIVE);
   assign accepted = cmd_resp_i.ok && (cmd_resp_i.entry.state == GS_QUIESCING);
 
-  assign csr_resp_valid_o = ((path_q == PATH_ENGINE) && cmd_resp_valid_i) || (path_q == PATH_KNOWN);
+  assign csr_resp_valid_o = ((path_q == PATH_ENGINE) && cmd_resp_valid_i) ||
+      (path_q inside {PATH_KNOWN, PATH_FULL});
   always_comb begin
     csr_resp_o = cmd_resp_i;
-    if (path_q == PATH_KNOWN) begin
+    if (path_q inside {PATH_KNOWN, PATH_FULL}) begin
       csr_resp_o = '0;
-      csr_resp_o.ok = 1'b1;
+      csr_resp_o.ok = path_q == PATH_KNOWN;
     end else if (issued_quiesce_q && waiting) begin
       csr_resp_o.ok = 1'b1;
     end
@@ -213,6 +217,8 @@ module ddb_reconfig
       PATH_IDLE: begin
         if (present_known) begin
           path_d = PATH_KNOWN;
+        end else if (present_full) begin
+          path_d = PATH_FULL;
         end else if (present_csr && cmd_pop_i) begin
           path_d = PATH_ENGINE;
         end else if (present_drain && cmd_pop_i) begin
@@ -474,6 +480,8 @@ module ddb_reconfig
               cmd_resp_valid_i |-> (path_q inside {PATH_ENGINE, PATH_DRAIN, PATH_RETRY}))
   `DDB_ASSERT(a_one_drain, start |-> (drain_q == DRAIN_IDLE))
   `DDB_ASSERT(a_slot_for_quiesce, (present_csr && csr_quiesce) |-> |slot_free)
+  `DDB_ASSERT(a_full_refused, present_full |=> (csr_resp_valid_o && !csr_resp_o.ok))
+  `DDB_ASSERT(a_full_alone, present_full |-> !cmd_valid_o)
   `DDB_ASSERT(
       a_answer_slot_free,
       (present_csr && csr_quiesce && cmd_pop_i) |=> (slot_q[issued_slot_q].state == SLOT_FREE))
@@ -486,6 +494,7 @@ module ddb_reconfig
   `DDB_ASSERT(a_start_for_command, (start_q != START_IDLE) |-> csr_starts)
   `DDB_ASSERT_KNOWN(a_known_outputs, {cmd_valid_o, csr_cmd_pop_o, csr_resp_valid_o, busy_o})
   `DDB_COVER(c_waits_for_release, answer && waiting)
+  `DDB_COVER(c_quiesce_refused_full, present_full)
   `DDB_COVER(c_two_quiesced, $countones(~slot_free) > 1)
   `DDB_COVER(c_port_lost,
              (drain_q == DRAIN_LINKS) && |(ports_left_q & (~link_active_i | link_down_i)))
@@ -493,5 +502,12 @@ module ddb_reconfig
   `DDB_COVER(c_start_waits_fold, (start_q == START_FOLD) && start_fold_query && fold_busy_i)
   `DDB_COVER(c_start_waits_drain_query, (start_q == START_FOLD) && !start_fold_query)
   `DDB_COVER(c_start_waits_jobs, (start_q == START_JOBS) && !start_jobs_done)
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_slot_check
+    for (genvar j = i + 1; j < SLOTS; j++) begin : g_unique
+      `DDB_ASSERT(a_slot_group_unique,
+                  !slot_free[i] && !slot_free[j] |-> slot_q[i].group != slot_q[j].group)
+    end
+  end
 
 endmodule
