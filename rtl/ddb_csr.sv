@@ -59,7 +59,8 @@ module ddb_csr
     input logic timeout_abort_i,
     input logic init_done_i,
     input logic sweep_busy_i,
-    input logic drain_busy_i
+    input logic drain_busy_i,
+    input logic quiesce_full_i
 );
 
   localparam int unsigned STRB_W = LITE_DATA_W / 8;
@@ -79,6 +80,7 @@ module ddb_csr
   localparam int unsigned STATUS_ROUTE_BIT = 1;
   localparam int unsigned STATUS_SWEEP_BIT = 2;
   localparam int unsigned STATUS_DRAIN_BIT = 3;
+  localparam int unsigned STATUS_QUIESCE_FULL_BIT = 4;
   localparam int unsigned ROUTE_BIT = 0;
   localparam int unsigned LINK_ENABLE_BIT = 0;
   localparam int unsigned LINK_RETRAIN_BIT = 1;
@@ -597,10 +599,11 @@ module ddb_csr
         read_data[BUILD_BACKUP_BIT] = BACKUP_EN;
       end
       SEL_STATUS: begin
-        read_data[STATUS_INIT_BIT]  = init_done_i;
+        read_data[STATUS_INIT_BIT] = init_done_i;
         read_data[STATUS_ROUTE_BIT] = BACKUP_EN && route_i;
         read_data[STATUS_SWEEP_BIT] = sweep_busy_i;
         read_data[STATUS_DRAIN_BIT] = drain_busy_i;
+        read_data[STATUS_QUIESCE_FULL_BIT] = quiesce_full_i;
       end
       SEL_ROUTE: read_data[ROUTE_BIT] = BACKUP_EN && route_i;
       SEL_FAULT: read_data[FAULT_W-1:0] = fault_q;

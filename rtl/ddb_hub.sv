@@ -107,6 +107,7 @@ module ddb_hub
   logic cmd_resp_valid;
   cmd_resp_t cmd_resp;
   logic drain_busy;
+  logic quiesce_full;
 
   // timeout scan and link-fault sweep
   logic [PRESCALE_W-1:0] prescale;
@@ -248,7 +249,8 @@ module ddb_hub
       .timeout_abort_i (timeout_abort),
       .init_done_i     (init_done),
       .sweep_busy_i    (sweep_busy),
-      .drain_busy_i    (drain_busy)
+      .drain_busy_i    (drain_busy),
+      .quiesce_full_i  (quiesce_full)
   );
 
   ddb_arrival_port u_arrival (
@@ -609,7 +611,8 @@ module ddb_hub
       .tx_free_i       (tx_free),
       .link_active_i   (link_active),
       .link_down_i     (link_down),
-      .busy_o          (drain_busy)
+      .busy_o          (drain_busy),
+      .slots_full_o    (quiesce_full)
   );
 
   // transmit sources: children take down messages, the parent route takes up messages

@@ -35,7 +35,8 @@ module ddb_reconfig
     input  logic [NUM_PORTS-1:0]             link_active_i,
     input  logic [NUM_PORTS-1:0]             link_down_i,
 
-    output logic busy_o
+    output logic busy_o,
+    output logic slots_full_o
 );
 
   localparam int unsigned SLOTS = 4;
@@ -469,6 +470,7 @@ module ddb_reconfig
   end
 
   assign busy_o = (drain_q != DRAIN_IDLE) || !(&slot_free);
+  assign slots_full_o = !(|slot_free);
 
   logic unused_csr_cmd;
   assign unused_csr_cmd = ^csr_cmd;
@@ -482,6 +484,7 @@ module ddb_reconfig
   `DDB_ASSERT(a_slot_for_quiesce, (present_csr && csr_quiesce) |-> |slot_free)
   `DDB_ASSERT(a_full_refused, present_full |=> (csr_resp_valid_o && !csr_resp_o.ok))
   `DDB_ASSERT(a_full_alone, present_full |-> !cmd_valid_o)
+  `DDB_ASSERT(a_full_status, (path_q == PATH_FULL) |-> slots_full_o)
   `DDB_ASSERT(
       a_answer_slot_free,
       (present_csr && csr_quiesce && cmd_pop_i) |=> (slot_q[issued_slot_q].state == SLOT_FREE))
@@ -493,6 +496,7 @@ module ddb_reconfig
   `DDB_ASSERT(a_start_waited, (present_csr && csr_starts) |-> (start_q == START_READY))
   `DDB_ASSERT(a_start_for_command, (start_q != START_IDLE) |-> csr_starts)
   `DDB_ASSERT_KNOWN(a_known_outputs, {cmd_valid_o, csr_cmd_pop_o, csr_resp_valid_o, busy_o})
+  `DDB_ASSERT_KNOWN(a_full_known, slots_full_o)
   `DDB_COVER(c_waits_for_release, answer && waiting)
   `DDB_COVER(c_quiesce_refused_full, present_full)
   `DDB_COVER(c_two_quiesced, $countones(~slot_free) > 1)

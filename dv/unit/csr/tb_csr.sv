@@ -73,6 +73,7 @@ module tb_csr;
   logic [NUM_PORTS-1:0] port_fault;
   logic sweep_busy;
   logic drain_busy;
+  logic quiesce_full;
 
   assign check_pop = check_valid && check_pop_enable;
   assign sweep_pop = sweep_valid && sweep_pop_enable;
@@ -120,7 +121,8 @@ module tb_csr;
       .timeout_abort_i (timeout_abort),
       .init_done_i     (init_done),
       .sweep_busy_i    (sweep_busy),
-      .drain_busy_i    (drain_busy)
+      .drain_busy_i    (drain_busy),
+      .quiesce_full_i  (quiesce_full)
   );
 
   ddb_timeout u_timeout (
@@ -252,7 +254,8 @@ module tb_csr;
       12'h004:
       data = 32'(NUM_GROUPS) | 32'(NUM_MEMBERS) << 16 | 32'(FP32_EN) << 24 | 32'(BACKUP_EN) << 25;
       12'h008:
-      data = 32'(init_done) | 32'(m_route) << 1 | 32'(sweep_busy) << 2 | 32'(drain_busy) << 3;
+      data = 32'(init_done) | 32'(m_route) << 1 | 32'(sweep_busy) << 2 | 32'(drain_busy) << 3
+          | 32'(quiesce_full) << 4;
       12'h00C: data = 32'(m_route);
       12'h010: data = 32'(m_fault);
       12'h014: data = 32'(m_irq_en);
@@ -809,7 +812,11 @@ module tb_csr;
     if (irq !== BACKUP_EN) fail("irq_o does not follow failover done");
     drain_busy = 1'b1;
     read_expect(REG_STATUS);
+    quiesce_full = 1'b1;
+    read_expect(REG_STATUS);
     drain_busy = 1'b0;
+    read_expect(REG_STATUS);
+    quiesce_full = 1'b0;
     read_expect(REG_STATUS);
     pulse_events('0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
     read_expect(REG_FAULT);
@@ -1121,6 +1128,7 @@ module tb_csr;
     rst_n = 1'b0;
     init_done = 1'b0;
     drain_busy = 1'b0;
+    quiesce_full = 1'b0;
     cfg_bready = 1'b0;
     cfg_awvalid = 1'b1;
     cfg_awaddr = REG_IRQ_EN;
@@ -1190,6 +1198,7 @@ module tb_csr;
     route_hold = 1'b0;
     init_done = 1'b0;
     drain_busy = 1'b0;
+    quiesce_full = 1'b0;
     link_down = '0;
     check_pop_enable = 1'b0;
     sweep_pop_enable = 1'b0;
