@@ -1236,11 +1236,13 @@ time to the engine and routes the answer back to the register block, except
 for its own drain event and its repeats, whose answers it keeps. Every
 quiesce in progress holds one of four slots, with its group, child_mask and
 root bit and one of the states WAIT (for a release), READY (QUIESCING, not
-yet draining) and DRAIN. A software CMD_QUIESCE takes a free slot and is
-held on the command path while none is free. A CMD_QUIESCE of a group that
-already holds a slot is answered OKAY by the unit without an engine slot,
-because the engine takes a quiesce of a QUIESCING group as the end of its
-drain.
+yet draining) and DRAIN. A software CMD_QUIESCE takes a free slot. A
+CMD_QUIESCE of a group that already holds a slot is answered OKAY by the
+unit without an engine slot, because the engine takes a quiesce of a
+QUIESCING group as the end of its drain. While all four slots are taken, a
+CMD_QUIESCE of any other group is answered SLVERR by the unit in the same
+way. Both answers are decided from the registered slot states and given in
+the cycle after the command reaches the unit.
 
 The engine executes CMD_QUIESCE on an ACTIVE group. An episode whose counter
 is not zero, or a group with no sources at all, is aborted with cause
@@ -1284,9 +1286,9 @@ in these steps.
 The steps run one after another so that the links are sampled only after
 the group's last jobs have handed their flits to the child links. The drain
 costs about one link round trip, 32 cycles on a link with 8-cycle PHY
-models. REG_STATUS bit 3 is set while any slot is in use. The fold step
-asks the fold sequencer whether it holds work of the drained group
-(fold_group_o and fold_busy_i).
+models. REG_STATUS bit 3 is set while any slot is in use and bit 4 while
+all four are (slots_full_o). The fold step asks the fold sequencer whether
+it holds work of the drained group (fold_group_o and fold_busy_i).
 
 Timeout and sweep
 =================
