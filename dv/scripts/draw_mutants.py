@@ -45,7 +45,7 @@ UNIT_RUNS = [
     (("ddb_csr", "ddb_timeout"), "unit/csr all 1"),
     (("ddb_fold_seq", "ddb_fold_top"), "unit/fold random 1"),
     (("ddb_failover",), "unit/failover all 1"),
-    (("ddb_reconfig",), "hub1 reconfig_incomplete 1"),
+    (("ddb_reconfig",), "hub1 quiesce_fifth_refused 1"),
     (("ddb_hub", "ddb_reset_sync"), "hub1 arrive_all_ops 1"),
 ]
 
@@ -54,27 +54,51 @@ DECLARATION = re.compile(r"^\w+(::\w+)?(\s*\[[^\]]*\])*\s+\w+(\s*\[[^\]]*\])*\s*
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|logic|localparam|parameter|typedef|function|endfunction|genvar|end\b|begin\b|else\s*$|default:|\.|\)|assert|cover)")
 
 
+def checking_loops(lines):
+    """Numbers of the lines of generate loops that hold only assertions and covers."""
+    skipped = set()
+    for start, text in enumerate(lines):
+        if not text.strip().startswith("for (genvar"):
+            continue
+        depth, body = 0, []
+        for index in range(start, len(lines)):
+            code = lines[index].split("//", 1)[0]
+            depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+            body.append(index)
+            if depth == 0:
+                break
+        inner = [lines[index].strip() for index in body]
+        inner = [line for line in inner if line and not line.startswith(("for (genvar", "end"))]
+        if inner and inner[0].startswith("`DDB_") and not any(re.match(r"(assign|always)\b", line) for line in inner):
+            skipped.update(index + 1 for index in body)
+    return skipped
+
+
 def candidates(files):
     rows = []
     for path in files:
         with open(path) as handle:
-            in_assert = False
-            for number, text in enumerate(handle, 1):
-                stripped = text.strip()
-                if "DDB_ASSERT" in stripped or "DDB_COVER" in stripped:
-                    in_assert = not stripped.endswith(")")
-                    continue
-                if in_assert:
-                    in_assert = not stripped.endswith(")")
-                    continue
-                if not stripped or SKIP.match(stripped) or "$" in stripped or "unused" in stripped:
-                    continue
-                code = stripped.split("//", 1)[0].rstrip()
-                if DECLARATION.match(code):
-                    continue
-                if mutate(code) is not None:
-                    kind = "control" if CONTROL_WORDS.search(code) else "data"
-                    rows.append(f"{kind}\t{path}\t{number}")
+            lines = handle.readlines()
+        skipped = checking_loops(lines)
+        in_assert = False
+        for number, text in enumerate(lines, 1):
+            if number in skipped:
+                continue
+            stripped = text.strip()
+            if "DDB_ASSERT" in stripped or "DDB_COVER" in stripped:
+                in_assert = not stripped.endswith(")")
+                continue
+            if in_assert:
+                in_assert = not stripped.endswith(")")
+                continue
+            if not stripped or SKIP.match(stripped) or "$" in stripped or "unused" in stripped:
+                continue
+            code = stripped.split("//", 1)[0].rstrip()
+            if DECLARATION.match(code):
+                continue
+            if mutate(code) is not None:
+                kind = "control" if CONTROL_WORDS.search(code) else "data"
+                rows.append(f"{kind}\t{path}\t{number}")
     return rows
 
 
