@@ -39,7 +39,7 @@ Release 1.0 is commit bf6af6d. The bfloat16 and binary16 reductions (BADD, BMAX,
 - Link layer on every port: bring-up with TRAIN flits that carry alignment flags and a session bit, CRC-32 as zlib computes it, go-back-N replay from an 8-entry buffer, 8 receive credits, NULL and NAK flits, link-down at both ends. The header travels in the first beat, so a receiving hub reads the group entry while the rest of the operand and the CRC arrive, and an event whose flit then fails is killed before its write slot with its reservations returned. The parent and backup ports share one replay store and one receive store, and the port that is not the parent route exchanges only TRAIN and NULL flits.
 - Timeouts by table scan on free engine slots, abort broadcast with epochs, and a link-fault sweep that aborts every group using a lost port at both ends.
 - Failover: on loss of the primary parent, once the sweep has aborted the groups that used it, the route moves to the backup parent if that link is up, and both parent ports retrain.
-- Reconfiguration: a quiesce aborts an open episode of one group, or waits for the release of a complete subtree, then drains its queued jobs, fold work and unacknowledged flits and lets software rewrite and re-enable it while the other groups keep running. Up to four quiesces are in progress at once, and none is refused for being busy.
+- Reconfiguration: a quiesce aborts an open episode of one group, or waits for the release of a complete subtree, then drains its queued jobs, fold work and unacknowledged flits and lets software rewrite and re-enable it while the other groups keep running. Up to four quiesces are in progress at once. A quiesce of a fifth group is refused with SLVERR, and REG_STATUS bit 4 shows while all four places are taken, so the configuration slave never waits for a release from another hub.
 - Flop arrays of eight or more rows (link stores, member state, write slots, down-job queue, fold row state) are written through integrated clock gates behind one wrapper.
 - Build options: `DDB_NO_FP32` leaves out every floating-point operator, `DDB_NO_BACKUP` leaves out the backup parent port and failover, and `DDB_SIZE_PNR` selects 64 groups and 16 members.
 
@@ -114,6 +114,7 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - A command that starts an episode waits for fold work only while its group is ACTIVE, where the engine then refuses it. start_wait_abort lets an ABORT reach the group while such a command waits, after which the command is executed, but the ABORT comes within 0 to 2 cycles of the fold's last table access, so the runs do not show that it was granted before the fold work had ended.
 - The drain's fold step in ddb_reconfig is never held by fold work, so one branch stays uncovered (doc/testplan.rst, Coverage).
 - A far end that acknowledges flits but never returns credit, while its keep-alive NULLs keep the link up, fills the port's replay entries with flits that are never sent, which starts no replay and so never takes the link down. On the parent route this stops the engine's grant of every group command, CMD_READ included, and on a child port it holds the fan-out head, so that a command that starts an episode waits for ever and a full fan-out stops every grant. No other configuration write is executed meanwhile, a retrain through REG_LINK_CTRL included. credit_kept_start_wait and credit_kept_cmd_read (set known) show it.
+- The reference model aborts every ACTIVE group that uses a port as soon as the link goes down, where the hub applies a RELEASE that reaches such a group before the link-fault sweep does (doc/interface.rst, Link retrain). No test sends a RELEASE in that window, so the model would mispredict it.
 - A group re-armed below a parent that still holds the old epoch waits without a bound until software recovers it from the parent (doc/interface.rst, Recovery after link loss). parent_down_unaligned_rearm tests that recovery.
 - The allowance tests of hub1_latency read five signals inside the hub to tell the cause of each episode's figure, and the narrow-format abort tests read the fold's table requests.
 - CI time: `.ci/run` used 132 core-minutes of processor time in its last run (18 minutes 51 seconds on an idle 8-core machine), so a 2-core machine needs more than an hour of the 120 minutes that CI allows, and it has not been run on 2 cores (doc/testplan.rst, Run time).
