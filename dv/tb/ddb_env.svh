@@ -527,16 +527,32 @@ class ddb_env;
                                                           cmd.name(), resp, ok ? "accepts" : "refuses"));
   endtask
 
+  // REG_STATUS with bits 3 and 4 against the quiesces that the model has in progress
+  task automatic read_quiesce_status(int h, output logic [31:0] status);
+    int most = model.quiesces(h);
+    int least = model.quiesces(h, 1);
+    reg_read(h, REG_STATUS, status);
+    check(model.status_read(h, status[3], status[4]), $sformatf(
+          "hub %0d: REG_STATUS %08h with %0d to %0d quiesces in progress in the model", h, status, least, most));
+  endtask
+
   // REG_STATUS bit 3 is set while a quiesce is in progress, and its groups are QUIESCED once it reads 0
   task automatic wait_drain(int h, int limit = 2000);
     logic [31:0] status;
     int polls = 0;
     do begin
-      reg_read(h, REG_STATUS, status);
+      read_quiesce_status(h, status);
       polls++;
     end while (status[3] && polls < limit);
     check(!status[3], $sformatf("hub %0d: drain did not end", h));
-    if (!status[3]) model.drained(h);
+  endtask
+
+  // poll until REG_STATUS bit 4 reads 0, so that the model lets the next quiesce take a place
+  task automatic wait_quiesce_place(int h, int limit = 4000);
+    logic [31:0] status;
+    longint start = cycle;
+    do read_quiesce_status(h, status); while (status[4] && cycle - start < limit);
+    check(!status[4], $sformatf("hub %0d: REG_STATUS bit 4 still set after %0d cycles", h, limit));
   endtask
 
   task automatic group_cmd(int h, int g, cmd_e cmd);

@@ -48,6 +48,9 @@ class ddb_model;
 
   localparam int ROW_LOG_DEPTH = 6;
 
+  // quiesces that can be in progress at once at one hub
+  localparam int QUIESCE_PLACES = 4;
+
   typedef enum int {
     ARR_BUSY,
     ARR_COUNTED,
@@ -78,6 +81,12 @@ class ddb_model;
 
   // events the model cannot time, accepted in a window
   bit abort_tolerated[MAX_HUBS][NUM_GROUPS];
+
+  // REG_STATUS bit 4 has read 0 since the last accepted quiesce
+  bit place_seen[MAX_HUBS];
+
+  // quiesces that the hub drops at its next repeat, in progress until then
+  int dropping[MAX_HUBS];
 
   // The sums of FADD, BADD and HADD are not computed here. The test sets each episode's sum from the
   // generated episodes, in bits [15:0] for BADD and HADD.
@@ -149,6 +158,8 @@ class ddb_model;
       row_log[h][m].delete();
     end
     fault[h] = '0;
+    place_seen[h] = 0;
+    dropping[h] = 0;
     stale_count[h] = 0;
     proto_count[h] = 0;
     timeout_count[h] = 0;
@@ -305,13 +316,14 @@ class ddb_model;
       // on from there. The hub repeats the quiesce at least 32 cycles later, which the model does at once.
       // The group stays QUIESCING until drained() sees the drain end.
       CMD_QUIESCE: begin
+        if (quiescing(h, g)) return 1;
+        if (!(state inside {GS_ACTIVE, GS_ABORTED})) return 0;
+        if (quiesces(h) >= QUIESCE_PLACES && !place_seen[h]) return 0;
+        place_seen[h] = 0;
         if (state == GS_ABORTED) begin
           grp[h][g].state = GS_QUIESCING;
           return 1;
         end
-        if (state == GS_QUIESCING) return 1;
-        if (state == GS_ACTIVE && grp[h][g].quiesce_waiting) return 1;
-        if (state != GS_ACTIVE) return 0;
         if (grp[h][g].complete && !grp[h][g].root) begin
           grp[h][g].quiesce_waiting = 1;
           return 1;
@@ -351,6 +363,46 @@ class ddb_model;
   // REG_STATUS bit 3 read 0: every quiesce accepted so far has drained
   function void drained(int h);
     for (int g = 0; g < NUM_GROUPS; g++) if (grp[h][g].state == GS_QUIESCING) grp[h][g].state = GS_QUIESCED;
+  endfunction
+
+  // quiesces in progress
+
+  function bit quiescing(int h, int g);
+    return grp[h][g].state == GS_QUIESCING || (grp[h][g].state == GS_ACTIVE && grp[h][g].quiesce_waiting);
+  endfunction
+
+  // The model cannot time the end of a drain, so a QUIESCING group may already have ended at the hub and
+  // this is an upper bound. A quiesce that waits for its release cannot have ended.
+  function int quiesces(int h, bit waiting_only = 0);
+    int n = waiting_only ? 0 : dropping[h];
+    for (int g = 0; g < NUM_GROUPS; g++)
+      if (waiting_only ? (grp[h][g].state == GS_ACTIVE && grp[h][g].quiesce_waiting) : quiescing(h, g)) n++;
+    return n;
+  endfunction
+
+  // A group that software disabled between an abort and the repeat of its quiesce. The quiesce stays in
+  // progress until the repeat finds the group DISABLED.
+  function void drop_quiesce(int h, int g);
+    grp[h][g].state = GS_DISABLED;
+    dropping[h]++;
+  endfunction
+
+  // REG_STATUS bits 3 and 4 as read; returns 0 when the hub cannot show them
+  function bit status_read(int h, bit in_progress, bit places_full);
+    bit ok = 1;
+    int most = quiesces(h);
+    int least = quiesces(h, 1);
+    if (places_full && !in_progress) ok = 0;
+    if (places_full && most < QUIESCE_PLACES) ok = 0;
+    if (!places_full && least >= QUIESCE_PLACES) ok = 0;
+    if (in_progress && most == 0) ok = 0;
+    if (!in_progress && least > 0) ok = 0;
+    if (!in_progress) begin
+      drained(h);
+      dropping[h] = 0;
+    end
+    if (!places_full) place_seen[h] = 1;
+    return ok;
   endfunction
 
   // the engine decides the pending arrival of member m
