@@ -118,3 +118,168 @@ task automatic test_four_children_together();
   expect_links_up();
   env.check_wakes(0);
 endtask
+
+// cycles from the REG_GCMD write of a refused quiesce to its B response
+localparam int QUIESCE_ANSWER_BOUND = 100;
+
+// Four non-root groups wait for a parent that never answers, and their quiesces take the four places. The
+// quiesce of a fifth group is refused at once, and the clearing write to REG_FAULT and the retrain of the
+// parent port written behind it are executed. The sweep aborts the four with cause LINK, their quiesces
+// drain, and the fifth group is quiesced once REG_STATUS bit 4 reads 0.
+task automatic test_quiesce_fifth_refused();
+  int pool[$];
+  int groups[4];
+  int members[4];
+  int g_fifth;
+  int g_stray;
+  logic [EPOCH_W-1:0] fifth_epoch;
+  logic [11:0] expected_fault;
+  logic [31:0] status;
+  logic [1:0] resp;
+  logic [1:0] fifth_resp;
+  logic [1:0] fault_resp;
+  logic [1:0] retrain_resp;
+  longint written;
+  longint fifth_at = -1;
+  longint retrain_at = -1;
+  bit three_set = 0;
+  bit ok;
+  int waited;
+  msg_t msg;
+  boot(1'b0, FAR_PORTS'(1 << PORT_PARENT) | FAR_PORTS'(1));
+  env.reg_expect(0, REG_STATUS, 32'h1, 32'h1f);
+
+  // four groups of one waiting member each, whose ARRIVEs go up and stay unanswered
+  for (int m = 0; m < NUM_MEMBERS; m++) pool.push_back(m);
+  pool.shuffle();
+  foreach (groups[k]) begin
+    logic [DATA_W-1:0] operand = {$urandom, $urandom};
+    logic [EPOCH_W-1:0] epoch;
+    logic sense;
+    members[k] = pool[k];
+    groups[k] = pick_group();
+    setup_group(groups[k], OP_ADD, NUM_MEMBERS'(1) << members[k], 4'h0, 1'b0, 4'h0);
+    epoch = env.model.grp[0][groups[k]].epoch;
+    sense = env.model.grp[0][groups[k]].sense;
+    env.arrive(0, members[k], groups[k], operand, 1'b1, resp, 4'h0);
+    env.check(resp == AXI_OKAY, $sformatf("group %0d: arrival of member %0d refused", groups[k], members[k]));
+    expect_message(PORT_PARENT, FLIT_ARRIVE, groups[k], epoch, sense, operand);
+    env.check(env.model.grp[0][groups[k]].complete, $sformatf("group %0d: not complete in the model", groups[k]));
+  end
+
+  // a RELEASE from a child port is a protocol error
+  env.reg_write(0, REG_IRQ_EN, 32'(1) << FAULT_PROTOCOL);
+  env.check(env.lite_vif[0].irq === 1'b0, "irq_o high before any fault");
+  g_stray = groups[$urandom_range(3, 0)];
+  msg = '0;
+  msg.ftype = FLIT_RELEASE;
+  msg.group = FLIT_GROUP_W'(g_stray);
+  msg.epoch = env.model.grp[0][g_stray].epoch;
+  msg.sense = env.model.grp[0][g_stray].sense;
+  msg.operand = {$urandom, $urandom};
+  far_outbox[0].push_back(msg);
+  env.model.protocol_error(0);
+  waited = 0;
+  while (env.lite_vif[0].irq !== 1'b1 && waited < 500) begin
+    @(posedge clk);
+    waited++;
+  end
+  env.check(env.lite_vif[0].irq === 1'b1, "irq_o low 500 cycles after a RELEASE on child port 0");
+  env.reg_expect(0, REG_PROTO_COUNT, env.model.proto_count[0]);
+  env.reg_expect(0, REG_FAULT, 32'(env.model.fault[0]), 32'hfff);
+
+  // the four quiesces wait for their releases
+  foreach (groups[k]) begin
+    env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(groups[k])}, resp);
+    ok = env.model.command(0, groups[k], CMD_QUIESCE, '0, env.cycle);
+    env.check(ok && resp == AXI_OKAY, $sformatf("quiesce of group %0d answered %0d", groups[k], resp));
+    env.read_quiesce_status(0, status);
+    env.check(status[3] && status[4] == (k == 3), $sformatf("REG_STATUS %08h after %0d quiesces", status, k + 1));
+  end
+  foreach (groups[k]) env.check_group(0, groups[k]);
+
+  g_fifth = pick_group();
+  setup_group(g_fifth, OP_ADD, '0, 4'b0001, 1'b1, 4'h0);
+  fifth_epoch = env.model.grp[0][g_fifth].epoch;
+
+  // the fifth quiesce, the clearing write and the retrain, back to back
+  foreach (groups[k]) env.model.abort_tolerated[0][groups[k]] = 1'b1;
+  written = env.cycle;
+  fork
+    begin
+      env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g_fifth)}, fifth_resp);
+      fifth_at = env.cycle;
+      env.lite[0].write(REG_FAULT, 32'(1) << FAULT_PROTOCOL, fault_resp);
+      env.lite[0].write(env.link_reg(PORT_PARENT, REG_LINK_CTRL), 32'h3, retrain_resp);
+      retrain_at = env.cycle;
+    end
+  join_none
+  while (fifth_at < 0 && env.cycle - written < QUIESCE_ANSWER_BOUND) @(posedge clk);
+  if (fifth_at < 0) begin
+    env.fail($sformatf("the fifth quiesce got no B response within %0d cycles", QUIESCE_ANSWER_BOUND));
+    return;
+  end
+  ok = env.model.command(0, g_fifth, CMD_QUIESCE, '0, env.cycle);
+  env.check(!ok && fifth_resp == AXI_SLVERR, $sformatf("the fifth quiesce answered %0d after %0d cycles, model %s",
+                                                       fifth_resp, fifth_at - written, ok ? "accepts" : "refuses"));
+  $display("quiesce_fifth_refused: fifth quiesce answered %0d in %0d cycles", fifth_resp, fifth_at - written);
+  while (retrain_at < 0 && env.cycle - fifth_at < 200) @(posedge clk);
+  env.check(retrain_at >= 0, "the writes behind the fifth quiesce were not answered within 200 cycles");
+  if (retrain_at < 0) return;
+  env.check(fault_resp == AXI_OKAY && retrain_resp == AXI_OKAY, $sformatf(
+            "REG_FAULT write answered %0d, REG_LINK_CTRL write %0d", fault_resp, retrain_resp));
+  env.check(env.lite_vif[0].irq === 1'b0, "irq_o still high after REG_FAULT bit 9 was cleared");
+  env.model.fault[0][FAULT_PROTOCOL] = 1'b0;
+  env.model.link_down(1, 0, env.cycle);
+  foreach (groups[k]) env.model.abort_tolerated[0][groups[k]] = 1'b0;
+  env.check_group(0, g_fifth);
+
+  // the sweep aborts the four waiting groups and their quiesces drain
+  foreach (groups[k]) begin
+    env.check(env.model.mem[0][members[k]].outcome == OUT_ABORT_LINK && env.model.grp[0][groups[k]].state ==
+              GS_QUIESCING, $sformatf("group %0d: the model did not abort it for the link", groups[k]));
+    env.await_outcome(0, members[k], 1'b1);
+  end
+  do begin
+    env.read_quiesce_status(0, status);
+    if (!status[4] && status[3]) three_set = 1;
+  end while (status[4] && env.cycle - retrain_at < 4000);
+  env.check(!status[4], "REG_STATUS bit 4 still set 4000 cycles after the retrain");
+  $display("quiesce_fifth_refused: bit 4 read 0 %0d cycles after the retrain, %s", env.cycle - retrain_at,
+           three_set ? "with bit 3 still set" : "together with bit 3");
+
+  // a place is free, so the fifth group is quiesced and its ABORT goes down
+  env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g_fifth)}, resp);
+  ok = env.model.command(0, g_fifth, CMD_QUIESCE, '0, env.cycle);
+  env.check(ok && resp == AXI_OKAY, $sformatf("quiesce of the fifth group answered %0d after bit 4 cleared", resp));
+  wait_inbox(0, 1, 2000);
+  if (far_inbox[0].size() > 0) begin
+    msg = far_inbox[0].pop_front();
+    env.check(msg.ftype == FLIT_ABORT && int'(msg.group) == g_fifth && msg.epoch == fifth_epoch, $sformatf(
+              "port 0: %s group %0d epoch %0d, expected ABORT group %0d epoch %0d", msg.ftype.name(), msg.group,
+              msg.epoch, g_fifth, fifth_epoch));
+  end
+  env.wait_drain(0);
+
+  // every group QUIESCED, the parent port back up, and nothing more sent
+  foreach (groups[k]) begin
+    env.check(env.model.grp[0][groups[k]].state == GS_QUIESCED && env.model.grp[0][groups[k]].cause == CAUSE_LINK,
+              $sformatf("group %0d: not QUIESCED with cause LINK in the model", groups[k]));
+    env.check_group(0, groups[k]);
+  end
+  env.check(env.model.grp[0][g_fifth].state == GS_QUIESCED && env.model.grp[0][g_fifth].cause == CAUSE_RECONFIG,
+            "the fifth group is not QUIESCED with cause RECONFIG in the model");
+  env.check_group(0, g_fifth);
+  env.wait_link(0, PORT_PARENT, LINK_ACTIVE);
+  env.check(far_status[PORT_PARENT].state == LINK_ACTIVE, "far end of the parent port not ACTIVE");
+  env.check(far_inbox[PORT_PARENT].size() == 0 && far_inbox[0].size() == 0, $sformatf(
+            "%0d messages on the parent port and %0d on port 0 after the quiesces", far_inbox[PORT_PARENT].size(),
+            far_inbox[0].size()));
+  expected_fault = env.model.fault[0];
+  expected_fault[FAULT_ROUTE_LOST] = BACKUP_EN;
+  env.reg_expect(0, REG_FAULT, 32'(expected_fault), 32'hfff);
+  env.check(env.lite_vif[0].irq === 1'b0, "irq_o high with REG_FAULT bit 9 clear");
+  env.reg_expect(0, REG_STATUS, 32'h1, 32'h1f);
+  env.reg_expect(0, REG_PROTO_COUNT, env.model.proto_count[0]);
+  env.check_wakes(0);
+endtask

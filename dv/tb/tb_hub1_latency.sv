@@ -391,6 +391,7 @@ module tb_hub1_latency;
       "abort_fanout_reenable": test_abort_fanout_reenable();
       "abort_fanout_child_set_epoch": test_abort_fanout_child_set_epoch();
       "abort_fanout_other_group": test_abort_fanout_other_group();
+      "quiesce_fifth_refused": test_quiesce_fifth_refused();
       "half_far": test_half_far();
       "half_abort_rearm": test_half_abort_rearm(8);
       "half_abort_rearm_long": test_half_abort_rearm(32);

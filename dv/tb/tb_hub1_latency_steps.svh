@@ -1,7 +1,7 @@
 bit used_groups[NUM_GROUPS];
 
-// bring-up of the far ends the test asks for, with every link ACTIVE at both ends
-task automatic boot(bit with_faults);
+// bring-up of the far ends the test asks for, with every enabled link ACTIVE at both ends
+task automatic boot(bit with_faults, logic [FAR_PORTS-1:0] ports = '1);
   faults = with_faults;
   repeat (8) @(posedge clk);
   @(negedge clk);
@@ -9,9 +9,10 @@ task automatic boot(bit with_faults);
   env.monitors_on[0] = 1;
   env.wait_init(0);
   if (faults) env.reg_write(0, REG_RETRY_LIMIT, 255);
-  for (int p = 0; p < FAR_PORTS; p++) env.reg_write(0, env.link_reg(p, REG_LINK_CTRL), 32'd1);
+  for (int p = 0; p < FAR_PORTS; p++) if (ports[p]) env.reg_write(0, env.link_reg(p, REG_LINK_CTRL), 32'd1);
   for (int p = 0; p < FAR_PORTS; p++) begin
     int waited = 0;
+    if (!ports[p]) continue;
     env.wait_link(0, p, LINK_ACTIVE);
     while (far_status[p].state != LINK_ACTIVE && waited < 5000) begin
       @(posedge clk);
