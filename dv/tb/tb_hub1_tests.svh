@@ -1293,12 +1293,16 @@ task automatic test_nonroot_parent_down();
 endtask
 
 // Four non-root groups complete at a hub whose parent port never came up and are aborted with cause LINK,
-// so none of their quiesces waits for a release. Each quiesce and a fifth one of an open root group are
-// answered and drained at once.
+// so none of their quiesces waits for a release. A fifth quiesce, of an open root group, is written as soon
+// as the fourth is answered. The four may all still be in progress, or one may just have ended, so the
+// fifth is either refused with nothing changed and written again once REG_STATUS bit 4 reads 0, or accepted
+// at once. All five then drain.
 task automatic test_quiesce_parent_down();
   logic [1:0] resp;
   logic [31:0] status;
+  member_status_t seen;
   gcfg_t cfg;
+  bit ok;
   int g_open = 90;
   boot();
   for (int k = 0; k < 4; k++) begin
@@ -1315,16 +1319,32 @@ task automatic test_quiesce_parent_down();
     env.check(env.model.grp[0][80 + k].state == GS_ABORTED, $sformatf("group %0d not aborted in the model", 80 + k));
   end
 
-  // every quiesce is answered, the fifth included, and all five drain
+  // the four quiesces are answered at once
   for (int k = 0; k < 4; k++) begin
     env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(80 + k)}, resp);
     env.check(resp == AXI_OKAY && env.model.command(0, 80 + k, CMD_QUIESCE, cfg, env.cycle),
               $sformatf("quiesce of group %0d refused", 80 + k));
   end
+
   // the abort of the open group can wake its member before the test sees the B response
   env.model.abort_tolerated[0][g_open] = 1'b1;
   env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g_open)}, resp);
-  env.check(resp == AXI_OKAY && env.model.command(0, g_open, CMD_QUIESCE, cfg, env.cycle), "fifth quiesce refused");
+  if (resp == AXI_OKAY) begin
+    // the hub had ended one of the four, which the model cannot time
+    env.model.place_seen[0] = 1'b1;
+    $display("  fifth quiesce accepted at the first write");
+  end else begin
+    env.check(resp == AXI_SLVERR && !env.model.command(0, g_open, CMD_QUIESCE, cfg, env.cycle),
+              $sformatf("fifth quiesce answered %0d", resp));
+    env.read_status(0, 4, seen);
+    env.check(seen.pending && seen.counted, $sformatf("member 4 settled by a refused quiesce: %h", seen));
+    env.check_group(0, g_open);
+    env.wait_quiesce_place(0);
+    env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g_open)}, resp);
+    $display("  fifth quiesce refused, then accepted once bit 4 read 0");
+  end
+  ok = env.model.command(0, g_open, CMD_QUIESCE, cfg, env.cycle);
+  env.check(resp == AXI_OKAY && ok, $sformatf("fifth quiesce answered %0d, model %s", resp, ok ? "accepts" : "refuses"));
   env.model.abort_tolerated[0][g_open] = 1'b0;
   env.wait_drain(0);
   env.check(env.model.mem[0][4].outcome == OUT_ABORT_RECONFIG, "the model did not abort the open root group");

@@ -277,40 +277,52 @@ task automatic finish_waiting_quiesces(ref int groups[4], input int first);
   check_tree();
 endtask
 
-// Four quiesces at hub 1 wait for releases from a root that is ACTIVE and holds one member back. The
-// REG_GCMD write of a fifth quiesce is held with no B response until the first release lets one of the
-// four end, and is then answered OKAY.
-task automatic test_quiesce_fifth_held();
+// cycles from the REG_GCMD write of a refused quiesce to its B response
+localparam int QUIESCE_ANSWER_BOUND = 100;
+
+// Four quiesces at hub 1 wait for releases from a root that is ACTIVE and holds one member back. A quiesce
+// of a fifth group, with one of its two members counted at hub 1, is refused with SLVERR and changes
+// nothing. Once the first release has let one of the four end and REG_STATUS bit 4 reads 0, the quiesce
+// is written again and aborts the fifth group.
+task automatic test_quiesce_fifth_retry();
   int groups[4];
   int g_fifth;
   int member;
   logic [1:0] resp;
   logic [1:0] fifth_resp;
-  bit answered = 0;
-  member_status_t seen;
-  gcfg_t cfg = '0;
+  logic [31:0] status;
+  longint written;
+  longint answered = -1;
   longint released;
+  member_status_t seen;
+  bit ok;
   boot_tree();
   g_fifth = pick_group();
   tree_group_exact(g_fifth, OP_ADD, 4'h7, 5'b00011, 2);
   four_waiting_quiesces(groups);
+  env.read_quiesce_status(1, status);
+  env.check(status[4], $sformatf("REG_STATUS %08h with four quiesces waiting", status));
   member = last_member(g_fifth, 1);
   env.arrive(1, member, g_fifth, 64'h5, 1'b1, resp, 4'h7);
   env.check(resp == AXI_OKAY, "arrival to the fifth group refused");
 
-  // the abort of the fifth group can wake its member before the test sees the B response
-  env.model.abort_tolerated[1][g_fifth] = 1'b1;
+  // refused at once, with nothing changed
+  written = env.cycle;
   fork
     begin
       env.lite[1].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g_fifth)}, fifth_resp);
-      answered = 1;
+      answered = env.cycle;
     end
   join_none
-  repeat (3000) begin
-    @(posedge clk);
-    if (env.lite_vif[1].bvalid === 1'b1) answered = 1;
+  while (answered < 0 && env.cycle - written < QUIESCE_ANSWER_BOUND) @(posedge clk);
+  if (answered < 0) begin
+    env.fail($sformatf("the fifth quiesce got no B response within %0d cycles", QUIESCE_ANSWER_BOUND));
+    return;
   end
-  env.check(!answered, "the fifth quiesce was answered while four were in progress");
+  ok = env.model.command(1, g_fifth, CMD_QUIESCE, '0, env.cycle);
+  env.check(!ok && fifth_resp == AXI_SLVERR, $sformatf("the fifth quiesce answered %0d, model %s", fifth_resp,
+                                                       ok ? "accepts" : "refuses"));
+  $display("  fifth quiesce answered %0d in %0d cycles", fifth_resp, answered - written);
   env.read_status(1, member, seen);
   env.check(seen.pending && seen.counted, $sformatf("member %0d of the fifth group settled: %h", member, seen));
   foreach (groups[k]) begin
@@ -318,15 +330,21 @@ task automatic test_quiesce_fifth_held();
     env.check(seen.pending && seen.counted, $sformatf("group %0d: hub 1 member settled before its release: %h",
                                                       groups[k], seen));
   end
+  env.check_group(1, g_fifth);
+  foreach (groups[k]) env.check_group(1, groups[k]);
+  env.read_quiesce_status(1, status);
 
-  // the first release frees a slot
+  // the first release frees a place
   env.arrive(0, last_member(groups[0], 0), groups[0], 64'h1, 1'b1, resp, 4'h7);
   released = env.cycle;
-  while (!answered && env.cycle - released < 4000) @(posedge clk);
-  env.check(answered, "the fifth quiesce was still held after a quiesce ended");
-  env.check(fifth_resp == AXI_OKAY && env.model.command(1, g_fifth, CMD_QUIESCE, cfg, env.cycle),
-            $sformatf("the fifth quiesce answered %0d", fifth_resp));
-  $display("  fifth quiesce answered %0d cycles after the first release", env.cycle - released);
+  env.wait_quiesce_place(1);
+  $display("  REG_STATUS bit 4 read 0 %0d cycles after the first release", env.cycle - released);
+
+  // the abort of the fifth group can wake its member before the test sees the B response
+  env.model.abort_tolerated[1][g_fifth] = 1'b1;
+  env.lite[1].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g_fifth)}, resp);
+  ok = env.model.command(1, g_fifth, CMD_QUIESCE, '0, env.cycle);
+  env.check(ok && resp == AXI_OKAY, $sformatf("the fifth quiesce written again answered %0d", resp));
   env.check(env.model.mem[1][member].outcome == OUT_ABORT_RECONFIG, "the model did not abort the fifth group");
   env.model.abort_tolerated[1][g_fifth] = 1'b0;
 
@@ -506,7 +524,7 @@ task automatic test_quiesce_dropped_status();
     if (resp == AXI_OKAY) begin
       env.check(env.model.grp[1][g].state == GS_QUIESCING && env.model.grp[1][g].cause == CAUSE_REMOTE,
                 "DISABLE accepted for a group that the model has not aborted from above");
-      env.model.grp[1][g].state = GS_DISABLED;
+      env.model.drop_quiesce(1, g);
       dropped++;
     end else begin
       env.check(!env.model.command(1, g, CMD_DISABLE, cfg, env.cycle), "DISABLE refused, the model accepts it");

@@ -365,7 +365,7 @@ task automatic run_test(string name);
     "abort_protocol_errors": test_abort_protocol_errors();
     "mid_parent_down": test_mid_parent_down();
     "parent_down_unaligned_rearm": test_parent_down_unaligned_rearm();
-    "quiesce_fifth_held": test_quiesce_fifth_held();
+    "quiesce_fifth_retry": test_quiesce_fifth_retry();
     "quiesce_repeat_at_limit": test_quiesce_repeat_at_limit();
     "abort_stale_unmapped": test_abort_stale_unmapped();
     "abort_cause_kept_state": test_abort_cause_kept_state();
