@@ -32,3 +32,23 @@ bind ddb_fp32_add ddb_fp32_add_cover u_fp32_add_cover (
   .a_i       (a_i),
   .b_i       (b_i)
 );
+
+bind ddb_hub ddb_quiesce_cover u_quiesce_cover (
+  .clk_i        (clk_i),
+  .rst_ni       (rst_ni),
+  .cfg_awvalid_i(cfg_awvalid_i),
+  .cfg_awready_i(cfg_awready_o),
+  .cfg_awaddr_i (cfg_awaddr_i),
+  .cfg_wvalid_i (cfg_wvalid_i),
+  .cfg_wready_i (cfg_wready_o),
+  .cfg_wdata_i  (cfg_wdata_i),
+  .cfg_bvalid_i (cfg_bvalid_o),
+  .cfg_bready_i (cfg_bready_i),
+  .cfg_bresp_i  (cfg_bresp_o),
+  .cfg_arvalid_i(cfg_arvalid_i),
+  .cfg_arready_i(cfg_arready_o),
+  .cfg_araddr_i (cfg_araddr_i),
+  .cfg_rvalid_i (cfg_rvalid_o),
+  .cfg_rready_i (cfg_rready_i),
+  .cfg_rdata_i  (cfg_rdata_o)
+);
