@@ -397,12 +397,14 @@ class ddb_model;
     if (!places_full && least >= QUIESCE_PLACES) ok = 0;
     if (in_progress && most == 0) ok = 0;
     if (!in_progress && least > 0) ok = 0;
+    // a read that the hub cannot give leaves the model as it was
+    if (!ok) return 0;
     if (!in_progress) begin
       drained(h);
       dropping[h] = 0;
     end
     if (!places_full) place_seen[h] = 1;
-    return ok;
+    return 1;
   endfunction
 
   // the engine decides the pending arrival of member m
