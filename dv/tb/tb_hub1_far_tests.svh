@@ -231,15 +231,14 @@ task automatic test_quiesce_fifth_refused();
   env.check(env.lite_vif[0].irq === 1'b0, "irq_o still high after REG_FAULT bit 9 was cleared");
   env.model.fault[0][FAULT_PROTOCOL] = 1'b0;
   env.model.link_down(1, 0, env.cycle);
-  foreach (groups[k]) env.model.abort_tolerated[0][groups[k]] = 1'b0;
+  foreach (groups[k]) begin
+    env.model.abort_tolerated[0][groups[k]] = 1'b0;
+    env.check(env.model.mem[0][members[k]].outcome == OUT_ABORT_LINK && env.model.grp[0][groups[k]].state ==
+              GS_QUIESCING, $sformatf("group %0d: the model did not abort it for the link", groups[k]));
+  end
   env.check_group(0, g_fifth);
 
   // the sweep aborts the four waiting groups and their quiesces drain
-  foreach (groups[k]) begin
-    env.check(env.model.mem[0][members[k]].outcome == OUT_ABORT_LINK && env.model.grp[0][groups[k]].state ==
-              GS_QUIESCING, $sformatf("group %0d: the model did not abort it for the link", groups[k]));
-    env.await_outcome(0, members[k], 1'b1);
-  end
   do begin
     env.read_quiesce_status(0, status);
     if (!status[4] && status[3]) three_set = 1;
@@ -247,6 +246,7 @@ task automatic test_quiesce_fifth_refused();
   env.check(!status[4], "REG_STATUS bit 4 still set 4000 cycles after the retrain");
   $display("quiesce_fifth_refused: bit 4 read 0 %0d cycles after the retrain, %s", env.cycle - retrain_at,
            three_set ? "with bit 3 still set" : "together with bit 3");
+  foreach (members[k]) env.await_outcome(0, members[k], 1'b1);
 
   // a place is free, so the fifth group is quiesced and its ABORT goes down
   env.lite[0].write(REG_GCMD, {20'h0, 4'(CMD_QUIESCE), 8'(g_fifth)}, resp);
