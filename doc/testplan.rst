@@ -105,10 +105,17 @@ Components
        the episode, and is then applied at once, where the hub repeats it at
        least 32 cycles later. A quiesced group is QUIESCING until a read of
        REG_STATUS shows bit 3 at 0 (ddb_env::wait_drain), and QUIESCED from
-       then on. A child's ARRIVE whose fold format (none, FP32, bfloat16 or
-       binary16) differs from the group's is a protocol error and aborts the
-       group as an ARRIVE to a group that is not ACTIVE does, sender
-       included.
+       then on. A quiesce of another group is refused while four quiesces
+       are in progress, counting every QUIESCING group and every group whose
+       quiesce waits for its release. The model cannot time the end of a
+       drain, so this count is an upper bound and only the waiting quiesces
+       are certain. A read of REG_STATUS with bit 4 at 0 lets the next
+       quiesce take a place. Every REG_STATUS read of
+       ddb_env::read_quiesce_status and wait_drain checks bits 3 and 4
+       against both counts. A child's ARRIVE whose fold format (none,
+       FP32, bfloat16 or binary16) differs from the group's is a protocol
+       error and aborts the group as an ARRIVE to a group that is not
+       ACTIVE does, sender included.
        An ABORT with the current epoch from a child port outside child_mask,
        or from the parent for a root group, is a protocol error and changes
        nothing. A non-root group at a hub that the model joins to no parent
@@ -188,6 +195,11 @@ Checking rules
   then applies the abort to the model and checks every member.
 * The watchdog fails a test that runs past its cycle limit, and every wait
   for a response, wake line or link state has its own limit.
+* A quiesce refused because four are in progress must be answered within
+  100 cycles of its REG_GCMD write (QUIESCE_ANSWER_BOUND), because the
+  configuration slave must not wait for a quiesce place. The test fails at
+  that bound, because ddb_lite_master serves one access at a time and every
+  later one would wait behind the write.
 
 A test fails with ``$fatal`` after five errors or at its end. It passes when
 it exits 0 and prints ``PASS <test>`` as the last line of its output, which
@@ -457,11 +469,17 @@ One hub
    * - quiesce_parent_down
      - Four non-root groups of one member each complete at a hub whose
        parent port never came up and are aborted with cause LINK. A
-       quiesce of each, and a fifth of a root group with one member
-       counted, are all answered OKAY and drained, the root group's member
-       getting OUT_ABORT_RECONFIG. Every group is re-enabled and runs
-       again.
-     - passing
+       quiesce of each is answered OKAY, and a fifth, of a root group with
+       one member counted, is written as soon as the fourth is answered.
+       The four drain meanwhile, so the fifth may meet four in progress or
+       one just ended, and the specification leaves its answer free. If it
+       is refused, the member stays counted and the group unchanged, and it
+       is written again once REG_STATUS bit 4 reads 0 and must then be
+       answered OKAY. All five drain, the root group's member getting
+       OUT_ABORT_RECONFIG. Every group is re-enabled and runs again.
+     - passing (the RTL of this tree holds
+       the fifth write until one of the four
+       ends, so only the OKAY branch ran)
    * - gcmd_readback
      - REG_GCMD reads back a command that the engine refused (ENABLE of an
        ACTIVE group, REARM of a DISABLED one, DISABLE of an ACTIVE one),
@@ -992,19 +1010,24 @@ Five hubs
        and every member reads the sum of all operands. REG_FAULT and
        REG_PROTO_COUNT stay 0 at every hub of the group.
      - passing
-   * - quiesce_fifth_held
+   * - quiesce_fifth_retry
      - Four groups over the root and hub 1 complete at hub 1 while the
        root holds one member back, and each is quiesced at hub 1, so four
-       quiesces wait for releases from a parent that is ACTIVE. The
-       REG_GCMD write of a fifth quiesce, of a group with one of its two
-       members counted at hub 1, gets no B response in 3,000 cycles, and
-       every member stays pending. The root's last member then releases
-       the first group, and the fifth quiesce is answered OKAY and aborts
-       its group with cause RECONFIG. The other three are released, all
-       five groups are drained and the tree runs again.
-     - not rerun since a testbench fix (before it, the fifth quiesce was answered 155 cycles after the first release)
+       quiesces wait for releases from a parent that is ACTIVE and
+       REG_STATUS bit 4 reads 1. A quiesce of a fifth group, with one of
+       its two members counted at hub 1, must be refused with SLVERR in
+       time. Every member stays pending, and the fifth group and the four
+       read back unchanged. The root's last member then releases the first
+       group, and once bit 4 reads 0 the fifth quiesce is written again,
+       answered OKAY and aborts its group with cause RECONFIG. The other
+       three are released, all five groups are drained and the tree runs
+       again.
+     - failing (the RTL of this tree gives
+       the fifth quiesce no B response in 100
+       cycles, and bit 4 reads 0 with four
+       quiesces waiting)
    * - quiesce_repeat_at_limit
-     - With four quiesces waiting for releases as in quiesce_fifth_held, a
+     - With four quiesces waiting for releases as in quiesce_fifth_retry, a
        repeated quiesce of each of the four is answered OKAY within 300
        cycles and changes nothing.
      - passing (answered in 7 to 12 cycles)
@@ -1384,6 +1407,29 @@ ack field in the flits that the hub receives on each port.
        the first acknowledgment on port 0,
        with y's RELEASE queued, in 4 of 4
        trials)
+   * - quiesce_fifth_refused
+     - Only ports 0 and 4 are enabled, with the PHY models of 1 cycle and
+       the link timers at their reset values. Four non-root ADD groups of
+       one member each, chosen from the seed, complete through the
+       arrive-and-wait window, and their ARRIVEs must reach the far parent,
+       which never answers. With REG_IRQ_EN at 0x200, a RELEASE sent by the
+       far end of child port 0 must count one protocol error, set REG_FAULT
+       bit 9 and raise irq_o. The quiesce of each group is answered OKAY
+       and leaves REG_STATUS bit 3 set, with bit 4 set only after the
+       fourth. A root group with child port 0 is then enabled, and a quiesce
+       of it, a write of 0x200 to REG_FAULT and a retrain of port 4 are
+       written back to back. The quiesce must be refused with SLVERR in
+       time, and the group must read back ACTIVE and unchanged. The other
+       two writes are answered OKAY, and irq_o is low. The sweep must give
+       the four members OUT_ABORT_LINK, and their quiesces drain, with bit 4
+       never set while bit 3 is clear. Once bit 4 reads 0, the quiesce of
+       the fifth group must be answered OKAY and send its ABORT, at the
+       epoch before the abort, to child port 0. All five groups end QUIESCED (cause LINK for
+       the four, RECONFIG for the fifth), port 4 is ACTIVE again at both
+       ends, no other message has reached a far end, REG_FAULT holds bit 4
+       and, with the backup port, bit 11 (route lost), and REG_STATUS shows
+       the route on port 4.
+     - failing (as quiesce_fifth_retry)
 
 The bfloat16 and binary16 tests below use the PHY models of 1 cycle. Their
 hub is not the root, and the far end of the parent port stands for a parent
@@ -1834,6 +1880,11 @@ Corner cases of the requirements
        the ARRIVE and RELEASE that a hub sends
      - half_far
      - passing
+   * - A quiesce of a fifth group while four quiesces are in progress
+     - quiesce_fifth_refused and quiesce_fifth_retry with four quiesces
+       that wait for releases, quiesce_parent_down with four that drain
+     - failing in quiesce_fifth_refused and
+       quiesce_fifth_retry
 
 Design-review findings
 ======================
@@ -2363,6 +2414,12 @@ of the formal property modules.
    * - c_waits_for_release
      - ddb_reconfig
      - A quiesce finds a complete subtree that waits for its release
+   * - c_quiesce_places_full
+     - ddb_hub (testbench)
+     - A REG_GCMD write of CMD_QUIESCE is answered SLVERR after the last
+       REG_STATUS read showed bit 4 set. The property sees only the
+       configuration port, so it cannot tell this refusal from that of a
+       DISABLED or QUIESCED group.
    * - c_inf_minus_inf
      - ddb_fp32_add (testbench)
      - The adder takes +inf and -inf
@@ -2677,6 +2734,14 @@ Known issues
   hub's RELEASE started inside the hold. Without NULL load the root's FADD
   RELEASE has a NULL ahead in every episode, the acknowledgment of the last
   ARRIVE, which the path analysis allows.
+
+* quiesce_fifth_refused and quiesce_fifth_retry fail on the RTL of this
+  tree. It holds the REG_GCMD write of a quiesce of a fifth group with no B
+  response until one of the four quiesces in progress has ended, and
+  REG_STATUS bit 4 reads 0 while four are in progress. The specification
+  refuses that quiesce with SLVERR and sets bit 4. Where the four wait for
+  releases from a parent that never answers, the configuration slave then
+  executes no later write.
 
 * A result read is checked against any value that the model held during the
   lag window before its AR beat up to its R beat, because a read is sampled
