@@ -1022,10 +1022,7 @@ Five hubs
        answered OKAY and aborts its group with cause RECONFIG. The other
        three are released, all five groups are drained and the tree runs
        again.
-     - failing (the RTL of this tree gives
-       the fifth quiesce no B response in 100
-       cycles, and bit 4 reads 0 with four
-       quiesces waiting)
+     - passing
    * - quiesce_repeat_at_limit
      - With four quiesces waiting for releases as in quiesce_fifth_retry, a
        repeated quiesce of each of the four is answered OKAY within 300
@@ -1449,7 +1446,7 @@ ack field in the flits that the hub receives on each port.
        ends, no other message has reached a far end, REG_FAULT holds bit 4
        and, with the backup port, bit 11 (route lost), and REG_STATUS shows
        the route on port 4.
-     - failing (as quiesce_fifth_retry)
+     - passing
 
 The bfloat16 and binary16 tests below use the PHY models of 1 cycle. Their
 hub is not the root, and the far end of the parent port stands for a parent
@@ -1903,8 +1900,7 @@ Corner cases of the requirements
    * - A quiesce of a fifth group while four quiesces are in progress
      - quiesce_fifth_refused and quiesce_fifth_retry with four quiesces
        that wait for releases, quiesce_parent_down with four that drain
-     - failing in quiesce_fifth_refused and
-       quiesce_fifth_retry
+     - passing
 
 Design-review findings
 ======================
@@ -2754,14 +2750,6 @@ Known issues
   hub's RELEASE started inside the hold. Without NULL load the root's FADD
   RELEASE has a NULL ahead in every episode, the acknowledgment of the last
   ARRIVE, which the path analysis allows.
-
-* quiesce_fifth_refused and quiesce_fifth_retry fail on the RTL of this
-  tree. It holds the REG_GCMD write of a quiesce of a fifth group with no B
-  response until one of the four quiesces in progress has ended, and
-  REG_STATUS bit 4 reads 0 while four are in progress. The specification
-  refuses that quiesce with SLVERR and sets bit 4. Where the four wait for
-  releases from a parent that never answers, the configuration slave then
-  executes no later write.
 
 * A result read is checked against any value that the model held during the
   lag window before its AR beat up to its R beat, because a read is sampled
