@@ -12,7 +12,8 @@ fold budgets, timing margin), DR-34 to DR-38 from the review of the
 third area pass and the worst-case latency bound, DR-39 to DR-42 from the
 review of the abort of an ARRIVE that cannot leave and of the NULL hold by
 decision, and DR-43 to DR-47 from the review of the decision on the FADD
-worst-burst case and of the bfloat16 and binary16 sums. Tests are top-level
+worst-burst case and of the bfloat16 and binary16 sums, and DR-48 and
+DR-49 from the review of the waits of the configuration slave. Tests are top-level
 tests unless a make target or a unit testbench is named, and each runs in
 the ``ci`` set of dv/tests.txt unless the row names another set. The unit
 tests that a row names run in ``ci``, by name or inside the ``all`` run of
@@ -560,4 +561,16 @@ says whether the covering test is in the suite yet.
      - The receive stores keep the fold format in two bits, and the
        engine's operator check compares it with the group's.
      - half_op_mismatch, engine testbench format_mismatch
+     - passes
+   * - DR-48
+     - Four non-root groups wait for a release that their parent never
+       sends, and each is quiesced. A quiesce of a fifth group was held
+       until a slot freed, and the configuration slave executes one write
+       at a time, so no later write was answered. A fault could not be
+       cleared and the port could not be retrained.
+     - serious
+     - A quiesce of a fifth group is refused with SLVERR while four are in
+       progress, and REG_STATUS bit 4 shows when all four places are
+       taken.
+     - quiesce_fifth_refused, quiesce_fifth_retry, quiesce_parent_down
      - passes
