@@ -122,12 +122,14 @@ module ddb_link_tx
   logic ack_in_window;
   logic progress;
   logic credit_in_window;
+  logic credit_returned;
 
   assign ack_distance = peer_ack_i - ack_q;
   assign credit_distance = peer_credit_i - credit_q;
   assign ack_in_window = ack_distance <= outstanding;
   assign credit_in_window = credit_distance <= credit_used;
   assign progress = carry && peer_valid_i && ack_in_window && (ack_distance != '0);
+  assign credit_returned = carry && peer_valid_i && credit_in_window && (credit_distance != '0);
 
   // beat scheduling
   logic beat_move;
@@ -272,20 +274,29 @@ module ddb_link_tx
   logic [SEQ_W-1:0] ack_next;
   logic [SEQ_W-1:0] send_after_start;
   logic [SEQ_W:0] send_distance;
+  logic outstanding_after_ack;
   logic timer_expired;
   logic trigger;
+  logic retry_left;
+  logic attempt;
   logic replay;
   logic start_seq;
 
   assign ack_next = progress ? peer_ack_i : ack_q;
+  assign outstanding_after_ack = high_q != ack_next + SEQ_W'(1);
   assign start_seq = start_flit && (start_kind == KIND_SEQ);
   assign send_after_start = start_seq ? send_q + SEQ_W'(1) : send_q;
   assign send_distance = {1'b0, send_after_start - ack_q};
   assign timer_expired = (timing_i.replay_timer != '0) && (replay_timer_q >= timing_i.replay_timer);
-  assign trigger = carry && ((peer_valid_i && peer_nak_i) || timer_expired) &&
-      (high_q != ack_next + SEQ_W'(1));
-  assign replay = trigger && (retry_q < RETRY_W'(timing_i.retry_limit));
-  assign retry_exceeded_o = trigger && !replay;
+
+  // The timer also runs for flits that wait for credit or phy-ready. Its expiry with nothing
+  // outstanding replays nothing but counts as a replay, so a far end that keeps its credits, or a
+  // phy that is never ready, still takes the link down.
+  assign trigger = carry && ((peer_valid_i && peer_nak_i && outstanding_after_ack) || timer_expired);
+  assign retry_left = retry_q < RETRY_W'(timing_i.retry_limit);
+  assign attempt = trigger && retry_left;
+  assign replay = attempt && outstanding_after_ack;
+  assign retry_exceeded_o = trigger && !retry_left;
 
   always_comb begin
     send_d = send_after_start;
@@ -304,24 +315,25 @@ module ddb_link_tx
 
   always_comb begin
     retry_d = retry_q;
-    if (progress) begin
+    if (progress || credit_returned) begin
       retry_d = '0;
     end
-    if (replay) begin
+    if (attempt) begin
       retry_d = retry_d + RETRY_W'(1);
     end
   end
 
+  // runs while the replay store holds any entry, sent or not
   always_comb begin
     replay_timer_d = replay_timer_q + LINK_TIMER_W'(1);
-    if (progress || replay || (outstanding == '0)) begin
+    if (progress || credit_returned || attempt || (used == '0)) begin
       replay_timer_d = '0;
     end else if (replay_timer_q == '1) begin
       replay_timer_d = replay_timer_q;
     end
   end
 
-  assign replays_d = (replay && (replays_q != '1)) ? replays_q + LINK_COUNT_W'(1) : replays_q;
+  assign replays_d = (attempt && (replays_q != '1)) ? replays_q + LINK_COUNT_W'(1) : replays_q;
 
   // what the peer is owed
   assign ack_sent_d = tail_load ? local_ack_i : ack_sent_q;
@@ -472,6 +484,19 @@ module ddb_link_tx
               == read_index)) |-> ((flit_seq_q - ack_q - SEQ_W'(1)) >= used))
   `DDB_ASSERT(tx_idle_when_down, (!active_i && !$past(active_i)
                                  ) |-> (used == '0) && (outstanding == '0))
+
+  // replay timer and retry count
+  `DDB_ASSERT(tx_timer_only_with_entries, (replay_timer_q != '0) |-> (used != '0))
+  `DDB_ASSERT(tx_timer_restart, (progress || credit_returned || attempt) |=> (replay_timer_q == '0))
+  `DDB_ASSERT(
+      tx_empty_expiry_keeps_send,
+      (carry && timer_expired && !outstanding_after_ack && !progress) |-> (send_d == send_after_start))
+  `DDB_ASSERT(tx_empty_expiry_counted,
+              (carry && timer_expired && !outstanding_after_ack && retry_left) |=> (retry_q == $past
+              ((progress || credit_returned) ? RETRY_W'(1) : retry_q + RETRY_W'(1))))
+  `DDB_COVER(c_tx_empty_expiry, carry && timer_expired && !outstanding_after_ack && retry_left)
+  `DDB_COVER(c_tx_empty_expiry_down,
+             carry && timer_expired && !outstanding_after_ack && !retry_left)
 
   // null hold
   `DDB_ASSERT(tx_null_held, (start_flit && (start_kind == KIND_NULL) && $past

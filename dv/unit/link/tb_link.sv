@@ -922,6 +922,9 @@ module tb_link;
   task automatic block_on_credit();
     longint unsigned start;
     msg_t msg;
+    // End B keeps its credits far longer than the replay timer allows at the reset retry limit,
+    // which would take the link down. The highest limit lets it wait about 24,800 cycles.
+    timing[END_A].retry_limit = '1;
     null_hold[END_A] = 1'b1;
     null_hold[END_B] = 1'b1;
     sink_percent[END_B] = 0;
@@ -1503,6 +1506,168 @@ module tb_link;
     g_end[END_A].u_phy.drop_sequenced = 1'b0;
     wait_active(3000);
     drain(500);
+  endtask
+
+  // cycle of the last restart of end A's replay timer by progress, a credit or an empty store,
+  // and of each rise of its replay count
+  longint unsigned timer_start = 0;
+  longint unsigned replay_at[$];
+  int unsigned replays_seen = 0;
+
+  always @(posedge clk) begin
+    if (g_end[END_A].g_single.u_link.u_tx.progress ||
+        g_end[END_A].g_single.u_link.u_tx.credit_returned ||
+        (g_end[END_A].g_single.u_link.u_tx.used == '0)) begin
+      timer_start = cycle;
+    end
+    if (status[END_A].replays != LINK_COUNT_W'(replays_seen)) begin
+      replay_at.push_back(cycle);
+      replays_seen = 32'(status[END_A].replays);
+    end
+  end
+
+  function automatic int unsigned sequenced_flits();
+    int unsigned total;
+    total = 0;
+    foreach (g_end[END_A].u_phy.seq_flits[index]) begin
+      total += g_end[END_A].u_phy.seq_flits[index];
+    end
+    return total;
+  endfunction
+
+  // End A's link must go down on the trigger after REG_RETRY_LIMIT expiries of its replay timer,
+  // none of which resends a flit, the first expiry REG_REPLAY_TIMER + 1 cycles after the timer
+  // last started and each later one as long after the one before.
+  task automatic expect_empty_expiries_down(string what);
+    localparam int unsigned PERIOD = REPLAY_TIMER_RESET + 1;
+    localparam int unsigned BOUND = (RETRY_LIMIT_RESET + 1) * PERIOD;
+    longint unsigned started;
+    int unsigned replays_before;
+    int unsigned sent_before;
+    int unsigned downs_before;
+    int unsigned first;
+    replays_before = 32'(status[END_A].replays);
+    sent_before = sequenced_flits();
+    downs_before = down_count[END_A];
+    replay_at.delete();
+    started = timer_start;
+    while (down_count[END_A] == downs_before) begin
+      @(posedge clk);
+      if (replay_at.size() == 0) begin
+        started = timer_start;
+      end
+      if (cycle - started > BOUND + 8) begin
+        $fatal(1, "%s: %s: end A still up %0d cycles after its replay timer started", test_name,
+               what, cycle - started);
+      end
+    end
+    $display("  %s: down %0d cycles after the timer started, %0d replays counted", what,
+             cycle - started, 32'(status[END_A].replays) - replays_before);
+    if (cycle - started < BOUND) begin
+      $fatal(1, "%s: %s: end A down %0d cycles after its timer started, before %0d", test_name,
+             what, cycle - started, BOUND);
+    end
+    if (32'(status[END_A].replays) - replays_before != RETRY_LIMIT_RESET ||
+        replay_at.size() != RETRY_LIMIT_RESET) begin
+      $fatal(1, "%s: %s: %0d replays counted before the link went down, not %0d", test_name, what,
+             32'(status[END_A].replays) - replays_before, RETRY_LIMIT_RESET);
+    end
+    first = 32'(replay_at[0] - started);
+    if (first < PERIOD - 1 || first > PERIOD + 1) begin
+      $fatal(1, "%s: %s: first expiry %0d cycles after the timer started, not %0d", test_name,
+             what, first, PERIOD);
+    end
+    for (int index = 1; index < replay_at.size(); index++) begin
+      if (replay_at[index] - replay_at[index-1] != PERIOD) begin
+        $fatal(1, "%s: %s: expiries %0d cycles apart, not %0d", test_name, what,
+               replay_at[index] - replay_at[index-1], PERIOD);
+      end
+    end
+    if (sequenced_flits() != sent_before) begin
+      $fatal(1, "%s: %s: %0d sequenced flits sent with none outstanding", test_name, what,
+             sequenced_flits() - sent_before);
+    end
+  endtask
+
+  // End B acknowledges every flit but never frees a receive entry, while its keep-alive NULLs keep
+  // the link up, so end A's replay store fills with flits that wait for credit. A credit returned
+  // shortly before each expiry keeps the link up with no replay counted. Without it the link goes
+  // down after REG_RETRY_LIMIT empty expiries. A phy that is never ready does the same.
+  task automatic test_credit_kept();
+    localparam int unsigned PERIODS = 16;
+    // a credit reaches end A about 20 cycles after the pop that frees it, and the acknowledgment
+    // of the flit that it lets go about 25 cycles later, so only the credit lands in time
+    localparam int unsigned CREDIT_LEAD = 30;
+    msg_t msg;
+    int unsigned delivered;
+    start_test("link_credit_kept", 30000);
+    bring_up();
+    wait_cycles(200);
+    sink_percent[END_B] = 0;
+    for (int count = 0; count < RX_DEPTH + REPLAY_DEPTH; count++) begin
+      send_one(END_A, msg);
+    end
+    while (!tx_blocked[END_A] || tx_ready[END_A]) @(posedge clk);
+
+    // one entry of end B freed shortly before each expiry
+    source_mode[END_A] = MODE_SATURATE;
+    delivered = board[END_A].delivered;
+    for (int period = 0; period < PERIODS; period++) begin
+      while (g_end[END_A].g_single.u_link.u_tx.replay_timer_q !=
+             LINK_TIMER_W'(REPLAY_TIMER_RESET - CREDIT_LEAD)) begin
+        @(posedge clk);
+        if (down_count[END_A] != 0) begin
+          $fatal(1, "%s: end A down with credit returned before each expiry", test_name);
+        end
+      end
+      #1;
+      sink_percent[END_B] = 100;
+      @(posedge clk);
+      #1;
+      sink_percent[END_B] = 0;
+      wait_cycles(4);
+    end
+    $display("  %0d credits returned, one before each expiry, %0d replays",
+             board[END_A].delivered - delivered, status[END_A].replays);
+    expect_no_downs();
+    if (status[END_A].replays != 0 || board[END_A].delivered - delivered != PERIODS) begin
+      $fatal(1, "%s: %0d replays and %0d messages delivered with a credit before each expiry",
+             test_name, status[END_A].replays, board[END_A].delivered - delivered);
+    end
+
+    // no more credit, once the flit that the last credit let go is acknowledged
+    source_mode[END_A] = MODE_OFF;
+    wait_cycles(2 * CREDIT_LEAD);
+    expect_empty_expiries_down("credit kept");
+    sink_percent[END_B] = 100;
+    wait_active(3000);
+    drain(2000);
+
+    // the phy of end A stops while a NULL is on the wire, with messages queued behind it
+    timing[END_A].keepalive = 16'd16;
+    wait_cycles(100);
+    forever begin
+      flit_beat0_t header;
+      @(posedge clk);
+      header = flit_beat0_t'(phy_tx_data[END_A]);
+      if (phy_tx_valid[END_A] && phy_tx_ready[END_A] && (header.ftype == FLIT_NULL) &&
+          (g_end[END_A].g_single.u_link.u_tx.beat_index_q == FLIT_HEADER_BEAT)) begin
+        break;
+      end
+    end
+    #1;
+    g_end[END_A].u_phy.ready_percent = 0;
+    wait_cycles(4);
+    if (!phy_tx_valid[END_A] || phy_tx_ready[END_A]) begin
+      $fatal(1, "%s: no NULL held at the phy of end A", test_name);
+    end
+    send_one(END_A, msg);
+    send_one(END_A, msg);
+    expect_empty_expiries_down("phy stuck");
+    g_end[END_A].u_phy.ready_percent = 100;
+    wait_active(3000);
+    drain(2000);
+    report_traffic();
   endtask
 
   task automatic retrain_and_access(int unsigned which, bit by_reset, int unsigned length);
@@ -2257,6 +2422,7 @@ module tb_link;
           "link_keepalive_after_silence",
           "link_replay_timer_longest",
           "link_retry_limit",
+          "link_credit_kept",
           "link_retrain",
           "link_latency",
           "link_pair_failover",
@@ -2295,6 +2461,7 @@ module tb_link;
         "link_keepalive_after_silence": test_keepalive_after_silence();
         "link_replay_timer_longest": test_replay_timer_longest();
         "link_retry_limit": test_retry_limit();
+        "link_credit_kept": test_credit_kept();
         "link_retrain": test_retrain();
         "link_latency": test_latency();
         "link_pair_failover": test_pair_failover();
