@@ -1331,12 +1331,15 @@ The wait ends once the group's fold work has ended and at most DJ_DEPTH (4)
 fan-out jobs have left. Fold work of an aborted episode ends within the
 fold figures of `Fold latency`_. A fan-out job leaves once each of its child
 ports has a free replay entry, which a port gets when the far end
-acknowledges a flit or when the port goes down (`Link down`_), for example
-after REG_RETRY_LIMIT failed replays. An abort also waits for the fold work
-of its own group. The REG_GCMD write has
-no B response during the wait, and no other group command is executed, but
-the quiesce drain and the repeats of a waiting quiesce go on, and every
-other group keeps running.
+acknowledges a flit or when the port goes down (`Link down`_). A far end that
+makes no progress takes the port down through its replay timer (see
+`Sequencing and acknowledgment`_). With REG_REPLAY_TIMER at 0, a far end that
+keeps sending NULL flits can hold the port's entries, and so the command,
+without a bound, and with REG_IDLE_DOWN at 0 as well a silent far end can do
+the same. An abort also waits for the fold work of its own group. The
+REG_GCMD write has no B response during the wait, and no other group command
+is executed, but the quiesce drain and the repeats of a waiting quiesce go
+on, and every other group keeps running.
 
 Read-back
 ---------
@@ -2086,12 +2089,18 @@ flit that follow the refill can carry part of the new message's operand
 behind the old header. The CRC covers the beats as sent, and the far end
 drops the flit as a duplicate either way.
 
-The replay timer covers a lost NAK or acknowledgment. It runs while flits
-are unacknowledged, restarts when an acknowledgment frees an entry or a
-replay starts, and starts a replay of every unacknowledged flit when it
-reaches REG_REPLAY_TIMER cycles. Each replay increments REG_LINK_REPLAYS. When
-REG_RETRY_LIMIT replays have run without an acknowledgment freeing an entry,
-the next trigger takes the link down instead.
+The replay timer covers a lost NAK or acknowledgment, and a far end or PHY
+that stops taking flits. It runs while the replay buffer holds any entry,
+sent or not, and restarts when an acknowledgment frees an entry, when the
+credit count advances and when a replay starts. When it reaches
+REG_REPLAY_TIMER cycles it starts a replay of every unacknowledged flit. An
+expiry with no flit unacknowledged replays nothing but is otherwise a
+replay. Each replay increments REG_LINK_REPLAYS. When REG_RETRY_LIMIT replays
+have run without progress (an acknowledgment that frees an entry, or a
+returned credit), the next trigger takes the link down instead. A port
+whose far end acknowledges nothing or returns no credit, or whose PHY is
+never ready, therefore goes down (REG_RETRY_LIMIT + 1) × (REG_REPLAY_TIMER +
+1) cycles after its last progress, which is 485 cycles at the reset values.
 
 Receive timing
 --------------
@@ -2125,13 +2134,24 @@ NULL_HOLD_MAX + 2 cycles, and the far end's idle-down is never reached while
 its REG_IDLE_DOWN is at least that. A port that waits for credit is not held,
 and its keep-alive goes out on time.
 
+A port whose flits wait for credit runs its replay timer, so a far end that
+keeps its credits takes the link down (see `Sequencing and
+acknowledgment`_). A healthy far end returns a credit each time its
+scheduler pops an entry of the port. The scheduler grants an eligible event
+of a child port within 63 grants (126 cycles) and one of the parent port
+within two, so with the acknowledgment loop of 44 cycles a healthy far end
+returns a credit within about 170 cycles. A longer wait than REG_REPLAY_TIMER
+counts an expiry in REG_LINK_REPLAYS, but the link goes down only after
+REG_RETRY_LIMIT + 1 expiries in a row without a credit or an acknowledgment.
+
 Link down
 ---------
 
 A link leaves ACTIVE or TRAIN and goes DOWN on any of these causes:
 
 * ``phy_link_up_i`` low,
-* REG_RETRY_LIMIT replays without progress, as above,
+* REG_RETRY_LIMIT replays without progress, as above, which includes a far
+  end that keeps its credits and a PHY that is never ready,
 * a retrain written to REG_LINK_CTRL,
 * a change of the parent route, on both parent ports,
 * enable cleared or the port held down,

@@ -897,6 +897,13 @@ checks the type and sequence number on beat 0 and the CRC on beat 3, and a
 good in-order flit is committed on beat 3, so that it is the buffer head in
 the next cycle.
 
+The transmitter's replay timer (replay_timer_q) runs while the replay store
+holds any entry, sent or not, and restarts on an acknowledgment that frees an
+entry, on an advance of the credit count and on every trigger it counts. An
+expiry with nothing outstanding leaves the send pointer where it is but
+counts in retry_q and REG_LINK_REPLAYS as a replay would, so a far end that
+keeps its credits, or a PHY that is never ready, takes the link down.
+
 The link itself connects the message ports of its stores. The replay store
 is written from ``tx_msg_i``, the receive store from ``phy_rx_data_i``
 through flit_beat_msg in the package, and ``rx_msg_o`` is the receive
@@ -1074,7 +1081,8 @@ NULL. The fold testbench checks the fold's share of the lead at every offer
        in which each end must hold an acknowledgment NULL
    * - link_hold_credit_blocked
      - A message blocked for credit with both ends holding for three
-       idle-down times
+       idle-down times, and REG_RETRY_LIMIT at 255 at the blocked end so
+       that its replay timer lets it wait
    * - link_hold_overdue
      - A message after an owed acknowledgment leaves first, and an
        acknowledgment that no message takes is sent exactly NULL_HOLD_MAX
@@ -1090,7 +1098,7 @@ NULL. The fold testbench checks the fold's share of the lead at every offer
    * - link_hold_keepalive_blocked
      - DR-36's case: a message blocked for credit under the hold, with the
        keep-alive sent every REG_KEEPALIVE + 1 cycles for ten idle-down
-       times of REG_KEEPALIVE + 2
+       times of REG_KEEPALIVE + 2, and REG_RETRY_LIMIT at 255 as above
 
 Link stores
 ===========

@@ -1392,18 +1392,20 @@ ack field in the flits that the hub receives on each port.
        take the replay entries and the last waits at the head of the
        fan-out. After 3,000 cycles CMD_ENABLE of another, DISABLED group is
        written, and its B response must come within 20,000 cycles.
-     - known issue (no B response, port 0
-       ACTIVE at both ends with no free
-       entry)
+     - passing (the replay timer took port 0
+       down, and it is ACTIVE again with 8
+       free entries when the command is
+       written)
    * - credit_kept_cmd_read
      - The far end of the parent port keeps its credits in the same way.
        Sixteen non-root groups (ADD) of one member each complete and send
        their ARRIVEs up, which takes every replay entry of the port. After
        3,000 cycles CMD_READ of one of them is written, and its B response
        must come within 20,000 cycles.
-     - known issue (no B response, parent
-       port ACTIVE at both ends with no
-       free entry)
+     - passing (the replay timer took the
+       parent port down, and it is ACTIVE
+       again with 8 free entries when the
+       command is written)
 
 The bfloat16 and binary16 tests below use the PHY models of 1 cycle. Their
 hub is not the root, and the far end of the parent port stands for a parent
@@ -2301,6 +2303,33 @@ fold format (OP_FADD, OP_BADD, OP_HADD or OP_NONE) with every other field
 unchanged. The test fails when a link goes down, when an end delivers fewer
 than 1,000 messages, or when an end delivers no message of one of the four
 fold formats, none included.
+
+The replay timer and retry limit have these directed tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - link_replay_timer_longest
+     - A sequenced flit that never reaches the far end is replayed after
+       REG_REPLAY_TIMER at its highest value, and not before, and with
+       REG_RETRY_LIMIT at 1 the next trigger takes the link down.
+   * - link_retry_limit
+     - A flit that never reaches the far end is sent REG_RETRY_LIMIT + 1
+       times, and the link goes down after REG_RETRY_LIMIT replays.
+   * - link_credit_kept
+     - End B acknowledges every flit but frees no receive entry, so end A's
+       replay buffer fills with flits that wait for credit, at the reset
+       timing. A single entry freed when end A's timer is 30 cycles short of
+       REG_REPLAY_TIMER returns a credit in time, and 16 such periods must
+       pass with no replay counted and no link-down. With no more credit,
+       end A must go down (REG_RETRY_LIMIT + 1) × (REG_REPLAY_TIMER + 1)
+       cycles after its last progress, with REG_LINK_REPLAYS raised by
+       REG_RETRY_LIMIT, expiries REG_REPLAY_TIMER + 1 cycles apart and no
+       sequenced flit sent. The same must hold when end A's PHY stops with a
+       NULL on the wire and two messages queued behind it.
 
 Coverage
 ========

@@ -113,7 +113,7 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - The link delivery, counted-once and release proofs are bounded (18 cycles after both link ends are ACTIVE, and 28 and 21 cycles after the engine's boot), and the engine proofs keep every group integer, so the fold holds are checked in simulation only.
 - A command that starts an episode waits for fold work only while its group is ACTIVE, where the engine then refuses it. start_wait_abort lets an ABORT reach the group while such a command waits, after which the command is executed, but the ABORT comes within 0 to 2 cycles of the fold's last table access, so the runs do not show that it was granted before the fold work had ended.
 - The drain's fold step in ddb_reconfig is never held by fold work, so one branch stays uncovered (doc/testplan.rst, Coverage).
-- A far end that acknowledges flits but never returns credit, while its keep-alive NULLs keep the link up, fills the port's replay entries with flits that are never sent, which starts no replay and so never takes the link down. On the parent route this stops the engine's grant of every group command, CMD_READ included, and on a child port it holds the fan-out head, so that a command that starts an episode waits for ever and a full fan-out stops every grant. No other configuration write is executed meanwhile, a retrain through REG_LINK_CTRL included. credit_kept_start_wait and credit_kept_cmd_read (set known) show it.
+- The replay timer also runs while a port waits for credit. In DR-36's case, a leaf whose ARRIVEs wait for credit at a mid hub whose parent link replays, the leaf's link therefore counts expiries until the mid hub's parent link goes down and the mid hub pops again. credit_block_idle with its REG_RETRY_LIMIT of 255 replaced by the reset value of 4 took only the mid hub's parent link down, but the leaf's link had counted 3 expiries by then, and the fifth takes it down. Without the NAK that started the first replay there, the mid hub's parent link would go down up to one REG_REPLAY_TIMER period later, so the margin is small.
 - A group re-armed below a parent that still holds the old epoch waits without a bound until software recovers it from the parent (doc/interface.rst, Recovery after link loss). parent_down_unaligned_rearm tests that recovery.
 - The allowance tests of hub1_latency read five signals inside the hub to tell the cause of each episode's figure, and the narrow-format abort tests read the fold's table requests.
 - CI time: `.ci/run` used 132 core-minutes of processor time in its last run (18 minutes 51 seconds on an idle 8-core machine), so a 2-core machine needs more than an hour of the 120 minutes that CI allows, and it has not been run on 2 cores (doc/testplan.rst, Run time).
