@@ -574,3 +574,19 @@ says whether the covering test is in the suite yet.
        taken.
      - quiesce_fifth_refused, quiesce_fifth_retry, quiesce_parent_down
      - passes
+   * - DR-49
+     - A far end that acknowledges every flit but returns no credit, while
+       its NULLs keep the link up, filled the port's replay buffer with
+       flits that were never sent. The replay timer ran only for sent
+       flits, so the link never went down. The fan-out head or the parent
+       route stayed full, the engine stopped granting group commands, and
+       the configuration slave was held for good. A PHY that never became
+       ready did the same.
+     - serious
+     - The replay timer runs while the replay buffer holds any entry and
+       restarts on a returned credit as well. An expiry with nothing to
+       replay counts as a replay, so the port goes down after
+       REG_RETRY_LIMIT + 1 expiries without progress.
+     - credit_kept_start_wait, credit_kept_cmd_read, link testbench
+       link_credit_kept
+     - passes

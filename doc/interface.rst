@@ -1155,7 +1155,7 @@ Link registers
      - Flits received with a bad CRC while aligned, saturating
    * - REG_LINK_REPLAYS
      - [15:0]
-     - Replays started, saturating
+     - Replays started, and replay timer expiries with nothing to replay, saturating
 
 A write to REG_LINK_CTRL sets enable from bit 0 and, when bit 1 is 1, also
 retrains the link. Enable and the hold-down are the only per-port settings.

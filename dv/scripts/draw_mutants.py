@@ -45,7 +45,7 @@ UNIT_RUNS = [
     (("ddb_csr", "ddb_timeout"), "unit/csr all 1"),
     (("ddb_fold_seq", "ddb_fold_top"), "unit/fold random 1"),
     (("ddb_failover",), "unit/failover all 1"),
-    (("ddb_reconfig",), "hub1 quiesce_fifth_refused 1"),
+    (("ddb_reconfig",), "hub1_latency quiesce_fifth_refused 1"),
     (("ddb_hub", "ddb_reset_sync"), "hub1 arrive_all_ops 1"),
 ]
 
