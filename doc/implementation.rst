@@ -36,8 +36,9 @@ Cells per unit
 --------------
 
 The table gives the cells of each unit in the hierarchical run of the
-default build, from ``make synth`` on c9bd6f6, whose RTL is that of this
-tree. It came to 67,370 cells against the flat run's 59,439. The two macros
+default build, from ``make synth`` on a copy of c922612 with the
+ddb_link_tx.sv of dca66dd, whose RTL is that of this tree. It came to 67,996
+cells against the flat run's 59,421. The two macros
 are left out of both counts. The failover unit is below the size at which
 the hierarchical run keeps a module, so its cells are counted in the top
 level. Release 1.0 (cdae3f7) gave 65,934 cells in this run, with the fold
@@ -52,19 +53,19 @@ sequencer and adder at 5,804, the adder at 1,742 and the member state at
      - Cells
      - Budget
    * - Child link 0
-     - 5,510
+     - 5,576
      - 5,300
    * - Child link 1
-     - 5,446
+     - 5,548
      - 5,300
    * - Child link 2
-     - 5,446
+     - 5,548
      - 5,300
    * - Child link 3
-     - 5,446
+     - 5,548
      - 5,300
    * - Parent and backup pair
-     - 8,580
+     - 8,784
      - 8,500
    * - Arrival port with the member state and the table's arbitration
      - 13,726
@@ -85,19 +86,19 @@ sequencer and adder at 5,804, the adder at 1,742 and the member state at
      - 2,375
      - 3,000
    * - Configuration registers
-     - 3,551
+     - 3,578
      - 3,800
    * - Release fan-out
      - 1,674
      - 1,700
    * - Timeout, failover and reconfiguration
-     - 1,997
+     - 2,020
      - 2,100
    * - Top level
      - 385
      - 500
    * - Total
-     - 67,370
+     - 67,996
      -
 
 The timing of the synthesized netlist leaves out the paths from the reset
@@ -137,7 +138,10 @@ one pass, and one small change has moved its total by up to about 300 cells
 in either direction, so part of that step is variation. In the hierarchical
 run the fold sequencer with the adder is 6,406 cells against its budget of
 6,000, the member state 9,816 against 5,500, and each child link 5,446 to
-5,510 against 5,300.
+5,510 against 5,300. The refusal of a fifth quiesce and the replay timer
+that also runs for flits waiting for credit take the flat run to 59,421
+cells, with a worst path of 2,409.4 ps into the replay counter of a child
+link.
 
 The candidates that were measured and not taken, each added to the three
 changes above on the RTL before the formats, are these.

@@ -89,10 +89,10 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | The same for FADD | worst 92 over random episodes, 96 with every leaf together, 97 for one-member leaves in lockstep, 108 for the adder's worst burst at one 64-member leaf, 110 with every 64-member leaf bursting in lockstep under NULL load | at most 120 | `make test` (latency_fadd_short and the lockstep short runs) |
 | The same for BADD and HADD | worst 94 and 90 over random episodes, 96 and 96 with every leaf together, 97 and 97 for one-member leaves in lockstep under NULL load, 108 and 108 for the worst burst at one leaf, 108 and 112 with every 64-member leaf bursting in lockstep | at most 120 | `make test` (latency_half_short and the lockstep short runs) |
 | Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.1 % over 103 episodes each way (short run) | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
-| Standard cells of the default build, flat synthesis, macros excluded | 59,439 | at most 60,000, and at most 59,500 with the narrow formats (specification) | `make synth` |
-| Worst path at the slow corner after flat synthesis, with setup, without wires | 2,358.8 ps (slack 641.2 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
+| Standard cells of the default build, flat synthesis, macros excluded | 59,421 | at most 60,000, and at most 59,500 with the narrow formats (specification) | `make synth` |
+| Worst path at the slow corner after flat synthesis, with setup, without wires | 2,409.4 ps (slack 590.6 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
 | Layout of every unit at the pnr size, every net routed, no router violation, no negative setup or hold slack at WC and BC | all 13 units pass, the worst slack +54.7 ps setup and +13.6 ps hold (ddb_fold_seq at WC) | passes | `make pnr` |
-| Gate-level test of the pnr build's flat netlist (55,167 cells) from X in Icarus, integer and floating-point episodes | passes | passes | `make gatesim` |
+| Gate-level test of the pnr build's flat netlist (55,066 cells) from X in Icarus, integer and floating-point episodes | passes | passes | `make gatesim` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | FP32 fold span of the worst burst at a 64-member hub, idle sequencer, every order of the last eight arrivals | 34 cycles | at most 34 (specification) | `make unit` (fold burst_orders) |
 
@@ -103,8 +103,8 @@ The `.ci/run` of e116784 passed all 197 `ci` runs, with 100.0 % of lines (2,284 
 Each line is a missed target, a feature not yet built, a failing test or a weakness found, with its reason.
 
 - FADD, BADD and HADD latency with every 64-member leaf in the fold's worst burst at once: the path analysis gives 126 cycles against 120, or 152 when polling result reads take the table's read port from the fold (doc/interface.rst, Latency path). Only a one-cycle add or a second adder would meet it, and the area target cannot take either. No run reaches that case, and the lockstep runs take at most 112 cycles.
-- Hierarchical area budgets: in `make synth` the member state is 9,816 cells against 5,500 (the arrival port with it 13,726 against 9,500), the fold sequencer with the adder 6,406 against 6,000, the child links 5,446 to 5,510 against 5,300 and the parent pair 8,580 against 8,500 (doc/implementation.rst, Cells per unit). The flat total meets its target.
-- The narrow formats landed 61 cells inside the 59,500 that the specification allows them, and the flat total has moved by up to about 300 cells from one small change to the next, so a later change may take it over.
+- Hierarchical area budgets: in `make synth` the member state is 9,816 cells against 5,500 (the arrival port with it 13,726 against 9,500), the fold sequencer with the adder 6,406 against 6,000, the child links 5,548 to 5,576 against 5,300 and the parent pair 8,784 against 8,500 (doc/implementation.rst, Cells per unit). The flat total meets its target.
+- The flat total is 79 cells inside the 59,500 that the specification allows with the narrow formats, and the flat total has moved by up to about 300 cells from one small change to the next, so a later change may take it over.
 - NULL hold: a NULL already started can delay an ABORT by up to 2 cycles, and a fan-out job that waits for another port's full replay buffer holds its other ports for up to NULL_HOLD_MAX (12) cycles. The path from the group table into each link's hold register was timed only in the flat synthesis.
 - The fold has one completion entry, so an FADD arrival that may complete its episode waits while another group's completion is in the fold. No latency case waited for it.
 - An early header is not covered by the CRC when the scheduler acts on it, so a corrupted first beat can hold an engine slot before the link kills it. Nothing of it reaches the table or an output.
@@ -118,4 +118,5 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - A group re-armed below a parent that still holds the old epoch waits without a bound until software recovers it from the parent (doc/interface.rst, Recovery after link loss). parent_down_unaligned_rearm tests that recovery.
 - The allowance tests of hub1_latency read five signals inside the hub to tell the cause of each episode's figure, and the narrow-format abort tests read the fold's table requests.
 - CI time: `.ci/run` used 132 core-minutes of processor time in its last run (18 minutes 51 seconds on an idle 8-core machine), so a 2-core machine needs more than an hour of the 120 minutes that CI allows, and it has not been run on 2 cores (doc/testplan.rst, Run time).
-- Layout: `make pnr` lays out each unit alone at the pnr size, because the whole hub (55,167 cells after flat synthesis) is over 40,000 and its detailed routing needs more than 24 GB. The unit layouts leave out the hub's own logic, the wires between the units and the hub's clock tree, and their output hold is optimistic by up to the hub's sink skew (112 ps at WC), more than the smallest hold slack of the runs (+13.6 ps, ddb_fold_seq). The gate-level test runs on the synthesized netlist, not a routed one.
+- Layout: `make pnr` lays out each unit alone at the pnr size, because the whole hub (55,066 cells after flat synthesis) is over 40,000 and its detailed routing needs more than 24 GB. The unit layouts leave out the hub's own logic, the wires between the units and the hub's clock tree, and their output hold is optimistic by up to the hub's sink skew (112 ps at WC), more than the smallest hold slack of the runs (+13.6 ps, ddb_fold_seq). The gate-level test runs on the synthesized netlist, not a routed one.
+- Reset timing: each unit layout times its rst_ni input, with recovery and removal at every asynchronously reset flop, but no run times the reset net from the synchronizer's last flop to the units, because the whole hub is not laid out. So no run shows that every flop of the hub leaves reset in the same cycle, and `make synth` leaves that net out because it is unbuffered before placement (doc/implementation.rst, Port constraints).
