@@ -315,23 +315,159 @@ hub leaves reset in the same cycle, because the whole hub is not laid out.
 Layout runs
 -----------
 
-The first table gives the layout of every unit of this tree, one
-``make pnr DDB_TOP=<unit>`` each on a copy of the commit named in the
-table, six units at a time on two threads each and the small ones on one,
-on a machine shared with other builds. The six units that the narrow
-formats and the member-state cut changed (ddb_arrival_port, ddb_link_pair,
-ddb_link, ddb_event_sched, ddb_group_engine and ddb_fold_seq) were laid out
-from 1916707, whose RTL is that of this tree. The others keep their layouts
-of release 1.0. Those laid out from 72f5e25 have the RTL of the release,
-and ddb_reconfig, ddb_timeout, ddb_failover and ddb_reset_sync were laid
-out from cdae3f7, whose RTL is the release's in every file. The files of
-these seven units have not changed since, and of the package they use
-nothing that the narrow formats changed. Cells are counted after synthesis
-and after layout, where tap cells and repair buffers are included and fill
-is not. Slack is the worst of each corner after detailed routing, in ps,
-and hold buffers are those inserted after clock-tree synthesis and in global
-routing. Time runs from synthesis to the final report, and memory is the
-peak of the flow.
+The first table gives the layout of every unit of this tree under the
+constraints of Port constraints, one ``make pnr DDB_TOP=<unit>`` each on a
+copy of the commit named in the table, up to seven units at a time on one or
+two threads each, on a machine shared with simulation builds. The commits
+differ only in files that the unit does not contain. ddb_link and
+ddb_link_pair (marked \*) were laid out from c922612 with the
+ddb_link_tx.sv of dca66dd, which is that of this tree. Cells are counted
+after synthesis and after layout, where tap cells and repair buffers are
+included and fill is not. Slack is the worst of each corner after detailed
+routing, in ps, and hold buffers are those inserted after clock-tree
+synthesis and in global routing. Time runs from synthesis to the final
+report, and memory is the peak of the flow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 12 8 14 14 8 7 12
+
+   * - Unit
+     - Commit
+     - Cells
+     - Utilization
+     - WC setup / hold
+     - BC setup / hold
+     - Hold buffers
+     - Router violations
+     - Time, memory
+   * - ddb_reset_sync
+     - fb4a160
+     - 5 / 84
+     - 3.6 %
+     - +2,217.5 / +74.1
+     - +2,315.3 / +33.7
+     - 0 + 0
+     - 0
+     - 3 min, 0.9 GB
+   * - ddb_failover
+     - fb4a160
+     - 24 / 113
+     - 6.7 %
+     - +1,937.3 / +102.7
+     - +2,007.6 / +54.3
+     - 0 + 0
+     - 0
+     - 3 min, 0.9 GB
+   * - ddb_timeout
+     - fb4a160
+     - 497 / 738
+     - 53.0 %
+     - +1,367.5 / +77.2
+     - +1,416.8 / +35.0
+     - 0 + 0
+     - 0
+     - 7 min, 0.9 GB
+   * - ddb_reconfig
+     - d377ae0
+     - 1,278 / 2,347
+     - 17.1 %
+     - +980.7 / +53.6
+     - +1,238.0 / +38.2
+     - 0 + 0
+     - 0
+     - 14 min, 1.3 GB
+   * - ddb_csr
+     - d377ae0
+     - 3,146 / 4,364
+     - 53.3 %
+     - +1,263.6 / +25.4
+     - +1,353.5 / +36.0
+     - 1 + 0
+     - 0
+     - 25 min, 1.6 GB
+   * - ddb_result_table
+     - fb4a160
+     - 6,582 / 8,138
+     - 22.8 %
+     - +1,169.1 / +20.0
+     - +1,344.9 / +53.2
+     - 197 + 0
+     - 0
+     - 170 min, 4.2 GB
+   * - ddb_release_fanout
+     - fb4a160
+     - 1,652 / 2,413
+     - 22.2 %
+     - +943.7 / +15.9
+     - +1,202.4 / +44.7
+     - 215 + 14
+     - 0
+     - 27 min, 1.3 GB
+   * - ddb_event_sched
+     - fb4a160
+     - 1,872 / 3,561
+     - 11.7 %
+     - +459.3 / +23.9
+     - +1,004.0 / +28.9
+     - 0 + 0
+     - 0
+     - 31 min, 2.1 GB
+   * - ddb_fold_seq
+     - fb4a160
+     - 5,037 / 6,057
+     - 50.6 %
+     - +65.5 / +15.4
+     - +821.2 / +31.1
+     - 215 + 18
+     - 0
+     - 77 min, 2.0 GB
+   * - ddb_group_engine
+     - fb4a160
+     - 5,825 / 7,351
+     - 47.0 %
+     - +627.2 / +34.0
+     - +1,081.5 / +16.2
+     - 118 + 0
+     - 0
+     - 74 min, 2.7 GB
+   * - ddb_link
+     - c922612 *
+     - 5,191 / 6,629
+     - 51.4 %
+     - +839.2 / +19.5
+     - +1,428.7 / +35.8
+     - 305 + 0
+     - 0
+     - 44 min, 2.7 GB
+   * - ddb_link_pair
+     - c922612 *
+     - 8,450 / 10,466
+     - 50.5 %
+     - +811.5 / +18.5
+     - +1,300.2 / +35.8
+     - 383 + 0
+     - 0
+     - 64 min, 3.9 GB
+   * - ddb_arrival_port
+     - fb4a160
+     - 5,039 / 7,156
+     - 42.1 %
+     - +593.5 / +19.3
+     - +1,038.3 / +20.9
+     - 659 + 35
+     - 0
+     - 110 min, 3.0 GB
+
+Every unit passed at its first attempt, with every net routed, no router
+violation, no negative setup or hold slack at either corner and a delay on
+every port. With its internal ports timed, the arrival port's worst WC
+setup slack is +593.5 ps, against +1,379.7 ps when they had no delays.
+
+The second table gives the layouts of the tree before, under the earlier
+constraints, which took the hub's port list for the arrival port, so that
+its internal ports had no delays, and made rst_ni a false path in every
+unit. They ran six units at a time on two threads each.
 
 .. list-table::
    :header-rows: 1
@@ -463,7 +599,8 @@ peak of the flow.
      - 406 + 6
      - 0
      - 88 min, 2.9 GB
-Every unit passed, with every net routed, no router violation and no
+
+In those runs every unit passed, with every net routed, no router violation and no
 negative setup or hold slack at either corner. In release 1.0 the reports
 of ddb_group_engine, ddb_link_pair and ddb_result_table were read again
 after their runs, because syn/pnr_report.py did not take a synthesis cell
@@ -478,7 +615,7 @@ member clock gates from a cluster of BUFx16f and BUFx24 cells that brought
 one 5 um square to 98 % density, and that floorplan had not finished
 detailed routing in two earlier runs.
 
-The six units laid out again passed at their first attempt. Their layouts
+The six units that the narrow formats changed passed at their first attempt in the second table. Their layouts
 of release 1.0 (72f5e25) are given below. The narrow formats added 157
 cells to the fold sequencer after synthesis and took 0.5 ps from its slack
 at WC. Its worst path at WC runs from a cancel input through the choice of
@@ -559,12 +696,12 @@ and the hub's clock tree. The hub's own logic is 360 cells in the
 hierarchical run of ``DDB_SIZE=pnr make synth`` on cdae3f7, whose flat run
 gives 54,339 cells. The outputs of a unit are timed against the ideal
 clock, so their hold is optimistic by up to the hub's sink skew, 60 ps at
-BC and 112 ps at WC. The worst hold slack in the first table, +13.6 ps in
+BC and 112 ps at WC. The worst hold slack in the first table, +15.4 ps in
 ddb_fold_seq at WC, is below that skew, so these runs do not show that every
 output of a unit meets hold in the hub. Only a layout of the whole hub
 checks it.
 
-The second table gives the earlier layout runs, of the whole hub at the
+The last table gives the earlier layout runs, of the whole hub at the
 pnr size and of single units with the earlier constraints, which timed
 every port against the ideal clock. The whole hub has not completed
 detailed routing, and the full build has not been laid out.

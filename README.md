@@ -91,7 +91,7 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.1 % over 103 episodes each way (short run) | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
 | Standard cells of the default build, flat synthesis, macros excluded | 59,421 | at most 60,000, and at most 59,500 with the narrow formats (specification) | `make synth` |
 | Worst path at the slow corner after flat synthesis, with setup, without wires | 2,409.4 ps (slack 590.6 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
-| Layout of every unit at the pnr size, every net routed, no router violation, no negative setup or hold slack at WC and BC | all 13 units pass, the worst slack +54.7 ps setup and +13.6 ps hold (ddb_fold_seq at WC) | passes | `make pnr` |
+| Layout of every unit at the pnr size, every net routed, no router violation, no negative setup or hold slack at WC and BC | all 13 units pass, with a delay on every port and the unit reset timed, the worst slack +65.5 ps setup and +15.4 ps hold (ddb_fold_seq at WC) | passes | `make pnr` |
 | Gate-level test of the pnr build's flat netlist (55,066 cells) from X in Icarus, integer and floating-point episodes | passes | passes | `make gatesim` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | FP32 fold span of the worst burst at a 64-member hub, idle sequencer, every order of the last eight arrivals | 34 cycles | at most 34 (specification) | `make unit` (fold burst_orders) |
@@ -118,5 +118,5 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - A group re-armed below a parent that still holds the old epoch waits without a bound until software recovers it from the parent (doc/interface.rst, Recovery after link loss). parent_down_unaligned_rearm tests that recovery.
 - The allowance tests of hub1_latency read five signals inside the hub to tell the cause of each episode's figure, and the narrow-format abort tests read the fold's table requests.
 - CI time: `.ci/run` used 132 core-minutes of processor time in its last run (18 minutes 51 seconds on an idle 8-core machine), so a 2-core machine needs more than an hour of the 120 minutes that CI allows, and it has not been run on 2 cores (doc/testplan.rst, Run time).
-- Layout: `make pnr` lays out each unit alone at the pnr size, because the whole hub (55,066 cells after flat synthesis) is over 40,000 and its detailed routing needs more than 24 GB. The unit layouts leave out the hub's own logic, the wires between the units and the hub's clock tree, and their output hold is optimistic by up to the hub's sink skew (112 ps at WC), more than the smallest hold slack of the runs (+13.6 ps, ddb_fold_seq). The gate-level test runs on the synthesized netlist, not a routed one.
+- Layout: `make pnr` lays out each unit alone at the pnr size, because the whole hub (55,066 cells after flat synthesis) is over 40,000 and its detailed routing needs more than 24 GB. The unit layouts leave out the hub's own logic, the wires between the units and the hub's clock tree, and their output hold is optimistic by up to the hub's sink skew (112 ps at WC), more than the smallest hold slack of the runs (+15.4 ps, ddb_fold_seq). The gate-level test runs on the synthesized netlist, not a routed one.
 - Reset timing: each unit layout times its rst_ni input, with recovery and removal at every asynchronously reset flop, but no run times the reset net from the synchronizer's last flop to the units, because the whole hub is not laid out. So no run shows that every flop of the hub leaves reset in the same cycle, and `make synth` leaves that net out because it is unbuffered before placement (doc/implementation.rst, Port constraints).
