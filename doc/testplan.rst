@@ -206,6 +206,7 @@ it exits 0 and prints ``PASS <test>`` as the last line of its output, which
 the bench prints from a final block.
 
 Running
+=======
 
 ``dv/tests.txt`` lists one run per line as ``<bench> <test> <seed> <set>``.
 The bench may carry a build, as in ``hub1@pnr``. Runs in set ``ci`` run in
