@@ -2377,7 +2377,10 @@ The replay timer and retry limit have these directed tests.
        cycles after its last progress, with REG_LINK_REPLAYS raised by
        REG_RETRY_LIMIT, expiries REG_REPLAY_TIMER + 1 cycles apart and no
        sequenced flit sent. The same must hold when end A's PHY stops with a
-       NULL on the wire and two messages queued behind it.
+       NULL on the wire and two messages queued behind it. Last, one entry is
+       freed after REG_RETRY_LIMIT - 1 empty expiries and the flit that its
+       credit lets go is lost, and end A must count REG_RETRY_LIMIT replays
+       between that credit and its link-down.
 
 Coverage
 ========

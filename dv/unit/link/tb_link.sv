@@ -1600,7 +1600,9 @@ module tb_link;
     localparam int unsigned CREDIT_LEAD = 30;
     msg_t msg;
     int unsigned delivered;
-    start_test("link_credit_kept", 30000);
+    int unsigned downs_before;
+    int unsigned replays_before;
+    start_test("link_credit_kept", 40000);
     bring_up();
     wait_cycles(200);
     sink_percent[END_B] = 0;
@@ -1665,6 +1667,43 @@ module tb_link;
     send_one(END_A, msg);
     expect_empty_expiries_down("phy stuck");
     g_end[END_A].u_phy.ready_percent = 100;
+    wait_active(3000);
+    drain(2000);
+
+    // A credit alone clears the expiries counted before it. One entry is freed after
+    // REG_RETRY_LIMIT - 1 empty expiries, and the flit that its credit lets go is lost, so no
+    // acknowledgment follows. End A must count REG_RETRY_LIMIT replays of it before going down.
+    sink_percent[END_B] = 0;
+    for (int count = 0; count < RX_DEPTH + REPLAY_DEPTH; count++) begin
+      send_one(END_A, msg);
+    end
+    while (!tx_blocked[END_A] || tx_ready[END_A]) @(posedge clk);
+    wait_cycles(2 * CREDIT_LEAD);
+    downs_before = down_count[END_A];
+    replays_before = 32'(status[END_A].replays);
+    while (32'(status[END_A].replays) - replays_before < RETRY_LIMIT_RESET - 1) begin
+      @(posedge clk);
+      if (down_count[END_A] != downs_before) begin
+        $fatal(1, "%s: end A down before the credit was returned", test_name);
+      end
+    end
+    wait_cycles(2);
+    g_end[END_A].u_phy.drop_sequenced = 1'b1;
+    #1;
+    sink_percent[END_B] = 100;
+    @(posedge clk);
+    #1;
+    sink_percent[END_B] = 0;
+    replays_before = 32'(status[END_A].replays);
+    while (down_count[END_A] == downs_before) @(posedge clk);
+    $display("  credit alone: %0d replays between the credit and the link-down",
+             32'(status[END_A].replays) - replays_before);
+    if (32'(status[END_A].replays) - replays_before != RETRY_LIMIT_RESET) begin
+      $fatal(1, "%s: %0d replays after a credit alone, not %0d", test_name,
+             32'(status[END_A].replays) - replays_before, RETRY_LIMIT_RESET);
+    end
+    g_end[END_A].u_phy.drop_sequenced = 1'b0;
+    sink_percent[END_B] = 100;
     wait_active(3000);
     drain(2000);
     report_traffic();
