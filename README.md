@@ -96,7 +96,7 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | FP32 fold span of the worst burst at a 64-member hub, idle sequencer, every order of the last eight arrivals | 34 cycles | at most 34 (specification) | `make unit` (fold burst_orders) |
 
-The `.ci/run` of e116784 passed all 197 `ci` runs, with 100.0 % of lines (2,284 of 2,284) and 99.9 % of branches (975 of 976) covered, every cover point of the test plan hit, every proof of `make formal` passed, and `make mutants` over its 38 deliberate test bugs: 31 killed, 5 proved equivalent by eqy and 2 waived. The latency and corruption figures are from that run's short runs. `make synth` ran on c9bd6f6 and `make gatesim` on 711034d, and the layouts ran on the commits that doc/implementation.rst (Layout runs) names, each with the RTL of this tree. The long runs of `make latency` and `make corruption` were not repeated on this RTL. doc/testplan.rst and doc/implementation.rst give each run and the release 1.0 figures.
+The `.ci/run` on the sources of e63608e, on a clean clone with an empty HOME, passed all 201 `ci` runs, with 100.0 % of lines (2,288 of 2,288) and 99.9 % of branches (976 of 977) covered, every cover point of the test plan hit and every proof of `make formal` passed. Of its 46 deliberate test bugs in `make mutants`, 38 were killed, 5 proved equivalent by eqy and 2 waived, and M59 survived. M59's test was then given a case that kills it (cf4bc56), which was run alone and not in a whole `.ci/run`. The latency, throughput and corruption figures are from that run's short runs. `make synth` and `make gatesim` ran on a copy of c922612 with the ddb_link_tx.sv of dca66dd, whose RTL is that of this tree, and the layouts ran on the commits that doc/implementation.rst (Layout runs) names, each with the RTL of this tree. The long runs of `make latency` and `make corruption` were not repeated on this RTL. doc/testplan.rst and doc/implementation.rst give each run and the release 1.0 figures.
 
 ## Known issues
 
@@ -117,6 +117,6 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - The replay timer also runs while a port waits for credit. In DR-36's case, a leaf whose ARRIVEs wait for credit at a mid hub whose parent link replays, the leaf's link therefore counts expiries until the mid hub's parent link goes down and the mid hub pops again. credit_block_idle with its REG_RETRY_LIMIT of 255 replaced by the reset value of 4 took only the mid hub's parent link down, but the leaf's link had counted 3 expiries by then, and the fifth takes it down. Without the NAK that started the first replay there, the mid hub's parent link would go down up to one REG_REPLAY_TIMER period later, so the margin is small.
 - A group re-armed below a parent that still holds the old epoch waits without a bound until software recovers it from the parent (doc/interface.rst, Recovery after link loss). parent_down_unaligned_rearm tests that recovery.
 - The allowance tests of hub1_latency read five signals inside the hub to tell the cause of each episode's figure, and the narrow-format abort tests read the fold's table requests.
-- CI time: `.ci/run` used 132 core-minutes of processor time in its last run (18 minutes 51 seconds on an idle 8-core machine), so a 2-core machine needs more than an hour of the 120 minutes that CI allows, and it has not been run on 2 cores (doc/testplan.rst, Run time).
+- CI time: `.ci/run` used 214 core-minutes of processor time in its last run, which took 30 minutes 42 seconds on an 8-core machine that was laying out two units beside it for its first 16 minutes. A 2-core machine would need well over an hour and a half of the 120 minutes that CI allows, and it has not been run on 2 cores (doc/testplan.rst, Run time).
 - Layout: `make pnr` lays out each unit alone at the pnr size, because the whole hub (55,066 cells after flat synthesis) is over 40,000 and its detailed routing needs more than 24 GB. The unit layouts leave out the hub's own logic, the wires between the units and the hub's clock tree, and their output hold is optimistic by up to the hub's sink skew (112 ps at WC), more than the smallest hold slack of the runs (+15.4 ps, ddb_fold_seq). The gate-level test runs on the synthesized netlist, not a routed one.
 - Reset timing: each unit layout times its rst_ni input, with recovery and removal at every asynchronously reset flop, but no run times the reset net from the synchronizer's last flop to the units, because the whole hub is not laid out. So no run shows that every flop of the hub leaves reset in the same cycle, and `make synth` leaves that net out because it is unbuffered before placement (doc/implementation.rst, Port constraints).
