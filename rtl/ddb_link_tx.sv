@@ -122,14 +122,12 @@ module ddb_link_tx
   logic ack_in_window;
   logic progress;
   logic credit_in_window;
-  logic credit_returned;
 
   assign ack_distance = peer_ack_i - ack_q;
   assign credit_distance = peer_credit_i - credit_q;
   assign ack_in_window = ack_distance <= outstanding;
   assign credit_in_window = credit_distance <= credit_used;
   assign progress = carry && peer_valid_i && ack_in_window && (ack_distance != '0);
-  assign credit_returned = carry && peer_valid_i && credit_in_window && (credit_distance != '0);
 
   // beat scheduling
   logic beat_move;
@@ -275,7 +273,11 @@ module ddb_link_tx
   logic [SEQ_W-1:0] send_after_start;
   logic [SEQ_W:0] send_distance;
   logic outstanding_after_ack;
+  logic phy_stall;
+  logic phy_progress;
+  logic timer_run;
   logic timer_expired;
+  logic stall_expired;
   logic trigger;
   logic retry_left;
   logic attempt;
@@ -287,12 +289,17 @@ module ddb_link_tx
   assign start_seq = start_flit && (start_kind == KIND_SEQ);
   assign send_after_start = start_seq ? send_q + SEQ_W'(1) : send_q;
   assign send_distance = {1'b0, send_after_start - ack_q};
-  assign timer_expired = (timing_i.replay_timer != '0) && (replay_timer_q >= timing_i.replay_timer);
 
-  // The timer also runs for flits that wait for credit or phy-ready. Its expiry with nothing
-  // outstanding replays nothing but counts as a replay, so a far end that keeps its credits, or a
-  // phy that is never ready, still takes the link down.
-  assign trigger = carry && ((peer_valid_i && peer_nak_i && outstanding_after_ack) || timer_expired);
+  // A flit that waits for credit runs no timer, because a far end that holds its credits is
+  // waiting for one of its own ports. A beat that the phy does not take runs it, and that expiry
+  // counts towards the retry limit even with nothing outstanding.
+  assign phy_stall = beat_valid_q && !phy_tx_ready_i;
+  assign phy_progress = beat_move && (outstanding == '0);
+  assign timer_run = carry && ((outstanding != '0) || phy_stall);
+  assign timer_expired = (timing_i.replay_timer != '0) && (replay_timer_q >= timing_i.replay_timer);
+  assign stall_expired = timer_expired && phy_stall;
+  assign trigger = carry && ((((peer_valid_i && peer_nak_i) || timer_expired) &&
+      outstanding_after_ack) || stall_expired);
   assign retry_left = retry_q < RETRY_W'(timing_i.retry_limit);
   assign attempt = trigger && retry_left;
   assign replay = attempt && outstanding_after_ack;
@@ -315,7 +322,7 @@ module ddb_link_tx
 
   always_comb begin
     retry_d = retry_q;
-    if (progress || credit_returned) begin
+    if (progress || phy_progress) begin
       retry_d = '0;
     end
     if (attempt) begin
@@ -323,10 +330,9 @@ module ddb_link_tx
     end
   end
 
-  // runs while the replay store holds any entry, sent or not
   always_comb begin
     replay_timer_d = replay_timer_q + LINK_TIMER_W'(1);
-    if (progress || credit_returned || attempt || (used == '0)) begin
+    if (progress || attempt || !timer_run) begin
       replay_timer_d = '0;
     end else if (replay_timer_q == '1) begin
       replay_timer_d = replay_timer_q;
@@ -486,17 +492,18 @@ module ddb_link_tx
                                  ) |-> (used == '0) && (outstanding == '0))
 
   // replay timer and retry count
-  `DDB_ASSERT(tx_timer_only_with_entries, (replay_timer_q != '0) |-> (used != '0))
-  `DDB_ASSERT(tx_timer_restart, (progress || credit_returned || attempt) |=> (replay_timer_q == '0))
+  `DDB_ASSERT(tx_timer_has_cause, (replay_timer_q != '0) |-> $past(timer_run))
+  `DDB_ASSERT(tx_timer_restart, (progress || attempt) |=> (replay_timer_q == '0))
+  `DDB_ASSERT(tx_credit_wait_not_counted, (attempt && !outstanding_after_ack) |-> phy_stall)
   `DDB_ASSERT(
-      tx_empty_expiry_keeps_send,
-      (carry && timer_expired && !outstanding_after_ack && !progress) |-> (send_d == send_after_start))
-  `DDB_ASSERT(tx_empty_expiry_counted,
-              (carry && timer_expired && !outstanding_after_ack && retry_left) |=> (retry_q == $past
-              ((progress || credit_returned) ? RETRY_W'(1) : retry_q + RETRY_W'(1))))
-  `DDB_COVER(c_tx_empty_expiry, carry && timer_expired && !outstanding_after_ack && retry_left)
-  `DDB_COVER(c_tx_empty_expiry_down,
-             carry && timer_expired && !outstanding_after_ack && !retry_left)
+      tx_stall_expiry_keeps_send,
+      (stall_expired && !outstanding_after_ack && !progress) |-> (send_d == send_after_start))
+  `DDB_ASSERT(tx_stall_expiry_counted,
+              (carry && stall_expired && !outstanding_after_ack && retry_left) |=> (retry_q == $past
+              (progress ? RETRY_W'(1) : retry_q + RETRY_W'(1))))
+  `DDB_COVER(c_tx_stall_expiry, carry && stall_expired && !outstanding_after_ack && retry_left)
+  `DDB_COVER(c_tx_stall_expiry_down,
+             carry && stall_expired && !outstanding_after_ack && !retry_left)
 
   // null hold
   `DDB_ASSERT(tx_null_held, (start_flit && (start_kind == KIND_NULL) && $past

@@ -922,9 +922,6 @@ module tb_link;
   task automatic block_on_credit();
     longint unsigned start;
     msg_t msg;
-    // End B keeps its credits far longer than the replay timer allows at the reset retry limit,
-    // which would take the link down. The highest limit lets it wait about 24,800 cycles.
-    timing[END_A].retry_limit = '1;
     null_hold[END_A] = 1'b1;
     null_hold[END_B] = 1'b1;
     sink_percent[END_B] = 0;
@@ -1508,16 +1505,15 @@ module tb_link;
     drain(500);
   endtask
 
-  // cycle of the last restart of end A's replay timer by progress, a credit or an empty store,
-  // and of each rise of its replay count
+  // cycle of the last restart of end A's replay timer by progress or for want of a cause, and of
+  // each rise of its replay count
   longint unsigned timer_start = 0;
   longint unsigned replay_at[$];
   int unsigned replays_seen = 0;
 
   always @(posedge clk) begin
     if (g_end[END_A].g_single.u_link.u_tx.progress ||
-        g_end[END_A].g_single.u_link.u_tx.credit_returned ||
-        (g_end[END_A].g_single.u_link.u_tx.used == '0)) begin
+        !g_end[END_A].g_single.u_link.u_tx.timer_run) begin
       timer_start = cycle;
     end
     if (status[END_A].replays != LINK_COUNT_W'(replays_seen)) begin
@@ -1589,61 +1585,46 @@ module tb_link;
     end
   endtask
 
-  // End B acknowledges every flit but never frees a receive entry, while its keep-alive NULLs keep
-  // the link up, so end A's replay store fills with flits that wait for credit. A credit returned
-  // shortly before each expiry keeps the link up with no replay counted. Without it the link goes
-  // down after REG_RETRY_LIMIT empty expiries. A phy that is never ready does the same.
+  // End B acknowledges every flit but frees no receive entry for three times the longest
+  // link-down bound of the replay timer and for longer than the idle-down time, as a hub does
+  // whose fan-out waits for another port. End A's store fills with flits that wait for credit, and
+  // the link must stay up with no replay counted. A phy that takes no beat must take it down.
   task automatic test_credit_kept();
-    localparam int unsigned PERIODS = 16;
-    // a credit reaches end A about 20 cycles after the pop that frees it, and the acknowledgment
-    // of the flit that it lets go about 25 cycles later, so only the credit lands in time
-    localparam int unsigned CREDIT_LEAD = 30;
+    localparam int unsigned BOUND = (RETRY_LIMIT_RESET + 1) * (REPLAY_TIMER_RESET + 1);
+    localparam int unsigned HOLD = 3 * BOUND + IDLE_DOWN_RESET;
     msg_t msg;
-    int unsigned delivered;
     int unsigned downs_before;
     int unsigned replays_before;
     start_test("link_credit_kept", 40000);
     bring_up();
     wait_cycles(200);
     sink_percent[END_B] = 0;
-    for (int count = 0; count < RX_DEPTH + REPLAY_DEPTH; count++) begin
-      send_one(END_A, msg);
-    end
-    while (!tx_blocked[END_A] || tx_ready[END_A]) @(posedge clk);
-
-    // one entry of end B freed shortly before each expiry
     source_mode[END_A] = MODE_SATURATE;
-    delivered = board[END_A].delivered;
-    for (int period = 0; period < PERIODS; period++) begin
-      while (g_end[END_A].g_single.u_link.u_tx.replay_timer_q !=
-             LINK_TIMER_W'(REPLAY_TIMER_RESET - CREDIT_LEAD)) begin
-        @(posedge clk);
-        if (down_count[END_A] != 0) begin
-          $fatal(1, "%s: end A down with credit returned before each expiry", test_name);
-        end
-      end
-      #1;
-      sink_percent[END_B] = 100;
+    while (!tx_blocked[END_A] || tx_ready[END_A]) @(posedge clk);
+    wait_cycles(100);
+    replays_before = 32'(status[END_A].replays);
+    for (int count = 0; count < HOLD; count++) begin
       @(posedge clk);
-      #1;
-      sink_percent[END_B] = 0;
-      wait_cycles(4);
+      if (tx_ready[END_A] || status[END_A].state != LINK_ACTIVE) begin
+        $fatal(1, "%s: end A %s after %0d cycles of kept credits", test_name,
+               tx_ready[END_A] ? "took a flit" : "left ACTIVE", count);
+      end
     end
-    $display("  %0d credits returned, one before each expiry, %0d replays",
-             board[END_A].delivered - delivered, status[END_A].replays);
     expect_no_downs();
-    if (status[END_A].replays != 0 || board[END_A].delivered - delivered != PERIODS) begin
-      $fatal(1, "%s: %0d replays and %0d messages delivered with a credit before each expiry",
-             test_name, status[END_A].replays, board[END_A].delivered - delivered);
+    if (32'(status[END_A].replays) != replays_before || board[END_A].delivered != 0) begin
+      $fatal(1, "%s: %0d replays counted and %0d flits delivered while end B kept its credits",
+             test_name, 32'(status[END_A].replays) - replays_before, board[END_A].delivered);
     end
-
-    // no more credit, once the flit that the last credit let go is acknowledged
     source_mode[END_A] = MODE_OFF;
-    wait_cycles(2 * CREDIT_LEAD);
-    expect_empty_expiries_down("credit kept");
     sink_percent[END_B] = 100;
-    wait_active(3000);
     drain(2000);
+    expect_no_downs();
+    if (board[END_A].delivered != accepted[END_A]) begin
+      $fatal(1, "%s: %0d of %0d messages delivered after the credits came back", test_name,
+             board[END_A].delivered, accepted[END_A]);
+    end
+    $display("  credits kept %0d cycles, link up, %0d flits delivered after", HOLD,
+             board[END_A].delivered);
 
     // the phy of end A stops while a NULL is on the wire, with messages queued behind it
     timing[END_A].keepalive = 16'd16;
@@ -1670,40 +1651,32 @@ module tb_link;
     wait_active(3000);
     drain(2000);
 
-    // A credit alone clears the expiries counted before it. One entry is freed after
-    // REG_RETRY_LIMIT - 1 empty expiries, and the flit that its credit lets go is lost, so no
-    // acknowledgment follows. End A must count REG_RETRY_LIMIT replays of it before going down.
-    sink_percent[END_B] = 0;
-    for (int count = 0; count < RX_DEPTH + REPLAY_DEPTH; count++) begin
-      send_one(END_A, msg);
-    end
-    while (!tx_blocked[END_A] || tx_ready[END_A]) @(posedge clk);
-    wait_cycles(2 * CREDIT_LEAD);
+    // One beat taken by the phy ends the run of expiries counted before it. The phy stops again
+    // after REG_RETRY_LIMIT - 1 expiries, takes one beat, and end A must then count
+    // REG_RETRY_LIMIT more before going down.
+    wait_cycles(100);
+    #1;
+    g_end[END_A].u_phy.ready_percent = 0;
     downs_before = down_count[END_A];
     replays_before = 32'(status[END_A].replays);
     while (32'(status[END_A].replays) - replays_before < RETRY_LIMIT_RESET - 1) begin
       @(posedge clk);
       if (down_count[END_A] != downs_before) begin
-        $fatal(1, "%s: end A down before the credit was returned", test_name);
+        $fatal(1, "%s: end A down before its phy took a beat again", test_name);
       end
     end
     wait_cycles(2);
-    g_end[END_A].u_phy.drop_sequenced = 1'b1;
+    if (!phy_tx_valid[END_A] || g_end[END_A].g_single.u_link.u_tx.outstanding != '0) begin
+      $fatal(1, "%s: no beat waiting at the phy, or a flit outstanding, before the one beat",
+             test_name);
+    end
     #1;
-    sink_percent[END_B] = 100;
+    g_end[END_A].u_phy.ready_percent = 100;
     @(posedge clk);
     #1;
-    sink_percent[END_B] = 0;
-    replays_before = 32'(status[END_A].replays);
-    while (down_count[END_A] == downs_before) @(posedge clk);
-    $display("  credit alone: %0d replays between the credit and the link-down",
-             32'(status[END_A].replays) - replays_before);
-    if (32'(status[END_A].replays) - replays_before != RETRY_LIMIT_RESET) begin
-      $fatal(1, "%s: %0d replays after a credit alone, not %0d", test_name,
-             32'(status[END_A].replays) - replays_before, RETRY_LIMIT_RESET);
-    end
-    g_end[END_A].u_phy.drop_sequenced = 1'b0;
-    sink_percent[END_B] = 100;
+    g_end[END_A].u_phy.ready_percent = 0;
+    expect_empty_expiries_down("phy stuck after one beat");
+    g_end[END_A].u_phy.ready_percent = 100;
     wait_active(3000);
     drain(2000);
     report_traffic();
