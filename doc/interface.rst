@@ -1155,7 +1155,8 @@ Link registers
      - Flits received with a bad CRC while aligned, saturating
    * - REG_LINK_REPLAYS
      - [15:0]
-     - Replays started, and replay timer expiries with nothing to replay, saturating
+     - Replays started, and replay timer expiries while the PHY holds a
+       beat with nothing to replay, saturating
 
 A write to REG_LINK_CTRL sets enable from bit 0 and, when bit 1 is 1, also
 retrains the link. Enable and the hold-down are the only per-port settings.
@@ -1166,14 +1167,18 @@ A value of 0 turns REG_REPLAY_TIMER, REG_KEEPALIVE or REG_IDLE_DOWN off.
 With the replay timer off, a replay starts only on a received NAK. A NAK
 that is lost is then never followed by a replay, and the port's sequenced
 flits stop until the link goes down for another cause, so REG_REPLAY_TIMER
-must not be 0 on a link that can lose flits. With REG_IDLE_DOWN at 0 the
-receiver never takes the link down for silence. REG_RETRY_LIMIT at 0 takes
-the link down at the first replay trigger. Note that the
-far end's REG_IDLE_DOWN must be at least REG_KEEPALIVE + NULL_HOLD_MAX + 2,
-and well above it on a link that can lose flits (see `Credits and NULL`_),
-and REG_REPLAY_TIMER above the acknowledgment loop of 44 cycles (32 cycles
-and up to NULL_HOLD_MAX cycles of NULL hold, see `Transmit rules`_), or
-healthy links will go down or replay.
+must not be 0 on a link that can lose flits. A PHY that takes no beat then
+counts no expiry either, and the port goes down only for another cause in
+`Link down`_, such as the TRAIN that the far end sends once its idle-down
+has taken it down. With REG_IDLE_DOWN at 0 the receiver never takes the link
+down for silence. REG_RETRY_LIMIT at 0 takes the link down at the first
+replay trigger. Note that the far end's REG_IDLE_DOWN must be at least
+REG_KEEPALIVE + NULL_HOLD_MAX + 2, and well above it on a link that can lose
+flits (see `Credits and NULL`_), and REG_REPLAY_TIMER above the
+acknowledgment loop of 44 cycles (32 cycles and up to NULL_HOLD_MAX cycles
+of NULL hold, see `Transmit rules`_) and above the longest time for which
+the PHY holds ``phy_tx_ready_i`` low, or healthy links will go down or
+replay.
 
 Groups
 ======
@@ -1341,16 +1346,34 @@ every such abort has been applied before the command is executed.
 The wait ends once the group's fold work has ended and at most DJ_DEPTH (4)
 fan-out jobs have left. Fold work of an aborted episode ends within the
 fold figures of `Fold latency`_. A fan-out job leaves once each of its child
-ports has a free replay entry, which a port gets when the far end
-acknowledges a flit or when the port goes down (`Link down`_). A far end that
-makes no progress takes the port down through its replay timer (see
-`Sequencing and acknowledgment`_). With REG_REPLAY_TIMER at 0, a far end that
-keeps sending NULL flits can hold the port's entries, and so the command,
+ports has a free replay entry. Every command that goes to the engine, not
+only these four, is also granted only while the fan-out queue has a free
+job and the parent route a free replay entry. A port gets a free replay
+entry when the far end acknowledges a flit, which for a flit that waits for
+credit comes only after the far end has returned a credit, or when the port
+goes down (`Link down`_). A far end that acknowledges nothing, and a PHY
+that takes no beat, take the port down through its replay timer (see
+`Sequencing and acknowledgment`_). A conforming far end that acknowledges
+every flit but holds its credits keeps the port up and holds them only
+until a port that it waits for makes progress or goes down (see `Credits
+and NULL`_), and the command is answered once that hold has ended. An abort
+also waits for the fold work of its own group. The REG_GCMD write has no B
+response during the wait, and no other group command is executed, but the
+quiesce drain, the repeats of a waiting quiesce and every other group go on
+while the fan-out queue and the parent route have room.
+
+With REG_REPLAY_TIMER at 0, a far end that keeps sending NULL flits but
+acknowledges nothing can hold the port's entries, and so the command,
 without a bound, and with REG_IDLE_DOWN at 0 as well a silent far end can do
-the same. An abort also waits for the fold work of its own group. The
-REG_GCMD write has no B response during the wait, and no other group command
-is executed, but the quiesce drain and the repeats of a waiting quiesce go
-on, and every other group keeps running.
+the same. A far end that never returns its credits holds the command in the
+same way until it returns them or the port goes down. The configuration
+slave executes no other write while a REG_GCMD write waits (see
+`Configuration registers`_), and that includes a REG_LINK_CTRL write that
+would retrain or disable the port. Software must therefore retrain or
+disable such a port before it writes REG_GCMD. Once a command waits on the
+port, the wait ends only when the far end returns credits, goes down or
+falls silent for REG_IDLE_DOWN cycles, when ``phy_link_up_i`` falls, or at a
+hub reset.
 
 Read-back
 ---------
@@ -2107,18 +2130,33 @@ flit that follow the refill can carry part of the new message's operand
 behind the old header. The CRC covers the beats as sent, and the far end
 drops the flit as a duplicate either way.
 
-The replay timer covers a lost NAK or acknowledgment, and a far end or PHY
-that stops taking flits. It runs while the replay buffer holds any entry,
-sent or not, and restarts when an acknowledgment frees an entry, when the
-credit count advances and when a replay starts. When it reaches
-REG_REPLAY_TIMER cycles it starts a replay of every unacknowledged flit. An
-expiry with no flit unacknowledged replays nothing but is otherwise a
-replay. Each replay increments REG_LINK_REPLAYS. When REG_RETRY_LIMIT replays
-have run without progress (an acknowledgment that frees an entry, or a
-returned credit), the next trigger takes the link down instead. A port
-whose far end acknowledges nothing or returns no credit, or whose PHY is
-never ready, therefore goes down (REG_RETRY_LIMIT + 1) × (REG_REPLAY_TIMER +
-1) cycles after its last progress, which is 485 cycles at the reset values.
+The replay timer covers a lost NAK or acknowledgment, a far end that stops
+acknowledging and a PHY that stops taking beats. It runs while the port is
+ACTIVE (for the parent pair, the port of the current route) and either a
+sent flit is unacknowledged or the PHY holds a beat (``phy_tx_valid_o``
+high and ``phy_tx_ready_i`` low). It restarts when an acknowledgment frees
+an entry, when a replay is counted, and in every cycle in which neither
+condition holds. A flit that waits only for a credit or a free replay entry
+therefore runs no timer. When the timer reaches REG_REPLAY_TIMER cycles with
+a flit unacknowledged, the port starts a replay of every unacknowledged
+flit. An expiry while the PHY holds a beat and no flit is unacknowledged
+replays nothing but is counted as a replay. Each replay counted, whether
+started by a NAK or by an expiry, increments REG_LINK_REPLAYS. The count of
+replays restarts when an acknowledgment frees an entry and when the PHY
+takes a beat while no flit is unacknowledged. Once REG_RETRY_LIMIT replays
+have been counted, the next NAK or expiry that would start or count a
+replay takes the link down instead.
+
+A port whose far end acknowledges nothing therefore goes down at most
+(REG_RETRY_LIMIT + 1) × (REG_REPLAY_TIMER + 1) cycles after its last
+acknowledgment, or after it starts the next sequenced flit if that is
+later. A port with no flit unacknowledged whose PHY takes no beat while
+``phy_link_up_i`` stays high goes down after REG_RETRY_LIMIT counted
+expiries, (REG_RETRY_LIMIT + 1) × (REG_REPLAY_TIMER + 1) cycles after the
+stall begins. This is 485 cycles at the reset values. An acknowledgment
+received during a stall restarts the count, and the port then goes down
+that many cycles after it. A far end that acknowledges every flit but holds
+its credits never takes the port down (see `Credits and NULL`_).
 
 Receive timing
 --------------
@@ -2152,15 +2190,43 @@ NULL_HOLD_MAX + 2 cycles, and the far end's idle-down is never reached while
 its REG_IDLE_DOWN is at least that. A port that waits for credit is not held,
 and its keep-alive goes out on time.
 
-A port whose flits wait for credit runs its replay timer, so a far end that
-keeps its credits takes the link down (see `Sequencing and
-acknowledgment`_). A healthy far end returns a credit each time its
-scheduler pops an entry of the port. The scheduler grants an eligible event
-of a child port within 63 grants (126 cycles) and one of the parent port
-within two, so with the acknowledgment loop of 44 cycles a healthy far end
-returns a credit within about 170 cycles. A longer wait than REG_REPLAY_TIMER
-counts an expiry in REG_LINK_REPLAYS, but the link goes down only after
-REG_RETRY_LIMIT + 1 expiries in a row without a credit or an acknowledgment.
+Flits that wait for credit run no replay timer (see `Sequencing and
+acknowledgment`_). A far end that acknowledges every flit and keeps the link
+up with its NULLs can therefore hold its credits for any time without taking
+the port down, and REG_LINK_REPLAYS does not change meanwhile.
+
+A hub frees an entry of a port's receive buffer, and so returns a credit,
+when its scheduler takes the message at the head of that buffer. The
+scheduler takes a message only while the hub has room for everything that
+the message can send. A message from the parent route needs a free fan-out
+job, and a message from a child port needs a free fan-out job and a free
+replay entry of the parent route. A parent route that is not ACTIVE always
+has room. Once there is room, a message of a child port is taken within 63
+grants (126 cycles) and one of the parent port within two, apart from the
+fold waits that `Other groups`_ gives. A conforming hub therefore holds a
+port's credits for longer only while its fan-out queue is full behind a job
+whose child port has no free replay entry, or while its parent route has no
+free replay entry. The hold ends when the port that it waits for makes
+progress or goes down. If that port's far end makes no progress, the port
+goes down within the holding hub's own link-down bounds, set by that hub's
+REG_REPLAY_TIMER and REG_RETRY_LIMIT, which need not equal this hub's. If
+its far end is a conforming hub that acknowledges every flit but holds its
+credits, that hub does so only for the same reasons. A message from the
+parent route needs no replay entry, so a wait on a child port never leads
+back up the tree, while a wait on the parent route can lead to a wait on a
+child port of the hub above. Every chain of such holds therefore ends at a
+port that makes progress or goes down. How long a hold lasts depends on the
+traffic and the timers of the other hubs, and no fixed bound is given for
+it.
+
+A far end that never returns its credits is not a conforming hub. The port
+stays ACTIVE and its replay buffer fills with flits that are never sent. On
+a child port, a fan-out job for the port waits at the head of the queue, and
+once the queue is full the hub grants no event at all. On the parent route,
+the hub grants no local arrival, child message, group command, timeout check
+or sweep visit. This lasts until the far end returns credits or the port
+goes down for a cause in `Link down`_, and a REG_GCMD write that waits
+meanwhile holds every later configuration write (see `Group commands`_).
 
 Link down
 ---------
@@ -2168,8 +2234,9 @@ Link down
 A link leaves ACTIVE or TRAIN and goes DOWN on any of these causes:
 
 * ``phy_link_up_i`` low,
-* REG_RETRY_LIMIT replays without progress, as above, which includes a far
-  end that keeps its credits and a PHY that is never ready,
+* a NAK or expiry after REG_RETRY_LIMIT replays counted without progress,
+  as in `Sequencing and acknowledgment`_, which covers a far end that
+  acknowledges nothing and a PHY that takes no beat,
 * a retrain written to REG_LINK_CTRL,
 * a change of the parent route, on both parent ports,
 * enable cleared or the port held down,

@@ -897,12 +897,23 @@ checks the type and sequence number on beat 0 and the CRC on beat 3, and a
 good in-order flit is committed on beat 3, so that it is the buffer head in
 the next cycle.
 
-The transmitter's replay timer (replay_timer_q) runs while the replay store
-holds any entry, sent or not, and restarts on an acknowledgment that frees an
-entry, on an advance of the credit count and on every trigger it counts. An
-expiry with nothing outstanding leaves the send pointer where it is but
-counts in retry_q and REG_LINK_REPLAYS as a replay would, so a far end that
-keeps its credits, or a PHY that is never ready, takes the link down.
+The transmitter's replay timer (replay_timer_q) counts while timer_run is
+high, which needs carry (ACTIVE and, in a parent pair, on the route) and
+either a sent flit outstanding or phy_stall, a beat held at the PHY with
+``phy_tx_ready_i`` low. It restarts on progress, on every counted trigger
+(attempt) and in every cycle in which timer_run is low, so a flit that waits
+only for credit or a free entry runs no timer. An expiry or a NAK with a
+flit still outstanding after the cycle's acknowledgment starts a replay.
+An expiry during phy_stall (stall_expired) triggers even with nothing
+outstanding, and then leaves the send pointer where it is but counts in
+retry_q and REG_LINK_REPLAYS as a replay would. The retry count clears on
+progress and on phy_progress, a beat taken by the PHY while nothing is
+outstanding, and a trigger with retry_q at the retry limit raises
+retry_exceeded_o, which takes the link down. A far end that acknowledges
+every flit but holds its credits therefore never takes the link down, while
+a PHY that takes no beat does. tx_timer_has_cause checks that the timer is
+nonzero only after a cycle with timer_run, and tx_credit_wait_not_counted
+that a trigger with nothing to replay is counted only during phy_stall.
 
 The link itself connects the message ports of its stores. The replay store
 is written from ``tx_msg_i``, the receive store from ``phy_rx_data_i``
@@ -1081,8 +1092,7 @@ NULL. The fold testbench checks the fold's share of the lead at every offer
        in which each end must hold an acknowledgment NULL
    * - link_hold_credit_blocked
      - A message blocked for credit with both ends holding for three
-       idle-down times, and REG_RETRY_LIMIT at 255 at the blocked end so
-       that its replay timer lets it wait
+       idle-down times, at the reset REG_RETRY_LIMIT
    * - link_hold_overdue
      - A message after an owed acknowledgment leaves first, and an
        acknowledgment that no message takes is sent exactly NULL_HOLD_MAX
@@ -1098,7 +1108,7 @@ NULL. The fold testbench checks the fold's share of the lead at every offer
    * - link_hold_keepalive_blocked
      - DR-36's case: a message blocked for credit under the hold, with the
        keep-alive sent every REG_KEEPALIVE + 1 cycles for ten idle-down
-       times of REG_KEEPALIVE + 2, and REG_RETRY_LIMIT at 255 as above
+       times of REG_KEEPALIVE + 2, at the reset REG_RETRY_LIMIT
 
 Link stores
 ===========
