@@ -13,7 +13,8 @@ third area pass and the worst-case latency bound, DR-39 to DR-42 from the
 review of the abort of an ARRIVE that cannot leave and of the NULL hold by
 decision, and DR-43 to DR-47 from the review of the decision on the FADD
 worst-burst case and of the bfloat16 and binary16 sums, and DR-48 and
-DR-49 from the review of the waits of the configuration slave. Tests are top-level
+DR-49 from the review of the waits of the configuration slave. DR-50 is a
+fault of the first fix of DR-49. Tests are top-level
 tests unless a make target or a unit testbench is named, and each runs in
 the ``ci`` set of dv/tests.txt unless the row names another set. The unit
 tests that a row names run in ``ci``, by name or inside the ``all`` run of
@@ -583,10 +584,39 @@ says whether the covering test is in the suite yet.
        the configuration slave was held for good. A PHY that never became
        ready did the same.
      - serious
-     - The replay timer runs while the replay buffer holds any entry and
-       restarts on a returned credit as well. An expiry with nothing to
-       replay counts as a replay, so the port goes down after
-       REG_RETRY_LIMIT + 1 expiries without progress.
-     - credit_kept_start_wait, credit_kept_cmd_read, link testbench
-       link_credit_kept
-     - passes
+     - A hub holds a port's credits only while its fan-out queue or its
+       parent route has no room, and the hold ends when the port that it
+       waits for makes progress or goes down within that hub's own
+       link-down bounds. A REG_GCMD write that waits on such a hold is
+       therefore answered within the link-down bounds of the far end and
+       of the hubs along its chain of holds. The replay timer also runs
+       while the PHY holds a beat, and that expiry counts as a replay with
+       nothing to replay, so a PHY that takes no beat takes the port down.
+       A far end that never returns its credits is not a conforming hub,
+       and software retrains or disables its port before it writes
+       REG_GCMD.
+     - link testbench link_credit_kept, credit_kept_start_wait,
+       credit_kept_cmd_read, phy_stuck_cmd_read and credit_kept_releases
+       (one hub), credit_wait_unequal_timers and credit_wait_mid_hub
+       (five-hub tree)
+     - link_credit_kept passes. The hub tests are not yet in the suite in
+       this form.
+   * - DR-50
+     - A port whose far end held its credits while it waited for another
+       of its ports went down after (REG_RETRY_LIMIT + 1) ×
+       (REG_REPLAY_TIMER + 1) cycles, because the replay timer ran for
+       flits that waited for credit. With unequal timers (REG_REPLAY_TIMER
+       200 at the root and 96 at its children), a child took its healthy
+       link to the root down while the root still waited for another
+       port, and a group that used only that link was aborted with cause
+       LINK.
+     - serious
+     - Flits that wait only for credit run no replay timer. The timer runs
+       while a sent flit is unacknowledged or the PHY holds a beat, and a
+       beat taken with nothing unacknowledged ends the run of counted
+       expiries. A far end that holds its credits is then waited for until
+       its own port makes progress or goes down, within its own link-down
+       bounds.
+     - credit_wait_unequal_timers and credit_wait_mid_hub (five-hub tree),
+       credit_kept_releases
+     - not yet in the suite
