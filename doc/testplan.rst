@@ -2370,17 +2370,18 @@ The replay timer and retry limit have these directed tests.
    * - link_credit_kept
      - End B acknowledges every flit but frees no receive entry, so end A's
        replay buffer fills with flits that wait for credit, at the reset
-       timing. A single entry freed when end A's timer is 30 cycles short of
-       REG_REPLAY_TIMER returns a credit in time, and 16 such periods must
-       pass with no replay counted and no link-down. With no more credit,
-       end A must go down (REG_RETRY_LIMIT + 1) × (REG_REPLAY_TIMER + 1)
-       cycles after its last progress, with REG_LINK_REPLAYS raised by
+       timing. For three times (REG_RETRY_LIMIT + 1) × (REG_REPLAY_TIMER +
+       1) cycles plus REG_IDLE_DOWN, end A must stay ACTIVE with its buffer
+       full, count no replay and go down at neither end, and every message
+       must then be delivered once end B pops again. Next, end A's PHY stops
+       with a NULL on the wire and two messages queued behind it, and end A
+       must go down (REG_RETRY_LIMIT + 1) × (REG_REPLAY_TIMER + 1) cycles
+       after its timer started, with REG_LINK_REPLAYS raised by
        REG_RETRY_LIMIT, expiries REG_REPLAY_TIMER + 1 cycles apart and no
-       sequenced flit sent. The same must hold when end A's PHY stops with a
-       NULL on the wire and two messages queued behind it. Last, one entry is
-       freed after REG_RETRY_LIMIT - 1 empty expiries and the flit that its
-       credit lets go is lost, and end A must count REG_RETRY_LIMIT replays
-       between that credit and its link-down.
+       sequenced flit sent. Last, the PHY stops again, takes one beat after
+       REG_RETRY_LIMIT - 1 expiries with nothing outstanding, and stops,
+       and end A must count REG_RETRY_LIMIT more expiries over the same
+       time before it goes down.
 
 Coverage
 ========
