@@ -79,6 +79,7 @@ module ddb_link_tx
   logic [LINK_TIMER_W-1:0] keepalive_d, keepalive_q;
   logic [RETRY_W-1:0] retry_d, retry_q;
   logic [LINK_COUNT_W-1:0] replays_d, replays_q;
+  logic attempt_q;
   logic [OWED_W-1:0] owed_age_d, owed_age_q;
   logic null_hold_d, null_hold_q;
 
@@ -339,7 +340,8 @@ module ddb_link_tx
     end
   end
 
-  assign replays_d = (attempt && (replays_q != '1)) ? replays_q + LINK_COUNT_W'(1) : replays_q;
+  // counted a cycle late, to keep the acknowledgment path out of the counter's carry chain
+  assign replays_d = (attempt_q && (replays_q != '1)) ? replays_q + LINK_COUNT_W'(1) : replays_q;
 
   // what the peer is owed
   assign ack_sent_d = tail_load ? local_ack_i : ack_sent_q;
@@ -400,6 +402,7 @@ module ddb_link_tx
       kind_q <= KIND_TRAIN;
       flit_seq_q <= '0;
       poison_q <= 1'b0;
+      attempt_q <= 1'b0;
       replays_q <= '0;
     end else begin
       beat_q <= beat_d;
@@ -408,6 +411,7 @@ module ddb_link_tx
       kind_q <= kind_d;
       flit_seq_q <= flit_seq_d;
       poison_q <= poison_d;
+      attempt_q <= attempt;
       replays_q <= replays_d;
     end
   end

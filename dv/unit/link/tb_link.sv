@@ -1506,19 +1506,17 @@ module tb_link;
   endtask
 
   // cycle of the last restart of end A's replay timer by progress or for want of a cause, and of
-  // each rise of its replay count
+  // each replay it counts
   longint unsigned timer_start = 0;
   longint unsigned replay_at[$];
-  int unsigned replays_seen = 0;
 
   always @(posedge clk) begin
     if (g_end[END_A].g_single.u_link.u_tx.progress ||
         !g_end[END_A].g_single.u_link.u_tx.timer_run) begin
       timer_start = cycle;
     end
-    if (status[END_A].replays != LINK_COUNT_W'(replays_seen)) begin
+    if (g_end[END_A].g_single.u_link.u_tx.attempt) begin
       replay_at.push_back(cycle);
-      replays_seen = 32'(status[END_A].replays);
     end
   end
 
