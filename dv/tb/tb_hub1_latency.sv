@@ -61,6 +61,10 @@ module tb_hub1_latency;
   int unsigned corrupt_ab[FAR_PORTS];
   int unsigned corrupt_ba[FAR_PORTS];
 
+  // A stopped port's PHY takes no beat from the hub while link-up stays high. The hub's valid is kept from
+  // the PHY model as well, so that the model carries no beat that the hub still holds.
+  bit hub_tx_stop[FAR_PORTS];
+
   ddb_tb_hub u_hub0 (
     .clk_i         (clk),
     .rst_ni        (rst_n),
@@ -94,7 +98,7 @@ module tb_hub1_latency;
           .clk_i             (clk),
           .rst_ni            (rst_n),
           .a_tx_data_i       (tx_data[p]),
-          .a_tx_valid_i      (tx_valid[p]),
+          .a_tx_valid_i      (tx_valid[p] && !hub_tx_stop[p]),
           .a_tx_ready_o      (a_tx_ready[k]),
           .a_rx_data_o       (a_rx_data[k]),
           .a_rx_valid_o      (a_rx_valid[k]),
@@ -143,7 +147,7 @@ module tb_hub1_latency;
         );
       end
 
-      assign tx_ready[p] = a_tx_ready[faults];
+      assign tx_ready[p] = a_tx_ready[faults] && !hub_tx_stop[p];
       assign rx_data[p] = a_rx_data[faults];
       assign rx_valid[p] = a_rx_valid[faults];
       assign link_up[p] = a_link_up[faults];
@@ -253,12 +257,14 @@ module tb_hub1_latency;
 
   logic [NUM_MEMBERS-1:0] wake_q;
   window_t hub_tx_window[FAR_PORTS];
+  // beats of the flit in progress that the hub's PHY has taken
+  int      hub_tx_beats[FAR_PORTS];
   window_t hub_rx_window[FAR_PORTS];
   window_t far_rx_window[FAR_PORTS];
 
   // a far end pops only flits it has received whole, so that it never claims one on its header
   int     far_next_seq[FAR_PORTS];
-  // a far end that keeps its flits never frees an entry, so it acknowledges them but returns no credit
+  // a far end frees no entry while it keeps its flits, so it acknowledges them but returns no credit
   bit     far_keep[FAR_PORTS];
   longint far_pop_from[FAR_PORTS][$];
 
@@ -272,7 +278,9 @@ module tb_hub1_latency;
     end
 
     for (int p = 0; p < FAR_PORTS; p++) begin
+      if (tx_valid[p] && tx_ready[p]) hub_tx_beats[p]++;
       if (tx_valid[p] && tx_ready[p] && take_beat(hub_tx_window[p], tx_data[p], now)) begin
+        hub_tx_beats[p] = 0;
         g = flit_group(hub_tx_window[p]);
         if (flit_type(hub_tx_window[p]) == FLIT_NULL) null_end[p] = now;
         if (g < NUM_GROUPS) begin
@@ -401,6 +409,8 @@ module tb_hub1_latency;
       "half_abort_rearm_long": test_half_abort_rearm(32);
       "credit_kept_start_wait": test_credit_kept_start_wait();
       "credit_kept_cmd_read": test_credit_kept_cmd_read();
+      "phy_stuck_cmd_read": test_phy_stuck_cmd_read();
+      "credit_kept_releases": test_credit_kept_releases();
       default: $fatal(1, "FAIL %s: no such test in tb_hub1_latency", name);
     endcase
   endtask
@@ -413,6 +423,8 @@ module tb_hub1_latency;
       far_recv_pop[p] = 1'b0;
       far_next_seq[p] = 0;
       far_keep[p] = 0;
+      hub_tx_stop[p] = 0;
+      hub_tx_beats[p] = 0;
       null_end[p] = -1;
       rx_ack[p] = '0;
       ack_moves[p] = 0;
