@@ -1137,6 +1137,11 @@ NULLs back for a message on its way (their NULL hold input is tied low). The
 model holds a parent of the hub, so that the far ends send and check the
 tree's messages.
 
+A test can make a far end keep its receive entries (``far_keep``), so that
+it acknowledges every flit and sends its NULLs but returns no credit. It can
+also hold the hub's ``phy_tx_ready_i`` of a port low with link-up high
+(``hub_tx_stop``), and the PHY model then takes no beat from the hub.
+
 The allowance tests use the PHY models of 1 cycle. Each runs NONE, ADD and
 FADD, and prints the worst, the mean and the count of every figure of each
 case (see the microarchitecture's per-hub latency figures). The stated
@@ -1406,27 +1411,65 @@ ack field in the flits that the hub receives on each port.
        with y's RELEASE queued, in 4 of 4
        trials)
    * - credit_kept_start_wait
-     - The far end of child port 0 acknowledges every flit and sends its
-       keep-alive NULLs but never frees a receive entry, so it returns no
+     - With the PHY models of 1 cycle and the link timers at their reset
+       values, the far end of child port 0 acknowledges every flit and sends
+       its keep-alive NULLs but frees no receive entry, so it returns no
        credit. A root group (ADD) of member 3 and child port 0 completes 17
-       episodes. The first eight RELEASEs are acknowledged, the next eight
-       take the replay entries and the last waits at the head of the
-       fan-out. After 3,000 cycles CMD_ENABLE of another, DISABLED group is
-       written, and its B response must come within 20,000 cycles.
-     - passing (the replay timer took port 0
-       down, and it is ACTIVE again with 8
-       free entries when the command is
-       written)
+       episodes. The far end holds the first eight RELEASEs, the next eight
+       wait for credit in the replay entries and the last waits at the head
+       of the fan-out. CMD_ENABLE of another, DISABLED group is written, and
+       the far end keeps its entries for 1,600 more cycles, longer than the
+       link-down time of the replay timer (485 cycles) and than
+       REG_IDLE_DOWN, and then frees them. Through the hold port 0 must stay
+       ACTIVE at both ends, with REG_FAULT bit 0 clear, REG_LINK_REPLAYS as
+       it was before the episodes and no further RELEASE taken by the far
+       end. CMD_ENABLE waits for the fan-out job, so it must not be answered
+       during the hold, and must be answered OKAY within 214 cycles of the
+       freeing. All 17 RELEASEs must then reach the far end in order with
+       the model's epoch, sense and sum, and the member must read the last
+       sum.
+     - passing (answered 28 cycles after
+       the freeing)
    * - credit_kept_cmd_read
-     - The far end of the parent port keeps its credits in the same way.
-       Sixteen non-root groups (ADD) of one member each complete and send
-       their ARRIVEs up, which takes every replay entry of the port. After
-       3,000 cycles CMD_READ of one of them is written, and its B response
-       must come within 20,000 cycles.
-     - passing (the replay timer took the
-       parent port down, and it is ACTIVE
-       again with 8 free entries when the
-       command is written)
+     - The far end of the parent port keeps its entries in the same way
+       while sixteen non-root groups (ADD) of one member each complete, so
+       it holds eight ARRIVEs and the other eight take the port's replay
+       entries. CMD_READ of one of the groups is written, and the entries
+       are kept for 1,600 more cycles. The port must stay up as in
+       credit_kept_start_wait. The specification does not say whether
+       CMD_READ waits for a full parent route, so it must only be answered
+       OKAY within 214 cycles of the freeing, with the group's entry in the
+       REG_GRD registers. The 16 ARRIVEs must then reach the far end in
+       order with the model's operands.
+     - passing (CMD_READ waited through the
+       hold and was answered 29 cycles
+       after the freeing)
+   * - phy_stuck_cmd_read
+     - The parent port is filled as in credit_kept_cmd_read, and REG_IRQ_EN
+       is set to 0x10. The hub's ``phy_tx_ready_i`` of the port is then held
+       low, with link-up high, from the cycle after the first beat of a
+       flit, and CMD_READ of one group is written. irq_o must rise within 4
+       cycles of (REG_RETRY_LIMIT + 1) × (REG_REPLAY_TIMER + 1) = 485 cycles
+       after the last beat taken, REG_LINK_REPLAYS of the port must have
+       risen by exactly REG_RETRY_LIMIT, and CMD_READ must be answered OKAY
+       within 200 cycles of the link-down, with the group's configuration.
+       Once REG_STATUS bit 2 reads 0, REG_FAULT must hold bit 4 and, with
+       the backup port, bit 11, and every member must read OUT_ABORT_LINK
+       with its group ABORTED with cause LINK. Once the PHY takes beats
+       again the port must come back ACTIVE at both ends.
+     - passing (irq_o 486 cycles after the
+       last beat, CMD_READ answered 10
+       cycles after the link-down)
+   * - credit_kept_releases
+     - 24 root groups (ADD) with no members and one child port, chosen from
+       the seed, each complete on one ARRIVE from that port's far end, so
+       the hub owes 24 RELEASEs on the port. The far end acknowledges every
+       flit and sends its NULLs but frees no receive entry until 800 cycles
+       after it has taken the eighth RELEASE. Through the hold the port
+       must stay up as in credit_kept_start_wait. All 24 RELEASEs must then
+       reach the far end in order with the model's epoch, sense and sum,
+       and every group must read back as the model has it.
+     - passing
    * - quiesce_fifth_refused
      - Only ports 0 and 4 are enabled, with the PHY models of 1 cycle and
        the link timers at their reset values. Four non-root ADD groups of
