@@ -1436,9 +1436,10 @@ ack field in the flits that the hub receives on each port.
        it holds eight ARRIVEs and the other eight take the port's replay
        entries. CMD_READ of one of the groups is written, and the entries
        are kept for 1,600 more cycles. The port must stay up as in
-       credit_kept_start_wait. The specification does not say whether
-       CMD_READ waits for a full parent route, so it must only be answered
-       OKAY within 214 cycles of the freeing, with the group's entry in the
+       credit_kept_start_wait. A command is granted only while the parent
+       route has a free replay entry, so CMD_READ must stay unanswered
+       through the hold and be answered OKAY within 214 cycles of the
+       freeing, with the group's entry in the
        REG_GRD registers. The 16 ARRIVEs must then reach the far end in
        order with the model's operands.
      - passing (CMD_READ waited through the

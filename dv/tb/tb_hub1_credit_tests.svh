@@ -253,8 +253,8 @@ task automatic test_credit_kept_start_wait();
 endtask
 
 // The far end of the parent port keeps its entries through the hold, with CMD_READ of one of the groups
-// written at its start. The specification does not say whether the read waits for the parent route, so it
-// must only be answered soon after the entries are freed.
+// written at its start. A command is granted only while the parent route has a free replay entry, so the
+// read must stay unanswered through the hold and be answered soon after the entries are freed.
 task automatic test_credit_kept_cmd_read();
   int groups[CREDIT_KEPT_FILL];
   msg_t expected[$];
@@ -266,7 +266,7 @@ task automatic test_credit_kept_cmd_read();
   show_port(PORT_PARENT, "before the command");
 
   gcmd_post(groups[0], CMD_READ);
-  hold_credits(PORT_PARENT, CREDIT_HOLD, replays, 1'b0, "read");
+  hold_credits(PORT_PARENT, CREDIT_HOLD, replays, 1'b1, "read");
   freed = env.cycle;
   gcmd_wait(freed, "the entries were freed", FREED_ANSWER_BOUND, groups[0], CMD_READ, '0, "read");
   expect_read_back(groups[0], 1'b0);
