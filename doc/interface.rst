@@ -2215,7 +2215,11 @@ credits, that hub does so only for the same reasons. A message from the
 parent route needs no replay entry, so a wait on a child port never leads
 back up the tree, while a wait on the parent route can lead to a wait on a
 child port of the hub above. Every chain of such holds therefore ends at a
-port that makes progress or goes down. How long a hold lasts depends on the
+port that makes progress or goes down, provided that the parent routes of
+all hubs form a tree, before and after every failover. Where two hubs are
+each other's parent, directly or through a backup parent port, their
+fan-out queues can wait on each other's credits, and no timer ends that
+wait. How long a hold lasts depends on the
 traffic and the timers of the other hubs, and no fixed bound is given for
 it.
 
