@@ -72,6 +72,9 @@ Every link between two hubs passes through a PHY model (``ddb_phy_model``).
        its replay). -1 drops nothing.
    * - toggle_ready
      - PHY-ready low in about one cycle in four instead of held high
+   * - stall_a, stall_b
+     - PHY-ready of that end held low from the next cycle on, whatever
+       toggle_ready says, while its link-up stays high
 
 ``ddb_tb_tree`` also has a reset of its own for each hub (``hub_rst_n``),
 which is combined with the common reset so that a test can reset one hub

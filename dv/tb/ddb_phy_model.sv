@@ -27,6 +27,8 @@ module ddb_phy_model #(
   input  int unsigned corrupt_ab_i,
   input  int unsigned corrupt_ba_i,
   input  logic        toggle_ready_i,
+  input  logic        stall_a_i,
+  input  logic        stall_b_i,
   input  int          drop_ack_ab_i,
   input  int          drop_ack_ba_i,
   output int unsigned beats_ab_o,
@@ -63,7 +65,8 @@ module ddb_phy_model #(
 
   // corrupt_*_i is a rate of one flit in N (0 never, 1 every flit). drop_ack_*_i >= 0 drops every flit of
   // that direction carrying that ack until the reverse direction has delivered the acknowledged flit twice,
-  // and copies_*_o counts those deliveries.
+  // and copies_*_o counts those deliveries. stall_*_i holds that end's ready low from the next cycle on,
+  // whatever toggle_ready_i says, while its link-up stays as it is.
   localparam int unsigned HEADER_BEAT = FLIT_HEADER_BEAT;
   localparam int unsigned TAIL_BEAT = FLIT_TAIL_BEAT;
   localparam int unsigned CRC_BEAT = FLIT_BEATS - 1;
@@ -114,8 +117,8 @@ module ddb_phy_model #(
       ready_a_q <= 1'b1;
       ready_b_q <= 1'b1;
     end else begin
-      ready_a_q <= !toggle_ready_i || ($urandom % 4 != 0);
-      ready_b_q <= !toggle_ready_i || ($urandom % 4 != 0);
+      ready_a_q <= !stall_a_i && (!toggle_ready_i || ($urandom % 4 != 0));
+      ready_b_q <= !stall_b_i && (!toggle_ready_i || ($urandom % 4 != 0));
     end
   end
 

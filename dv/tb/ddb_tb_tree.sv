@@ -33,6 +33,8 @@ module ddb_tb_tree #(
   int unsigned corrupt_ab[NUM_LINKS];
   int unsigned corrupt_ba[NUM_LINKS];
   logic        toggle    [NUM_LINKS];
+  logic        stall_a   [NUM_LINKS];
+  logic        stall_b   [NUM_LINKS];
   int unsigned beats_ab  [NUM_LINKS];
   int unsigned beats_ba  [NUM_LINKS];
   int unsigned hits_ab   [NUM_LINKS];
@@ -139,6 +141,8 @@ module ddb_tb_tree #(
       .corrupt_ab_i  (corrupt_ab[l]),
       .corrupt_ba_i  (corrupt_ba[l]),
       .toggle_ready_i(toggle[l]),
+      .stall_a_i     (stall_a[l]),
+      .stall_b_i     (stall_b[l]),
       .beats_ab_o    (beats_ab[l]),
       .beats_ba_o    (beats_ba[l]),
       .corrupted_ab_o(hits_ab[l]),
@@ -180,6 +184,8 @@ module ddb_tb_tree #(
       corrupt_ab[l] = 0;
       corrupt_ba[l] = 0;
       toggle[l] = 1'b0;
+      stall_a[l] = 1'b0;
+      stall_b[l] = 1'b0;
       drop_ack_ab[l] = -1;
       drop_ack_ba[l] = -1;
       strike_ab[l] = 1'b0;

@@ -111,6 +111,8 @@ module tb_hub1_latency;
           .corrupt_ab_i      ((faults == LONG) ? corrupt_ab[p] : 0),
           .corrupt_ba_i      ((faults == LONG) ? corrupt_ba[p] : 0),
           .toggle_ready_i    (1'b0),
+          .stall_a_i         (1'b0),
+          .stall_b_i         (1'b0),
           .drop_ack_ab_i     (-1),
           .drop_ack_ba_i     (-1),
           .beats_ab_o        (),
