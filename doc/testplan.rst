@@ -816,7 +816,8 @@ Five hubs
        nothing up. Forty groups over hubs 0, 1 and 4 then complete at hub 4,
        whose ARRIVEs fill hub 1's receive buffer until hub 4 holds no
        credit. Hub 4 must send no new ARRIVE for 3,000 cycles, during which
-       no link may go down and no hub may set a REG_FAULT link bit. Once
+       no link may go down, no hub may set a REG_FAULT link bit and hub 4's
+       REG_LINK_REPLAYS of port 4 must not rise. Once
        the corruption ends every episode must be released exactly once
        with the model's result. Two rounds (DR-36).
      - passing (16 of 40 ARRIVEs sent before
@@ -831,8 +832,9 @@ Five hubs
        at the root's members and at hub 1, so hub 1's ARRIVEs need RELEASEs
        that the root cannot send, and wait for credit too. Neither end may
        send a new sequenced flit for 3,000 cycles, three times REG_IDLE_DOWN,
-       and the link must stay up. Once the corruption ends every episode
-       must complete. Two rounds (DR-10, DR-36).
+       the link must stay up and the root's REG_LINK_REPLAYS of port 0 must
+       not rise. Once the corruption ends every episode must complete. Two
+       rounds (DR-10, DR-36).
      - passing (32 of 48 RELEASEs and 32 of 48
        ARRIVEs sent before the hold and none
        during it, in both rounds)

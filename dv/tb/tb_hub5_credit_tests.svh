@@ -101,6 +101,7 @@ localparam int CREDIT_GROUPS = 40;
 task automatic test_credit_block_idle();
   int groups[$];
   int sent_before_hold;
+  logic [31:0] replays_before, replays_after;
   boot_tree();
   start_snoop();
   enable_irqs();
@@ -119,9 +120,14 @@ task automatic test_credit_block_idle();
     arrive_groups(groups, 4);
     env.wait_cycles(200);
     sent_before_hold = snoop_new[0];
+    env.reg_read(4, env.link_reg(PORT_PARENT, REG_LINK_REPLAYS), replays_before);
     env.wait_cycles(CREDIT_HOLD);
+    env.reg_read(4, env.link_reg(PORT_PARENT, REG_LINK_REPLAYS), replays_after);
     $display("round %0d: hub 4 sent %0d of %0d ARRIVEs, %0d of them after the first 200 cycles, hub 1 sent %0d up",
              round, snoop_new[0], CREDIT_GROUPS, snoop_new[0] - sent_before_hold, snoop_new[1]);
+    env.check(replays_after == replays_before, $sformatf(
+              "round %0d: hub 4's parent port, whose ARRIVEs wait only for credit, counted %0d replays in the hold",
+              round, replays_after - replays_before));
     env.check(snoop_new[0] < CREDIT_GROUPS, $sformatf("round %0d: hub 4 was never held, it sent all %0d ARRIVEs",
                                                       round, CREDIT_GROUPS));
     env.check(snoop_new[0] == sent_before_hold, $sformatf(
@@ -153,6 +159,7 @@ task automatic test_link_both_credit_blocked();
   int up_groups[$];
   int released_before;
   int arrived_before;
+  logic [31:0] root_replays_before, root_replays_after, mid_replays_before, mid_replays_after;
   boot_tree();
   start_snoop();
   enable_irqs();
@@ -178,9 +185,18 @@ task automatic test_link_both_credit_blocked();
     env.wait_cycles(400);
     released_before = snoop_new[2];
     arrived_before = snoop_new[1];
+    env.reg_read(0, env.link_reg(0, REG_LINK_REPLAYS), root_replays_before);
+    env.reg_read(1, env.link_reg(PORT_PARENT, REG_LINK_REPLAYS), mid_replays_before);
     env.wait_cycles(CREDIT_HOLD);
+    env.reg_read(0, env.link_reg(0, REG_LINK_REPLAYS), root_replays_after);
+    env.reg_read(1, env.link_reg(PORT_PARENT, REG_LINK_REPLAYS), mid_replays_after);
     $display("round %0d: the root sent %0d RELEASEs to hub 1 (%0d during the hold), hub 1 sent %0d ARRIVEs up (%0d during the hold)",
              round, snoop_new[2], snoop_new[2] - released_before, snoop_new[1], snoop_new[1] - arrived_before);
+    $display("round %0d: replays during the hold at root port 0 %0d, at hub 1 port 4 %0d", round,
+             root_replays_after - root_replays_before, mid_replays_after - mid_replays_before);
+    env.check(root_replays_after == root_replays_before, $sformatf(
+              "round %0d: root port 0, whose RELEASEs wait only for credit, counted %0d replays in the hold", round,
+              root_replays_after - root_replays_before));
     env.check(snoop_new[2] < down_groups.size() + up_groups.size() && snoop_new[2] == released_before, $sformatf(
               "round %0d: the root's RELEASEs to hub 1 were not held", round));
     env.check(snoop_new[1] < down_groups.size() + up_groups.size() && snoop_new[1] == arrived_before, $sformatf(
