@@ -838,6 +838,37 @@ Five hubs
      - passing (32 of 48 RELEASEs and 32 of 48
        ARRIVEs sent before the hold and none
        during it, in both rounds)
+   * - credit_wait_unequal_timers
+     - 62 groups over hubs 0, 1 and 2 have one member at each child, and
+       hub 2's members are counted at the root. The root's PHY then stops
+       taking beats on port 1 with link-up high, and hub 1's members arrive.
+       The root's RELEASEs fill port 1, the root grants no child event and
+       hub 1's ARRIVEs wait for credit beyond hub 1's own link-down bound
+       (REG_REPLAY_TIMER 200 at the root, 96 at hubs 1 and 2). Only the link
+       to hub 2 may go down. The link to hub 1 must stay ACTIVE with no
+       REG_FAULT bit and no replay at either end, and a group over the root
+       and hub 1 alone must then be released with 82 (77 from hub 1, 5 from
+       the root after the loss). Hub 1's outcomes depend on whether each
+       ARRIVE reached the root before the loss, so they are read from the
+       hub and applied to the model, which checks everything else.
+     - passing (ARRIVEs held 948 cycles,
+       12 members of hub 1 released and
+       50 aborted)
+   * - credit_wait_mid_hub
+     - 62 groups over hubs 0, 1 and 4 have one member, at hub 4, so that
+       each ARRIVE of hub 4 needs room on hub 1's parent route. Hub 1's PHY
+       stops taking beats on port 4 with link-up high, and hub 4's members
+       arrive. The route fills, hub 1 grants no child event and hub 4's
+       ARRIVEs wait for credit (REG_REPLAY_TIMER 300 at hub 1, reset values
+       elsewhere). Hub 1's parent link must go down, and its link to hub 4
+       must stay ACTIVE with no REG_FAULT bit and no replay at either end. A
+       group rooted at hub 1 over port 0, with one member at hub 1 arriving
+       during the wait and one at hub 4 arriving after the loss, must be
+       released with their sum. Hub 4's outcomes are applied to the model as
+       in credit_wait_unequal_timers.
+     - passing (ARRIVEs held 966 cycles,
+       59 members of hub 4 aborted and 3
+       refused)
    * - early_arrive
      - The PHY model corrupts one beat of one chosen ARRIVE: the one a leaf
        sends when its subtree completes, to the mid hub (hub 4 to hub 1) and

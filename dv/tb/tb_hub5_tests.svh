@@ -361,6 +361,8 @@ task automatic run_test(string name);
     "link_loss_child_arrive": test_link_loss_child_arrive();
     "quiesce_repeated": test_quiesce_repeated();
     "link_both_credit_blocked": test_link_both_credit_blocked();
+    "credit_wait_unequal_timers": test_credit_wait_unequal_timers();
+    "credit_wait_mid_hub": test_credit_wait_mid_hub();
     "quiesce_while_draining": test_quiesce_while_draining();
     "abort_protocol_errors": test_abort_protocol_errors();
     "mid_parent_down": test_mid_parent_down();
