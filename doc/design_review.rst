@@ -599,8 +599,7 @@ says whether the covering test is in the suite yet.
        credit_kept_cmd_read, phy_stuck_cmd_read and credit_kept_releases
        (one hub), credit_wait_unequal_timers and credit_wait_mid_hub
        (five-hub tree)
-     - link_credit_kept passes. The hub tests are not yet in the suite in
-       this form.
+     - passes
    * - DR-50
      - A port whose far end held its credits while it waited for another
        of its ports went down after (REG_RETRY_LIMIT + 1) ×
@@ -619,4 +618,4 @@ says whether the covering test is in the suite yet.
        bounds.
      - credit_wait_unequal_timers and credit_wait_mid_hub (five-hub tree),
        credit_kept_releases
-     - not yet in the suite
+     - passes

@@ -36,7 +36,7 @@ Release 1.0 is commit bf6af6d. The bfloat16 and binary16 reductions (BADD, BMAX,
 - Group engine: read-modify-write pipeline taking one event every two cycles, with forwarding so back-to-back events on one group are each counted. Completion, upward arrival, release, abort with epochs and causes, stale-flit discard, timeout checks by table scan and the link-fault sweep.
 - Combine ALU: ADD, MIN and MAX signed and unsigned, AND, OR, XOR, and the FP32, bfloat16 and binary16 maxima (FMAX, BMAX, HMAX) on one compare, combined as each operand arrives.
 - FP32, bfloat16 and binary16 sums (FADD, BADD, HADD) in a fixed order: one pipelined adder with a format input (each add rounded once to nearest even in its own format, subnormals, canonical NaNs) and a fold sequencer without per-group state, so every group can have a sum open at once. Partials live in the fold rows of the result and fold table. The sequencer folds a balanced pairwise tree over the member slots as operands arrive, then a fixed tree over the local sum and the child partials, so results are reproducible.
-- Link layer on every port: bring-up with TRAIN flits that carry alignment flags and a session bit, CRC-32 as zlib computes it, go-back-N replay from an 8-entry buffer, 8 receive credits, NULL and NAK flits, link-down at both ends. The header travels in the first beat, so a receiving hub reads the group entry while the rest of the operand and the CRC arrive, and an event whose flit then fails is killed before its write slot with its reservations returned. The parent and backup ports share one replay store and one receive store, and the port that is not the parent route exchanges only TRAIN and NULL flits.
+- Link layer on every port: bring-up with TRAIN flits that carry alignment flags and a session bit, CRC-32 as zlib computes it, go-back-N replay from an 8-entry buffer, 8 receive credits, NULL and NAK flits, link-down at both ends after a run of failed replays or of timer expiries while the PHY takes no beat. A far end that only holds its credits keeps the link up. The header travels in the first beat, so a receiving hub reads the group entry while the rest of the operand and the CRC arrive, and an event whose flit then fails is killed before its write slot with its reservations returned. The parent and backup ports share one replay store and one receive store, and the port that is not the parent route exchanges only TRAIN and NULL flits.
 - Timeouts by table scan on free engine slots, abort broadcast with epochs, and a link-fault sweep that aborts every group using a lost port at both ends.
 - Failover: on loss of the primary parent, once the sweep has aborted the groups that used it, the route moves to the backup parent if that link is up, and both parent ports retrain.
 - Reconfiguration: a quiesce aborts an open episode of one group, or waits for the release of a complete subtree, then drains its queued jobs, fold work and unacknowledged flits and lets software rewrite and re-enable it while the other groups keep running. Up to four quiesces are in progress at once. A quiesce of a fifth group is refused with SLVERR, and REG_STATUS bit 4 shows while all four places are taken, so the configuration slave never waits for a release from another hub.
@@ -114,7 +114,8 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - A command that starts an episode waits for fold work only while its group is ACTIVE, where the engine then refuses it. start_wait_abort lets an ABORT reach the group while such a command waits, after which the command is executed, but the ABORT comes within 0 to 2 cycles of the fold's last table access, so the runs do not show that it was granted before the fold work had ended.
 - The drain's fold step in ddb_reconfig is never held by fold work, so one branch stays uncovered (doc/testplan.rst, Coverage).
 - The reference model aborts every ACTIVE group that uses a port as soon as the link goes down, where the hub applies a RELEASE that reaches such a group before the link-fault sweep does (doc/interface.rst, Link retrain). No test sends a RELEASE in that window, so the model would mispredict it.
-- The replay timer also runs while a port waits for credit. In DR-36's case, a leaf whose ARRIVEs wait for credit at a mid hub whose parent link replays, the leaf's link therefore counts expiries until the mid hub's parent link goes down and the mid hub pops again. credit_block_idle with its REG_RETRY_LIMIT of 255 replaced by the reset value of 4 took only the mid hub's parent link down, but the leaf's link had counted 3 expiries by then, and the fifth takes it down. Without the NAK that started the first replay there, the mid hub's parent link would go down up to one REG_REPLAY_TIMER period later, so the margin is small.
+- A group command waits while the hub's fan-out queue or parent route is full, which lasts as long as the far end of the port waited for holds its credits. A conforming hub ends such a hold within its own link-down bounds, so no fixed bound is given. A far end that never returns its credits holds the REG_GCMD write, and every configuration write after it, until the port goes down or the far end returns them, so software must retrain or disable such a port first (doc/interface.rst, Credits and NULL).
+- Credit holds end only where the parent routes of all hubs form a tree. Two hubs that are each other's parent, directly or after failover to crosswise backup ports, can wait on each other's credits with no timer to end it.
 - A group re-armed below a parent that still holds the old epoch waits without a bound until software recovers it from the parent (doc/interface.rst, Recovery after link loss). parent_down_unaligned_rearm tests that recovery.
 - The allowance tests of hub1_latency read five signals inside the hub to tell the cause of each episode's figure, and the narrow-format abort tests read the fold's table requests.
 - CI time: `.ci/run` used 214 core-minutes of processor time in its last run, which took 30 minutes 42 seconds on an 8-core machine that was laying out two units beside it for its first 16 minutes. A 2-core machine would need well over an hour and a half of the 120 minutes that CI allows, and it has not been run on 2 cores (doc/testplan.rst, Run time).
