@@ -48,7 +48,7 @@ module ddb_link_tx
   `include "ddb_assert.svh"
 
   localparam int unsigned BEAT_W = $clog2(FLIT_BEATS);
-  localparam int unsigned RETRY_W = 9;
+  localparam int unsigned RETRY_W = RETRY_LIMIT_W;
   localparam logic [BEAT_W-1:0] BEAT_HEADER = BEAT_W'(FLIT_HEADER_BEAT);
   localparam logic [BEAT_W-1:0] BEAT_MID = BEAT_W'(FLIT_MID_BEAT);
   localparam logic [BEAT_W-1:0] BEAT_TAIL = BEAT_W'(FLIT_TAIL_BEAT);
@@ -79,7 +79,6 @@ module ddb_link_tx
   logic [LINK_TIMER_W-1:0] keepalive_d, keepalive_q;
   logic [RETRY_W-1:0] retry_d, retry_q;
   logic [LINK_COUNT_W-1:0] replays_d, replays_q;
-  logic attempt_q;
   logic [OWED_W-1:0] owed_age_d, owed_age_q;
   logic null_hold_d, null_hold_q;
 
@@ -340,8 +339,7 @@ module ddb_link_tx
     end
   end
 
-  // counted a cycle late, to keep the acknowledgment path out of the counter's carry chain
-  assign replays_d = (attempt_q && (replays_q != '1)) ? replays_q + LINK_COUNT_W'(1) : replays_q;
+  assign replays_d = (attempt && (replays_q != '1)) ? replays_q + LINK_COUNT_W'(1) : replays_q;
 
   // what the peer is owed
   assign ack_sent_d = tail_load ? local_ack_i : ack_sent_q;
@@ -402,7 +400,6 @@ module ddb_link_tx
       kind_q <= KIND_TRAIN;
       flit_seq_q <= '0;
       poison_q <= 1'b0;
-      attempt_q <= 1'b0;
       replays_q <= '0;
     end else begin
       beat_q <= beat_d;
@@ -411,7 +408,6 @@ module ddb_link_tx
       kind_q <= kind_d;
       flit_seq_q <= flit_seq_d;
       poison_q <= poison_d;
-      attempt_q <= attempt;
       replays_q <= replays_d;
     end
   end
