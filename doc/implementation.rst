@@ -36,9 +36,9 @@ Cells per unit
 --------------
 
 The table gives the cells of each unit in the hierarchical run of the
-default build, from ``make synth`` on a copy of c922612 with the
-ddb_link_tx.sv of dca66dd, whose RTL is that of this tree. It came to 67,996
-cells against the flat run's 59,421. The two macros
+default build, from ``make synth`` on a copy of 704f4e0 with the
+ddb_link_tx.sv of e80464a, whose RTL is that of this tree. It came to 67,883
+cells against the flat run's 59,447. The two macros
 are left out of both counts. The failover unit is below the size at which
 the hierarchical run keeps a module, so its cells are counted in the top
 level. Release 1.0 (cdae3f7) gave 65,934 cells in this run, with the fold
@@ -53,19 +53,19 @@ sequencer and adder at 5,804, the adder at 1,742 and the member state at
      - Cells
      - Budget
    * - Child link 0
-     - 5,576
+     - 5,500
      - 5,300
    * - Child link 1
-     - 5,548
+     - 5,538
      - 5,300
    * - Child link 2
-     - 5,548
+     - 5,538
      - 5,300
    * - Child link 3
-     - 5,548
+     - 5,538
      - 5,300
    * - Parent and backup pair
-     - 8,784
+     - 8,764
      - 8,500
    * - Arrival port with the member state and the table's arbitration
      - 13,726
@@ -92,13 +92,13 @@ sequencer and adder at 5,804, the adder at 1,742 and the member state at
      - 1,674
      - 1,700
    * - Timeout, failover and reconfiguration
-     - 2,020
+     - 2,033
      - 2,100
    * - Top level
      - 385
      - 500
    * - Total
-     - 67,996
+     - 67,883
      -
 
 The timing of the synthesized netlist leaves out the paths from the reset
@@ -139,9 +139,11 @@ in either direction, so part of that step is variation. In the hierarchical
 run the fold sequencer with the adder is 6,406 cells against its budget of
 6,000, the member state 9,816 against 5,500, and each child link 5,446 to
 5,510 against 5,300. The refusal of a fifth quiesce and the replay timer
-that also runs for flits waiting for credit take the flat run to 59,421
-cells, with a worst path of 2,409.4 ps into the replay counter of a child
-link.
+that also runs while the PHY holds a beat take the flat run to 59,447
+cells, with a worst path of 2,380.7 ps into the replay counter of a child
+link. Counting REG_LINK_REPLAYS one cycle late, from a registered copy of
+the trigger, took that path to 2,358.1 ps but the flat run to 59,695 cells,
+and to 59,760 with the retry count narrowed as well, so it was not kept.
 
 The candidates that were measured and not taken, each added to the three
 changes above on the RTL before the formats, are these.

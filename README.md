@@ -89,8 +89,8 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | The same for FADD | worst 92 over random episodes, 96 with every leaf together, 97 for one-member leaves in lockstep, 108 for the adder's worst burst at one 64-member leaf, 110 with every 64-member leaf bursting in lockstep under NULL load | at most 120 | `make test` (latency_fadd_short and the lockstep short runs) |
 | The same for BADD and HADD | worst 94 and 90 over random episodes, 96 and 96 with every leaf together, 97 and 97 for one-member leaves in lockstep under NULL load, 108 and 108 for the worst burst at one leaf, 108 and 112 with every 64-member leaf bursting in lockstep | at most 120 | `make test` (latency_half_short and the lockstep short runs) |
 | Mean latency rise with one flit in 1,000 corrupted, every episode completed once | 1.1 % over 103 episodes each way (short run) | at most 15 % | `make test` (latency_corrupt_short), `make corruption` |
-| Standard cells of the default build, flat synthesis, macros excluded | 59,421 | at most 60,000, and at most 59,500 with the narrow formats (specification) | `make synth` |
-| Worst path at the slow corner after flat synthesis, with setup, without wires | 2,409.4 ps (slack 590.6 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
+| Standard cells of the default build, flat synthesis, macros excluded | 59,447 | at most 60,000, and at most 59,500 with the narrow formats (specification) | `make synth` |
+| Worst path at the slow corner after flat synthesis, with setup, without wires | 2,380.7 ps (slack 619.3 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
 | Layout of every unit at the pnr size, every net routed, no router violation, no negative setup or hold slack at WC and BC | all 13 units pass, with a delay on every port and the unit reset timed, the worst slack +65.5 ps setup and +15.4 ps hold (ddb_fold_seq at WC) | passes | `make pnr` |
 | Gate-level test of the pnr build's flat netlist (55,066 cells) from X in Icarus, integer and floating-point episodes | passes | passes | `make gatesim` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
@@ -103,8 +103,8 @@ The `.ci/run` on the sources of e63608e, on a clean clone with an empty HOME, pa
 Each line is a missed target, a feature not yet built, a failing test or a weakness found, with its reason.
 
 - FADD, BADD and HADD latency with every 64-member leaf in the fold's worst burst at once: the path analysis gives 126 cycles against 120, or 152 when polling result reads take the table's read port from the fold (doc/interface.rst, Latency path). Only a one-cycle add or a second adder would meet it, and the area target cannot take either. No run reaches that case, and the lockstep runs take at most 112 cycles.
-- Hierarchical area budgets: in `make synth` the member state is 9,816 cells against 5,500 (the arrival port with it 13,726 against 9,500), the fold sequencer with the adder 6,406 against 6,000, the child links 5,548 to 5,576 against 5,300 and the parent pair 8,784 against 8,500 (doc/implementation.rst, Cells per unit). The flat total meets its target.
-- The flat total is 79 cells inside the 59,500 that the specification allows with the narrow formats, and the flat total has moved by up to about 300 cells from one small change to the next, so a later change may take it over.
+- Hierarchical area budgets: in `make synth` the member state is 9,816 cells against 5,500 (the arrival port with it 13,726 against 9,500), the fold sequencer with the adder 6,406 against 6,000, the child links 5,500 to 5,538 against 5,300 and the parent pair 8,764 against 8,500 (doc/implementation.rst, Cells per unit). The flat total meets its target.
+- The flat total is 53 cells inside the 59,500 that the specification allows with the narrow formats, and the flat total has moved by up to about 300 cells from one small change to the next, so a later change may take it over.
 - NULL hold: a NULL already started can delay an ABORT by up to 2 cycles, and a fan-out job that waits for another port's full replay buffer holds its other ports for up to NULL_HOLD_MAX (12) cycles. The path from the group table into each link's hold register was timed only in the flat synthesis.
 - The fold has one completion entry, so an FADD arrival that may complete its episode waits while another group's completion is in the fold. No latency case waited for it.
 - An early header is not covered by the CRC when the scheduler acts on it, so a corrupted first beat can hold an engine slot before the link kills it. Nothing of it reaches the table or an output.
