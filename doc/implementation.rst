@@ -322,8 +322,8 @@ constraints of Port constraints, one ``make pnr DDB_TOP=<unit>`` each on a
 copy of the commit named in the table, up to seven units at a time on one or
 two threads each, on a machine shared with simulation builds. The commits
 differ only in files that the unit does not contain. ddb_link and
-ddb_link_pair (marked \*) were laid out from c922612 with the
-ddb_link_tx.sv of dca66dd, which is that of this tree. Cells are counted
+ddb_link_pair were laid out from e80464a, two at a time on three threads
+each beside a ``.ci/run``. Cells are counted
 after synthesis and after layout, where tap cells and repair buffers are
 included and fill is not. Slack is the worst of each corner after detailed
 routing, in ps, and hold buffers are those inserted after clock-tree
@@ -434,23 +434,23 @@ report, and memory is the peak of the flow.
      - 0
      - 74 min, 2.7 GB
    * - ddb_link
-     - c922612 *
-     - 5,191 / 6,629
-     - 51.4 %
-     - +839.2 / +19.5
-     - +1,428.7 / +35.8
-     - 305 + 0
+     - e80464a
+     - 5,270 / 6,657
+     - 51.2 %
+     - +834.3 / +19.4
+     - +1,428.7 / +36.4
+     - 263 + 0
      - 0
-     - 44 min, 2.7 GB
+     - 53 min, 3.0 GB
    * - ddb_link_pair
-     - c922612 *
-     - 8,450 / 10,466
-     - 50.5 %
-     - +811.5 / +18.5
-     - +1,300.2 / +35.8
-     - 383 + 0
+     - e80464a
+     - 8,351 / 10,256
+     - 50.2 %
+     - +709.1 / +29.6
+     - +1,289.3 / +36.3
+     - 294 + 0
      - 0
-     - 64 min, 3.9 GB
+     - 63 min, 4.1 GB
    * - ddb_arrival_port
      - fb4a160
      - 5,039 / 7,156
@@ -465,6 +465,11 @@ Every unit passed at its first attempt, with every net routed, no router
 violation, no negative setup or hold slack at either corner and a delay on
 every port. With its internal ports timed, the arrival port's worst WC
 setup slack is +593.5 ps, against +1,379.7 ps when they had no delays.
+Under the same constraints, the transmitter of c922612 (the ddb_link_tx.sv
+of dca66dd), whose replay timer also ran for flits that wait for credit,
+gave ddb_link 5,191 / 6,629 cells, +839.2 / +19.5 ps at WC and +1,428.7 /
++35.8 ps at BC, and ddb_link_pair 8,450 / 10,466 cells, +811.5 / +18.5 ps
+at WC and +1,300.2 / +35.8 ps at BC.
 
 The second table gives the layouts of the tree before, under the earlier
 constraints, which took the hub's port list for the arrival port, so that

@@ -2839,6 +2839,14 @@ rows 1,042 s. A 2-core machine needs at least 66 minutes for that work,
 inside the 120 minutes that CI allows, and the run has not been tried on
 2 cores.
 
+The ``.ci/run`` of 749fc6f, whose replay timer no longer runs for flits
+that wait for credit, took 60 minutes on a clean clone on the 8-core machine
+while two unit layouts ran beside it on three threads each for the whole
+run, and its processor time was not measured. Lint and elab took 50 s, the
+tests 2,143 s for 205 runs, the proofs 2,836 s and the mutant rows 3,296 s,
+which ended last. link_order_any took 2,836 s of wall time under that load.
+The ``.ci/run`` of beb94cf before it took 1,955 s on the CI machine.
+
 The proofs together use at most 0.45 GB, so memory does not limit
 ``FORMAL_JOBS``. On a 2-core machine the same processor time needs about an
 hour and a half or more.

@@ -92,11 +92,11 @@ doc/testplan.rst gives the benches, the `ci` set and the time of each part of `.
 | Standard cells of the default build, flat synthesis, macros excluded | 59,447 | at most 60,000, and at most 59,500 with the narrow formats (specification) | `make synth` |
 | Worst path at the slow corner after flat synthesis, with setup, without wires | 2,380.7 ps (slack 619.3 ps) | at most 2,550 ps of the 3,000 ps clock | `make synth` |
 | Layout of every unit at the pnr size, every net routed, no router violation, no negative setup or hold slack at WC and BC | all 13 units pass, with a delay on every port and the unit reset timed, the worst slack +65.5 ps setup and +15.4 ps hold (ddb_fold_seq at WC) | passes | `make pnr` |
-| Gate-level test of the pnr build's flat netlist (55,066 cells) from X in Icarus, integer and floating-point episodes | passes | passes | `make gatesim` |
+| Gate-level test of the pnr build's flat netlist (54,800 cells) from X in Icarus, integer and floating-point episodes | passes | passes | `make gatesim` |
 | Link streaming rate, one direction | one flit per 4.0 cycles | one flit per 4 cycles | `make unit` (link_streaming) |
 | FP32 fold span of the worst burst at a 64-member hub, idle sequencer, every order of the last eight arrivals | 34 cycles | at most 34 (specification) | `make unit` (fold burst_orders) |
 
-The `.ci/run` on the sources of e63608e, on a clean clone with an empty HOME, passed all 201 `ci` runs, with 100.0 % of lines (2,288 of 2,288) and 99.9 % of branches (976 of 977) covered, every cover point of the test plan hit and every proof of `make formal` passed. Of its 46 deliberate test bugs in `make mutants`, 38 were killed, 5 proved equivalent by eqy and 2 waived, and M59 survived. M59's test was then given a case that kills it (cf4bc56), which was run alone and not in a whole `.ci/run`. The latency, throughput and corruption figures are from that run's short runs. `make synth` and `make gatesim` ran on a copy of c922612 with the ddb_link_tx.sv of dca66dd, whose RTL is that of this tree, and the layouts ran on the commits that doc/implementation.rst (Layout runs) names, each with the RTL of this tree. The long runs of `make latency` and `make corruption` were not repeated on this RTL. doc/testplan.rst and doc/implementation.rst give each run and the release 1.0 figures.
+The `.ci/run` on 749fc6f, on a clean clone with an empty HOME, passed all 205 `ci` runs, with 100.0 % of lines (2,288 of 2,288) and 99.9 % of branches (976 of 977) covered, every cover point of the test plan hit and every proof of `make formal` passed. Of its 46 deliberate test bugs in `make mutants`, 39 were killed, 5 proved equivalent by eqy and 2 waived. The latency, throughput and corruption figures are from that run's short runs. `make synth` ran on a copy of 704f4e0 with the ddb_link_tx.sv of e80464a and `make gatesim` on a copy of e80464a, each with the RTL of this tree, and the layouts ran on the commits that doc/implementation.rst (Layout runs) names, each with the RTL of this tree. The long runs of `make latency` and `make corruption` were not repeated on this RTL. doc/testplan.rst and doc/implementation.rst give each run and the release 1.0 figures.
 
 ## Known issues
 
@@ -118,6 +118,6 @@ Each line is a missed target, a feature not yet built, a failing test or a weakn
 - Credit holds end only where the parent routes of all hubs form a tree. Two hubs that are each other's parent, directly or after failover to crosswise backup ports, can wait on each other's credits with no timer to end it.
 - A group re-armed below a parent that still holds the old epoch waits without a bound until software recovers it from the parent (doc/interface.rst, Recovery after link loss). parent_down_unaligned_rearm tests that recovery.
 - The allowance tests of hub1_latency read five signals inside the hub to tell the cause of each episode's figure, and the narrow-format abort tests read the fold's table requests.
-- CI time: `.ci/run` used 214 core-minutes of processor time in its last run, which took 30 minutes 42 seconds on an 8-core machine that was laying out two units beside it for its first 16 minutes. A 2-core machine would need well over an hour and a half of the 120 minutes that CI allows, and it has not been run on 2 cores (doc/testplan.rst, Run time).
-- Layout: `make pnr` lays out each unit alone at the pnr size, because the whole hub (55,066 cells after flat synthesis) is over 40,000 and its detailed routing needs more than 24 GB. The unit layouts leave out the hub's own logic, the wires between the units and the hub's clock tree, and their output hold is optimistic by up to the hub's sink skew (112 ps at WC), more than the smallest hold slack of the runs (+15.4 ps, ddb_fold_seq). The gate-level test runs on the synthesized netlist, not a routed one.
+- CI time: the last `.ci/run` took 60 minutes on an 8-core machine that was laying out two units on six threads beside it for the whole run, and its processor time was not measured. The run before it used 214 core-minutes. A 2-core machine would need well over an hour and a half of the 120 minutes that CI allows, and it has not been run on 2 cores (doc/testplan.rst, Run time).
+- Layout: `make pnr` lays out each unit alone at the pnr size, because the whole hub (54,800 cells after flat synthesis) is over 40,000 and its detailed routing needs more than 24 GB. The unit layouts leave out the hub's own logic, the wires between the units and the hub's clock tree, and their output hold is optimistic by up to the hub's sink skew (112 ps at WC), more than the smallest hold slack of the runs (+15.4 ps, ddb_fold_seq). The gate-level test runs on the synthesized netlist, not a routed one.
 - Reset timing: each unit layout times its rst_ni input, with recovery and removal at every asynchronously reset flop, but no run times the reset net from the synchronizer's last flop to the units, because the whole hub is not laid out. So no run shows that every flop of the hub leaves reset in the same cycle, and `make synth` leaves that net out because it is unbuffered before placement (doc/implementation.rst, Port constraints).
