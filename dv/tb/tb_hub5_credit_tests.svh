@@ -297,23 +297,6 @@ task automatic configure_planned(int groups[$], op_e op, logic [TENANT_W-1:0] te
   while (busy > 0) @(posedge clk);
 endtask
 
-// check_tree with the hubs read in parallel
-task automatic check_tree_by_hub();
-  int busy = hub_count;
-  for (int h = 0; h < hub_count; h++) begin
-    automatic int hub = h;
-    fork
-      begin
-        foreach (tree_groups[i]) if (tree_hubs[tree_groups[i]][hub]) env.check_group(hub, tree_groups[i]);
-        env.check_wakes(hub);
-        env.reg_expect(hub, REG_PROTO_COUNT, env.model.proto_count[hub]);
-        busy--;
-      end
-    join_none
-  end
-  while (busy > 0) @(posedge clk);
-endtask
-
 task automatic submit_arrival(int h, int m, int g, logic [DATA_W-1:0] operand, bit waiting,
                               ref ddb_axi_req reqs[$]);
   ddb_axi_req req = env.make_write(m, (waiting ? ADDR_WAIT : ADDR_ARRIVE) + 16'(8 * g), operand,
@@ -431,6 +414,16 @@ task automatic resolve_deferred(int h, ddb_axi_req reqs[$], member_status_t seen
            counts[0], counts[1], counts[2], counts[3]);
 endtask
 
+// member m of hub h released on group g with the given result
+task automatic expect_released(int h, int m, int g, logic [DATA_W-1:0] value, string who);
+  member_status_t status;
+  logic [DATA_W-1:0] result;
+  env.read_status(h, m, status);
+  env.read_result(h, m, result);
+  env.check(status.outcome == OUT_RELEASED && result == value, $sformatf(
+            "group %0d at %s: %s with %h, expected RELEASED with %h", g, who, status.outcome.name(), result, value));
+endtask
+
 task automatic read_outcomes(int h, ddb_axi_req reqs[$], bit woken);
   foreach (reqs[i]) begin
     member_status_t status;
@@ -484,8 +477,6 @@ task automatic test_credit_wait_unequal_timers();
   ddb_axi_req side_reqs[$];
   member_status_t seen[$];
   logic [31:0] replays_a_before, replays_a_after, replays_r_before, replays_r_after;
-  logic [DATA_W-1:0] result;
-  member_status_t status;
   logic [1:0] resp;
   longint stalled;
   boot_tree();
@@ -566,16 +557,9 @@ task automatic test_credit_wait_unequal_timers();
   env.arrive(0, 0, side, 64'd5, 1'b1, resp, CREDIT_WAIT_TENANT);
   env.check(resp == AXI_OKAY, $sformatf("R's member 0 refused on group %0d", side));
   env.wait_wake(0, 0);
-  env.read_status(0, 0, status);
-  env.read_result(0, 0, result);
-  env.check(status.outcome == OUT_RELEASED && result == 64'd82, $sformatf(
-            "group %0d at R's member 0: %s with %0d, expected RELEASED with 82", side, status.outcome.name(), result));
+  expect_released(0, 0, side, 64'd82, "R's member 0");
   env.await_outcome(1, side, 1'b0);
-  env.read_status(1, side, status);
-  env.read_result(1, side, result);
-  env.check(status.outcome == OUT_RELEASED && result == 64'd82, $sformatf(
-            "group %0d at A's member %0d: %s with %0d, expected RELEASED with 82", side, side, status.outcome.name(),
-            result));
+  expect_released(1, side, side, 64'd82, $sformatf("A's member %0d", side));
 
   // only the link between R and B is lost
   env.reg_read(1, env.link_reg(PORT_PARENT, REG_LINK_REPLAYS), replays_a_after);
@@ -588,7 +572,7 @@ task automatic test_credit_wait_unequal_timers();
                                                            replays_r_after - replays_r_before));
   expect_model_faults();
   expect_links_but(LINK_ROOT_HUB2, "with R's PHY still stalled");
-  check_tree_by_hub();
+  check_tree();
 endtask
 
 // L = hub 4 under M = hub 1 under R = hub 0. Each of 62 groups over the three has one member at L only, so
@@ -608,8 +592,6 @@ task automatic test_credit_wait_mid_hub();
   ddb_axi_req mid_reqs[$];
   member_status_t seen[$];
   logic [31:0] replays_l_before, replays_l_after, replays_m_before, replays_m_after;
-  logic [DATA_W-1:0] result;
-  member_status_t status;
   logic [1:0] resp;
   longint stalled;
   boot_tree();
@@ -672,17 +654,9 @@ task automatic test_credit_wait_mid_hub();
   env.arrive(4, leaf_member, local_group, leaf_operand, 1'b1, resp, CREDIT_WAIT_TENANT);
   env.check(resp == AXI_OKAY, $sformatf("L's member %0d refused on group %0d", leaf_member, local_group));
   env.wait_wake(4, leaf_member);
-  env.read_status(4, leaf_member, status);
-  env.read_result(4, leaf_member, result);
-  env.check(status.outcome == OUT_RELEASED && result == mid_operand + leaf_operand, $sformatf(
-            "group %0d at L's member %0d: %s with %h, expected RELEASED with %h", local_group, leaf_member,
-            status.outcome.name(), result, mid_operand + leaf_operand));
+  expect_released(4, leaf_member, local_group, mid_operand + leaf_operand, $sformatf("L's member %0d", leaf_member));
   env.await_outcome(1, mid_member, 1'b0);
-  env.read_status(1, mid_member, status);
-  env.read_result(1, mid_member, result);
-  env.check(status.outcome == OUT_RELEASED && result == mid_operand + leaf_operand, $sformatf(
-            "group %0d at M's member %0d: %s with %h, expected RELEASED with %h", local_group, mid_member,
-            status.outcome.name(), result, mid_operand + leaf_operand));
+  expect_released(1, mid_member, local_group, mid_operand + leaf_operand, $sformatf("M's member %0d", mid_member));
 
   // only M's parent link is lost
   env.reg_read(4, env.link_reg(PORT_PARENT, REG_LINK_REPLAYS), replays_l_after);
@@ -695,5 +669,5 @@ task automatic test_credit_wait_mid_hub();
                                                            replays_m_after - replays_m_before));
   expect_model_faults();
   expect_links_but(LINK_ROOT_HUB1, "with M's PHY still stalled");
-  check_tree_by_hub();
+  check_tree();
 endtask
